@@ -15,3 +15,27 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call sim_define,NAME)
 sim_define = -D $(1)
+
+# $(call elab_run,TOP,FILELIST,PARAMETERS,OUTPUT_PREFIX)
+# refuses latches, combinational loops, undriven and multiply driven nets
+elab_run = $(SYN_BIN) lint --top $(1) --rules chip --no-latches --portable --lists $(4)_ -D ANG_SYNTHESIS $(3) -f $(2)
+
+# synthesis against the slow ASAP7 corner; the sequential library goes first
+# because the first library sets the time unit
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+FAST_LIBS := $(subst _SS_,_FF_,$(SLOW_LIBS))
+SYN_THREADS ?= 4
+SYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+
+# $(call syn_run,TOP,FILELIST,PARAMETERS,NETLIST)
+syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SLOW_LIBS)) $(SYN_DONT_USE) --sdc syn/ang.sdc --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS $(3) -f $(2) -o $(4) --stat $(4).stat
+
+# $(call sta_run,NETLIST,TOP,REPORT,LIBS)
+STA_BIN ?= sta
+sta_run = STA_NETLIST=$(1) STA_TOP=$(2) STA_SDC=syn/ang.sdc STA_REPORT=$(3) STA_LIBS='$(4)' $(STA_BIN) -no_init -exit syn/sta.tcl
