@@ -1,0 +1,64 @@
+BUILD_DIR ?= build
+SEEDS ?= 1 2
+JOBS ?= 2
+
+include tools/tools.mk
+
+TOP_FILES := rtl/ang_top.f
+BUILDS := default minimal
+params_default := -GEnableTree=1 -GEnableAes256=1
+params_minimal := -GEnableTree=0 -GEnableAes256=0
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  params="$(params_default)"; [ $$build = minimal ] && params="$(params_minimal)"; \
+	  echo "verilator lint: $$build"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_FILES) --top-module ang_top $$params || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  params="$(params_default)"; [ $$build = minimal ] && params="$(params_minimal)"; \
+	  echo "slang: $$build"; \
+	  slang -q --top ang_top -f $(TOP_FILES) $$params || exit 1; \
+	done
+
+-include dv/unit/unit.mk
+-include dv/top/top.mk
+-include model/model.mk
+
+test:
+	@mkdir -p $(BUILD_DIR)/results
+	@rm -f $(BUILD_DIR)/results/*.result
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
+	@sh dv/summarize.sh $(BUILD_DIR)/results $(UNIT_TESTS) $(TOP_TESTS)
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(BUILDS); do \
+	  params="$(params_default)"; [ $$build = minimal ] && params="$(params_minimal)"; \
+	  echo "elab: $$build"; \
+	  $(call elab_run,ang_top,$(TOP_FILES),$$params,$(BUILD_DIR)/elab/$$build) || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# synthesis and timing of one unit at the slow corner:
+#   make synth-unit UNIT=ang_aes FILES=rtl/aes/aes.f PARAMS=-GEnableAes256=1
+UNIT ?= ang_top
+FILES ?= $(TOP_FILES)
+PARAMS ?=
+synth-unit:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call syn_run,$(UNIT),$(FILES),$(PARAMS),$(BUILD_DIR)/synth/$(UNIT).v) > $(BUILD_DIR)/synth/$(UNIT).log 2>&1
+	$(call sta_run,$(BUILD_DIR)/synth/$(UNIT).v,$(UNIT),$(BUILD_DIR)/synth/$(UNIT).timing,$(SLOW_LIBS))

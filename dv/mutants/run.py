@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Apply each active mutant to a copy of the tree and run its test.
+
+A mutant is killed when its test ran and failed, the cycle watchdog included.
+A mutant whose line no longer holds its old text, or whose test wrote no
+result because the copy did not build, is reported as such and counts as a failure of this run until its row is taken
+out of the table.
+"""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+
+
+def load(name):
+    path = HERE / name
+    if not path.exists():
+        return []
+    return [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()
+            if line.split("#", 1)[0].strip()]
+
+
+def copy_tree(target):
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if not source.is_file():
+            continue
+        destination = target / name
+        destination.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, destination)
+
+
+def apply(row, target):
+    path = target / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+
+    active = set(load("active.txt"))
+    waived = set(load("waived.txt"))
+    with (HERE / "mutants.tsv").open() as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["unit"] in active]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    if not rows:
+        print("mutants: no active mutant in the table")
+        return 1
+
+    build = pathlib.Path(args.build)
+    killed = survived = broken = 0
+    for row in rows:
+        target = build / row["id"]
+        shutil.rmtree(target, ignore_errors=True)
+        copy_tree(target)
+        if not apply(row, target):
+            print(f"mutant {row['id']}: line gone ({row['file']}:{row['line']})")
+            broken += 1
+            continue
+        log = target / "mutant.log"
+        with log.open("w") as output:
+            result = subprocess.run(
+                ["make", "--no-print-directory", f"BUILD_DIR={target / 'build'}", f"test-{row['test']}"],
+                cwd=target, stdout=output, stderr=subprocess.STDOUT)
+        outcome = target / "build" / "results" / f"{row['test']}.result"
+        ran = outcome.exists()
+        if result.returncode == 0 and ran and outcome.read_text().strip() == "pass":
+            state = "waived" if row["id"] in waived else "SURVIVED"
+            survived += row["id"] not in waived
+        elif not ran:
+            state = "does not build"
+            broken += 1
+        else:
+            state = "killed"
+            killed += 1
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {state}")
+        if state == "killed":
+            shutil.rmtree(target, ignore_errors=True)
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    return 1 if survived or broken else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

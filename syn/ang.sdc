@@ -1,0 +1,16 @@
+# one clock for both axi ports and the register port
+set clock_period 2353
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# ports are registered on both sides of the block boundary
+set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay -max [expr {$clock_period * 0.30}] -clock clk $non_clock_inputs
+set_input_delay -min [expr {$clock_period * 0.05}] -clock clk $non_clock_inputs
+set_output_delay -max [expr {$clock_period * 0.30}] -clock clk [all_outputs]
+set_output_delay -min [expr {$clock_period * 0.05}] -clock clk [all_outputs]
+
+# the asynchronous reset is released through a synchronizer outside the block
+set_false_path -from [get_ports rst_ni]
+
+set_load 2.0 [all_outputs]

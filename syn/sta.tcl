@@ -1,0 +1,23 @@
+# static timing of a synthesized netlist at one corner
+set netlist $::env(STA_NETLIST)
+set top $::env(STA_TOP)
+set sdc $::env(STA_SDC)
+set report $::env(STA_REPORT)
+foreach liberty $::env(STA_LIBS) {
+  read_liberty $liberty
+}
+read_verilog $netlist
+link_design $top
+read_sdc $sdc
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded > $report
+report_checks -path_delay min -group_path_count 2 >> $report
+set setup_wns [format %.0f [expr {[sta::worst_slack_cmd max] * 1e12}]]
+set hold_wns [format %.0f [expr {[sta::worst_slack_cmd min] * 1e12}]]
+set channel [open $report a]
+puts $channel "setup worst slack: $setup_wns ps"
+puts $channel "hold worst slack: $hold_wns ps"
+puts $channel "setup total negative slack: [format %.0f [expr {[sta::total_negative_slack_cmd max] * 1e12}]] ps"
+close $channel
+puts "setup worst slack: $setup_wns ps"
+puts "hold worst slack: $hold_wns ps"
+exit
