@@ -45,6 +45,7 @@ package ang_pkg;
   localparam logic [7:0] DomainMetaPad = 8'h21;
   localparam logic [7:0] DomainBoundData = 8'h30;
   localparam logic [7:0] DomainBoundTable = 8'h31;
+  localparam logic [7:0] DomainTablePad = 8'h22;
 
   // trackers and tables
   localparam int unsigned NumUserReads = 64;
@@ -420,6 +421,7 @@ package ang_pkg;
     err_type_e err_type;
     logic write;
     logic [AddrWidth-1:0] addr;
+    logic key_valid;
     logic [KeyIdWidth-1:0] key_id;
     logic contain;
   } err_event_t;
@@ -428,6 +430,7 @@ package ang_pkg;
     err_type_e err_type;
     logic write;
     logic [AddrWidth-1:0] addr;
+    logic key_valid;
     logic [KeyIdWidth-1:0] key_id;
   } err_log_entry_t;
 

@@ -272,7 +272,8 @@ module ang_top
   logic log_pop;
   logic [$clog2(ErrLogDepth+1)-1:0] log_count;
   err_log_entry_t log_head;
-  logic [15:0] log_overflow, failfast_count;
+  logic [15:0] log_overflow, failfast_count, retry_count;
+  logic retry_pass;
   logic contain_clear_valid;
   logic [KeyIdWidth-1:0] contain_clear_id;
 
@@ -423,7 +424,8 @@ module ang_top
     .meta_wr_rsp_i(meta_wr_rsp),
     .err_event_valid_o(err_event_valid),
     .err_event_ready_i(err_event_ready),
-    .err_event_o(err_event)
+    .err_event_o(err_event),
+    .retry_pass_o(retry_pass)
   );
 
   ang_aes #(
@@ -581,7 +583,9 @@ module ang_top
     .log_head_o(log_head),
     .log_pop_i(log_pop),
     .log_overflow_o(log_overflow),
-    .failfast_count_o(failfast_count)
+    .failfast_count_o(failfast_count),
+    .retry_pass_i(retry_pass),
+    .retry_count_o(retry_count)
   );
 
   ang_regs #(
@@ -635,6 +639,7 @@ module ang_top
     .log_pop_o(log_pop),
     .log_overflow_i(log_overflow),
     .failfast_count_i(failfast_count),
+    .retry_count_i(retry_count),
     .irq_o(irq_o)
   );
 
