@@ -1,0 +1,187 @@
+Design review
+=============
+
+Before design work started, the plan was given, with the requirements and
+nothing else, to reviewers who had no part in writing it. They worked concrete
+cases through it step by step (operations that meet on the same state, full
+queues, errors and resets in mid-operation), recomputed its budgets, and
+reported only faults they could show with a failing case. Rows 1 to 13 come
+from that review. The revised plan was reviewed again in the same way, which
+gave rows 14 to 18. Every fix below has been adopted in the design, and the
+rules that can be seen at the ports are stated in the interface
+specification. No test or run covers a row yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 42 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Fifteen counter-block misses each hold an MSHR. Each verify walk then
+       needs one more MSHR for its level-1 node, none is free, and no walk
+       finishes.
+     - high, deadlock
+     - A verify walk is admitted only when MSHRs for its whole missing path
+       are free, and it keeps them until it completes.
+     - not yet covered
+   * - 2
+     - The only victim in a set is a dirty counter block whose parent and
+       grandparent were evicted. Its write-back needs a walk over several
+       levels with one reserved MSHR while user fills hold the others.
+     - high, deadlock
+     - When a clean line becomes dirty, its parent's counter advances at once,
+       up to the first dirty ancestor. A parent with dirty children stays
+       cached until their write-backs return OKAY, so a write-back never needs
+       a fill.
+     - not yet covered
+   * - 3
+     - Protected write bursts from one initiator and a bypass write from
+       another. The bypass AW reaches memory first, and its W beats sit on
+       ``s_axi`` W behind protected beats that wait for trackers which cannot
+       free.
+     - high, deadlock
+     - ``ang_front`` hands a bypass AW to ``ang_mem`` only when its W beats
+       are next on ``s_axi`` W, and the burst is then sent without a break.
+     - not yet covered
+   * - 4
+     - A sweep reads an unswept line, a user write to it passes the
+       write-after-read check and commits under the new counter, and the
+       sweep's separate write then puts the old data back.
+     - high, lost write or counter reuse
+     - Each sweep line is one write-class operation that holds the line lock
+       from its read to its commit, and it marks the line swept in the same
+       metadata operation as its counter write.
+     - not yet covered
+   * - 5
+     - A counter-mode read fails its MAC check after its tracker is released,
+       a waiting write to the line commits, and the retry checks the new data
+       against the old counter.
+     - medium, false error and containment
+     - A read keeps its line lock until its check passes, and a retry runs
+       the counter and MAC lookups again on a reserved retry tracker.
+     - not yet covered
+   * - 6
+     - The read of a partial write fails its check twice, the write merges
+       into the returned zeros and commits a fresh MAC, so the tampered line
+       becomes valid. A sweep does the same.
+     - high, tamper accepted
+     - A failed read inside a read-modify-write drops the write with SLVERR.
+       A sweep leaves a failing line unwritten, marks it swept and logs it.
+     - not yet covered
+   * - 7
+     - On a write-once page the attacker restores the ciphertext and tag of
+       initialization and clears the written flag, and the read returns
+       zeros. In the minimal build a replayed table line turns a tenant page
+       back to bypass, and the tenant's writes leave in plaintext.
+     - high, security
+     - Default build: a write-once line's written state is its minor, covered
+       by the tree and bound into its tag. Minimal build: bypass pages are
+       refused inside the protected range, and the specification states that
+       this build does not catch replay.
+     - not yet covered
+   * - 8
+     - A top-level node's write-back gets an error B, the root's update
+       commits anyway, and every later walk through that node fails as
+       tampering that cannot be cleared.
+     - high, requirement unmet
+     - A write-back entry and its parent's pin are held until an OKAY B. An
+       error B is retried once, and a second failure is handled as in row 17.
+     - not yet covered
+   * - 9
+     - XTS writes at 0.95 lines per cycle need a read and a write in the same
+       cycle on single-port write-buffer and key macros.
+     - high, target unmet
+     - Arrays with a read and a write per cycle use one-read one-write
+       register-file tiles. The keys are split into a data-lane RAM and a
+       pad-lane RAM.
+     - not yet covered
+   * - 10
+     - AES-256 XTS writes hold a tracker for about 35 cycles from allocation
+       to issue, so 0.95 lines per cycle needs 33 trackers against 32.
+     - high, target unmet
+     - A write commits, and releases its tracker, when it enters the data
+       lanes. Its line lock is held until the ``m_axi`` B.
+     - not yet covered
+   * - 11
+     - The XTS response path as first planned takes 14 cycles (key read,
+       whitening, tracker and front registers), so the first beat comes 16
+       cycles after memory against a target of 14.
+     - high, target unmet
+     - The key RAM is addressed from RID in the port cycle, whitening has its
+       own stage, and the last round drives the ``s_axi`` R register with
+       selects computed a cycle earlier.
+     - not yet covered
+   * - 12
+     - Decode, a hazard compare against 176 entries, allocation, arbitration
+       and ID mapping in one cycle take longer than 2.35 ns.
+     - high, timing
+     - A read is issued before its hazard result and issued again after the
+       older write's B if the check hits. Hazards live in a set-associative
+       line-lock table, and free-list heads are computed a cycle ahead.
+     - not yet covered
+   * - 13
+     - A write-once or table line needs two blocks on the single pad lane, so
+       such lines cannot run at one per cycle.
+     - medium, throughput
+     - The specification states half a line per cycle for write-once and
+       table lines. No target depends on them.
+     - not yet covered
+   * - 14
+     - Four table walks are busy. Eight reads whose lines share the lock set
+       of a fifth walk's table line take all eight ways while they wait for
+       their policy, and the fifth walk finds the set full. Sweeps can be
+       blocked the same way.
+     - high, deadlock
+     - In each lock set one way is reserved for table walks, one for sweeps
+       and one for commands. User operations take only the other five ways.
+     - not yet covered
+   * - 15
+     - A memory write on an XTS page fails after the burst's B was sent as
+       OKAY, and later reads return the old data with no error.
+     - high, silent data loss
+     - A protected burst's B is sent only after every line has its ``m_axi``
+       B, and it is SLVERR if any line failed or was dropped. The B-order
+       list holds about 100 outstanding lines (128 entries), while trackers
+       are still released at commit.
+     - not yet covered
+   * - 16
+     - A counter block is written back while its page's first MAC line has a
+       fill outstanding. The counter block's MAC goes to memory, the fill
+       then installs the older MAC line over it, and the next verify of the
+       counter block fails.
+     - high, false error and containment
+     - While the MAC line has a fill outstanding, the counter block's MAC is
+       held and merged into the line as it is installed, and is not written
+       to memory.
+     - not yet covered
+   * - 17
+     - A metadata write-back fails twice and the line is kept in its set,
+       pinned, for good. Enough such lines fill a set, and every later fill
+       into that set waits forever.
+     - high, deadlock
+     - After the second failure the line moves, with the MAC it was written
+       with, to a four-entry failed-write-back buffer outside the cache sets,
+       where lookups still find it. The plan had the buffered line keep its
+       parent pinned. That pin never clears, and neither does any dirty
+       ancestor above it, so failed counter blocks of pages 64 MiB apart pin
+       their level-1 to level-3 nodes, up to twelve lines in one set of the
+       8-way cache when sets follow the low bits of the line index. The
+       buffered line therefore releases its parent, whose counter for it
+       already matches the buffered copy, and moves back into the cache when
+       it has to change. When the buffer is full the line is dropped, a
+       metadata write error is logged, and its stale copy fails its next
+       check and is reported. Row 8 stays fixed while the buffer has room.
+     - not yet covered
+   * - 18
+     - A MAC line is corrupted on its way into the cache. The retry after the
+       MAC mismatch reuses the cached bad MAC, so the retry fails as well and
+       every line of the group fails until the MAC line is evicted.
+     - medium, false error and containment
+     - A retry fetches the MAC line from memory again and replaces every MAC
+       not updated since the fill. The cache keeps a dirty bit per MAC field
+       and writes back only the dirty fields.
+     - not yet covered
