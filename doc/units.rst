@@ -74,8 +74,10 @@ ang_mac
 -------
 
 ``hash_key`` gives H. The unit computes H^2, H^3 and H^4 in its multipliers,
-with ``req_ready`` low meanwhile, and asserts ``hash_key_ready`` when the
-powers are in place. Requests before the first ``hash_key`` are not accepted.
+with ``req_ready`` and ``hash_key_ready`` low for six cycles after the
+``hash_key_valid`` pulse, and high again in the seventh. Requests before the
+first ``hash_key`` are not accepted. A request accepted in the cycle of the
+pulse is hashed under the previous H.
 
 A request carries a 512-bit line, a 128-bit mask, a 56-bit expected tag and a
 tag of the requester. Two cycles after the handshake ``mac_rsp`` returns:

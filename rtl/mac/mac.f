@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/pkg/ang_pkg.sv
+rtl/mac/ang_mac.sv
