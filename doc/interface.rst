@@ -329,8 +329,8 @@ Engine requests (tags 1 to 3) have the following attributes.
    * - cache
      - ``4'b0011`` (normal, non-cacheable, bufferable)
    * - prot, qos
-     - Those of the user request for its own data-line reads and writes, and
-       ``3'b000`` and 0 for every other request
+     - ``3'b000`` and 0. The attributes of the user request are not carried
+       to its line operations
    * - strobes
      - All set, except on a partial write to a bypass-mode page and on a
        MAC-line write, which set the bytes being written

@@ -498,7 +498,9 @@ module ang_top
     .contained_i(contained)
   );
 
-  ang_mem u_mem (
+  ang_mem #(
+    .SIdWidth(SIdWidth)
+  ) u_mem (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .cfg_i(cfg),
