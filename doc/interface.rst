@@ -461,8 +461,8 @@ into another: it has to cross a 4 KiB boundary, so it is refused with DECERR
 as a whole and no part of it reaches memory.
 
 A refused read returns ``len + 1`` beats of zero data. A refused write takes
-all its W beats and then returns one B. Neither touches memory. Refusals are
-answered on the protected path and keep the per-ID order of `Ordering`_.
+all its W beats and then returns one B. Neither touches memory. Refusals keep the
+per-ID order of `Ordering`_.
 
 Line operations
 ~~~~~~~~~~~~~~~

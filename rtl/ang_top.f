@@ -1,4 +1,12 @@
 -f rtl/common.f
+rtl/front/ang_front_pkg.sv
+rtl/front/ang_front_order.sv
+rtl/front/ang_front_req.sv
+rtl/front/ang_front_split.sv
+rtl/front/ang_front_wroute.sv
+rtl/front/ang_front_rmerge.sv
+rtl/front/ang_front_bmerge.sv
+rtl/front/ang_front.sv
 rtl/mac/ang_mac.sv
 rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv

@@ -1,0 +1,205 @@
+`include "ang_assert.svh"
+
+// r merge of protected lines, bypass beats and refused bursts, one beat at a time
+module ang_front_rmerge
+  import ang_pkg::*;
+  import ang_front_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          prot_r_valid_i,
+  output logic                          prot_r_ready_o,
+  input  prot_r_t                       prot_r_i,
+  input  logic                          byp_r_valid_i,
+  output logic                          byp_r_ready_o,
+  input  axi_r_t                        byp_r_i,
+  input  logic                          refuse_valid_i,
+  output logic                          refuse_ready_o,
+  input  refused_rd_t                   refuse_i,
+  output logic                          s_r_valid_o,
+  input  logic                          s_r_ready_i,
+  output axi_r_t                        s_r_o,
+  output logic                          s_r_poison_o,
+  output logic                          release_valid_o,
+  output logic        [SIdMaxWidth-1:0] release_id_o
+);
+
+  localparam int unsigned SourceProt = 0;
+  localparam int unsigned SourceBypass = 1;
+  localparam int unsigned SourceRefused = 2;
+  localparam int unsigned NumSources = 3;
+
+  // refused bursts
+  logic gen_valid, gen_last, gen_take;
+  refused_rd_t gen;
+  logic [AxiLenWidth-1:0] gen_beat_q;
+
+  ang_fifo #(
+    .Width($bits(refused_rd_t)),
+    .Depth(RefuseDepth)
+  ) u_refused (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .clear_i(1'b0),
+    .push_valid_i(refuse_valid_i),
+    .push_ready_o(refuse_ready_o),
+    .push_data_i(refuse_i),
+    .pop_valid_o(gen_valid),
+    .pop_ready_i(gen_take && gen_last),
+    .pop_data_o(gen),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign gen_last = (gen_beat_q == gen.len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gen_beat_q <= '0;
+    else if (gen_take) gen_beat_q <= gen_last ? '0 : gen_beat_q + 1'b1;
+  end
+
+  // output register and its spare
+  // prot_r_ready_o comes from a flop and promises room for one line, which
+  // goes to the output register when it is free and wins arbitration, and
+  // to the spare otherwise
+  logic out_valid_q, out_poison_q, out_line_last_q;
+  axi_r_t out_q;
+  logic [BeatCountWidth-1:0] out_left_q;
+  logic spare_valid_d, spare_valid_q, prot_ready_q;
+  prot_r_t spare_q;
+
+  logic out_final, out_take, out_free, prot_in;
+  logic [NumSources-1:0] request, grant;
+  logic load_prot, load_spare, load_bypass, load_refused, spare_fill;
+
+  assign out_final = (out_left_q == BeatCountWidth'(1));
+  assign out_take = out_valid_q && s_r_ready_i;
+  assign out_free = !out_valid_q || (s_r_ready_i && out_final);
+  assign prot_in = prot_r_valid_i && prot_ready_q;
+
+  assign request[SourceProt] = spare_valid_q || prot_in;
+  assign request[SourceBypass] = byp_r_valid_i;
+  assign request[SourceRefused] = gen_valid;
+
+  ang_rr_arb #(
+    .Num(NumSources)
+  ) u_arb (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(request),
+    .accept_i(out_free),
+    .grant_o(grant),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .grant_idx_o(),
+    .grant_valid_o()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign load_prot = out_free && grant[SourceProt] && !spare_valid_q;
+  assign load_spare = out_free && grant[SourceProt] && spare_valid_q;
+  assign load_bypass = out_free && grant[SourceBypass];
+  assign load_refused = out_free && grant[SourceRefused];
+  assign spare_fill = prot_in && !load_prot;
+
+  assign prot_r_ready_o = prot_ready_q;
+  assign byp_r_ready_o = load_bypass;
+  assign gen_take = load_refused;
+
+  // payload
+  // the incoming line passes one mux into the output register, because the
+  // tracker may drive it straight from the last cipher round
+  axi_r_t alt_r, out_d;
+  logic [BeatCountWidth-1:0] alt_left, out_left_d;
+  logic alt_poison, alt_line_last, out_poison_d, out_line_last_d;
+
+  always_comb begin
+    alt_r = out_q;
+    alt_poison = out_poison_q;
+    alt_left = out_left_q;
+    alt_line_last = out_line_last_q;
+    if (load_spare) begin
+      alt_r = '{
+          id: spare_q.id,
+          data: spare_q.data,
+          resp: spare_q.resp,
+          last: spare_q.last && (spare_q.beats == BeatCountWidth'(1))
+      };
+      alt_poison = spare_q.poison;
+      alt_left = spare_q.beats;
+      alt_line_last = spare_q.last;
+    end else if (load_bypass) begin
+      alt_r = byp_r_i;
+      alt_poison = 1'b0;
+      alt_left = BeatCountWidth'(1);
+      alt_line_last = byp_r_i.last;
+    end else if (load_refused) begin
+      alt_r = '{id: gen.id, data: '0, resp: gen.resp, last: gen_last};
+      alt_poison = 1'b0;
+      alt_left = BeatCountWidth'(1);
+      alt_line_last = gen_last;
+    end else if (out_take) begin
+      alt_r.last = out_line_last_q && (out_left_q == BeatCountWidth'(2));
+      alt_left = out_left_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (load_prot) begin
+      out_d = '{
+          id: prot_r_i.id,
+          data: prot_r_i.data,
+          resp: prot_r_i.resp,
+          last: prot_r_i.last && (prot_r_i.beats == BeatCountWidth'(1))
+      };
+      out_poison_d = prot_r_i.poison;
+      out_left_d = prot_r_i.beats;
+      out_line_last_d = prot_r_i.last;
+    end else begin
+      out_d = alt_r;
+      out_poison_d = alt_poison;
+      out_left_d = alt_left;
+      out_line_last_d = alt_line_last;
+    end
+  end
+
+  assign spare_valid_d = (spare_valid_q && !load_spare) || spare_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_left_q <= '0;
+      spare_valid_q <= 1'b0;
+      prot_ready_q <= 1'b0;
+    end else begin
+      if (out_free) out_valid_q <= |request;
+      out_left_q <= out_left_d;
+      spare_valid_q <= spare_valid_d;
+      prot_ready_q <= !spare_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_q <= out_d;
+    out_poison_q <= out_poison_d;
+    out_line_last_q <= out_line_last_d;
+    if (spare_fill) spare_q <= prot_r_i;
+  end
+
+  assign s_r_valid_o = out_valid_q;
+  assign s_r_o = out_q;
+  assign s_r_poison_o = out_poison_q;
+
+  // release to the order table
+  assign release_valid_o = out_take && out_q.last;
+  assign release_id_o = out_q.id;
+
+  `ANG_ASSERT_HANDSHAKE(rmerge_s_r, s_r_valid_o, s_r_ready_i, {s_r_o, s_r_poison_o})
+  `ANG_ASSERT_HANDSHAKE(rmerge_prot_r, prot_r_valid_i, prot_r_ready_o, prot_r_i)
+  `ANG_ASSERT_HANDSHAKE(rmerge_byp_r, byp_r_valid_i, byp_r_ready_o, byp_r_i)
+  `ANG_ASSERT(rmerge_prot_beats_nonzero, prot_r_valid_i |-> prot_r_i.beats != '0)
+  `ANG_ASSERT(rmerge_spare_empty_when_ready, prot_ready_q |-> !spare_valid_q)
+  `ANG_ASSERT(rmerge_left_nonzero, out_valid_q |-> out_left_q != '0)
+  `ANG_ASSERT(rmerge_last_on_final_beat, out_valid_q && out_q.last |-> out_final)
+
+endmodule
