@@ -55,7 +55,8 @@ module ang_front
   input  prot_r_t  prot_r_i,
   input  logic     prot_b_valid_i,
   output logic     prot_b_ready_o,
-  input  prot_b_t  prot_b_i
+  input  prot_b_t  prot_b_i,
+  output logic     [1:0] epoch_busy_o
 );
 
   // read requests
@@ -342,5 +343,38 @@ module ang_front
   `ANG_ASSERT(front_w_credit_no_wrap, aw_taken |-> w_credit_q < {1'b0, {(WCreditWidth - 1) {1'b1}}})
   `ANG_ASSERT(front_rlast_answers_read, r_done |-> reads_open_q != '0)
   `ANG_ASSERT(front_b_answers_write, b_done |-> writes_open_q != '0)
+
+  // requests of each epoch not yet handed to the tracker. A request is
+  // counted from its s_axi handshake until it leaves the request stage, and
+  // the split covers the lines of a burst after its first.
+  localparam int unsigned PendingWidth = 4;
+
+  logic [1:0][PendingWidth-1:0] pending_d, pending_q;
+  logic [1:0] split_busy;
+
+  always_comb begin
+    pending_d = pending_q;
+    for (int unsigned epoch = 0; epoch < 2; epoch++) begin
+      pending_d[epoch] = pending_d[epoch]
+                         + PendingWidth'(s_ar_valid_i && s_ar_ready_o && (cfg_i.epoch == epoch[0]))
+                         + PendingWidth'(s_aw_valid_i && s_aw_ready_o && (cfg_i.epoch == epoch[0]))
+                         - PendingWidth'(ar_valid && ar_ready && (ar.epoch == epoch[0]))
+                         - PendingWidth'(aw_valid && aw_ready && (aw.epoch == epoch[0]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pending_q <= '0;
+    else pending_q <= pending_d;
+  end
+
+  assign split_busy[0] = (rd_line_valid_o && !rd_line_o.epoch) || (wr_line_valid_o && !wr_line_o.epoch);
+  assign split_busy[1] = (rd_line_valid_o && rd_line_o.epoch) || (wr_line_valid_o && wr_line_o.epoch);
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : gen_epoch_busy
+    assign epoch_busy_o[epoch] = (pending_q[epoch] != '0) || split_busy[epoch];
+  end
+
+  `ANG_ASSERT(front_pending_no_wrap, pending_q[0] != '1 && pending_q[1] != '1)
 
 endmodule

@@ -215,7 +215,7 @@ module ang_top
   int_rsp_t cmd_rsp;
   logic init_hold_valid;
   logic [PageIdxWidth-1:0] init_hold_page;
-  logic [1:0] epoch_busy;
+  logic [1:0] epoch_busy, front_epoch_busy, tracker_epoch_busy;
 
   // cryptography
   logic key_load_valid, key_load_ready, key_zero_valid, key_zero_ready;
@@ -326,7 +326,8 @@ module ang_top
     .prot_r_i(prot_r),
     .prot_b_valid_i(prot_b_valid),
     .prot_b_ready_o(prot_b_ready),
-    .prot_b_i(prot_b)
+    .prot_b_i(prot_b),
+    .epoch_busy_o(front_epoch_busy)
   );
 
   ang_tracker #(
@@ -372,7 +373,7 @@ module ang_top
     .sweep_rsp_o(sweep_rsp),
     .init_hold_valid_i(init_hold_valid),
     .init_hold_page_i(init_hold_page),
-    .epoch_busy_o(epoch_busy),
+    .epoch_busy_o(tracker_epoch_busy),
     .contained_i(contained),
     .lane_issue_valid_o(lane_issue_valid),
     .lane_issue_ready_i(lane_issue_ready),
@@ -644,6 +645,9 @@ module ang_top
     .retry_count_i(retry_count),
     .irq_o(irq_o)
   );
+
+  // a fence waits for requests still in the front as well as in the tracker
+  assign epoch_busy = front_epoch_busy | tracker_epoch_busy;
 
   // tree, metadata cache and re-encryption are not built yet, so counter
   // operations and sweeps are never accepted in either build
