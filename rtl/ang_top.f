@@ -12,4 +12,10 @@ rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv
 rtl/mem/ang_mem_rsp_queue.sv
 rtl/mem/ang_mem.sv
+rtl/regs/ang_regs_pkg.sv
+rtl/regs/ang_regs_count.sv
+rtl/regs/ang_regs_keys.sv
+rtl/regs/ang_regs_cmd.sv
+rtl/regs/ang_regs.sv
+rtl/err/ang_err.sv
 rtl/top/ang_top.sv

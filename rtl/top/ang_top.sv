@@ -593,7 +593,9 @@ module ang_top
 
   ang_regs #(
     .EnableTree(EnableTree),
-    .EnableAes256(EnableAes256)
+    .EnableAes256(EnableAes256),
+    .SIdWidth(SIdWidth),
+    .McacheKiB(McacheKiB)
   ) u_regs (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

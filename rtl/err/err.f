@@ -1,0 +1,1 @@
+rtl/err/ang_err.sv
