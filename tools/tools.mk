@@ -30,11 +30,14 @@ SLOW_LIBS := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 FAST_LIBS := $(subst _SS_,_FF_,$(SLOW_LIBS))
+MACRO_NAMES := fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+MACRO_LIBS := $(foreach macro,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYN_THREADS ?= 4
 SYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
 
 # $(call syn_run,TOP,FILELIST,PARAMETERS,NETLIST)
-syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SLOW_LIBS)) $(SYN_DONT_USE) --sdc syn/ang.sdc --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS $(3) -f $(2) -o $(4) --stat $(4).stat
+# arrays over 4096 bits map to the register-file and SRAM macros, listed last
+syn_run = $(SYN_BIN) --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(SYN_DONT_USE) --sdc syn/ang.sdc --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(3) -f $(2) -o $(4) --stat $(4).stat
 
 # $(call sta_run,NETLIST,TOP,REPORT,LIBS)
 STA_BIN ?= sta
