@@ -61,4 +61,5 @@ PARAMS ?=
 synth-unit:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call syn_run,$(UNIT),$(FILES),$(PARAMS),$(BUILD_DIR)/synth/$(UNIT).v) > $(BUILD_DIR)/synth/$(UNIT).log 2>&1
-	$(call sta_run,$(BUILD_DIR)/synth/$(UNIT).v,$(UNIT),$(BUILD_DIR)/synth/$(UNIT).timing,$(SLOW_LIBS))
+	$(call sta_run,$(BUILD_DIR)/synth/$(UNIT).v,$(UNIT),$(BUILD_DIR)/synth/$(UNIT).timing,$(SLOW_LIBS) $(MACRO_LIBS)) > $(BUILD_DIR)/synth/$(UNIT).sta.log 2>&1
+	@grep 'worst slack' $(BUILD_DIR)/synth/$(UNIT).timing

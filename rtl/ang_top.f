@@ -12,6 +12,12 @@ rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv
 rtl/mem/ang_mem_rsp_queue.sv
 rtl/mem/ang_mem.sv
+rtl/policy/ang_policy_pkg.sv
+rtl/policy/ang_policy_page_cache.sv
+rtl/policy/ang_policy_policy_cache.sv
+rtl/policy/ang_policy_walker.sv
+rtl/policy/ang_policy_pending.sv
+rtl/policy/ang_policy.sv
 rtl/regs/ang_regs_pkg.sv
 rtl/regs/ang_regs_count.sv
 rtl/regs/ang_regs_keys.sv
