@@ -1482,7 +1482,9 @@ software retires the slot first.
 ``IKEY_CTRL`` bit 31 (``LOAD``) loads Ki from ``IKEY_0`` to ``IKEY_3``. The
 load is refused if ``IKEY_VALID`` or ``IKEY_BUSY`` is set. An accepted load
 sets ``IKEY_VALID`` within 64 cycles, after H and its powers are computed. Ki
-can be loaded once after each reset, and the reset sweep does not delay it.
+can be loaded once after each reset. A Ki load written during the reset sweep
+waits for the sweep to end, with ``IKEY_BUSY`` set, and its 64 cycles start
+there.
 
 Every write with ``LOAD`` set, accepted or refused, clears all the staging
 words of that key (K1 and K2, or Ki) to zero, so key material does not stay in

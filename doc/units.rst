@@ -29,10 +29,24 @@ when the sweep has finished. Loads and zeroization wait for the sweep.
 
 ``integrity_key`` loads Ki (AES-128). The unit then computes H = AES_Ki(0)
 on the pad lane and presents it on ``hash_key`` for one cycle with
-``hash_key_valid``.
+``hash_key_valid``, 13 cycles after the handshake, or up to 4 cycles later
+when AES-256 pad requests were issued just before. ``integrity_key_ready`` is
+low from the handshake until ``hash_key_valid``, and ``pad_req_ready`` is low
+while H waits to be issued. Pad requests under Ki ignore their key ID.
+
+=====================================  ==========================
+figure                                 cycles
+=====================================  ==========================
+reset sweep, until ``keys_ready``      64
+``key_load_ready`` low after a load    10 (AES-128), 13 (AES-256)
+``key_zero_ready`` low                 while a load is expanded
+=====================================  ==========================
+
+Ready may depend on valid and on the key ID of the request, because the
+result-cycle check reads the slot's key size.
 
 A request to a slot that was never loaded or was zeroized computes with an
-all-zero key. Software must never use such a slot, and the policy refuses it.
+all-zero AES-128 key, in both directions. Software must never use such a slot, and the policy refuses it.
 
 Data lanes
 ~~~~~~~~~~

@@ -91,7 +91,11 @@ module ang_ram_1r1w #(
       end
     end
 
-    assign read_data_o = row_data[read_row_q][Width-1:0];
+    if (TileRows > 1) begin : gen_row_select
+      assign read_data_o = row_data[read_row_q][Width-1:0];
+    end else begin : gen_one_row_select
+      assign read_data_o = row_data[0][Width-1:0];
+    end
   end else begin : gen_flops
     logic [Width-1:0] storage_q[Depth];
     logic [Width-1:0] read_data_q;
