@@ -7,6 +7,12 @@ rtl/front/ang_front_wroute.sv
 rtl/front/ang_front_rmerge.sv
 rtl/front/ang_front_bmerge.sv
 rtl/front/ang_front.sv
+rtl/aes/ang_aes_sbox.sv
+rtl/aes/ang_aes_round.sv
+rtl/aes/ang_aes_key_step.sv
+rtl/aes/ang_aes_pipeline.sv
+rtl/aes/ang_aes_keys.sv
+rtl/aes/ang_aes.sv
 rtl/mac/ang_mac.sv
 rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv
