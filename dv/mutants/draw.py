@@ -55,6 +55,9 @@ def candidates(files):
                 continue
             if "ANG_ASSERT" in code or "ANG_COVER" in code or "$" in code:
                 continue
+            # elaboration-time loops and generate branches are not logic
+            if code.startswith("for ") or code.startswith("for(") or ": gen_" in code:
+                continue
             if mutate(code) is None:
                 continue
             kind = "control" if CONTROL_WORDS.search(code) else "data"
