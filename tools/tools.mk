@@ -8,7 +8,8 @@ EQ_BIN ?= eqcheck
 
 # $(call sim_run,TOP,FILELIST,DPI_LIBRARY,SEED,EXTRA)
 # the dpi library is given without its .so suffix, or left empty
-sim_run = $(SIM_BIN) sim -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
+SIM_THREADS ?= 2
+sim_run = $(SIM_BIN) sim --threads $(SIM_THREADS) -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
 
 # $(call sim_random_state,SEED,DUT_MODULE)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
