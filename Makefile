@@ -11,10 +11,14 @@ params_minimal := -GEnableTree=0 -GEnableAes256=0
 
 UNIT_TESTS :=
 TOP_TESTS :=
+COVERAGE_TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth pnr mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants coverage-runs synth-unit clean
 
 all: lint test elab
+
+# the per-landing checks, run by continuous integration
+ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 
@@ -49,6 +53,16 @@ elab:
 	  echo "elab: $$build"; \
 	  $(call elab_run,ang_top,$(TOP_FILES),$$params,$(BUILD_DIR)/elab/$$build) || exit 1; \
 	done
+
+mutants:
+	python3 dv/mutants/run.py --build $(abspath $(BUILD_DIR))/mutants
+
+# Verilator builds of the testbenches that take too long for every landing;
+# line and branch coverage will be collected from these
+coverage-runs:
+	@mkdir -p $(BUILD_DIR)/results
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(COVERAGE_TESTS))
+	@sh dv/summarize.sh $(BUILD_DIR)/results $(COVERAGE_TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -91,6 +91,7 @@ def main():
             state = "killed"
             killed += 1
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {state}")
+        shutil.copy2(log, build / f"{row['id']}.log")
         if state == "killed":
             shutil.rmtree(target, ignore_errors=True)
     print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
