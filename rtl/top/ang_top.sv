@@ -666,4 +666,9 @@ module ang_top
   assign reenc_wr_req = '0;
   assign reenc_wr_rsp_ready = 1'b1;
 
+  logic unused_tree;
+  assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
+                         sweep_rsp_valid, sweep_rsp, reenc_rd_req_ready, reenc_rd_rsp_valid,
+                         reenc_rd_rsp, reenc_wr_req_ready, reenc_wr_rsp_valid, reenc_wr_rsp};
+
 endmodule
