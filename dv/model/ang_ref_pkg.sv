@@ -1,0 +1,946 @@
+// lines are keyed by line index, and byte k of a line is bits 8k+7:8k
+package ang_ref_pkg;
+
+  import ang_pkg::*;
+  import ang_crypto_pkg::*;
+
+  typedef bit [DataWidth-1:0] line_t;
+  typedef bit [StrbWidth-1:0] lanes_t;
+  typedef bit [LineIdxWidth-1:0] line_idx_t;
+  typedef bit [AddrWidth-1:0] addr_t;
+  typedef bit [KeyIdWidth-1:0] key_id_t;
+
+  localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
+  localparam longint Before = -64'sh3fff_ffff_ffff_ffff;
+  localparam int TbIdWidth = 16;
+
+  typedef enum int {
+    RegionBypass,
+    RegionProtected,
+    RegionTable,
+    RegionMeta
+  } region_e;
+
+  typedef struct {
+    int err_type;
+    bit cause_write;
+    bit key_valid;
+    key_id_t key_id;
+    addr_t addr;
+  } log_entry_t;
+
+  typedef struct {
+    line_t data;
+    lanes_t known;
+    longint accept;
+    longint complete;
+  } version_t;
+
+  typedef struct {
+    line_idx_t line;
+    int first_beat;
+    int beats;
+    line_t data;
+    lanes_t mask;
+    region_e region;
+    bit bypass;
+    bit decerr;
+    bit [1:0] resp;
+    bit poison;
+    bit zero_data;
+    int err_type;
+    int version;
+    bit either;
+  } line_op_t;
+
+  function automatic string region_name(region_e region);
+    case (region)
+      RegionBypass: return "bypass";
+      RegionProtected: return "protected";
+      RegionTable: return "table";
+      default: return "metadata";
+    endcase
+  endfunction
+
+  function automatic line_t expand_lanes(lanes_t lanes);
+    line_t bits;
+    for (int b = 0; b < StrbWidth; b++) begin
+      bits[8*b+:8] = {8{lanes[b]}};
+    end
+    return bits;
+  endfunction
+
+  function automatic line_t merge_bytes(line_t base, line_t data, lanes_t lanes);
+    line_t bits;
+    bits = expand_lanes(lanes);
+    return (base & ~bits) | (data & bits);
+  endfunction
+
+  // burst geometry
+  function automatic addr_t beat_address(addr_t addr, int len, int size, int burst, int beat);
+    longint bytes;
+    longint total;
+    addr_t aligned;
+    addr_t lower;
+    bytes = longint'(1) << size;
+    aligned = (addr >> size) << size;
+    case (burst)
+      BurstFixed: return addr;
+      BurstWrap: begin
+        total = bytes * (len + 1);
+        lower = (addr / total) * total;
+        return lower + ((aligned - lower + beat * bytes) % total);
+      end
+      default: return beat == 0 ? addr : aligned + beat * bytes;
+    endcase
+  endfunction
+
+  function automatic lanes_t beat_lanes(addr_t beat_addr, int size);
+    lanes_t lanes;
+    int lower;
+    int upper;
+    lower = int'(beat_addr % LineBytes);
+    upper = int'(((beat_addr >> size) << size) % LineBytes) + (1 << size) - 1;
+    lanes = '0;
+    for (int b = lower; b <= upper; b++) begin
+      lanes[b] = 1'b1;
+    end
+    return lanes;
+  endfunction
+
+  function automatic bit burst_refused(addr_t addr, int len, int size, int burst);
+    longint bytes;
+    addr_t last_byte;
+    if (burst == 3 || size > 6) return 1'b1;
+    bytes = longint'(1) << size;
+    case (burst)
+      BurstIncr: begin
+        last_byte = ((addr >> size) << size) + (len + 1) * bytes - 1;
+        return (addr >> 12) != (last_byte >> 12);
+      end
+      BurstWrap: return !(len inside {1, 3, 7, 15}) || (addr % bytes) != 0;
+      default: return len > 15;
+    endcase
+  endfunction
+
+  // one AXI burst at the subordinate port, with what the model expects of it
+  class ang_axi_txn;
+    bit write;
+    bit [TbIdWidth-1:0] id;
+    addr_t addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    bit lock;
+    bit [3:0] cache;
+    bit [2:0] prot;
+    bit [3:0] qos;
+    line_t wdata[$];
+    lanes_t wstrb[$];
+    string origin;
+
+    longint accept_time = -1;
+    longint done_time = -1;
+    longint first_data_time = -1;
+    bit predicted;
+    bit decerr;
+    bit bypass;
+    region_e region;
+    line_op_t ops[$];
+    int beat_op[$];
+    lanes_t beat_lane[$];
+    bit [1:0] exp_bresp;
+    bit either;
+
+    int beats_done;
+    line_t rdata[$];
+    bit [1:0] rresp[$];
+    bit ruser[$];
+    bit [1:0] bresp;
+
+    function int beats();
+      return int'(len) + 1;
+    endfunction
+
+    function string describe();
+      return $sformatf("%s %s id %0h addr %0h len %0d size %0d burst %0d lock %0d (%s)",
+                       origin, write ? "write" : "read", id, addr, len, size, burst, lock,
+                       decerr ? "refused" : region_name(region));
+    endfunction
+  endclass
+
+  // memory content behind the manager port, initialized by a fixed pattern
+  class ang_mem_image;
+    line_t lines[line_idx_t];
+
+    function line_t pattern(line_idx_t line);
+      line_t value;
+      bit [63:0] state;
+      state = 64'(line) ^ 64'h9e37_79b9_7f4a_7c15;
+      for (int word = 0; word < DataWidth / 64; word++) begin
+        state = state * 64'h5851_f42d_4c95_7f2d + 64'h1405_7b7e_f767_814f;
+        value[64*word+:64] = state ^ (state >> 29);
+      end
+      return value;
+    endfunction
+
+    function line_t peek(line_idx_t line);
+      return lines.exists(line) ? lines[line] : pattern(line);
+    endfunction
+
+    function void poke(line_idx_t line, line_t data);
+      lines[line] = data;
+    endfunction
+
+    function void write(line_idx_t line, line_t data, lanes_t lanes);
+      lines[line] = merge_bytes(peek(line), data, lanes);
+    endfunction
+  endclass
+
+  class ang_line_history;
+    version_t versions[$];
+  endclass
+
+  class ang_ref_model;
+    bit tree_build;
+    bit aes256_build;
+    ang_mem_image image;
+
+    // configuration as software programmed it
+    addr_t pbase;
+    addr_t mbase;
+    addr_t tbase;
+    int range_log2;
+    bit enable;
+
+    // key slots and integrity key
+    bit [KeyWidth-1:0] data_key[NumKeys];
+    bit [KeyWidth-1:0] tweak_key[NumKeys];
+    bit key256[NumKeys];
+    bit key_valid[NumKeys];
+    bit retired[NumKeys];
+    bit contained[NumKeys];
+    bit retiring[NumKeys];
+    bit failfast_logged[NumKeys];
+    bit [BlockWidth-1:0] integrity_key;
+    bit [BlockWidth-1:0] hash_key;
+    bit integrity_key_valid;
+
+    // protected state
+    line_t table_lines[line_idx_t];
+    bit table_bad[line_idx_t];
+    bit written[line_idx_t];
+    bit line_bad[line_idx_t];
+    ang_line_history history[line_idx_t];
+
+    // memory error responses on chosen lines, always or for a number of reads
+    bit read_error[line_idx_t];
+    int read_error_budget[line_idx_t];
+    bit write_error[line_idx_t];
+
+    // lines whose next read may fail its check instead of returning the data
+    bit either_read[line_idx_t];
+
+    // expected side effects
+    log_entry_t log_expected[$];
+    int log_fill;
+    int overflow_count;
+    int failfast_count;
+    int retry_count;
+    int mismatches;
+    string last_mismatch;
+
+    function new(bit tree_build, bit aes256_build, ang_mem_image image);
+      this.tree_build = tree_build;
+      this.aes256_build = aes256_build;
+      this.image = image;
+      reset();
+    endfunction
+
+    // engine reset: registers, keys and caches clear, memory stays
+    function void reset();
+      pbase = '0;
+      mbase = '0;
+      tbase = '0;
+      range_log2 = 0;
+      enable = 1'b0;
+      for (int k = 0; k < NumKeys; k++) begin
+        data_key[k] = '0;
+        tweak_key[k] = '0;
+        key256[k] = 1'b0;
+        key_valid[k] = 1'b0;
+        retired[k] = 1'b0;
+        contained[k] = 1'b0;
+        retiring[k] = 1'b0;
+        failfast_logged[k] = 1'b0;
+      end
+      integrity_key = '0;
+      hash_key = '0;
+      integrity_key_valid = 1'b0;
+      table_lines.delete();
+      table_bad.delete();
+      written.delete();
+      line_bad.delete();
+      history.delete();
+      log_expected.delete();
+      log_fill = 0;
+      overflow_count = 0;
+      failfast_count = 0;
+      retry_count = 0;
+      either_read.delete();
+    endfunction
+
+    // geometry
+    function bit range_valid();
+      return range_log2 >= 24 && range_log2 <= 36;
+    endfunction
+
+    function longint range_size();
+      return longint'(1) << range_log2;
+    endfunction
+
+    function longint meta_size();
+      longint size;
+      size = range_size();
+      return tree_build ? (size >> 3) + (size >> 6) + (size >> 8) : size >> 3;
+    endfunction
+
+    function addr_t offset(addr_t addr);
+      return addr & addr_t'(range_size() - 1);
+    endfunction
+
+    function region_e region_of(addr_t addr);
+      if (!range_valid()) return RegionBypass;
+      if (addr >= tbase && addr < tbase + (range_size() >> 12) + 4096) return RegionTable;
+      if (addr >= mbase && addr < mbase + meta_size()) return RegionMeta;
+      if ((addr & ~addr_t'(range_size() - 1)) == pbase) return RegionProtected;
+      return RegionBypass;
+    endfunction
+
+    function addr_t mac_line_addr(addr_t addr);
+      return mbase + ((offset(addr) >> 9) << 6);
+    endfunction
+
+    function int mac_slot(addr_t addr);
+      return int'((addr >> 6) & 7);
+    endfunction
+
+    function addr_t page_entry_addr(addr_t addr);
+      return tbase + (offset(addr) >> 12);
+    endfunction
+
+    function addr_t policy_addr(key_id_t key_id);
+      return tbase + (range_size() >> 12) + (addr_t'(key_id) << 3);
+    endfunction
+
+    function bit [7:0] table_byte(addr_t addr);
+      line_idx_t line;
+      line = line_idx_t'(addr >> 6);
+      if (!table_lines.exists(line)) return 8'h00;
+      return table_lines[line][8*(addr%64)+:8];
+    endfunction
+
+    function bit table_line_ok(addr_t addr);
+      line_idx_t line;
+      line = line_idx_t'(addr >> 6);
+      return table_lines.exists(line) && !table_bad.exists(line);
+    endfunction
+
+    function void page_entry(addr_t addr, output int mode, output key_id_t key_id);
+      bit [7:0] entry;
+      entry = table_byte(page_entry_addr(addr));
+      mode = int'(entry[7:6]);
+      key_id = entry[5:0];
+    endfunction
+
+    // cryptography
+    function bit [BlockWidth-1:0] tweak_of(line_idx_t line);
+      return BlockWidth'(line);
+    endfunction
+
+    function bit [BlockWidth-1:0] bound_block(bit [7:0] domain, line_idx_t line);
+      bit [BlockWidth-1:0] block;
+      block = '0;
+      block[7:0] = domain;
+      block[55:8] = 48'(line);
+      return block;
+    endfunction
+
+    function bit [MacWidth-1:0] write_once_tag(line_idx_t line, line_t stored);
+      bit [BlockWidth-1:0] value;
+      value = ghash_line(hash_key, stored) ^ bound_block(DomainBoundData, line);
+      value = aes_encrypt(1'b0, KeyWidth'(integrity_key), value);
+      return value[MacWidth-1:0];
+    endfunction
+
+    function bit [MacWidth-1:0] table_tag(line_idx_t line, line_t stored);
+      bit [BlockWidth-1:0] value;
+      value = ghash_line(hash_key, stored) ^ bound_block(DomainBoundTable, line);
+      value = aes_encrypt(1'b0, KeyWidth'(integrity_key), value);
+      return value[MacWidth-1:0];
+    endfunction
+
+    function line_t xts_encrypt(key_id_t key_id, line_idx_t line, line_t plain);
+      return xts_line(key256[key_id], 1'b0, data_key[key_id], tweak_key[key_id], tweak_of(line),
+                      plain);
+    endfunction
+
+    function line_t xts_decrypt(key_id_t key_id, line_idx_t line, line_t stored);
+      return xts_line(key256[key_id], 1'b1, data_key[key_id], tweak_key[key_id], tweak_of(line),
+                      stored);
+    endfunction
+
+    // mac slot of a line in its mac line
+    function bit [MacWidth-1:0] stored_mac(addr_t addr);
+      line_t mac_line;
+      mac_line = image.peek(line_idx_t'(mac_line_addr(addr) >> 6));
+      return mac_line[MacWidth*mac_slot(addr)+:MacWidth];
+    endfunction
+
+    function bit stored_written(addr_t addr);
+      line_t mac_line;
+      mac_line = image.peek(line_idx_t'(mac_line_addr(addr) >> 6));
+      return mac_line[8*56+mac_slot(addr)];
+    endfunction
+
+    // software actions
+    function void load_key(key_id_t key_id, bit aes256, bit [KeyWidth-1:0] k1,
+                           bit [KeyWidth-1:0] k2);
+      data_key[key_id] = k1;
+      tweak_key[key_id] = k2;
+      key256[key_id] = aes256;
+      key_valid[key_id] = 1'b1;
+      retired[key_id] = 1'b0;
+      failfast_logged[key_id] = 1'b0;
+    endfunction
+
+    function void retire_key(key_id_t key_id);
+      data_key[key_id] = '0;
+      tweak_key[key_id] = '0;
+      key256[key_id] = 1'b0;
+      key_valid[key_id] = 1'b0;
+      retired[key_id] = 1'b1;
+      contained[key_id] = 1'b0;
+      failfast_logged[key_id] = 1'b0;
+    endfunction
+
+    function void load_integrity_key(bit [BlockWidth-1:0] ki);
+      integrity_key = ki;
+      hash_key = aes_encrypt(1'b0, KeyWidth'(ki), '0);
+      integrity_key_valid = 1'b1;
+    endfunction
+
+    function void page_init(addr_t addr);
+      addr_t page;
+      int mode;
+      key_id_t key_id;
+      line_idx_t line;
+      page = addr & ~addr_t'(4095);
+      page_entry(page, mode, key_id);
+      for (int k = 0; k < 64; k++) begin
+        line = line_idx_t'((page >> 6) + k);
+        written.delete(line);
+        line_bad.delete(line);
+        history.delete(line);
+        if (region_of(page) == RegionTable) begin
+          table_lines[line] = '0;
+          table_bad.delete(line);
+        end else begin
+          start_history(line, '0, '1);
+        end
+      end
+    endfunction
+
+    function void table_write(addr_t addr, bit [63:0] data, bit [7:0] mask);
+      line_idx_t line;
+      int base;
+      line = line_idx_t'(addr >> 6);
+      base = int'(addr % 64) & ~7;
+      for (int b = 0; b < 8; b++) begin
+        if (mask[b]) table_lines[line][8*(base+b)+:8] = data[8*b+:8];
+      end
+    endfunction
+
+    function bit [63:0] table_read(addr_t addr);
+      bit [63:0] value;
+      addr_t base;
+      base = addr & ~addr_t'(7);
+      for (int b = 0; b < 8; b++) begin
+        value[8*b+:8] = table_byte(base + b);
+      end
+      return value;
+    endfunction
+
+    // value histories
+    function void start_history(line_idx_t line, line_t data, lanes_t known);
+      version_t version;
+      history[line] = new();
+      version.data = data;
+      version.known = known;
+      version.accept = Before;
+      version.complete = Before;
+      history[line].versions.push_back(version);
+    endfunction
+
+    // a line seen for the first time holds what memory holds, as the user sees it
+    function ang_line_history history_of(line_idx_t line);
+      addr_t addr;
+      int mode;
+      key_id_t key_id;
+      if (!history.exists(line)) begin
+        addr = addr_t'(line) << 6;
+        case (region_of(addr))
+          RegionBypass: start_history(line, image.peek(line), '1);
+          RegionProtected: begin
+            page_entry(addr, mode, key_id);
+            if (mode == ModeXts && key_valid[key_id]) begin
+              start_history(line, xts_decrypt(key_id, line, image.peek(line)), '1);
+            end else begin
+              start_history(line, '0, '0);
+            end
+          end
+          default: start_history(line, '0, '0);
+        endcase
+      end
+      return history[line];
+    endfunction
+
+    function version_t latest(line_idx_t line);
+      ang_line_history lines;
+      lines = history_of(line);
+      return lines.versions[lines.versions.size()-1];
+    endfunction
+
+    // after the memory image was changed behind the engine
+    function void resync_line(line_idx_t line);
+      addr_t addr;
+      int mode;
+      key_id_t key_id;
+      line_t stored;
+      addr = addr_t'(line) << 6;
+      stored = image.peek(line);
+      case (region_of(addr))
+        RegionTable: begin
+          if (table_tag(line, stored) == stored_mac(addr)) begin
+            table_bad.delete(line);
+            table_lines[line] = stored;
+          end else begin
+            table_bad[line] = 1'b1;
+          end
+        end
+        RegionProtected: begin
+          page_entry(addr, mode, key_id);
+          history.delete(line);
+          if (mode == ModeWriteOnce) begin
+            if (write_once_tag(line, stored) == stored_mac(addr)) begin
+              line_bad.delete(line);
+              start_history(line, xts_decrypt(key_id, line, stored), '1);
+            end else begin
+              line_bad[line] = 1'b1;
+              start_history(line, '0, '0);
+            end
+            if (stored_written(addr)) written[line] = 1'b1;
+            else written.delete(line);
+          end else if (mode == ModeXts) begin
+            start_history(line, xts_decrypt(key_id, line, stored), '1);
+          end
+        end
+        default: begin
+          history.delete(line);
+        end
+      endcase
+    endfunction
+
+    function void expect_log(int err_type, bit cause_write, bit key_known, key_id_t key_id,
+                             addr_t addr);
+      log_entry_t entry;
+      entry.err_type = err_type;
+      entry.cause_write = cause_write;
+      entry.key_valid = key_known;
+      entry.key_id = key_known ? key_id : '0;
+      entry.addr = addr & ~addr_t'(63);
+      if (log_fill >= ErrLogDepth) begin
+        overflow_count++;
+        return;
+      end
+      log_fill++;
+      log_expected.push_back(entry);
+    endfunction
+
+    // the test has popped every entry
+    function void log_emptied();
+      log_expected.delete();
+      log_fill = 0;
+    endfunction
+
+    // reads still to be answered with an error, counted by the memory model
+    function bit take_read_error(line_idx_t line);
+      if (read_error.exists(line)) return 1'b1;
+      if (read_error_budget.exists(line) && read_error_budget[line] > 0) begin
+        read_error_budget[line]--;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function int read_errors_left(line_idx_t line);
+      if (read_error.exists(line)) return 1 << 30;
+      return read_error_budget.exists(line) ? read_error_budget[line] : 0;
+    endfunction
+
+    // first refusal that applies to a line operation, 0 if none
+    function int refusal(addr_t addr, bit is_write, output key_id_t key_id,
+                         output bit key_known, output int mode);
+      bit [7:0] flags;
+      bit [7:0] modes;
+      key_known = 1'b0;
+      key_id = '0;
+      mode = 0;
+      if (!table_line_ok(page_entry_addr(addr))) return ErrTableWalk;
+      page_entry(addr, mode, key_id);
+      key_known = 1'b1;
+      if (!table_line_ok(policy_addr(key_id))) return ErrTableWalk;
+      flags = table_byte(policy_addr(key_id));
+      modes = table_byte(policy_addr(key_id) + 1);
+      if (!flags[0]) return ErrPolicyDisabled;
+      if (!modes[mode]) return ErrModeDenied;
+      if (!tree_build && (mode == ModeBypass || mode == ModeCounter)) return ErrModeDenied;
+      if (contained[key_id]) return ErrContained;
+      if (mode != ModeBypass && !key_valid[key_id]) return ErrKeyInvalid;
+      if (mode != ModeBypass && flags[2] && !key256[key_id]) return ErrKeySize;
+      if (is_write && mode == ModeWriteOnce && written.exists(line_idx_t'(addr >> 6))) begin
+        return ErrWriteOnce;
+      end
+      return 0;
+    endfunction
+
+    function bit poison_of(int err_type);
+      return err_type inside {ErrDataMac, ErrTree, ErrDataRead, ErrMetaRead, ErrContained,
+                              ErrKeyInvalid, ErrTableWalk};
+    endfunction
+
+    // failure of one protected line operation, with its log entry and side effects
+    function void fail_op(ref line_op_t op, input int err_type, input bit is_write,
+                          input key_id_t key_id, input bit key_known);
+      bit [7:0] flags;
+      op.resp = RespSlvErr;
+      op.poison = is_write ? 1'b0 : poison_of(err_type);
+      op.zero_data = 1'b1;
+      op.err_type = err_type;
+      if (err_type == ErrContained || err_type == ErrKeyInvalid) begin
+        failfast_count++;
+        if (!failfast_logged[key_id]) begin
+          failfast_logged[key_id] = 1'b1;
+          expect_log(err_type, is_write, 1'b1, key_id, addr_t'(op.line) << 6);
+        end
+      end else begin
+        expect_log(err_type, is_write, key_known, key_id, addr_t'(op.line) << 6);
+      end
+      if (key_known && is_write && err_type inside {ErrTree, ErrMetaRead}) begin
+        if (!contained[key_id]) begin
+          contained[key_id] = 1'b1;
+          failfast_logged[key_id] = 1'b0;
+        end
+      end else if (key_known && (err_type == ErrDataMac ||
+                                 (!is_write && err_type inside {ErrTree, ErrMetaRead}))) begin
+        flags = table_byte(policy_addr(key_id));
+        if (flags[1] && !contained[key_id]) begin
+          contained[key_id] = 1'b1;
+          failfast_logged[key_id] = 1'b0;
+        end
+      end
+    endfunction
+
+    // split a burst into line operations and predict every outcome, at its
+    // address handshake
+    function void predict(ang_axi_txn txn, longint now);
+      addr_t beat_addr;
+      lanes_t lanes;
+      line_idx_t line;
+      line_op_t op;
+      int err_type;
+      int mode;
+      key_id_t key_id;
+      bit key_known;
+      bit any_failed;
+      bit any_error_line;
+      version_t base;
+      version_t next;
+      ang_line_history lines;
+      line_idx_t mac_line;
+
+      txn.accept_time = now;
+      txn.predicted = 1'b1;
+      txn.ops.delete();
+      txn.beat_op.delete();
+      txn.beat_lane.delete();
+      txn.decerr = burst_refused(txn.addr, txn.len, txn.size, txn.burst);
+      txn.region = txn.decerr ? RegionBypass : region_of(txn.addr);
+      txn.bypass = !txn.decerr && txn.region == RegionBypass;
+
+      // line operations, one per run of beats in one line
+      for (int beat = 0; beat < txn.beats(); beat++) begin
+        beat_addr = beat_address(txn.addr, txn.len, txn.size, txn.burst, beat);
+        lanes = beat_lanes(beat_addr, txn.size);
+        line = line_idx_t'(beat_addr >> 6);
+        if (beat == 0 || line != txn.ops[txn.ops.size()-1].line) begin
+          op = '{line: line, first_beat: beat, beats: 0, data: '0, mask: '0,
+                 region: txn.region, bypass: txn.bypass, decerr: txn.decerr,
+                 resp: RespOkay, poison: 1'b0, zero_data: 1'b0, err_type: 0, version: -1,
+                 either: 1'b0};
+          txn.ops.push_back(op);
+        end
+        txn.ops[txn.ops.size()-1].beats++;
+        if (txn.write) begin
+          txn.ops[txn.ops.size()-1].data = merge_bytes(txn.ops[txn.ops.size()-1].data,
+                                                       txn.wdata[beat], txn.wstrb[beat] & lanes);
+          txn.ops[txn.ops.size()-1].mask |= txn.wstrb[beat] & lanes;
+        end
+        txn.beat_op.push_back(txn.ops.size() - 1);
+        txn.beat_lane.push_back(lanes);
+      end
+
+      any_failed = 1'b0;
+      any_error_line = 1'b0;
+      foreach (txn.ops[i]) begin
+        if (txn.decerr) begin
+          txn.ops[i].resp = RespDecErr;
+          txn.ops[i].zero_data = 1'b1;
+          continue;
+        end
+
+        if (txn.bypass) begin
+          if (txn.write ? write_error.exists(txn.ops[i].line) : read_error.exists(txn.ops[i].line))
+          begin
+            txn.ops[i].resp = RespSlvErr;
+            any_error_line = 1'b1;
+          end else begin
+            txn.ops[i].resp = txn.lock ? RespExOkay : RespOkay;
+          end
+          if (txn.write && !write_error.exists(txn.ops[i].line)) begin
+            add_version(txn.ops[i], now);
+          end
+          continue;
+        end
+
+        if (txn.region != RegionProtected || !enable) begin
+          txn.ops[i].resp = RespSlvErr;
+          any_failed = 1'b1;
+          continue;
+        end
+
+        // protected line operation
+        err_type = refusal(addr_t'(txn.ops[i].line) << 6, txn.write, key_id, key_known, mode);
+        if (err_type == 0 && !txn.write && read_errors_left(txn.ops[i].line) > 0) begin
+          err_type = ErrDataRead;
+        end
+        // a failed MAC-line fetch is retried once
+        if (err_type == 0 && !txn.write && mode == ModeWriteOnce) begin
+          mac_line = line_idx_t'(mac_line_addr(addr_t'(txn.ops[i].line) << 6) >> 6);
+          if (read_errors_left(mac_line) >= 2) err_type = ErrMetaRead;
+          else if (read_errors_left(mac_line) == 1) retry_count++;
+        end
+        if (err_type == 0 && mode == ModeWriteOnce && line_bad.exists(txn.ops[i].line) &&
+            !(txn.write && txn.ops[i].mask == '1)) begin
+          err_type = ErrDataMac;
+        end
+        if (err_type != 0) begin
+          fail_op(txn.ops[i], err_type, txn.write, key_id, key_known);
+          any_failed = 1'b1;
+          continue;
+        end
+        // a request racing the retirement of its key may fail fast instead
+        if (retiring[key_id]) begin
+          txn.ops[i].either = 1'b1;
+          txn.either = 1'b1;
+        end
+        if (!txn.write && either_read.exists(txn.ops[i].line)) begin
+          either_read.delete(txn.ops[i].line);
+          txn.ops[i].either = 1'b1;
+        end
+        // A write that gets an error B has been sent, so it stays in the
+        // history. A write-once line counts as written only after an OKAY B.
+        if (txn.write && txn.ops[i].mask != '0 && write_error.exists(txn.ops[i].line)) begin
+          expect_log(ErrDataWrite, 1'b1, 1'b1, key_id, addr_t'(txn.ops[i].line) << 6);
+          any_failed = 1'b1;
+          add_version(txn.ops[i], now);
+          continue;
+        end
+        if (txn.write && txn.ops[i].mask != '0) begin
+          if (mode == ModeWriteOnce) written[txn.ops[i].line] = 1'b1;
+          add_version(txn.ops[i], now);
+        end
+      end
+
+      if (txn.write) begin
+        if (txn.decerr) txn.exp_bresp = RespDecErr;
+        else if (txn.bypass) txn.exp_bresp = any_error_line ? RespSlvErr
+                                                             : (txn.lock ? RespExOkay : RespOkay);
+        else txn.exp_bresp = any_failed ? RespSlvErr : RespOkay;
+      end
+    endfunction
+
+    function void add_version(ref line_op_t op, input longint now);
+      ang_line_history lines;
+      version_t base;
+      version_t next;
+      lines = history_of(op.line);
+      base = lines.versions[lines.versions.size()-1];
+      next.data = merge_bytes(base.data, op.data, op.mask);
+      next.known = base.known | op.mask;
+      next.accept = now;
+      next.complete = Never;
+      lines.versions.push_back(next);
+      op.version = lines.versions.size() - 1;
+    endfunction
+
+    // the write's B was sent
+    function void write_done(ang_axi_txn txn, longint now);
+      ang_line_history lines;
+      foreach (txn.ops[i]) begin
+        if (txn.ops[i].version >= 0 && history.exists(txn.ops[i].line)) begin
+          lines = history[txn.ops[i].line];
+          lines.versions[txn.ops[i].version].complete = now;
+          if (txn.ops[i].either && txn.bresp == RespSlvErr) begin
+            for (int v = txn.ops[i].version; v < lines.versions.size(); v++) begin
+              lines.versions[v].known = '0;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Some version that the line held between the read's acceptance and this
+    // beat must match. A version is out once a later write completed before
+    // the read was accepted, and a version accepted after the beat is not yet
+    // in effect.
+    function bit window_match(line_idx_t line, line_t data, lanes_t lanes, longint read_accept,
+                              longint now, output line_t expected);
+      ang_line_history lines;
+      line_t bits;
+      bit superseded;
+      lines = history_of(line);
+      superseded = 1'b0;
+      expected = lines.versions[lines.versions.size()-1].data;
+      for (int i = lines.versions.size() - 1; i >= 0; i--) begin
+        if (!superseded && lines.versions[i].accept <= now) begin
+          bits = expand_lanes(lanes & lines.versions[i].known);
+          if (((data ^ lines.versions[i].data) & bits) == '0) return 1'b1;
+          expected = lines.versions[i].data;
+        end
+        if (lines.versions[i].complete < read_accept) superseded = 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // returns an empty string when the beat is as expected
+    function string check_read_beat(ang_axi_txn txn, int beat, line_t data, bit [1:0] resp,
+                                    bit user, longint now);
+      line_op_t op;
+      lanes_t lanes;
+      line_t expected;
+      op = txn.ops[txn.beat_op[beat]];
+      lanes = txn.beat_lane[beat];
+      if (op.either && resp == RespSlvErr && user && data == '0) return "";
+      if (resp != op.resp) begin
+        return $sformatf("beat %0d line %0h: response %0d, expected %0d (error type %0d)", beat,
+                         op.line, resp, op.resp, op.err_type);
+      end
+      if (user != op.poison) begin
+        return $sformatf("beat %0d line %0h: poison %0d, expected %0d", beat, op.line, user,
+                         op.poison);
+      end
+      if (op.zero_data) begin
+        if (data != '0) return $sformatf("beat %0d line %0h: failed line returned data", beat,
+                                         op.line);
+        return "";
+      end
+      if (op.bypass && resp != RespSlvErr) begin
+        if (!window_match(op.line, data, lanes, txn.accept_time, now, expected)) begin
+          return $sformatf("beat %0d line %0h: bypass data %0h, expected %0h on lanes %0h", beat,
+                           op.line, data & expand_lanes(lanes), expected & expand_lanes(lanes),
+                           lanes);
+        end
+        return "";
+      end
+      if (!op.bypass && op.region == RegionProtected && resp == RespOkay) begin
+        if (!window_match(op.line, data, '1, txn.accept_time, now, expected)) begin
+          return $sformatf("beat %0d line %0h: data %0h, expected %0h", beat, op.line, data,
+                           expected);
+        end
+      end
+      return "";
+    endfunction
+
+    // memory must hold what the model predicts, checked while the engine is idle
+    function int check_image(int report_limit);
+      int errors;
+      addr_t addr;
+      int mode;
+      key_id_t key_id;
+      version_t last;
+      line_t stored;
+      line_t expected;
+      errors = 0;
+      foreach (history[line]) begin
+        addr = addr_t'(line) << 6;
+        last = latest(line);
+        stored = image.peek(line);
+        case (region_of(addr))
+          RegionBypass: begin
+            expected = last.data;
+            if (((stored ^ expected) & expand_lanes(last.known)) != '0) begin
+              errors++;
+              if (errors <= report_limit) begin
+                $display("image: bypass line %0h holds %0h, expected %0h", line, stored, expected);
+              end
+            end
+          end
+          RegionProtected: begin
+            page_entry(addr, mode, key_id);
+            if (last.known != '1 || !key_valid[key_id] || line_bad.exists(line)) continue;
+            if (mode != ModeXts && mode != ModeWriteOnce) continue;
+            expected = xts_encrypt(key_id, line, last.data);
+            if (stored != expected) begin
+              errors++;
+              if (errors <= report_limit) begin
+                $display("image: line %0h holds %0h, expected ciphertext %0h", line, stored,
+                         expected);
+              end
+            end else if (mode == ModeWriteOnce) begin
+              if (stored_mac(addr) != write_once_tag(line, stored)) begin
+                errors++;
+                if (errors <= report_limit) begin
+                  $display("image: mac of write-once line %0h is %0h, expected %0h", line,
+                           stored_mac(addr), write_once_tag(line, stored));
+                end
+              end
+              if (stored_written(addr) != written.exists(line)) begin
+                errors++;
+                if (errors <= report_limit) begin
+                  $display("image: written flag of line %0h is %0d, expected %0d", line,
+                           stored_written(addr), written.exists(line));
+                end
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+      foreach (table_lines[line]) begin
+        addr = addr_t'(line) << 6;
+        if (table_bad.exists(line)) continue;
+        stored = image.peek(line);
+        if (stored != table_lines[line] || stored_mac(addr) != table_tag(line, stored)) begin
+          errors++;
+          if (errors <= report_limit) begin
+            $display("image: table line %0h holds %0h mac %0h, expected %0h mac %0h", line, stored,
+                     stored_mac(addr), table_lines[line], table_tag(line, table_lines[line]));
+          end
+        end
+      end
+      return errors;
+    endfunction
+  endclass
+
+endpackage

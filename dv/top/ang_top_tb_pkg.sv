@@ -1,0 +1,2298 @@
+package ang_top_tb_pkg;
+
+  import ang_pkg::*;
+  import ang_crypto_pkg::*;
+  import ang_ref_pkg::*;
+
+  typedef virtual ang_tb_axi_if axi_vif_t;
+  typedef virtual ang_tb_apb_if apb_vif_t;
+  typedef virtual ang_tb_ctl_if ctl_vif_t;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  class ang_report;
+    int errors;
+    string first;
+    int limit = 30;
+
+    function void fail(string message);
+      errors++;
+      if (first == "") first = message;
+      if (errors <= limit) $display("ERROR: %s", message);
+    endfunction
+  endclass
+
+  class ang_txn_queue;
+    ang_axi_txn items[$];
+  endclass
+
+  // one request at the memory model
+  class ang_ddr_req;
+    bit [TbIdWidth-1:0] id;
+    addr_t addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    bit lock;
+    bit [3:0] cache;
+    bit [2:0] prot;
+    bit [3:0] qos;
+    int tag;
+    longint accept;
+    longint ready;
+    int beat;
+    line_t data[$];
+    lanes_t strb[$];
+    bit [1:0] resp[$];
+    ang_axi_txn origin;
+
+    function int beats();
+      return int'(len) + 1;
+    endfunction
+  endclass
+
+  // memory controller behind m_axi
+  class ang_ddr_model;
+    axi_vif_t vif;
+    ang_mem_image image;
+    ang_ref_model model;
+    ang_report report;
+    int sid_width;
+
+    int latency = 60;
+    int jitter;
+    int ar_ready_percent = 100;
+    int aw_ready_percent = 100;
+    int w_ready_percent = 100;
+    int r_valid_percent = 100;
+    int b_valid_percent = 100;
+
+    ang_axi_txn expect_ar[$];
+    ang_axi_txn expect_aw[$];
+    ang_ddr_req arrived_ar[$];
+    ang_ddr_req arrived_aw[$];
+    ang_ddr_req reads[$];
+    ang_ddr_req r_current;
+    bit r_presenting;
+    ang_ddr_req writes[$];
+    line_t w_data[$];
+    lanes_t w_strb[$];
+    bit w_last[$];
+    longint w_time[$];
+    ang_ddr_req b_waiting[$];
+    ang_ddr_req b_current;
+    bit ar_busy_id[int];
+    bit aw_busy_id[int];
+    int ar_count[4];
+    int aw_count[4];
+
+    function new(axi_vif_t vif, ang_mem_image image, ang_ref_model model, ang_report report,
+                 int sid_width);
+      this.vif = vif;
+      this.image = image;
+      this.model = model;
+      this.report = report;
+      this.sid_width = sid_width;
+    endfunction
+
+    function void clear();
+      expect_ar.delete();
+      expect_aw.delete();
+      arrived_ar.delete();
+      arrived_aw.delete();
+      reads.delete();
+      r_current = null;
+      r_presenting = 1'b0;
+      writes.delete();
+      w_data.delete();
+      w_strb.delete();
+      w_last.delete();
+      w_time.delete();
+      b_waiting.delete();
+      b_current = null;
+      ar_busy_id.delete();
+      aw_busy_id.delete();
+    endfunction
+
+    function void set_ideal();
+      latency = 60;
+      jitter = 0;
+      ar_ready_percent = 100;
+      aw_ready_percent = 100;
+      w_ready_percent = 100;
+      r_valid_percent = 100;
+      b_valid_percent = 100;
+    endfunction
+
+    function void set_stress();
+      latency = 20;
+      jitter = 40;
+      ar_ready_percent = 70;
+      aw_ready_percent = 70;
+      w_ready_percent = 75;
+      r_valid_percent = 80;
+      b_valid_percent = 80;
+    endfunction
+
+    function bit idle();
+      return arrived_ar.size() == 0 && arrived_aw.size() == 0 && reads.size() == 0 &&
+             r_current == null && writes.size() == 0 &&
+             b_waiting.size() == 0 && b_current == null && w_data.size() == 0;
+    endfunction
+
+    function ang_ddr_req capture(bit write);
+      ang_ddr_req req;
+      req = new();
+      if (write) begin
+        req.id = vif.awid;
+        req.addr = vif.awaddr;
+        req.len = vif.awlen;
+        req.size = vif.awsize;
+        req.burst = vif.awburst;
+        req.lock = vif.awlock;
+        req.cache = vif.awcache;
+        req.prot = vif.awprot;
+        req.qos = vif.awqos;
+      end else begin
+        req.id = vif.arid;
+        req.addr = vif.araddr;
+        req.len = vif.arlen;
+        req.size = vif.arsize;
+        req.burst = vif.arburst;
+        req.lock = vif.arlock;
+        req.cache = vif.arcache;
+        req.prot = vif.arprot;
+        req.qos = vif.arqos;
+      end
+      req.tag = int'((req.id >> sid_width) & 3);
+      return req;
+    endfunction
+
+    function void check_request(ang_ddr_req req, bit write);
+      string channel;
+      ang_axi_txn expected;
+      region_e region;
+      channel = write ? "AW" : "AR";
+      if (req.tag == 0) begin
+        if (write ? expect_aw.size() == 0 : expect_ar.size() == 0) begin
+          report.fail($sformatf("m_axi %s: bypass request id %0h addr %0h that was never accepted",
+                                channel, req.id, req.addr));
+          return;
+        end
+        expected = write ? expect_aw.pop_front() : expect_ar.pop_front();
+        req.origin = expected;
+        if (req.id != expected.id || req.addr != expected.addr || req.len != expected.len ||
+            req.size != expected.size || req.burst != expected.burst ||
+            req.lock != expected.lock || req.cache != expected.cache ||
+            req.prot != expected.prot || req.qos != expected.qos) begin
+          report.fail($sformatf("m_axi %s: bypass request id %0h addr %0h len %0d size %0d burst %0d differs from %s",
+                                channel, req.id, req.addr, req.len, req.size, req.burst,
+                                expected.describe()));
+        end
+        return;
+      end
+      if (req.len != 0 || req.size != 6 || req.burst != BurstIncr || req.lock != 0 ||
+          req.cache != 4'b0011 || req.prot != 0 || req.qos != 0 || req.addr[5:0] != 0) begin
+        report.fail($sformatf("m_axi %s: engine request id %0h addr %0h len %0d size %0d burst %0d lock %0d cache %0h prot %0h qos %0h",
+                              channel, req.id, req.addr, req.len, req.size, req.burst, req.lock,
+                              req.cache, req.prot, req.qos));
+      end
+      region = model.region_of(req.addr);
+      if (req.tag == 2 ? region != RegionMeta
+                       : !(region inside {RegionProtected, RegionTable})) begin
+        report.fail($sformatf("m_axi %s: class %0d request to %0h in the %s region", channel,
+                              req.tag, req.addr, region_name(region)));
+      end
+      if (write ? aw_busy_id.exists(req.id) : ar_busy_id.exists(req.id)) begin
+        report.fail($sformatf("m_axi %s: engine id %0h reused while outstanding", channel,
+                              req.id));
+      end
+      if (write) aw_busy_id[req.id] = 1'b1;
+      else ar_busy_id[req.id] = 1'b1;
+    endfunction
+
+    // W beats are matched to AWs in AW order
+    function void match_writes(longint now);
+      ang_ddr_req req;
+      longint last;
+      while (writes.size() > 0 && w_data.size() >= writes[0].beats() - writes[0].data.size()) begin
+        req = writes.pop_front();
+        last = now;
+        while (req.data.size() < req.beats()) begin
+          if (w_last.pop_front() != (req.data.size() == req.beats() - 1)) begin
+            report.fail($sformatf("m_axi W: wlast wrong on beat %0d of write id %0h addr %0h",
+                                  req.data.size(), req.id, req.addr));
+          end
+          last = w_time.pop_front();
+          req.strb.push_back(w_strb.pop_front());
+          req.data.push_back(w_data.pop_front());
+        end
+        check_write_beats(req);
+        req.ready = (last > req.accept ? last : req.accept) + latency;
+        if (jitter > 0) req.ready += $urandom_range(jitter, 0);
+        b_waiting.push_back(req);
+      end
+    endfunction
+
+    function void check_write_beats(ang_ddr_req req);
+      if (req.tag == 0 && req.origin != null) begin
+        for (int beat = 0; beat < req.beats(); beat++) begin
+          if (req.data[beat] != req.origin.wdata[beat] ||
+              req.strb[beat] != req.origin.wstrb[beat]) begin
+            report.fail($sformatf("m_axi W: beat %0d of bypass write %s was changed", beat,
+                                  req.origin.describe()));
+            break;
+          end
+        end
+      end else if (req.tag == 1 || req.tag == 3) begin
+        if (req.strb[0] != '1) begin
+          report.fail($sformatf("m_axi W: data line write to %0h with strobes %0h", req.addr,
+                                req.strb[0]));
+        end
+      end
+    endfunction
+
+    // memory takes a write just before its B is presented
+    function void commit_write(ang_ddr_req req);
+      addr_t beat_addr;
+      line_idx_t line;
+      bit failed;
+      failed = 1'b0;
+      for (int beat = 0; beat < req.beats(); beat++) begin
+        beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
+        if (model.write_error.exists(line_idx_t'(beat_addr >> 6))) failed = 1'b1;
+      end
+      req.resp.delete();
+      req.resp.push_back(failed ? RespSlvErr : (req.lock ? RespExOkay : RespOkay));
+      if (failed) return;
+      for (int beat = 0; beat < req.beats(); beat++) begin
+        beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
+        line = line_idx_t'(beat_addr >> 6);
+        image.write(line, req.data[beat], req.strb[beat] & beat_lanes(beat_addr, req.size));
+      end
+    endfunction
+
+    function void sample_read(ang_ddr_req req);
+      addr_t beat_addr;
+      line_idx_t line;
+      req.data.delete();
+      req.resp.delete();
+      for (int beat = 0; beat < req.beats(); beat++) begin
+        beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
+        line = line_idx_t'(beat_addr >> 6);
+        req.data.push_back(image.peek(line));
+        req.resp.push_back(model.take_read_error(line) ? RespSlvErr
+                                                       : (req.lock ? RespExOkay : RespOkay));
+      end
+    endfunction
+
+    // oldest of each ID first, then the earliest ready time
+    function int pick(ref ang_ddr_req queue[$], input longint now);
+      bit seen[int];
+      int best;
+      best = -1;
+      foreach (queue[i]) begin
+        if (seen.exists(queue[i].id)) continue;
+        seen[queue[i].id] = 1'b1;
+        if (queue[i].ready <= now + 1 && (best < 0 || queue[i].ready < queue[best].ready)) begin
+          best = i;
+        end
+      end
+      return best;
+    endfunction
+
+    task run();
+      ang_ddr_req req;
+      longint now;
+      int index;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          clear();
+          vif.arready <= 1'b0;
+          vif.awready <= 1'b0;
+          vif.wready <= 1'b0;
+          vif.rvalid <= 1'b0;
+          vif.bvalid <= 1'b0;
+          continue;
+        end
+        now = vif.cycle;
+
+        // Requests are checked one edge after their handshake, because a
+        // bypass request can pass the port in the cycle that the initiator
+        // side records it.
+        while (arrived_ar.size() > 0) begin
+          req = arrived_ar.pop_front();
+          check_request(req, 1'b0);
+          reads.push_back(req);
+        end
+        while (arrived_aw.size() > 0) begin
+          req = arrived_aw.pop_front();
+          check_request(req, 1'b1);
+          writes.push_back(req);
+        end
+
+        // handshakes of this edge
+        if (vif.arvalid && vif.arready) begin
+          req = capture(1'b0);
+          req.accept = now;
+          req.ready = now + latency + (jitter > 0 ? $urandom_range(jitter, 0) : 0);
+          ar_count[req.tag]++;
+          arrived_ar.push_back(req);
+        end
+        if (vif.awvalid && vif.awready) begin
+          req = capture(1'b1);
+          req.accept = now;
+          aw_count[req.tag]++;
+          arrived_aw.push_back(req);
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_data.push_back(vif.wdata);
+          w_strb.push_back(vif.wstrb);
+          w_last.push_back(vif.wlast);
+          w_time.push_back(now);
+        end
+        if (vif.rvalid && vif.rready) begin
+          r_presenting = 1'b0;
+          r_current.beat++;
+          if (r_current.beat == r_current.beats()) begin
+            if (r_current.tag != 0) ar_busy_id.delete(r_current.id);
+            r_current = null;
+          end
+        end
+        if (vif.bvalid && vif.bready) begin
+          if (b_current.tag != 0) aw_busy_id.delete(b_current.id);
+          b_current = null;
+        end
+        match_writes(now);
+
+        // next cycle
+        vif.arready <= chance(ar_ready_percent);
+        vif.awready <= chance(aw_ready_percent);
+        vif.wready <= chance(w_ready_percent);
+
+        if (r_current == null) begin
+          index = pick(reads, now);
+          if (index >= 0) begin
+            r_current = reads[index];
+            reads.delete(index);
+            sample_read(r_current);
+          end
+        end
+        if (r_current != null && !r_presenting && chance(r_valid_percent)) begin
+          r_presenting = 1'b1;
+          vif.rid <= r_current.id;
+          vif.rdata <= r_current.data[r_current.beat];
+          vif.rresp <= r_current.resp[r_current.beat];
+          vif.rlast <= r_current.beat == r_current.beats() - 1;
+        end
+        vif.rvalid <= r_presenting;
+
+        if (b_current == null) begin
+          index = pick(b_waiting, now);
+          if (index >= 0 && chance(b_valid_percent)) begin
+            b_current = b_waiting[index];
+            b_waiting.delete(index);
+            commit_write(b_current);
+            vif.bid <= b_current.id;
+            vif.bresp <= b_current.resp[0];
+          end
+        end
+        vif.bvalid <= b_current != null;
+      end
+    endtask
+  endclass
+
+  // the subordinate port, shared by every initiator
+  class ang_initiator_port;
+    axi_vif_t vif;
+    ang_ref_model model;
+    ang_ddr_model ddr;
+    ang_report report;
+
+    int ar_gap_percent;
+    int aw_gap_percent;
+    int w_gap_percent;
+    int r_ready_percent = 100;
+    int b_ready_percent = 100;
+
+    ang_axi_txn ar_queue[$];
+    ang_axi_txn aw_queue[$];
+    ang_axi_txn ar_current;
+    ang_axi_txn aw_current;
+    ang_axi_txn w_queue[$];
+    int w_beat;
+    bit w_presenting;
+    ang_txn_queue reads[int];
+    ang_txn_queue writes[int];
+    ang_axi_txn release_with;
+    ang_axi_txn release_write;
+    longint release_cycle;
+    int reads_outstanding;
+    int writes_outstanding;
+    longint last_progress;
+
+    // measurements
+    longint first_r;
+    longint last_r;
+    int r_beats;
+    longint first_w;
+    longint last_w;
+    int w_beats;
+    int completed;
+
+    function new(axi_vif_t vif, ang_ref_model model, ang_ddr_model ddr, ang_report report);
+      this.vif = vif;
+      this.model = model;
+      this.ddr = ddr;
+      this.report = report;
+    endfunction
+
+    function void clear();
+      ar_queue.delete();
+      aw_queue.delete();
+      ar_current = null;
+      aw_current = null;
+      w_queue.delete();
+      w_beat = 0;
+      w_presenting = 1'b0;
+      reads.delete();
+      writes.delete();
+      reads_outstanding = 0;
+      writes_outstanding = 0;
+    endfunction
+
+    function void clear_measurements();
+      first_r = -1;
+      last_r = -1;
+      r_beats = 0;
+      first_w = -1;
+      last_w = -1;
+      w_beats = 0;
+    endfunction
+
+    function void set_ideal();
+      ar_gap_percent = 0;
+      aw_gap_percent = 0;
+      w_gap_percent = 0;
+      r_ready_percent = 100;
+      b_ready_percent = 100;
+    endfunction
+
+    function void set_stress();
+      ar_gap_percent = 30;
+      aw_gap_percent = 30;
+      w_gap_percent = 25;
+      r_ready_percent = 80;
+      b_ready_percent = 80;
+    endfunction
+
+    function int pending();
+      return ar_queue.size() + aw_queue.size() + (ar_current != null) + (aw_current != null) +
+             reads_outstanding + writes_outstanding;
+    endfunction
+
+    // a stall is counted from the first request pending
+    function void push(ang_axi_txn txn);
+      if (pending() == 0) last_progress = vif.cycle;
+      if (txn.write) aw_queue.push_back(txn);
+      else ar_queue.push_back(txn);
+    endfunction
+
+    function void accept(ang_axi_txn txn, longint now);
+      model.predict(txn, now);
+      if (txn.write) begin
+        if (txn.bypass) ddr.expect_aw.push_back(txn);
+        if (!writes.exists(txn.id)) writes[txn.id] = new();
+        writes[txn.id].items.push_back(txn);
+        w_queue.push_back(txn);
+        writes_outstanding++;
+      end else begin
+        if (txn.bypass) ddr.expect_ar.push_back(txn);
+        if (!reads.exists(txn.id)) reads[txn.id] = new();
+        reads[txn.id].items.push_back(txn);
+        reads_outstanding++;
+      end
+      last_progress = now;
+    endfunction
+
+    function void take_r(longint now);
+      ang_axi_txn txn;
+      int beat;
+      string message;
+      if (!reads.exists(vif.rid) || reads[vif.rid].items.size() == 0) begin
+        report.fail($sformatf("s_axi R: beat for id %0h with no read outstanding", vif.rid));
+        return;
+      end
+      txn = reads[vif.rid].items[0];
+      beat = txn.beats_done;
+      if (beat == 0) txn.first_data_time = now;
+      message = model.check_read_beat(txn, beat, vif.rdata, vif.rresp, vif.ruser, now);
+      if (message != "") report.fail($sformatf("%s at cycle %0d: %s", txn.describe(), now,
+                                               message));
+      if (vif.rlast != (beat == txn.beats() - 1)) begin
+        report.fail($sformatf("%s: rlast %0d on beat %0d", txn.describe(), vif.rlast, beat));
+      end
+      txn.rdata.push_back(vif.rdata);
+      txn.rresp.push_back(vif.rresp);
+      txn.ruser.push_back(vif.ruser);
+      txn.beats_done++;
+      if (first_r < 0) first_r = now;
+      last_r = now;
+      r_beats++;
+      if (txn.beats_done == txn.beats() || vif.rlast) begin
+        txn.done_time = now;
+        void'(reads[vif.rid].items.pop_front());
+        reads_outstanding--;
+        completed++;
+      end
+    endfunction
+
+    function void take_b(longint now);
+      ang_axi_txn txn;
+      if (!writes.exists(vif.bid) || writes[vif.bid].items.size() == 0) begin
+        report.fail($sformatf("s_axi B: response for id %0h with no write outstanding", vif.bid));
+        return;
+      end
+      txn = writes[vif.bid].items.pop_front();
+      if (txn.beats_done != txn.beats()) begin
+        report.fail($sformatf("%s: B before all W beats were accepted", txn.describe()));
+      end
+      txn.bresp = vif.bresp;
+      if (vif.bresp != txn.exp_bresp && !(txn.either && vif.bresp == RespSlvErr)) begin
+        report.fail($sformatf("%s at cycle %0d: bresp %0d, expected %0d", txn.describe(), now,
+                              vif.bresp, txn.exp_bresp));
+      end
+      txn.done_time = now;
+      model.write_done(txn, now);
+      writes_outstanding--;
+      completed++;
+    endfunction
+
+    task run();
+      longint now;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          clear();
+          // a read presented in the same edge that releases reset
+          if (release_with != null && vif.cycle == release_cycle) begin
+            ar_current = release_with;
+            release_with = null;
+            drive_ar(ar_current);
+          end
+          if (release_write != null && vif.cycle == release_cycle) begin
+            aw_current = release_write;
+            release_write = null;
+            drive_aw(aw_current);
+          end
+          vif.arvalid <= ar_current != null;
+          vif.awvalid <= aw_current != null;
+          vif.wvalid <= 1'b0;
+          vif.rready <= 1'b0;
+          vif.bready <= 1'b0;
+          continue;
+        end
+        now = vif.cycle;
+
+        // handshakes of this edge
+        if (vif.arvalid && vif.arready) begin
+          accept(ar_current, now);
+          ar_current = null;
+        end
+        if (vif.awvalid && vif.awready) begin
+          accept(aw_current, now);
+          aw_current = null;
+        end
+        if (vif.wvalid && vif.wready) begin
+          w_presenting = 1'b0;
+          w_queue[0].beats_done++;
+          if (first_w < 0) first_w = now;
+          last_w = now;
+          w_beats++;
+          if (w_queue[0].beats_done == w_queue[0].beats()) begin
+            void'(w_queue.pop_front());
+          end
+          last_progress = now;
+        end
+        if (vif.rvalid && vif.rready) begin
+          take_r(now);
+          last_progress = now;
+        end
+        if (vif.bvalid && vif.bready) begin
+          take_b(now);
+          last_progress = now;
+        end
+
+        // next cycle
+        if (ar_current == null && ar_queue.size() > 0 && !chance(ar_gap_percent)) begin
+          ar_current = ar_queue.pop_front();
+          drive_ar(ar_current);
+        end
+        vif.arvalid <= ar_current != null;
+        if (aw_current == null && aw_queue.size() > 0 && !chance(aw_gap_percent)) begin
+          aw_current = aw_queue.pop_front();
+          drive_aw(aw_current);
+        end
+        vif.awvalid <= aw_current != null;
+        if (!w_presenting && w_queue.size() > 0 && !chance(w_gap_percent)) begin
+          w_presenting = 1'b1;
+          vif.wdata <= w_queue[0].wdata[w_queue[0].beats_done];
+          vif.wstrb <= w_queue[0].wstrb[w_queue[0].beats_done];
+          vif.wlast <= w_queue[0].beats_done == w_queue[0].beats() - 1;
+        end
+        vif.wvalid <= w_presenting;
+        vif.rready <= chance(r_ready_percent);
+        vif.bready <= chance(b_ready_percent);
+      end
+    endtask
+
+    function void drive_ar(ang_axi_txn txn);
+      vif.arid <= txn.id;
+      vif.araddr <= txn.addr;
+      vif.arlen <= txn.len;
+      vif.arsize <= txn.size;
+      vif.arburst <= txn.burst;
+      vif.arlock <= txn.lock;
+      vif.arcache <= txn.cache;
+      vif.arprot <= txn.prot;
+      vif.arqos <= txn.qos;
+    endfunction
+
+    function void drive_aw(ang_axi_txn txn);
+      vif.awid <= txn.id;
+      vif.awaddr <= txn.addr;
+      vif.awlen <= txn.len;
+      vif.awsize <= txn.size;
+      vif.awburst <= txn.burst;
+      vif.awlock <= txn.lock;
+      vif.awcache <= txn.cache;
+      vif.awprot <= txn.prot;
+      vif.awqos <= txn.qos;
+    endfunction
+  endclass
+
+  class ang_apb_driver;
+    apb_vif_t vif;
+    ang_report report;
+    int wait_states;
+
+    function new(apb_vif_t vif, ang_report report);
+      this.vif = vif;
+      this.report = report;
+    endfunction
+
+    task access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                output bit [31:0] rdata, output bit slverr);
+      int waited;
+      @(posedge vif.clk);
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= wdata;
+      vif.pstrb <= write ? strb : 4'h0;
+      vif.pprot <= 3'b000;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+      end while (!vif.pready && waited < 64);
+      if (waited != 1) begin
+        wait_states++;
+        report.fail($sformatf("apb: access to %03h took %0d cycles in its access phase", addr,
+                              waited));
+      end
+      rdata = vif.prdata;
+      slverr = vif.pslverr;
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+      bit [31:0] rdata;
+      bit slverr;
+      access(1'b1, addr, data, strb, rdata, slverr);
+      if (slverr) report.fail($sformatf("apb: write to %03h got pslverr", addr));
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      bit slverr;
+      access(1'b0, addr, 32'h0, 4'h0, data, slverr);
+      if (slverr) report.fail($sformatf("apb: read of %03h got pslverr", addr));
+    endtask
+
+    task expect_read(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
+      bit [31:0] data;
+      read(addr, data);
+      if ((data & mask) != (expected & mask)) begin
+        report.fail($sformatf("apb: %s (%03h) reads %08h, expected %08h under mask %08h", what,
+                              addr, data, expected, mask));
+      end
+    endtask
+  endclass
+
+  // changes memory behind the engine and tells the model
+  class ang_attacker;
+    ang_mem_image image;
+    ang_ref_model model;
+
+    function new(ang_mem_image image, ang_ref_model model);
+      this.image = image;
+      this.model = model;
+    endfunction
+
+    function void resync_group(addr_t addr);
+      addr_t group;
+      group = addr & ~addr_t'(511);
+      for (int k = 0; k < 8; k++) begin
+        model.resync_line(line_idx_t'((group >> 6) + k));
+      end
+    endfunction
+
+    function void flip_bit(addr_t addr, int bit_index);
+      line_t value;
+      value = image.peek(line_idx_t'(addr >> 6));
+      value[bit_index] = ~value[bit_index];
+      image.poke(line_idx_t'(addr >> 6), value);
+      model.resync_line(line_idx_t'(addr >> 6));
+    endfunction
+
+    function void swap_lines(addr_t first, addr_t second);
+      line_t value;
+      value = image.peek(line_idx_t'(first >> 6));
+      image.poke(line_idx_t'(first >> 6), image.peek(line_idx_t'(second >> 6)));
+      image.poke(line_idx_t'(second >> 6), value);
+      model.resync_line(line_idx_t'(first >> 6));
+      model.resync_line(line_idx_t'(second >> 6));
+    endfunction
+
+    // copies a line and its MAC slot to another address
+    function void relocate(addr_t from, addr_t to);
+      line_t mac_from;
+      line_t mac_to;
+      int slot_from;
+      int slot_to;
+      image.poke(line_idx_t'(to >> 6), image.peek(line_idx_t'(from >> 6)));
+      mac_from = image.peek(line_idx_t'(model.mac_line_addr(from) >> 6));
+      slot_from = model.mac_slot(from);
+      slot_to = model.mac_slot(to);
+      mac_to = image.peek(line_idx_t'(model.mac_line_addr(to) >> 6));
+      mac_to[MacWidth*slot_to+:MacWidth] = mac_from[MacWidth*slot_from+:MacWidth];
+      image.poke(line_idx_t'(model.mac_line_addr(to) >> 6), mac_to);
+      resync_group(to);
+    endfunction
+
+    function line_t snapshot(addr_t addr);
+      return image.peek(line_idx_t'(addr >> 6));
+    endfunction
+
+    function void restore(addr_t addr, line_t value);
+      image.poke(line_idx_t'(addr >> 6), value);
+    endfunction
+  endclass
+
+  // register offsets, named as in the register header
+  localparam bit [11:0] RegId = 12'h000;
+  localparam bit [11:0] RegBuild = 12'h004;
+  localparam bit [11:0] RegCtrl = 12'h008;
+  localparam bit [11:0] RegStatus = 12'h00C;
+  localparam bit [11:0] RegPbaseLo = 12'h010;
+  localparam bit [11:0] RegPbaseHi = 12'h014;
+  localparam bit [11:0] RegRange = 12'h018;
+  localparam bit [11:0] RegMbaseLo = 12'h020;
+  localparam bit [11:0] RegMbaseHi = 12'h024;
+  localparam bit [11:0] RegTbaseLo = 12'h028;
+  localparam bit [11:0] RegTbaseHi = 12'h02C;
+  localparam bit [11:0] RegCtrsrcLo = 12'h034;
+  localparam bit [11:0] RegKeyK1 = 12'h040;
+  localparam bit [11:0] RegKeyK2 = 12'h060;
+  localparam bit [11:0] RegKeyCtrl = 12'h080;
+  localparam bit [11:0] RegKeyStatus = 12'h084;
+  localparam bit [11:0] RegIkeyCtrl = 12'h088;
+  localparam bit [11:0] RegIkey = 12'h090;
+  localparam bit [11:0] RegKeyValidLo = 12'h0A0;
+  localparam bit [11:0] RegKeySizeLo = 12'h0A8;
+  localparam bit [11:0] RegContainedLo = 12'h0B0;
+  localparam bit [11:0] RegRetiredLo = 12'h0B8;
+  localparam bit [11:0] RegFailfastCount = 12'h0C0;
+  localparam bit [11:0] RegRetryCount = 12'h0C4;
+  localparam bit [11:0] RegCmdAddrLo = 12'h100;
+  localparam bit [11:0] RegCmdAddrHi = 12'h104;
+  localparam bit [11:0] RegCmdDataLo = 12'h108;
+  localparam bit [11:0] RegCmdDataHi = 12'h10C;
+  localparam bit [11:0] RegCmdArg = 12'h110;
+  localparam bit [11:0] RegCmdPush = 12'h114;
+  localparam bit [11:0] RegCmdStatus = 12'h118;
+  localparam bit [11:0] RegCmdResult = 12'h11C;
+  localparam bit [11:0] RegCmdRdataLo = 12'h120;
+  localparam bit [11:0] RegCmdRdataHi = 12'h124;
+  localparam bit [11:0] RegCmdPop = 12'h128;
+  localparam bit [11:0] RegErrStatus = 12'h180;
+  localparam bit [11:0] RegErrOverflow = 12'h184;
+  localparam bit [11:0] RegErrInfo = 12'h188;
+  localparam bit [11:0] RegErrAddrLo = 12'h18C;
+  localparam bit [11:0] RegErrAddrHi = 12'h190;
+  localparam bit [11:0] RegErrPop = 12'h194;
+  localparam bit [11:0] RegIrqStatus = 12'h1A0;
+  localparam bit [11:0] RegIrqEnable = 12'h1A4;
+
+  localparam int CodeOk = 0;
+  localparam int CodeBadArg = 2;
+  localparam int CodeIntegrity = 4;
+
+  // memory map of the tests
+  localparam addr_t ProtBase = 48'h1_0000_0000;
+  localparam int ProtLog2 = 24;
+  localparam addr_t MetaBase = 48'h1_0100_0000;
+  localparam addr_t TableBase = ProtBase + 48'h00F0_0000;
+  localparam addr_t BypassBase = 48'h0_2000_0000;
+
+  // page numbers in the protected range and the key IDs behind them
+  localparam int PageXts128 = 0;
+  localparam int PageXts256 = 4;
+  localparam int PageWriteOnce = 8;
+  localparam int PageContain = 10;
+  localparam int PagePolicyOff = 11;
+  localparam int PageModeOff = 12;
+  localparam int PageNoKey = 13;
+  localparam int PageKeySize = 14;
+  localparam int PageBypassMode = 15;
+  localparam int PageRetire = 16;
+  localparam int PageUnset = 20;
+
+  class ang_top_env;
+    ctl_vif_t ctl;
+    axi_vif_t s_vif;
+    axi_vif_t m_vif;
+    apb_vif_t apb_vif;
+    bit tree_build;
+    bit aes256_build;
+    int sid_width;
+    int mcache_kib;
+    string test_name;
+
+    ang_report report;
+    ang_mem_image image;
+    ang_ref_model model;
+    ang_ddr_model ddr;
+    ang_initiator_port port;
+    ang_apb_driver apb;
+    ang_attacker attacker;
+
+    longint watchdog_cycles = 400000;
+    longint stall_cycles = 20000;
+    int active_generators;
+    int max_outstanding = 24;
+    bit stop_generators;
+    ang_axi_txn bypass_writes[$];
+    addr_t hot_offsets[$];
+    bit pausing;
+    int behind_new;
+    int behind_total;
+
+    function new(ctl_vif_t ctl, axi_vif_t s_vif, axi_vif_t m_vif, apb_vif_t apb_vif,
+                 bit tree_build, bit aes256_build, int sid_width, int mcache_kib);
+      this.ctl = ctl;
+      this.mcache_kib = mcache_kib;
+      this.s_vif = s_vif;
+      this.m_vif = m_vif;
+      this.apb_vif = apb_vif;
+      this.tree_build = tree_build;
+      this.aes256_build = aes256_build;
+      this.sid_width = sid_width;
+      report = new();
+      image = new();
+      model = new(tree_build, aes256_build, image);
+      ddr = new(m_vif, image, model, report, sid_width);
+      port = new(s_vif, model, ddr, report);
+      apb = new(apb_vif, report);
+      attacker = new(image, model);
+      hot_offsets = '{12'h000, 12'h040, 12'h080, 12'h1c0};
+    endfunction
+
+    function addr_t page_addr(int page);
+      return ProtBase + addr_t'(page) * 4096;
+    endfunction
+
+    // reset and clock control
+    task reset_dut(int cycles = 8);
+      ctl.rst_n <= 1'b0;
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      repeat (cycles) @(posedge ctl.clk);
+      model.reset();
+      ctl.rst_n <= 1'b1;
+      @(posedge ctl.clk);
+    endtask
+
+    task cycles(int count);
+      repeat (count) @(posedge ctl.clk);
+    endtask
+
+    task watchdog();
+      longint start;
+      start = ctl.cycle;
+      forever begin
+        @(posedge ctl.clk);
+        if (ctl.cycle - start > watchdog_cycles) begin
+          finish_test($sformatf("watchdog expired after %0d cycles", watchdog_cycles));
+        end
+        if (port.pending() > 0 && ctl.rst_n && ctl.cycle - port.last_progress > stall_cycles) begin
+          finish_test($sformatf("no handshake on s_axi for %0d cycles with %0d requests pending (reads %0d, writes %0d)",
+                                stall_cycles, port.pending(), port.reads_outstanding,
+                                port.writes_outstanding));
+        end
+      end
+    endtask
+
+    task finish_test(string reason = "");
+      if (reason != "") report.fail(reason);
+      if (report.errors == 0) begin
+        $display("TEST PASSED %s", test_name);
+        $finish;
+      end else begin
+        $display("TEST FAILED %s: %s (%0d errors)", test_name, report.first, report.errors);
+        $fatal(1, "test %s failed", test_name);
+      end
+    endtask
+
+    task wait_idle();
+      port.last_progress = ctl.cycle;
+      while (port.pending() > 0 || !ddr.idle() || active_generators > 0) begin
+        @(posedge ctl.clk);
+      end
+      cycles(4);
+    endtask
+
+    // traffic
+    function ang_axi_txn make_txn(int initiator, bit write, addr_t addr, int len, int size,
+                                  int burst);
+      ang_axi_txn txn;
+      addr_t beat_addr;
+      lanes_t lanes;
+      txn = new();
+      txn.write = write;
+      txn.id = TbIdWidth'((initiator * 16 + $urandom_range(3, 0)) % (1 << sid_width));
+      txn.addr = addr;
+      txn.len = len;
+      txn.size = size;
+      txn.burst = burst;
+      txn.cache = $urandom_range(15, 0);
+      txn.prot = $urandom_range(7, 0);
+      txn.qos = $urandom_range(15, 0);
+      txn.origin = $sformatf("initiator %0d", initiator);
+      if (write) begin
+        for (int beat = 0; beat < len + 1; beat++) begin
+          beat_addr = beat_address(addr, len, size, burst, beat);
+          lanes = beat_lanes(beat_addr, size);
+          txn.wdata.push_back(random_line());
+          if (chance(45)) txn.wstrb.push_back(lanes);
+          else txn.wstrb.push_back({$urandom(), $urandom()} & lanes);
+        end
+      end
+      return txn;
+    endfunction
+
+    function ang_axi_txn random_txn(int initiator, bit write, addr_t page, bit allow_lock);
+      int burst;
+      int size;
+      int len;
+      int limit;
+      addr_t addr;
+      addr_t offset;
+      ang_axi_txn txn;
+      burst = chance(55) ? BurstIncr : (chance(50) ? BurstWrap : BurstFixed);
+      size = chance(50) ? 6 : $urandom_range(5, 0);
+      if (chance(20)) offset = hot_offsets[$urandom_range(hot_offsets.size() - 1, 0)];
+      else offset = $urandom_range(4095, 0);
+      case (burst)
+        BurstIncr: begin
+          len = chance(75) ? $urandom_range(7, 0) : $urandom_range(31, 8);
+          if (chance(85)) offset = (offset >> size) << size;
+          limit = int'((4096 - ((offset >> size) << size)) >> size) - 1;
+          if (len > limit) len = limit;
+        end
+        BurstWrap: begin
+          len = (2 << $urandom_range(3, 0)) - 1;
+          offset = (offset >> size) << size;
+        end
+        default: begin
+          len = $urandom_range(7, 0);
+          if (chance(85)) offset = (offset >> size) << size;
+        end
+      endcase
+      addr = page + offset;
+      txn = make_txn(initiator, write, addr, len, size, burst);
+      if (allow_lock && chance(5)) begin
+        txn.len = 0;
+        txn.burst = BurstIncr;
+        txn.addr = (addr >> size) << size;
+        txn.lock = 1'b1;
+        while (txn.wdata.size() > 1) begin
+          void'(txn.wdata.pop_back());
+          void'(txn.wstrb.pop_back());
+        end
+        if (write) txn.wstrb[0] = beat_lanes(txn.addr, size);
+      end
+      return txn;
+    endfunction
+
+    // an AXI4 rule broken on purpose
+    function ang_axi_txn refused_txn(int initiator, bit write, addr_t page);
+      ang_axi_txn txn;
+      case ($urandom_range(4, 0))
+        0: txn = make_txn(initiator, write, page + 12'hfc0, 3, 6, BurstIncr);
+        1: txn = make_txn(initiator, write, page + 12'h100, 1, 6, 3);
+        2: txn = make_txn(initiator, write, page + 12'h100, 0, 7, BurstIncr);
+        3: txn = make_txn(initiator, write, page + 12'h100, 2, 4, BurstWrap);
+        default: txn = make_txn(initiator, write, page + 12'h100, 16, 6, BurstFixed);
+      endcase
+      return txn;
+    endfunction
+
+    function bit lines_overlap(ang_axi_txn first, ang_axi_txn second);
+      bit touched[line_idx_t];
+      for (int beat = 0; beat < first.beats(); beat++) begin
+        touched[line_idx_t'(beat_address(first.addr, first.len, first.size, first.burst,
+                                         beat) >> 6)] = 1'b1;
+      end
+      for (int beat = 0; beat < second.beats(); beat++) begin
+        if (touched.exists(line_idx_t'(beat_address(second.addr, second.len, second.size,
+                                                    second.burst, beat) >> 6))) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Bypass writes to one line from different IDs are ordered by the memory
+    // controller alone, so such a pair is never in flight at once.
+    function bit bypass_conflict(ang_axi_txn txn);
+      for (int i = bypass_writes.size() - 1; i >= 0; i--) begin
+        if (bypass_writes[i].done_time >= 0) bypass_writes.delete(i);
+      end
+      if (!txn.write || model.region_of(txn.addr) != RegionBypass) return 1'b0;
+      foreach (bypass_writes[i]) begin
+        if (bypass_writes[i].id != txn.id && lines_overlap(bypass_writes[i], txn)) return 1'b1;
+      end
+      bypass_writes.push_back(txn);
+      return 1'b0;
+    endfunction
+
+    task send(ang_axi_txn txn);
+      while (port.pending() >= max_outstanding) @(posedge ctl.clk);
+      if (!stop_generators) port.push(txn);
+    endtask
+
+    task send_and_wait(ang_axi_txn txn);
+      port.push(txn);
+      while (txn.done_time < 0) @(posedge ctl.clk);
+    endtask
+
+    // one initiator: pages are drawn from the list, each a 4 KiB page base
+    task generate_traffic(int initiator, int count, addr_t pages[$], int write_percent,
+                          int refused_percent);
+      ang_axi_txn txn;
+      addr_t page;
+      int tries;
+      for (int n = 0; n < count && !stop_generators; n++) begin
+        tries = 0;
+        do begin
+          page = pages[$urandom_range(pages.size() - 1, 0)];
+          if (chance(refused_percent)) txn = refused_txn(initiator, chance(write_percent), page);
+          else txn = random_txn(initiator, chance(write_percent), page,
+                                model.region_of(page) == RegionBypass);
+          tries++;
+        end while (bypass_conflict(txn) && tries < 20);
+        if (tries >= 20) continue;
+        send(txn);
+        if (chance(20)) cycles($urandom_range(20, 1));
+      end
+      active_generators--;
+    endtask
+
+    task run_traffic(int initiators, int count, addr_t pages[$], int write_percent,
+                     int refused_percent);
+      active_generators = initiators;
+      for (int i = 0; i < initiators; i++) begin
+        fork
+          automatic int index = i;
+          generate_traffic(index, count, pages, write_percent, refused_percent);
+        join_none
+      end
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+    endtask
+
+    // register helpers
+    task read_reg(bit [11:0] addr, output bit [31:0] data);
+      apb.read(addr, data);
+    endtask
+
+    task poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, int limit, string what);
+      bit [31:0] data;
+      int tries;
+      tries = 0;
+      do begin
+        apb.read(addr, data);
+        tries++;
+      end while ((data & mask) != value && tries < limit);
+      if ((data & mask) != value) begin
+        report.fail($sformatf("%s: %03h still reads %08h after %0d polls", what, addr, data,
+                              tries));
+      end
+    endtask
+
+    task command(int opcode, addr_t addr, bit [63:0] data, bit [7:0] mask, int key_id, bit all,
+                 int expected_code, output bit [63:0] rdata);
+      bit [31:0] value;
+      apb.write(RegCmdAddrLo, addr[31:0]);
+      apb.write(RegCmdAddrHi, 32'(addr[47:32]));
+      apb.write(RegCmdDataLo, data[31:0]);
+      apb.write(RegCmdDataHi, data[63:32]);
+      apb.write(RegCmdArg, {15'h0, all, 2'b00, 6'(key_id), mask});
+      apb.write(RegCmdPush, 32'(opcode));
+      poll(RegCmdStatus, 32'h200, 32'h200, 2000, $sformatf("command %0d at %0h", opcode, addr));
+      apb.read(RegCmdResult, value);
+      if (value[3:0] != opcode || value[11:8] != expected_code) begin
+        report.fail($sformatf("command %0d at %0h: result opcode %0d code %0d, expected code %0d",
+                              opcode, addr, value[3:0], value[11:8], expected_code));
+      end
+      apb.read(RegCmdRdataLo, value);
+      rdata[31:0] = value;
+      apb.read(RegCmdRdataHi, value);
+      rdata[63:32] = value;
+      apb.write(RegCmdPop, 32'h1);
+    endtask
+
+    task table_write(addr_t addr, bit [63:0] data, bit [7:0] mask);
+      bit [63:0] unused;
+      command(CmdTableWrite, addr, data, mask, 0, 1'b0, CodeOk, unused);
+      model.table_write(addr, data, mask);
+    endtask
+
+    task page_init(addr_t addr, bit first);
+      bit [63:0] unused;
+      command(first ? CmdPageInitFirst : CmdPageInitNext, addr, '0, '0, 0, 1'b0, CodeOk, unused);
+      model.page_init(addr);
+    endtask
+
+    task invalidate_pages();
+      bit [63:0] unused;
+      command(CmdInvalidatePages, '0, '0, '0, 0, 1'b1, CodeOk, unused);
+    endtask
+
+    task set_page_entry(int page, int mode, int key_id);
+      addr_t entry;
+      bit [63:0] data;
+      entry = TableBase + addr_t'(page);
+      data = '0;
+      data[8*(page%8)+:8] = {2'(mode), 6'(key_id)};
+      table_write(entry & ~addr_t'(7), data, 8'(1 << (page % 8)));
+    endtask
+
+    task set_policy(int key_id, bit enable, bit contain, bit key256, bit [3:0] modes);
+      bit [63:0] data;
+      data = '0;
+      data[2:0] = {key256, contain, enable};
+      data[11:8] = modes;
+      table_write(TableBase + (addr_t'(1) << (ProtLog2 - 12)) + addr_t'(key_id) * 8, data,
+                  8'h03);
+    endtask
+
+    task load_key(int key_id, bit aes256);
+      bit [KeyWidth-1:0] k1;
+      bit [KeyWidth-1:0] k2;
+      k1 = random_key(aes256);
+      do k2 = random_key(aes256); while (k2 == k1);
+      for (int w = 0; w < 8; w++) begin
+        apb.write(RegKeyK1 + 4 * w, k1[32*w+:32]);
+        apb.write(RegKeyK2 + 4 * w, k2[32*w+:32]);
+      end
+      apb.write(RegKeyCtrl, {1'b1, 22'h0, aes256, 2'b00, 6'(key_id)});
+      poll(RegKeyStatus, 32'h1, 32'h0, 200, $sformatf("key load %0d", key_id));
+      apb.expect_read(RegKeyStatus, 32'h0, 32'h2, $sformatf("KEY_STATUS.ERROR after load %0d",
+                                                            key_id));
+      model.load_key(key_id, aes256, k1, k2);
+    endtask
+
+    task configure_range(bit lock);
+      apb.write(RegPbaseLo, ProtBase[31:0]);
+      apb.write(RegPbaseHi, 32'(ProtBase[47:32]));
+      apb.write(RegRange, ProtLog2);
+      apb.write(RegMbaseLo, MetaBase[31:0]);
+      apb.write(RegMbaseHi, 32'(MetaBase[47:32]));
+      apb.write(RegTbaseLo, TableBase[31:0]);
+      apb.write(RegTbaseHi, 32'(TableBase[47:32]));
+      model.pbase = ProtBase;
+      model.range_log2 = ProtLog2;
+      model.mbase = MetaBase;
+      model.tbase = TableBase;
+      if (lock) begin
+        apb.write(RegCtrl, 32'h2);
+        apb.expect_read(RegStatus, 32'h0, 32'h2, "STATUS.CFG_ERROR after lock");
+        apb.expect_read(RegCtrl, 32'h2, 32'h3, "CTRL after lock");
+      end
+    endtask
+
+    // software bring-up in the documented order
+    task bring_up();
+      bit [BlockWidth-1:0] ki;
+      bit key256;
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+      configure_range(1'b1);
+
+      ki = random_block();
+      for (int w = 0; w < 4; w++) apb.write(RegIkey + 4 * w, ki[32*w+:32]);
+      apb.write(RegIkeyCtrl, 32'h8000_0000);
+      poll(RegKeyStatus, 32'h100, 32'h100, 200, "KEY_STATUS.IKEY_VALID");
+      model.load_integrity_key(ki);
+
+      key256 = aes256_build;
+      load_key(1, 1'b0);
+      load_key(2, key256);
+      load_key(3, 1'b0);
+      load_key(4, 1'b0);
+      load_key(5, 1'b0);
+      load_key(7, 1'b0);
+      load_key(8, 1'b0);
+      load_key(9, key256);
+      load_key(10, 1'b0);
+
+      // table pages, one 32 KiB group here
+      for (int page = 0; page <= (1 << (ProtLog2 - 24)); page++) begin
+        page_init(TableBase + addr_t'(page) * 4096, page == 0);
+      end
+
+      set_policy(1, 1'b1, 1'b0, 1'b0, 4'b0010);
+      set_policy(2, 1'b1, 1'b0, key256, 4'b0010);
+      set_policy(3, 1'b1, 1'b0, 1'b0, 4'b1000);
+      set_policy(4, 1'b0, 1'b0, 1'b0, 4'b0010);
+      set_policy(5, 1'b1, 1'b0, 1'b0, 4'b1000);
+      set_policy(6, 1'b1, 1'b0, 1'b0, 4'b0010);
+      set_policy(7, 1'b1, 1'b0, 1'b1, 4'b0010);
+      set_policy(8, 1'b1, 1'b0, 1'b0, 4'b0011);
+      set_policy(9, 1'b1, 1'b1, 1'b0, 4'b1000);
+      set_policy(10, 1'b1, 1'b0, 1'b0, 4'b0010);
+      set_page_table();
+
+      page_init(page_addr(PageWriteOnce), 1'b0);
+      page_init(page_addr(PageWriteOnce + 1), 1'b0);
+      page_init(page_addr(PageContain), 1'b0);
+
+      apb.write(RegCtrl, 32'h3);
+      apb.expect_read(RegCtrl, 32'h3, 32'h3, "CTRL after enable");
+      model.enable = 1'b1;
+    endtask
+
+    task set_page_table();
+      bit [63:0] data;
+      bit [7:0] entry[24];
+      for (int page = 0; page < 24; page++) entry[page] = 8'h00;
+      for (int page = PageXts128; page < PageXts128 + 4; page++) entry[page] = {2'd1, 6'd1};
+      for (int page = PageXts256; page < PageXts256 + 4; page++) entry[page] = {2'd1, 6'd2};
+      entry[PageWriteOnce] = {2'd3, 6'd3};
+      entry[PageWriteOnce + 1] = {2'd3, 6'd3};
+      entry[PageContain] = {2'd3, 6'd9};
+      entry[PagePolicyOff] = {2'd1, 6'd4};
+      entry[PageModeOff] = {2'd1, 6'd5};
+      entry[PageNoKey] = {2'd1, 6'd6};
+      entry[PageKeySize] = {2'd1, 6'd7};
+      entry[PageBypassMode] = {2'd0, 6'd8};
+      entry[PageRetire] = {2'd1, 6'd10};
+      entry[PageRetire + 1] = {2'd1, 6'd10};
+      for (int dword = 0; dword < 3; dword++) begin
+        for (int b = 0; b < 8; b++) data[8*b+:8] = entry[8*dword+b];
+        table_write(TableBase + addr_t'(dword) * 8, data, 8'hff);
+      end
+    endtask
+
+    // error log against the model, oldest first
+    task check_log(string what);
+      bit [31:0] info;
+      bit [31:0] addr_lo;
+      bit [31:0] addr_hi;
+      bit [31:0] count;
+      log_entry_t entry;
+      addr_t addr;
+      apb.read(RegErrStatus, count);
+      if (count[4:0] != model.log_expected.size()) begin
+        report.fail($sformatf("%s: error log holds %0d entries, expected %0d", what, count[4:0],
+                              model.log_expected.size()));
+      end
+      for (int n = 0; n < int'(count[4:0]); n++) begin
+        apb.read(RegErrInfo, info);
+        apb.read(RegErrAddrLo, addr_lo);
+        apb.read(RegErrAddrHi, addr_hi);
+        addr = {addr_hi[15:0], addr_lo};
+        if (model.log_expected.size() > 0) begin
+          entry = model.log_expected.pop_front();
+          if (!info[31] || info[3:0] != entry.err_type || info[4] != entry.cause_write ||
+              info[15] != entry.key_valid || (entry.key_valid && info[13:8] != entry.key_id) ||
+              addr != entry.addr) begin
+            report.fail($sformatf("%s: log entry %0d is type %0d cause %0d key %0d/%0d addr %0h, expected type %0d cause %0d key %0d/%0d addr %0h",
+                                  what, n, info[3:0], info[4], info[15], info[13:8], addr,
+                                  entry.err_type, entry.cause_write, entry.key_valid,
+                                  entry.key_id, entry.addr));
+          end
+        end else begin
+          report.fail($sformatf("%s: unexpected log entry type %0d cause %0d key %0d addr %0h",
+                                what, info[3:0], info[4], info[13:8], addr));
+        end
+        apb.write(RegErrPop, 32'h1);
+      end
+      model.log_emptied();
+      apb.expect_read(RegErrStatus, 32'h0, 32'h1f, {what, ": ERR_STATUS after popping"});
+      apb.expect_read(RegErrInfo, 32'h0, 32'hffff_ffff, {what, ": ERR_INFO of an empty log"});
+    endtask
+
+    task check_image(string what);
+      int errors;
+      errors = model.check_image(10);
+      if (errors != 0) report.fail($sformatf("%s: %0d lines of memory differ from the model",
+                                             what, errors));
+    endtask
+
+    // tests
+    task run(string name, string report_name);
+      test_name = report_name;
+      ctl.rst_n <= 1'b0;
+      fork
+        ddr.run();
+        port.run();
+        watchdog();
+      join_none
+      reset_dut();
+      case (name)
+        "bypass_smoke": test_bypass_smoke();
+        "bypass_random": test_bypass_random();
+        "xts_random": test_xts_random();
+        "long_bursts": test_long_bursts();
+        "perf": test_perf();
+        "reset": test_reset();
+        "random_state": test_random_state();
+        "errors": test_errors();
+        "attacker": test_attacker();
+        "key_retire": test_key_retire();
+        "bypass_interleave": test_bypass_interleave();
+        "read_after_write": test_read_after_write();
+        "walk_lock_sets": test_walk_lock_sets();
+        "write_error": test_write_error();
+        "read_errors": test_read_errors();
+        "first_cycle": test_first_cycle();
+        "error_log": test_error_log();
+        default: report.fail($sformatf("unknown test '%s'", name));
+      endcase
+      finish_test();
+    endtask
+
+    task test_bypass_smoke();
+      ang_axi_txn txn;
+      bit [31:0] value;
+      apb.expect_read(RegId, 32'h414E_4701, 32'hffff_ffff, "ID");
+      apb.expect_read(RegBuild, {8'h0, 8'(tree_build ? mcache_kib : 0), 3'h0, 5'(sid_width), 6'h0,
+                                 aes256_build, tree_build}, 32'hffff_ffff, "BUILD");
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+      apb.expect_read(RegStatus, 32'h4, 32'hffff_ffff, "STATUS after the key sweep");
+      apb.expect_read(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL after reset");
+      apb.expect_read(RegCtrsrcLo, 32'h1, 32'hffff_ffff, "CTRSRC_LO after reset");
+
+      // directed bursts of each kind, each read back
+      send_and_wait(make_txn(0, 1'b1, BypassBase + 12'h000, 0, 6, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, BypassBase + 12'h000, 0, 6, BurstIncr));
+      send_and_wait(make_txn(1, 1'b1, BypassBase + 12'h103, 5, 2, BurstIncr));
+      send_and_wait(make_txn(1, 1'b0, BypassBase + 12'h100, 7, 2, BurstIncr));
+      send_and_wait(make_txn(2, 1'b1, BypassBase + 12'h230, 7, 4, BurstWrap));
+      send_and_wait(make_txn(2, 1'b0, BypassBase + 12'h210, 15, 4, BurstWrap));
+      send_and_wait(make_txn(3, 1'b1, BypassBase + 12'h300, 3, 3, BurstFixed));
+      send_and_wait(make_txn(3, 1'b0, BypassBase + 12'h300, 3, 3, BurstFixed));
+      txn = make_txn(0, 1'b0, BypassBase + 12'h400, 0, 3, BurstIncr);
+      txn.lock = 1'b1;
+      send_and_wait(txn);
+      txn = make_txn(0, 1'b1, BypassBase + 12'h400, 0, 3, BurstIncr);
+      txn.lock = 1'b1;
+      txn.wstrb[0] = beat_lanes(txn.addr, 3);
+      send_and_wait(txn);
+      send_and_wait(make_txn(1, 1'b1, BypassBase + 12'hf00, 3, 6, BurstIncr));
+      send_and_wait(make_txn(1, 1'b0, BypassBase + 12'hec0, 7, 5, BurstIncr));
+      send_and_wait(refused_txn(2, 1'b0, BypassBase));
+      send_and_wait(refused_txn(2, 1'b1, BypassBase));
+      wait_idle();
+      check_image("bypass smoke");
+    endtask
+
+    task test_bypass_random();
+      addr_t pages[$];
+      ddr.set_stress();
+      port.set_stress();
+      for (int page = 0; page < 6; page++) pages.push_back(BypassBase + addr_t'(page) * 4096);
+      model.read_error[line_idx_t'((BypassBase + 12'h840) >> 6)] = 1'b1;
+      run_traffic(4, 150, pages, 50, 3);
+      check_image("bypass random");
+      $display("bypass random: %0d bursts completed, m_axi AR %0d AW %0d", port.completed,
+               ddr.ar_count[0], ddr.aw_count[0]);
+    endtask
+
+    task test_xts_random();
+      addr_t pages[$];
+      bit [31:0] value;
+      bring_up();
+      check_log("after bring-up");
+      ddr.set_stress();
+      port.set_stress();
+      for (int page = 0; page < 3; page++) pages.push_back(BypassBase + addr_t'(page) * 4096);
+      for (int page = 0; page < 3; page++) pages.push_back(page_addr(PageXts128 + page));
+      for (int page = 0; page < 3; page++) pages.push_back(page_addr(PageXts256 + page));
+      run_traffic(4, 120, pages, 50, 0);
+      check_image("xts random");
+      check_log("xts random");
+      apb.expect_read(RegFailfastCount, 32'h0, 32'hffff, "FAILFAST_COUNT");
+      $display("xts random: %0d bursts completed, m_axi AR by class %0d/%0d/%0d/%0d, AW %0d/%0d/%0d/%0d",
+               port.completed, ddr.ar_count[0], ddr.ar_count[1], ddr.ar_count[2],
+               ddr.ar_count[3], ddr.aw_count[0], ddr.aw_count[1], ddr.aw_count[2],
+               ddr.aw_count[3]);
+    endtask
+
+    task test_long_bursts();
+      ang_axi_txn txn;
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      port.w_gap_percent = 40;
+      max_outstanding = 16;
+      active_generators = 0;
+      for (int n = 0; n < 6; n++) begin
+        send(make_txn(0, 1'b1, page_addr(PageXts128 + n % 4), 63, 6, BurstIncr));
+        send(make_txn(1, 1'b1, BypassBase + addr_t'(n % 4) * 4096, 255, 4, BurstIncr));
+        send(make_txn(2, 1'b1, page_addr(PageXts256 + n % 4), 127, 5, BurstIncr));
+        send(make_txn(3, 1'b0, page_addr(PageXts128 + (n + 1) % 4), 63, 6, BurstIncr));
+        send(make_txn(3, 1'b0, BypassBase + addr_t'((n + 2) % 4) * 4096, 63, 6, BurstIncr));
+      end
+      wait_idle();
+      check_image("long bursts");
+      check_log("long bursts");
+    endtask
+
+    // stream of full-line bursts, measured over the R or W beats
+    task stream(bit write, int first_page, string label, real target);
+      real rate;
+      longint start;
+      port.clear_measurements();
+      for (int n = 0; n < 32; n++) begin
+        send(make_txn(n % 4, write, page_addr(first_page + n % 4), 63, 6, BurstIncr));
+      end
+      wait_idle();
+      if (write) rate = real'(port.w_beats) / real'(port.last_w - port.first_w + 1);
+      else rate = real'(port.r_beats) / real'(port.last_r - port.first_r + 1);
+      $display("measure: %s %0.3f beats per cycle over %0d beats (target at least %0.2f)", label,
+               rate, write ? port.w_beats : port.r_beats, target);
+      if (rate < target) report.fail($sformatf("%s: %0.3f beats per cycle, target %0.2f", label,
+                                               rate, target));
+    endtask
+
+    task first_beat(int page, string label, int target);
+      ang_axi_txn txn;
+      int worst;
+      int extra;
+      worst = 0;
+      for (int n = 0; n < 4; n++) begin
+        txn = make_txn(0, 1'b0, page_addr(page) + addr_t'(n) * 64 + 12'h400, 0, 6, BurstIncr);
+        send_and_wait(txn);
+        extra = int'(txn.first_data_time - txn.accept_time) - ddr.latency;
+        if (extra > worst) worst = extra;
+        cycles(40);
+      end
+      $display("measure: %s first beat %0d cycles over memory latency (target at most %0d)",
+               label, worst, target);
+      if (worst > target) report.fail($sformatf("%s: first beat %0d cycles over memory, target %0d",
+                                                label, worst, target));
+    endtask
+
+    task test_perf();
+      bring_up();
+      ddr.set_ideal();
+      port.set_ideal();
+      max_outstanding = 64;
+      for (int page = 0; page < 4; page++) begin
+        send_and_wait(make_txn(0, 1'b0, page_addr(PageXts128 + page), 0, 6, BurstIncr));
+        send_and_wait(make_txn(0, 1'b0, page_addr(PageXts256 + page), 0, 6, BurstIncr));
+      end
+      stream(1'b0, PageXts128, "xts read AES-128", 0.95);
+      stream(1'b1, PageXts128, "xts write AES-128", 0.95);
+      first_beat(PageXts128, "xts read AES-128", 14);
+      if (aes256_build) begin
+        stream(1'b0, PageXts256, "xts read AES-256", 0.95);
+        stream(1'b1, PageXts256, "xts write AES-256", 0.95);
+        first_beat(PageXts256, "xts read AES-256", 18);
+      end
+      check_image("perf");
+      check_log("perf");
+    endtask
+
+    // every ready and valid output is low while reset is asserted
+    task check_quiet_in_reset();
+      if (s_vif.awready !== 1'b0 || s_vif.wready !== 1'b0 || s_vif.arready !== 1'b0 ||
+          s_vif.rvalid !== 1'b0 || s_vif.bvalid !== 1'b0 || m_vif.awvalid !== 1'b0 ||
+          m_vif.wvalid !== 1'b0 || m_vif.arvalid !== 1'b0 || m_vif.rready !== 1'b0 ||
+          m_vif.bready !== 1'b0 || apb_vif.pready !== 1'b0 || apb_vif.irq !== 1'b0) begin
+        report.fail($sformatf("reset: outputs not low in reset (s aw/w/ar ready %b%b%b, r/b valid %b%b, m aw/w/ar valid %b%b%b, r/b ready %b%b, pready %b irq %b)",
+                              s_vif.awready, s_vif.wready, s_vif.arready, s_vif.rvalid,
+                              s_vif.bvalid, m_vif.awvalid, m_vif.wvalid, m_vif.arvalid,
+                              m_vif.rready, m_vif.bready, apb_vif.pready, apb_vif.irq));
+      end
+    endtask
+
+    task test_reset();
+      addr_t pages[$];
+      ang_axi_txn txn;
+      bit [31:0] value;
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      for (int page = 0; page < 2; page++) pages.push_back(BypassBase + addr_t'(page) * 4096);
+      for (int page = 0; page < 2; page++) pages.push_back(page_addr(PageXts128 + page));
+      active_generators = 2;
+      fork
+        generate_traffic(0, 400, pages, 50, 0);
+        generate_traffic(1, 400, pages, 50, 0);
+      join_none
+      cycles(1500);
+
+      // reset in mid-traffic; generators stop with it
+      apb.write(RegIrqEnable, 32'h3);
+      $display("reset: asserted at cycle %0d with %0d requests pending", ctl.cycle,
+               port.pending());
+      ctl.rst_n <= 1'b0;
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      cycles(1);
+      for (int n = 0; n < 6; n++) begin
+        @(posedge ctl.clk);
+        check_quiet_in_reset();
+      end
+      stop_generators = 1'b1;
+      while (active_generators > 0) @(posedge ctl.clk);
+      stop_generators = 1'b0;
+      model.reset();
+      bypass_writes.delete();
+
+      // first cycle after reset: a bypass read and an APB read of ID
+      txn = make_txn(0, 1'b0, BypassBase + 12'h040, 0, 6, BurstIncr);
+      port.release_with = txn;
+      port.release_cycle = ctl.cycle + 2;
+      do @(posedge ctl.clk); while (ctl.cycle != port.release_cycle);
+      ctl.rst_n <= 1'b1;
+      $display("reset: released at cycle %0d", ctl.cycle);
+      apb_vif.psel <= 1'b1;
+      apb_vif.penable <= 1'b0;
+      apb_vif.pwrite <= 1'b0;
+      apb_vif.paddr <= RegId;
+      @(posedge ctl.clk);
+      apb_vif.penable <= 1'b1;
+      @(posedge ctl.clk);
+      if (apb_vif.pready !== 1'b1 || apb_vif.prdata !== 32'h414E_4701) begin
+        report.fail($sformatf("reset: APB read of ID in the first cycle after reset gave pready %b data %08h",
+                              apb_vif.pready, apb_vif.prdata));
+      end
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      while (txn.done_time < 0) @(posedge ctl.clk);
+      if (txn.accept_time > ctl.cycle) report.fail("reset: first read never accepted");
+      apb.expect_read(RegCtrl, 32'h0, 32'hffff_ffff, "CTRL after reset");
+      apb.expect_read(RegIrqEnable, 32'h0, 32'hffff_ffff, "IRQ_ENABLE after reset");
+      apb.expect_read(RegErrStatus, 32'h0, 32'hffff_ffff, "ERR_STATUS after reset");
+      apb.expect_read(RegKeyValidLo, 32'h0, 32'hffff_ffff, "KEY_VALID_LO after reset");
+
+      // full service again after a second bring-up
+      bring_up();
+      pages.delete();
+      pages.push_back(BypassBase + 48'h2000);
+      pages.push_back(page_addr(PageXts128 + 2));
+      pages.push_back(page_addr(PageXts128 + 3));
+      run_traffic(2, 60, pages, 50, 0);
+      check_image("after reset");
+      check_log("after reset");
+    endtask
+
+    task test_random_state();
+      addr_t pages[$];
+      bring_up();
+      pages.push_back(BypassBase);
+      pages.push_back(page_addr(PageXts128));
+      pages.push_back(page_addr(PageXts256));
+      run_traffic(2, 40, pages, 50, 2);
+      check_image("random state");
+      check_log("random state");
+    endtask
+
+    // single accesses with their log entries
+    task access_line(bit write, addr_t addr, int initiator = 0);
+      ang_axi_txn txn;
+      txn = make_txn(initiator, write, addr, 0, 6, BurstIncr);
+      if (write) txn.wstrb[0] = '1;
+      send_and_wait(txn);
+    endtask
+
+    task test_errors();
+      ang_axi_txn txn;
+      bit [31:0] value;
+      addr_t line;
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+
+      // range decoded but not enabled
+      configure_range(1'b0);
+      access_line(1'b0, page_addr(PageXts128) + 12'h100);
+      access_line(1'b1, page_addr(PageXts128) + 12'h140);
+      access_line(1'b0, BypassBase + 12'h100);
+      apb.write(RegCtrl, 32'h1);
+      apb.expect_read(RegCtrl, 32'h0, 32'h3, "CTRL.ENABLE refused while unlocked");
+      apb.expect_read(RegStatus, 32'h2, 32'h2, "STATUS.CFG_ERROR after a refused enable");
+      reset_dut();
+      bring_up();
+      check_log("bring-up");
+      apb.write(RegIrqEnable, 32'h1);
+
+      // table and metadata regions, broken AXI rules
+      access_line(1'b0, TableBase + 12'h040);
+      access_line(1'b1, TableBase + 12'h040);
+      access_line(1'b0, MetaBase + 12'h200);
+      access_line(1'b1, MetaBase + 12'h200);
+      for (int n = 0; n < 5; n++) begin
+        send_and_wait(refused_txn(1, n % 2, page_addr(PageXts128)));
+        send_and_wait(refused_txn(1, n % 2, BypassBase));
+      end
+      check_log("region refusals");
+      if (apb_vif.irq !== 1'b0) report.fail("irq_o set with an empty log");
+
+      // policy refusals, each logged
+      access_line(1'b0, page_addr(PagePolicyOff));
+      access_line(1'b1, page_addr(PagePolicyOff) + 12'h040);
+      access_line(1'b0, page_addr(PageModeOff));
+      access_line(1'b0, page_addr(PageKeySize));
+      access_line(1'b0, page_addr(PageBypassMode));
+      access_line(1'b1, page_addr(PageBypassMode));
+      access_line(1'b0, page_addr(PageUnset));
+      cycles(2);
+      if (apb_vif.irq !== 1'b1) report.fail("irq_o not set with ERR enabled and a full log");
+      apb.expect_read(RegIrqStatus, 32'h1, 32'h3, "IRQ_STATUS with entries in the log");
+      check_log("policy refusals");
+      cycles(2);
+      if (apb_vif.irq !== 1'b0) report.fail("irq_o still set after the log was emptied");
+
+      // a key never loaded fails fast and is logged once
+      apb.write(RegFailfastCount, 32'h0);
+      access_line(1'b0, page_addr(PageNoKey));
+      access_line(1'b0, page_addr(PageNoKey) + 12'h080);
+      access_line(1'b1, page_addr(PageNoKey) + 12'h0c0);
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("key not loaded");
+
+      // memory error on a data read
+      line = page_addr(PageXts128 + 1) + 12'h200;
+      model.read_error[line_idx_t'(line >> 6)] = 1'b1;
+      access_line(1'b0, line);
+      model.read_error.delete();
+      access_line(1'b0, line);
+      check_log("memory error");
+
+      // write-once lines take one write
+      txn = make_txn(0, 1'b1, page_addr(PageWriteOnce) + 12'h010, 1, 4, BurstIncr);
+      send_and_wait(txn);
+      access_line(1'b0, page_addr(PageWriteOnce));
+      access_line(1'b1, page_addr(PageWriteOnce));
+      access_line(1'b0, page_addr(PageWriteOnce));
+      access_line(1'b1, page_addr(PageWriteOnce) + 12'h040);
+      access_line(1'b0, page_addr(PageWriteOnce) + 12'h040);
+      access_line(1'b0, page_addr(PageWriteOnce) + 12'h080);
+      send_and_wait(make_txn(2, 1'b1, page_addr(PageWriteOnce) + 12'h0f0, 3, 4, BurstWrap));
+      check_log("write-once");
+      check_image("errors");
+      apb.expect_read(RegErrOverflow, 32'h0, 32'hffff, "ERR_OVERFLOW");
+    endtask
+
+    task test_attacker();
+      addr_t base;
+      addr_t table_line;
+      line_t old_data;
+      line_t old_mac;
+      bit [31:0] value;
+      bit [63:0] rdata;
+      bring_up();
+      base = page_addr(PageWriteOnce + 1);
+      for (int k = 0; k < 6; k++) access_line(1'b1, base + addr_t'(k) * 64);
+
+      // bit flip, splice and relocation on write-once lines
+      attacker.flip_bit(base, 77);
+      access_line(1'b0, base);
+      attacker.swap_lines(base + 12'h040, base + 12'h080);
+      access_line(1'b0, base + 12'h040);
+      access_line(1'b0, base + 12'h080);
+      attacker.relocate(base + 12'h0c0, base + 12'h200);
+      access_line(1'b0, base + 12'h200);
+      access_line(1'b0, base + 12'h0c0);
+      check_log("write-once tampering");
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO under continue");
+
+      // replay of a line with its MAC line is not caught in the minimal build
+      old_data = attacker.snapshot(base + 12'h300);
+      old_mac = attacker.snapshot(model.mac_line_addr(base + 12'h300));
+      access_line(1'b1, base + 12'h300);
+      attacker.restore(base + 12'h300, old_data);
+      attacker.restore(model.mac_line_addr(base + 12'h300), old_mac);
+      attacker.resync_group(base + 12'h300);
+      access_line(1'b0, base + 12'h300);
+      access_line(1'b1, base + 12'h300);
+      access_line(1'b0, base + 12'h300);
+      check_log("write-once replay");
+
+      // containment under a policy with contain set
+      attacker.flip_bit(page_addr(PageContain) + 12'h100, 3);
+      apb.write(RegFailfastCount, 32'h0);
+      access_line(1'b0, page_addr(PageContain) + 12'h100);
+      access_line(1'b0, page_addr(PageContain) + 12'h140);
+      access_line(1'b0, page_addr(PageContain) + 12'h180);
+      access_line(1'b1, page_addr(PageContain) + 12'h1c0);
+      apb.expect_read(RegContainedLo, 32'h1 << 9, 32'hffff_ffff, "CONTAINED_LO after failure");
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("containment");
+
+      // table line tampering is caught on the next walk
+      table_line = TableBase;
+      old_data = attacker.snapshot(table_line);
+      attacker.flip_bit(table_line + 12'h010, 200);
+      invalidate_pages();
+      access_line(1'b0, page_addr(PageXts128));
+      command(CmdTableRead, table_line, '0, '0, 0, 1'b0, CodeIntegrity, rdata);
+      model.expect_log(ErrTableWalk, 1'b0, 1'b0, 0, table_line);
+      check_log("table bit flip");
+      attacker.restore(table_line, old_data);
+      model.resync_line(line_idx_t'(table_line >> 6));
+      invalidate_pages();
+      access_line(1'b0, page_addr(PageXts128));
+
+      // relocation of a table line with its MAC
+      old_data = attacker.snapshot(table_line);
+      old_mac = attacker.snapshot(model.mac_line_addr(table_line));
+      attacker.relocate(table_line + 12'h040, table_line);
+      invalidate_pages();
+      access_line(1'b0, page_addr(PageXts128) + 12'h040);
+      check_log("table relocation");
+      attacker.restore(table_line, old_data);
+      attacker.restore(model.mac_line_addr(table_line), old_mac);
+      attacker.resync_group(table_line);
+
+      // replay of a table line: the old entry comes back unnoticed
+      old_data = attacker.snapshot(table_line);
+      old_mac = attacker.snapshot(model.mac_line_addr(table_line));
+      set_page_entry(PageUnset, 1, 1);
+      invalidate_pages();
+      access_line(1'b1, page_addr(PageUnset));
+      access_line(1'b0, page_addr(PageUnset));
+      attacker.restore(table_line, old_data);
+      attacker.restore(model.mac_line_addr(table_line), old_mac);
+      attacker.resync_group(table_line);
+      invalidate_pages();
+      access_line(1'b0, page_addr(PageUnset));
+      check_log("table replay");
+    endtask
+
+    task test_key_retire();
+      addr_t pages[$];
+      bit [63:0] unused;
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      for (int n = 0; n < 4; n++) access_line(1'b1, page_addr(PageRetire) + addr_t'(n) * 64);
+      pages.push_back(page_addr(PageRetire));
+      pages.push_back(page_addr(PageRetire + 1));
+      pages.push_back(page_addr(PageXts128));
+      active_generators = 2;
+      fork
+        generate_traffic(0, 60, pages, 0, 0);
+        generate_traffic(1, 60, pages, 100, 0);
+      join_none
+      cycles(300);
+      model.retiring[10] = 1'b1;
+      command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
+      model.retire_key(10);
+      model.retiring[10] = 1'b0;
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      apb.expect_read(RegKeyValidLo, 32'h0, 32'h1 << 10, "KEY_VALID bit 10 after retirement");
+      apb.expect_read(RegRetiredLo, 32'h1 << 10, 32'hffff_ffff, "RETIRED_LO after retirement");
+      drain_log_type(ErrKeyInvalid, 10);
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      access_line(1'b0, page_addr(PageRetire) + 12'h100);
+      access_line(1'b1, page_addr(PageRetire) + 12'h140);
+      access_line(1'b0, page_addr(PageRetire + 1));
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("after retirement");
+      access_line(1'b0, page_addr(PageXts128) + 12'h100);
+      check_log("other key");
+    endtask
+
+    // bypass writes between long protected bursts
+    task w_pauses();
+      while (pausing) begin
+        cycles($urandom_range(600, 200));
+        port.w_gap_percent = 95;
+        cycles($urandom_range(200, 50));
+        port.w_gap_percent = 40;
+      end
+    endtask
+
+    function ang_axi_txn bypass_write(int slot, int len, int size);
+      ang_axi_txn txn;
+      txn = make_txn(1, 1'b1, BypassBase + addr_t'(slot % 8) * 4096, len, size, BurstIncr);
+      txn.id = 16;
+      return txn;
+    endfunction
+
+    task test_bypass_interleave();
+      bring_up();
+      ddr.set_stress();
+      ddr.w_ready_percent = 50;
+      port.set_stress();
+      port.w_gap_percent = 40;
+      max_outstanding = 32;
+      pausing = 1'b1;
+      fork
+        w_pauses();
+      join_none
+
+      // protected AW ahead of the bypass AW
+      for (int n = 0; n < 6; n++) begin
+        send(make_txn(0, 1'b1, page_addr(PageXts128 + n % 4), 63, 6, BurstIncr));
+        send(bypass_write(n, 63, 6));
+        send(make_txn(0, 1'b1, page_addr(PageXts256 + n % 4), 127, 5, BurstIncr));
+        send(bypass_write(n + 1, 0, 6));
+        send(make_txn(0, 1'b1, page_addr(PageWriteOnce + 1) + addr_t'(n) * 64, 0, 6,
+                      BurstIncr));
+      end
+      wait_idle();
+      check_image("protected first");
+
+      // bypass AW ahead of the protected AW
+      for (int n = 0; n < 6; n++) begin
+        send(bypass_write(n + 2, 255, 4));
+        send(make_txn(0, 1'b1, page_addr(PageXts128 + (n + 1) % 4), 63, 6, BurstIncr));
+        send(make_txn(0, 1'b1, page_addr(PageXts256 + (n + 2) % 4), 63, 6, BurstIncr));
+        send(bypass_write(n + 3, 3, 6));
+      end
+      wait_idle();
+      pausing = 1'b0;
+      check_image("bypass first");
+      check_log("bypass interleave");
+      $display("bypass interleave: %0d bursts completed, m_axi AW bypass %0d engine %0d",
+               port.completed, ddr.aw_count[0], ddr.aw_count[1] + ddr.aw_count[3]);
+    endtask
+
+    // reads right behind writes to the same line
+    task raw_lane(int lane, int rounds);
+      ang_axi_txn write;
+      ang_axi_txn first;
+      ang_axi_txn second;
+      ang_axi_txn after;
+      addr_t addr;
+      line_t written;
+      for (int n = 0; n < rounds; n++) begin
+        addr = page_addr(PageXts128 + lane % 4) + addr_t'((lane * 7 + n % 3) % 64) * 64;
+        write = make_txn(lane % 4, 1'b1, addr, 0, 6, BurstIncr);
+        if (chance(70)) write.wstrb[0] = '1;
+        port.push(write);
+        while (write.accept_time < 0) @(posedge ctl.clk);
+        written = model.latest(line_idx_t'(addr >> 6)).data;
+
+        // right behind the write, then behind that read
+        first = make_txn((lane + 1) % 4, 1'b0, addr, 0, 6, BurstIncr);
+        port.push(first);
+        while (first.done_time < 0) @(posedge ctl.clk);
+        second = make_txn((lane + 2) % 4, 1'b0, addr, 0, 6, BurstIncr);
+        port.push(second);
+        while (second.done_time < 0 || write.done_time < 0) @(posedge ctl.clk);
+        behind_total++;
+        if (first.rdata[0] == written) behind_new++;
+        if (first.rdata[0] == written && second.rdata[0] != written) begin
+          report.fail($sformatf("read after write: line %0h, a read accepted at cycle %0d returned older data than the read accepted at cycle %0d",
+                                addr, second.accept_time, first.accept_time));
+        end
+
+        // accepted right after the write's B
+        after = make_txn((lane + 3) % 4, 1'b0, addr, 0, 6, BurstIncr);
+        port.push(after);
+        while (after.done_time < 0) @(posedge ctl.clk);
+        if (after.rresp[0] != RespOkay || after.rdata[0] != written) begin
+          report.fail($sformatf("read after write: line %0h read accepted %0d cycles after the B returned resp %0d data %0h, expected %0h",
+                                addr, after.accept_time - write.done_time, after.rresp[0],
+                                after.rdata[0], written));
+        end
+      end
+      active_generators--;
+    endtask
+
+    task test_read_after_write();
+      bring_up();
+      ddr.set_stress();
+      ddr.latency = 10;
+      ddr.jitter = 80;
+      port.set_stress();
+      port.ar_gap_percent = 0;
+      port.aw_gap_percent = 0;
+      max_outstanding = 64;
+      active_generators = 6;
+      for (int lane = 0; lane < 6; lane++) begin
+        fork
+          automatic int index = lane;
+          raw_lane(index, 25);
+        join_none
+      end
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      check_image("read after write");
+      check_log("read after write");
+      $display("measure: read after write, %0d of %0d reads right behind a write returned its data",
+               behind_new, behind_total);
+    endtask
+
+    // walks and user reads on one lock set
+    task test_walk_lock_sets();
+      addr_t range_base[6];
+      addr_t table_line;
+      addr_t line_addr;
+      line_idx_t first_line;
+      int residue;
+      bit [63:0] unused_rdata;
+      bring_up();
+      for (int range = 1; range <= 5; range++) begin
+        range_base[range] = ProtBase + addr_t'(range) * 48'h4_0000;
+        for (int dword = 0; dword < 8; dword++) begin
+          table_write(TableBase + addr_t'(range) * 64 + addr_t'(dword) * 8,
+                      {8{2'd1, 6'(range % 2 ? 1 : 2)}}, 8'hff);
+        end
+      end
+      invalidate_pages();
+      command(CmdInvalidatePolicies, '0, '0, '0, 0, 1'b1, CodeOk, unused_rdata);
+      max_outstanding = 200;
+
+      // four walks held by slow memory
+      $display("walk lock sets: caches invalidated at cycle %0d", ctl.cycle);
+      ddr.latency = 400;
+      for (int range = 1; range <= 4; range++) begin
+        send(make_txn(range - 1, 1'b0, range_base[range] + addr_t'(range) * 4096, 0, 6,
+                      BurstIncr));
+      end
+      cycles(20);
+
+      // Lock-set indexing is not visible at the ports. Lines whose index
+      // matches the table line's in its low eight bits share its set under any
+      // low-bit index of up to 256 sets, and full-page bursts cover every set.
+      table_line = model.page_entry_addr(range_base[5]) & ~addr_t'(63);
+      first_line = line_idx_t'(range_base[5] >> 6);
+      residue = int'((line_idx_t'(table_line >> 6) - first_line) & 255);
+      for (int k = 0; k < 16; k++) begin
+        line_addr = range_base[5] + addr_t'(residue + 256 * k) * 64;
+        send(make_txn(k % 4, 1'b0, line_addr, 0, 6, BurstIncr));
+      end
+      for (int page = 0; page < 8; page++) begin
+        send(make_txn(page % 4, 1'b0, range_base[5] + addr_t'(page * 8 + 1) * 4096, 63, 6,
+                      BurstIncr));
+      end
+      wait_idle();
+      $display("walk lock sets: first round done at cycle %0d", ctl.cycle);
+      ddr.latency = 60;
+
+      // the same again under random latency and reordering, caches cold
+      invalidate_pages();
+      ddr.set_stress();
+      for (int range = 1; range <= 4; range++) begin
+        send(make_txn(range - 1, 1'b0, range_base[range] + addr_t'(range) * 8192, 0, 6,
+                      BurstIncr));
+      end
+      for (int k = 0; k < 16; k++) begin
+        line_addr = range_base[5] + addr_t'(residue + 256 * k) * 64;
+        send(make_txn(k % 4, 1'b1, line_addr, 0, 6, BurstIncr));
+        send(make_txn((k + 1) % 4, 1'b0, line_addr, 0, 6, BurstIncr));
+      end
+      wait_idle();
+      check_image("walk lock sets");
+      check_log("walk lock sets");
+    endtask
+
+    // data writes that get an error B
+    task test_write_error();
+      addr_t line;
+      addr_t burst;
+      line_t old_data;
+      ang_axi_txn txn;
+      ang_axi_txn reader;
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+
+      // one line, full and partial
+      line = page_addr(PageXts128 + 1) + 12'h300;
+      access_line(1'b1, line);
+      old_data = model.latest(line_idx_t'(line >> 6)).data;
+      model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+      access_line(1'b1, line);
+      txn = make_txn(2, 1'b1, line + 12'h010, 1, 4, BurstIncr);
+      txn.wstrb[0] = beat_lanes(line + 12'h010, 4);
+      txn.wstrb[1] = beat_lanes(line + 12'h020, 4);
+      send_and_wait(txn);
+      model.write_error.delete();
+      check_log("write error");
+
+      // memory still holds the old ciphertext, which decrypts to the old data
+      model.resync_line(line_idx_t'(line >> 6));
+      reader = make_txn(1, 1'b0, line, 0, 6, BurstIncr);
+      send_and_wait(reader);
+      if (reader.rresp[0] != RespOkay || reader.ruser[0] || reader.rdata[0] != old_data) begin
+        report.fail($sformatf("write error: read of %0h after the failed write returned resp %0d poison %0d data %0h, expected the old data %0h",
+                              line, reader.rresp[0], reader.ruser[0], reader.rdata[0],
+                              old_data));
+      end
+
+      // one failing line in a burst, the others stay written
+      burst = page_addr(PageXts256 + 1) + 12'h400;
+      model.write_error[line_idx_t'((burst + 12'h080) >> 6)] = 1'b1;
+      send_and_wait(make_txn(0, 1'b1, burst, 3, 6, BurstIncr));
+      model.write_error.delete();
+      model.resync_line(line_idx_t'((burst + 12'h080) >> 6));
+      send_and_wait(make_txn(1, 1'b0, burst, 3, 6, BurstIncr));
+      check_log("write error in a burst");
+
+      // many lines outstanding, the failing one late in the second burst
+      max_outstanding = 16;
+      line = page_addr(PageXts128 + 2) + 12'hfc0;
+      model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+      send(make_txn(0, 1'b1, page_addr(PageXts128 + 1), 63, 6, BurstIncr));
+      send(make_txn(1, 1'b1, page_addr(PageXts128 + 2), 63, 6, BurstIncr));
+      send(make_txn(2, 1'b1, page_addr(PageXts128 + 3), 63, 6, BurstIncr));
+      wait_idle();
+      model.write_error.delete();
+      model.resync_line(line_idx_t'(line >> 6));
+      check_log("write error among outstanding lines");
+      send_and_wait(make_txn(3, 1'b0, page_addr(PageXts128 + 2) + 12'hf00, 3, 6, BurstIncr));
+
+      // a write-once line, whose next read returns the new data or fails its check
+      line = page_addr(PageWriteOnce + 1) + 12'h5c0;
+      model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+      access_line(1'b1, line);
+      model.write_error.delete();
+      model.either_read[line_idx_t'(line >> 6)] = 1'b1;
+      reader = make_txn(1, 1'b0, line, 0, 6, BurstIncr);
+      send_and_wait(reader);
+      if (reader.rresp[0] == RespSlvErr) model.expect_log(ErrDataMac, 1'b0, 1'b1, 3, line);
+      model.line_bad[line_idx_t'(line >> 6)] = 1'b1;
+      check_log("write error on a write-once line");
+      check_image("write error");
+    endtask
+
+    // memory errors on data reads and on the MAC line of a write-once read
+    task test_read_errors();
+      addr_t base;
+      addr_t line;
+      line_idx_t mac_line;
+      ang_axi_txn txn;
+      bring_up();
+      port.set_stress();
+
+      // data lines, in a burst that mixes OKAY and failed lines
+      base = page_addr(PageXts128 + 3) + 12'h200;
+      model.read_error[line_idx_t'((base + 12'h040) >> 6)] = 1'b1;
+      send_and_wait(make_txn(0, 1'b0, base, 3, 6, BurstIncr));
+      send_and_wait(make_txn(1, 1'b0, base + 12'h030, 7, 3, BurstIncr));
+      model.read_error.delete();
+      check_log("data read errors");
+
+      // one error response is not retried
+      line = page_addr(PageXts256 + 2) + 12'h7c0;
+      model.read_error_budget[line_idx_t'(line >> 6)] = 1;
+      access_line(1'b0, line);
+      access_line(1'b0, line);
+      check_log("single data read error");
+
+      // write-once lines
+      base = page_addr(PageWriteOnce) + 12'h800;
+      for (int k = 0; k < 8; k++) access_line(1'b1, base + addr_t'(k) * 64);
+      model.read_error[line_idx_t'((base + 12'h040) >> 6)] = 1'b1;
+      access_line(1'b0, base + 12'h040);
+      model.read_error.delete();
+      access_line(1'b0, base + 12'h040);
+      check_log("write-once data read error");
+
+      // MAC line failing once passes on the retry
+      apb.write(RegRetryCount, 32'h0);
+      model.retry_count = 0;
+      mac_line = line_idx_t'(model.mac_line_addr(base) >> 6);
+      model.read_error_budget[mac_line] = 1;
+      access_line(1'b0, base + 12'h080);
+      apb.expect_read(RegRetryCount, 32'(model.retry_count), 32'hffff, "RETRY_COUNT");
+      check_log("MAC line error once");
+
+      // MAC line failing twice fails the read
+      model.read_error[mac_line] = 1'b1;
+      access_line(1'b0, base + 12'h0c0);
+      send_and_wait(make_txn(2, 1'b0, base + 12'h100, 1, 6, BurstIncr));
+      model.read_error.delete();
+      check_log("MAC line error");
+      access_line(1'b0, base + 12'h0c0);
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO under continue");
+      check_log("after MAC line error");
+      check_image("read errors");
+    endtask
+
+    // the first cycle after reset, before any configuration
+    task test_first_cycle();
+      ang_axi_txn reader;
+      ang_axi_txn writer;
+      for (int round = 0; round < 3; round++) begin
+        if (round > 0) begin
+          bring_up();
+          access_line(1'b1, page_addr(PageXts128) + 12'h040);
+        end
+        ctl.rst_n <= 1'b0;
+        apb_vif.psel <= 1'b0;
+        apb_vif.penable <= 1'b0;
+        cycles(4);
+        model.reset();
+        bypass_writes.delete();
+        case (round)
+          0: begin
+            reader = make_txn(0, 1'b0, BypassBase + 12'h080, 0, 6, BurstIncr);
+            writer = make_txn(1, 1'b1, BypassBase + 12'h0c0, 1, 6, BurstIncr);
+          end
+          1: begin
+            reader = make_txn(0, 1'b0, page_addr(PageXts128) + 12'h040, 0, 6, BurstIncr);
+            writer = make_txn(1, 1'b1, page_addr(PageXts128) + 12'h080, 0, 6, BurstIncr);
+          end
+          default: begin
+            reader = make_txn(0, 1'b0, page_addr(PageWriteOnce) + 12'h100, 3, 4, BurstIncr);
+            writer = make_txn(1, 1'b1, BypassBase + 12'h100, 0, 5, BurstIncr);
+          end
+        endcase
+        port.release_with = reader;
+        port.release_write = writer;
+        port.release_cycle = ctl.cycle + 2;
+        do @(posedge ctl.clk); while (ctl.cycle != port.release_cycle);
+        ctl.rst_n <= 1'b1;
+        @(posedge ctl.clk);
+        if (s_vif.arready !== 1'b1 || s_vif.awready !== 1'b1) begin
+          report.fail($sformatf("first cycle: arready %b awready %b in the first cycle after reset (round %0d)",
+                                s_vif.arready, s_vif.awready, round));
+        end
+        while (reader.done_time < 0 || writer.done_time < 0) @(posedge ctl.clk);
+        if (!reader.bypass || !writer.bypass) begin
+          report.fail("first cycle: the model decoded a protected access before configuration");
+        end
+        wait_idle();
+        check_log($sformatf("first cycle, round %0d", round));
+      end
+
+      // protected accesses while locked and disabled
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+      configure_range(1'b1);
+      access_line(1'b0, page_addr(PageXts128) + 12'h040);
+      access_line(1'b1, page_addr(PageXts128) + 12'h080);
+      access_line(1'b0, BypassBase + 12'h0c0);
+      check_log("locked and disabled");
+      check_image("first cycle");
+    endtask
+
+    // error log overflow and the interrupt
+    task expect_irq(bit value, string what);
+      // irq_o is registered behind the register write, so it changes at the
+      // second edge after the access phase
+      @(posedge ctl.clk);
+      if (apb_vif.irq !== !value) begin
+        report.fail($sformatf("irq: %s, irq_o %b one cycle after the write, expected %b", what,
+                              apb_vif.irq, !value));
+      end
+      @(posedge ctl.clk);
+      if (apb_vif.irq !== value) begin
+        report.fail($sformatf("irq: %s, irq_o %b two cycles after the write, expected %b", what,
+                              apb_vif.irq, value));
+      end
+    endtask
+
+    task test_error_log();
+      bit [63:0] rdata;
+      bring_up();
+      check_log("bring-up");
+      apb.expect_read(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS with nothing pending");
+
+      // 20 logged refusals, 16 kept
+      for (int n = 0; n < 20; n++) begin
+        access_line(n % 3 == 0, page_addr(PagePolicyOff) + addr_t'(n) * 64);
+      end
+      apb.expect_read(RegErrStatus, 32'd16, 32'h1f, "ERR_STATUS with a full log");
+      apb.expect_read(RegErrOverflow, 32'(model.overflow_count), 32'hffff, "ERR_OVERFLOW");
+      apb.expect_read(RegIrqStatus, 32'h1, 32'hffff_ffff, "IRQ_STATUS with a full log");
+      if (apb_vif.irq !== 1'b0) report.fail("irq: irq_o set while IRQ_ENABLE is 0");
+
+      // a fail-fast event lost to the full log counts as logged
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      access_line(1'b0, page_addr(PageNoKey) + 12'h100);
+      apb.expect_read(RegErrOverflow, 32'(model.overflow_count), 32'hffff, "ERR_OVERFLOW");
+
+      // the enable, set and cleared with a full log
+      apb.write(RegIrqEnable, 32'h1);
+      expect_irq(1'b1, "ERR enabled");
+      apb.write(RegIrqEnable, 32'h2);
+      expect_irq(1'b0, "ERR disabled");
+      apb.write(RegIrqEnable, 32'h1);
+      expect_irq(1'b1, "ERR enabled again");
+
+      // WC clears the overflow count and the log keeps its entries
+      apb.write(RegErrOverflow, 32'h0);
+      model.overflow_count = 0;
+      apb.expect_read(RegErrOverflow, 32'h0, 32'hffff, "ERR_OVERFLOW after a write");
+      check_log("full log");
+      cycles(2);
+      if (apb_vif.irq !== 1'b0) report.fail("irq: irq_o set after the log was emptied");
+      access_line(1'b0, page_addr(PageNoKey) + 12'h140);
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      access_line(1'b0, page_addr(PagePolicyOff));
+      cycles(2);
+      if (apb_vif.irq !== 1'b1) report.fail("irq: irq_o clear with ERR enabled and a log entry");
+      check_log("after overflow");
+      apb.expect_read(RegErrOverflow, 32'h0, 32'hffff, "ERR_OVERFLOW after draining");
+
+      // the command cause follows CMD_STATUS.DONE
+      apb.write(RegIrqEnable, 32'h2);
+      apb.write(RegCmdArg, 32'h1_0000);
+      apb.write(RegCmdPush, 32'(CmdInvalidatePolicies));
+      poll(RegCmdStatus, 32'h200, 32'h200, 2000, "invalidation done");
+      apb.expect_read(RegIrqStatus, 32'h2, 32'hffff_ffff, "IRQ_STATUS with a command done");
+      if (apb_vif.irq !== 1'b1) report.fail("irq: irq_o clear with CMD enabled and a result");
+      apb.write(RegCmdPop, 32'h1);
+      expect_irq(1'b0, "command popped");
+      apb.expect_read(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the pop");
+      apb.write(RegIrqEnable, 32'h0);
+    endtask
+
+    // entries logged while requests raced the retirement
+    task drain_log_type(int err_type, int key_id);
+      bit [31:0] count;
+      bit [31:0] info;
+      apb.read(RegErrStatus, count);
+      for (int n = 0; n < int'(count[4:0]); n++) begin
+        apb.read(RegErrInfo, info);
+        if (info[3:0] != err_type || info[13:8] != key_id) begin
+          report.fail($sformatf("retire: log entry type %0d key %0d while key %0d retired",
+                                info[3:0], info[13:8], key_id));
+        end
+        apb.write(RegErrPop, 32'h1);
+      end
+      model.log_emptied();
+    endtask
+  endclass
+
+endpackage

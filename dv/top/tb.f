@@ -1,0 +1,6 @@
+-f rtl/ang_top.f
+dv/model/ang_crypto_pkg.sv
+dv/model/ang_ref_pkg.sv
+dv/top/ang_tb_if.sv
+dv/top/ang_top_tb_pkg.sv
+dv/top/tb_top.sv
