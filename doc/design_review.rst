@@ -9,7 +9,8 @@ reported only faults they could show with a failing case. Rows 1 to 13 come
 from that review. The revised plan was reviewed again in the same way, which
 gave rows 14 to 18. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
-specification. No test or run covers a row yet.
+specification. The last column names the test or run that covers each row,
+or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +47,7 @@ specification. No test or run covers a row yet.
      - high, deadlock
      - ``ang_front`` hands a bypass AW to ``ang_mem`` only when its W beats
        are next on ``s_axi`` W, and the burst is then sent without a break.
-     - not yet covered
+     - ``test-top-bypass-interleave`` and ``test-top-long-bursts``
    * - 4
      - A sweep reads an unswept line, a user write to it passes the
        write-after-read check and commits under the new counter, and the
@@ -98,14 +99,14 @@ specification. No test or run covers a row yet.
      - Arrays with a read and a write per cycle use one-read one-write
        register-file tiles. The keys are split into a data-lane RAM and a
        pad-lane RAM.
-     - not yet covered
+     - ``test-top-perf`` (XTS write throughput, failing: see the known issues)
    * - 10
      - AES-256 XTS writes hold a tracker for about 35 cycles from allocation
        to issue, so 0.95 lines per cycle needs 33 trackers against 32.
      - high, target unmet
      - A write commits, and releases its tracker, when it enters the data
        lanes. Its line lock is held until the ``m_axi`` B.
-     - not yet covered
+     - ``test-top-perf-aes256`` (failing: see the known issues)
    * - 11
      - The XTS response path as first planned takes 14 cycles (key read,
        whitening, tracker and front registers), so the first beat comes 16
@@ -114,7 +115,7 @@ specification. No test or run covers a row yet.
      - The key RAM is addressed from RID in the port cycle, whitening has its
        own stage, and the last round drives the ``s_axi`` R register with
        selects computed a cycle earlier.
-     - not yet covered
+     - ``test-top-perf`` and ``test-top-perf-aes256`` (one cycle over: see the known issues)
    * - 12
      - Decode, a hazard compare against 176 entries, allocation, arbitration
        and ID mapping in one cycle take longer than 2.35 ns.
@@ -122,7 +123,7 @@ specification. No test or run covers a row yet.
      - A read is issued before its hazard result and issued again after the
        older write's B if the check hits. Hazards live in a set-associative
        line-lock table, and free-list heads are computed a cycle ahead.
-     - not yet covered
+     - ``test-top-read-after-write``; timing by ``make synth-unit``
    * - 13
      - A write-once or table line needs two blocks on the single pad lane, so
        such lines cannot run at one per cycle.
@@ -138,7 +139,7 @@ specification. No test or run covers a row yet.
      - high, deadlock
      - In each lock set one way is reserved for table walks, one for sweeps
        and one for commands. User operations take only the other five ways.
-     - not yet covered
+     - ``test-top-walk-lock-sets``
    * - 15
      - A memory write on an XTS page fails after the burst's B was sent as
        OKAY, and later reads return the old data with no error.
@@ -147,7 +148,7 @@ specification. No test or run covers a row yet.
        B, and it is SLVERR if any line failed or was dropped. The B-order
        list holds about 100 outstanding lines (128 entries), while trackers
        are still released at commit.
-     - not yet covered
+     - ``test-top-write-error``
    * - 16
      - A counter block is written back while its page's first MAC line has a
        fill outstanding. The counter block's MAC goes to memory, the fill
