@@ -1,0 +1,57 @@
+# layout of one unit at a time: gatesyn writes the netlist, and the stock flow
+# takes it from floorplan to finish with laypnr in place of openroad
+
+PNR_DIR = $(abspath $(BUILD_DIR))/pnr
+PNR_EXE ?= $(shell command -v $(PNR_BIN))
+PNR_THREADS ?= 4
+PNR_UNITS := $(patsubst syn/pnr/%/config.mk,%,$(wildcard syn/pnr/*/config.mk))
+
+# file lists and parameters per unit
+pnr_files_ang_aes := rtl/aes/aes.f
+pnr_files_ang_mac := rtl/mac/mac.f
+pnr_files_ang_mem := rtl/mem/mem.f
+pnr_files_ang_front := rtl/front/front.f
+pnr_files_ang_tracker := rtl/tracker/tracker.f
+pnr_files_ang_regs := rtl/common.f -f rtl/regs/regs.f
+pnr_files_ang_policy := rtl/common.f -f rtl/policy/policy.f
+pnr_files_ang_err := rtl/common.f -f rtl/err/err.f
+pnr_params_ang_regs := -GMcacheKiB=8
+
+pnr_work = $(PNR_DIR)/$(1)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(abspath syn/pnr/$(1)/config.mk) \
+  WORK_HOME=$(call pnr_work,$(1)) \
+  OPENROAD_EXE=$(PNR_EXE) \
+  SYNTH_NETLIST_FILES=$(call pnr_work,$(1))/$(1)_synth.v \
+  NUM_CORES=$(PNR_THREADS) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl)
+
+# the netlist is copied in by the synth step; later steps must not rerun it
+pnr_keep_netlist = -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@cat $(PNR_DIR)/*/summary.txt
+
+# units run one after another because each flow run takes PNR_THREADS cores
+.NOTPARALLEL: pnr
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -f syn/pnr/$*/config.mk || { echo "no layout config for $*"; exit 1; }
+	@test -n "$(pnr_files_$*)" || { echo "no file list for $*"; exit 1; }
+	@test -x "$(PNR_EXE)" || { echo "$(PNR_BIN) not found"; exit 1; }
+	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results slack.txt summary.txt)
+	@mkdir -p $(call pnr_work,$*)
+	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*),$(call pnr_work,$*)/$*_synth.v) \
+	  > $(call pnr_work,$*)/synth.log 2>&1
+	$(call pnr_flow,$*) synth > $(call pnr_work,$*)/flow.log 2>&1 \
+	  && $(call pnr_flow,$*) $(call pnr_keep_netlist,$*) finish >> $(call pnr_work,$*)/flow.log 2>&1 \
+	  || { tail -n 30 $(call pnr_work,$*)/flow.log; exit 1; }
+	PNR_RESULTS=$(call pnr_results,$*) PNR_REPORT=$(call pnr_work,$*)/slack.txt \
+	  PNR_WC_LIBS='$(SLOW_LIBS) $(MACRO_LIBS)' PNR_BC_LIBS='$(FAST_LIBS) $(MACRO_LIBS)' \
+	  $(PNR_EXE) -no_init -exit syn/pnr/report.tcl > $(call pnr_work,$*)/timing.log 2>&1
+	python3 syn/pnr/summary.py $* $(call pnr_work,$*) $(call pnr_work,$*)/logs/asap7/$*/base \
+	  $(call pnr_results,$*)
