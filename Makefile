@@ -3,6 +3,7 @@ SEEDS ?= 1 2
 JOBS ?= 2
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TOP_FILES := rtl/ang_top.f
 BUILDS := default minimal

@@ -12,7 +12,7 @@ UNIT_FIXTURES := dv/tests/fixtures
 UNIT_SVDPI_INCLUDE ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
 UNIT_SIM_TESTS := aes-seed1 aes-seed2 aes128-seed1 aes128-seed2 aes-random-state \
-  mac-seed1 mac-seed2 mac-random-state
+  mac-seed1 mac-seed2 mac-random-state ram-macros
 UNIT_VERILATOR_TESTS := aes-verilator mac-verilator
 UNIT_TESTS += $(UNIT_SIM_TESTS) mac-verilator
 # the Verilator build of the cipher unit takes about three minutes on two
@@ -47,7 +47,9 @@ $(addprefix test-,$(filter aes%,$(UNIT_SIM_TESTS))): UNIT_TOP = tb_ang_aes
 $(addprefix test-,$(filter aes%,$(UNIT_SIM_TESTS))): UNIT_FILELIST = dv/unit/aes/tb.f
 $(addprefix test-,$(filter mac%,$(UNIT_SIM_TESTS))): UNIT_TOP = tb_ang_mac
 $(addprefix test-,$(filter mac%,$(UNIT_SIM_TESTS))): UNIT_FILELIST = dv/unit/mac/tb.f
-test-aes-seed1 test-aes128-seed1 test-mac-seed1: UNIT_SEED = 1
+test-ram-macros: UNIT_TOP = tb_ang_ram_macros
+test-ram-macros: UNIT_FILELIST = dv/macros/tb.f
+test-aes-seed1 test-aes128-seed1 test-mac-seed1 test-ram-macros: UNIT_SEED = 1
 test-aes-seed2 test-aes128-seed2 test-mac-seed2: UNIT_SEED = 2
 test-aes-random-state test-mac-random-state: UNIT_SEED = 3
 test-aes128-seed1 test-aes128-seed2: UNIT_EXTRA = $(call sim_define,ANG_TB_AES128_ONLY)

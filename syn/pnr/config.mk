@@ -1,0 +1,31 @@
+PNR_SOURCE_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(abspath $(PNR_SOURCE_DIR)../ang.sdc)
+
+# macros behind the ram wrappers
+PNR_MACROS := fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner drives the repairs, both corners are reported
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO ?= 1
+
+# units have thousands of port bits, so pins take every track
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+
+# repairs
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(PNR_SOURCE_DIR)cts_hold.tcl

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+"""Checks one routed unit against the sign-off rules and prints its results row.
+
+Usage: summary.py UNIT WORK_DIR LOG_DIR RESULTS_DIR
+
+WORK_DIR holds the synthesis statistics and the slack file written by
+report.tcl, LOG_DIR the flow's metrics and RESULTS_DIR its layouts. Any
+missing figure fails the unit, as do a router DRC or antenna violation, an
+unrouted net, negative slack and a missing GDS.
+"""
+
+import json
+import pathlib
+import re
+import sys
+
+
+def read_metrics(path):
+    if not path.is_file():
+        return None
+    with path.open() as handle:
+        return json.load(handle)
+
+
+def main():
+    unit = sys.argv[1]
+    work, logs, results = (pathlib.Path(argument) for argument in sys.argv[2:5])
+    failures = []
+    row = {"unit": unit}
+
+    # synthesized size
+    stat = work / f"{unit}_synth.v.stat"
+    match = None
+    if stat.is_file():
+        match = re.search(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$", stat.read_text(), re.M)
+    if match:
+        row["synth_cells"] = int(match.group(1))
+    else:
+        failures.append(f"no cell count in {stat.name}")
+
+    # routed size and router violations
+    route = read_metrics(logs / "5_2_route.json")
+    finish = read_metrics(logs / "6_report.json")
+    if route is None or finish is None:
+        failures.append("the flow did not reach its final report")
+    else:
+        try:
+            row["cells"] = (finish["finish__design__instance__count__stdcell"]
+                            - finish.get("finish__design__instance__count__class:tap_cell", 0))
+            row["macros"] = finish["finish__design__instance__count__macros"]
+            row["area"] = finish["finish__design__instance__area"]
+            row["drc"] = route["detailedroute__route__drc_errors"]
+            row["antenna"] = route["detailedroute__antenna__violating__nets"]
+        except KeyError as missing:
+            failures.append(f"metric {missing} missing")
+        if row.get("drc", 0) != 0:
+            failures.append(f"{row['drc']} router DRC violations")
+        if row.get("antenna", 0) != 0:
+            failures.append(f"{row['antenna']} nets with antenna violations")
+    if not (results / "6_final.gds").is_file():
+        failures.append("no merged GDS")
+
+    # slack per corner and unrouted nets
+    slack_file = work / "slack.txt"
+    figures = {}
+    if slack_file.is_file():
+        for line in slack_file.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and fields[1] in ("setup", "hold"):
+                figures[f"{fields[0]} {fields[1]}"] = float(fields[2])
+            elif len(fields) == 2 and fields[0] == "unrouted":
+                row["unrouted"] = int(fields[1])
+            else:
+                failures.append(f"unparsed line in slack file: {line!r}")
+    for key in ("WC setup", "WC hold", "BC setup", "BC hold"):
+        if key not in figures:
+            failures.append(f"no {key} slack")
+        elif figures[key] < 0:
+            failures.append(f"{key} slack {figures[key]:.1f} ps")
+    if "unrouted" not in row:
+        failures.append("no unrouted-net count")
+    elif row["unrouted"] != 0:
+        failures.append(f"{row['unrouted']} unrouted nets")
+
+    def shown(key, form="{}"):
+        value = row.get(key, figures.get(key))
+        return "-" if value is None else form.format(value)
+
+    line = " ".join([
+        unit,
+        f"synth_cells={shown('synth_cells')}",
+        f"cells={shown('cells')}",
+        f"macros={shown('macros')}",
+        f"area_um2={shown('area', '{:.0f}')}",
+        f"wc_setup_ps={shown('WC setup', '{:.1f}')}",
+        f"wc_hold_ps={shown('WC hold', '{:.1f}')}",
+        f"bc_setup_ps={shown('BC setup', '{:.1f}')}",
+        f"bc_hold_ps={shown('BC hold', '{:.1f}')}",
+        f"drc={shown('drc')}",
+        f"antenna={shown('antenna')}",
+        f"unrouted={shown('unrouted')}",
+        "result=" + ("pass" if not failures else "FAIL"),
+    ])
+    (work / "summary.txt").write_text(line + "\n" + "".join(f"  {text}\n" for text in failures))
+    print(line)
+    for text in failures:
+        print(f"  {text}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
