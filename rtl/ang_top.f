@@ -30,4 +30,16 @@ rtl/regs/ang_regs_keys.sv
 rtl/regs/ang_regs_cmd.sv
 rtl/regs/ang_regs.sv
 rtl/err/ang_err.sv
+rtl/tracker/ang_tracker_pkg.sv
+rtl/tracker/ang_tracker_alloc.sv
+rtl/tracker/ang_tracker_arb.sv
+rtl/tracker/ang_tracker_pick.sv
+rtl/tracker/ang_tracker_lock.sv
+rtl/tracker/ang_tracker_border.sv
+rtl/tracker/ang_tracker_rob.sv
+rtl/tracker/ang_tracker_lanes.sv
+rtl/tracker/ang_tracker_entry.sv
+rtl/tracker/ang_tracker_ops.sv
+rtl/tracker/ang_tracker_crypto.sv
+rtl/tracker/ang_tracker.sv
 rtl/top/ang_top.sv

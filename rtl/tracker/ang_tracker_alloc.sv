@@ -1,0 +1,93 @@
+`include "ang_assert.svh"
+
+module ang_tracker_alloc #(
+    parameter int unsigned Num = 64,
+    parameter int unsigned NumRelease = 1,
+    localparam int unsigned IdxWidth = (Num > 1) ? $clog2(Num) : 1
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    output logic                                head_valid_o,
+    output logic [  IdxWidth-1:0]               head_idx_o,
+    input  logic                                alloc_i,
+    input  logic [NumRelease-1:0]               release_valid_i,
+    input  logic [NumRelease-1:0][IdxWidth-1:0] release_idx_i,
+    output logic [       Num-1:0]               free_o
+);
+
+  logic [Num-1:0] free_d, free_q;
+  logic head_valid_d, head_valid_q;
+  logic [IdxWidth-1:0] head_idx_d, head_idx_q;
+
+  assign head_valid_o = head_valid_q;
+  assign head_idx_o = head_idx_q;
+  assign free_o = free_q;
+
+  // releases take effect a cycle late, which keeps the release logic of the
+  // trackers out of the head search
+  logic [NumRelease-1:0] release_valid_q;
+  logic [NumRelease-1:0][IdxWidth-1:0] release_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_idx_q   <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      release_idx_q   <= release_idx_i;
+    end
+  end
+
+  // next free vector
+  always_comb begin
+    free_d = free_q;
+    if (alloc_i && head_valid_q) free_d[head_idx_q] = 1'b0;
+    for (int unsigned port = 0; port < NumRelease; port++) begin
+      if (release_valid_q[port]) free_d[release_idx_q[port]] = 1'b1;
+    end
+  end
+
+  // head for the next cycle, lowest free index, found in groups of eight
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = (Num + GroupSize - 1) / GroupSize;
+
+  logic [NumGroups*GroupSize-1:0] free_padded;
+
+  assign free_padded = (NumGroups * GroupSize)'(free_d);
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    head_idx_d = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (!found && free_padded[g*GroupSize+:GroupSize] != '0) begin
+        found = 1'b1;
+        for (int b = GroupSize - 1; b >= 0; b--) begin
+          if (free_padded[g*GroupSize+b]) head_idx_d = IdxWidth'(g * GroupSize + b);
+        end
+      end
+    end
+    head_valid_d = found;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      head_valid_q <= 1'b1;
+      head_idx_q <= '0;
+    end else begin
+      free_q <= free_d;
+      head_valid_q <= head_valid_d;
+      head_idx_q <= head_idx_d;
+    end
+  end
+
+  for (genvar port = 0; port < NumRelease; port++) begin : gen_release_check
+    `ANG_ASSERT(alloc_release_of_used, release_valid_q[port] |-> !free_q[release_idx_q[port]])
+    `ANG_ASSERT(alloc_release_in_range, release_valid_i[port] |-> (32'(release_idx_i[port]) < Num))
+  end
+  `ANG_ASSERT(alloc_only_when_free, alloc_i |-> head_valid_q)
+  `ANG_ASSERT(alloc_head_is_free, head_valid_q |-> free_q[head_idx_q])
+  `ANG_ASSERT_KNOWN(alloc_known, alloc_i)
+
+endmodule

@@ -1,0 +1,529 @@
+`include "ang_assert.svh"
+
+module ang_tracker_crypto
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // completions of the timeline, of which only commits matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                 slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic  [DataWidth-1:0] slot_data_i,
+    input  logic                  slot_internal_i,
+    input  logic                  commit_launch_i,
+    output logic                  commit_room_o,
+
+    // mac checks and tweaks of the trackers
+    input  logic     check_valid_i,
+    input  mac_req_t check_i,
+    output logic     check_room_o,
+    input  logic     tweak_valid_i,
+    output logic     tweak_ready_o,
+    input  pad_req_t tweak_i,
+
+    output logic     mac_req_valid_o,
+    input  logic     mac_req_ready_i,
+    output mac_req_t mac_req_o,
+    input  logic     mac_rsp_valid_i,
+    // the value goes on to the pad lane, so the truncated tag is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mac_rsp_t mac_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic     pad_req_valid_o,
+    input  logic     pad_req_ready_i,
+    output pad_req_t pad_req_o,
+    input  logic     pad_rsp_valid_i,
+    input  pad_rsp_t pad_rsp_i,
+
+    output logic        data_wr_req_valid_o,
+    input  logic        data_wr_req_ready_i,
+    output mem_wr_req_t data_wr_req_o,
+    input  logic        data_wr_rsp_valid_i,
+    output logic        data_wr_rsp_ready_o,
+    input  mem_wr_rsp_t data_wr_rsp_i,
+
+    output logic        meta_wr_req_valid_o,
+    input  logic        meta_wr_req_ready_i,
+    output mem_wr_req_t meta_wr_req_o,
+    input  logic        meta_wr_rsp_valid_i,
+    output logic        meta_wr_rsp_ready_o,
+    input  mem_wr_rsp_t meta_wr_rsp_i,
+
+    // lines held by the line locks
+    output logic [1:0][LockIdxWidth-1:0] info_entry_o,
+    input  logic [1:0][LineIdxWidth-1:0] info_line_i,
+
+    // a committed line finished at memory
+    output logic                          release_valid_o,
+    output logic      [ LockSetWidth-1:0] release_set_o,
+    output logic      [ LockWayWidth-1:0] release_way_o,
+    output logic                          group_release_valid_o,
+    output logic      [GroupIdxWidth-1:0] group_release_idx_o,
+    output logic                          burst_done_valid_o,
+    output logic      [BurstIdxWidth-1:0] burst_done_idx_o,
+    output logic                          burst_done_err_o,
+    output logic                          int_done_valid_o,
+    output client_e                       int_done_client_o,
+    output logic      [  IntTagWidth-1:0] int_done_tag_o,
+    output err_type_e                     int_done_fault_o,
+
+    output logic       err_valid_o,
+    input  logic       err_ready_i,
+    output err_event_t err_o,
+
+    output logic [1:0] epoch_busy_o
+);
+
+  localparam int unsigned NumLocks = LockSets * LockWays;
+  localparam int unsigned CommitCountWidth = $clog2(CommitFifoDepth + 1);
+  localparam int unsigned PadCountWidth = $clog2(PadFifoDepth + 1);
+  localparam int unsigned MetaCountWidth = $clog2(MetaFifoDepth + 1);
+
+  typedef struct packed {
+    logic [LockIdxWidth-1:0] lock;
+    logic [LineIdxWidth-1:0] line;
+    logic [StrbWidth-1:0] strb;
+    logic mac;
+    logic table_line;
+  } commit_t;
+
+  typedef struct packed {
+    logic [PadTagWidth-1:0] tag;
+    logic [BlockWidth-1:0]  value;
+  } pad_entry_t;
+
+  typedef struct packed {
+    logic [LockIdxWidth-1:0] lock;
+    logic [LineIdxWidth-1:0] mac_line;
+    logic [2:0] slot;
+    logic [MacWidth-1:0] tag56;
+  } meta_entry_t;
+
+  function automatic logic [DataWidth-1:0] byte_mask(input logic [StrbWidth-1:0] strb);
+    logic [DataWidth-1:0] mask;
+    for (int unsigned b = 0; b < StrbWidth; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // committed lines waiting for their data write
+
+  logic commit_push, commit_valid, commit_pop;
+  commit_t commit_in, commit_head;
+  logic [CommitCountWidth-1:0] commit_count;
+  logic [CommitCountWidth-1:0] commit_flight_q;
+  logic head_mac_done_q, commit_mac_push;
+
+  assign commit_push = (slot_i.kind == EvCommit);
+  assign commit_in = '{
+          lock: slot_i.lock,
+          line: slot_i.line,
+          strb: slot_i.strb,
+          mac: slot_i.mac,
+          table_line: slot_i.table_line
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width($bits(commit_t)),
+      .Depth(CommitFifoDepth)
+  ) u_commit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(commit_push),
+      .push_ready_o(),
+      .push_data_i(commit_in),
+      .pop_valid_o(commit_valid),
+      .pop_ready_i(commit_pop),
+      .pop_data_o(commit_head),
+      .count_o(commit_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // launches still in the lanes hold a place in the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) commit_flight_q <= '0;
+    else
+      commit_flight_q <= commit_flight_q + CommitCountWidth'(commit_launch_i)
+                            - CommitCountWidth'(commit_push);
+  end
+
+  assign commit_room_o = (32'(commit_count) + 32'(commit_flight_q) < CommitFifoDepth);
+
+  // line data waits in a register file beside the queue, and the head's line
+  // sits on its read port while it is the head
+  localparam int unsigned DataPtrWidth = $clog2(CommitFifoDepth);
+
+  logic [DataPtrWidth-1:0] data_write_ptr_q, data_read_ptr_q, data_read_next;
+  logic [DataWidth-1:0] commit_data;
+  logic head_data_valid_q, data_read;
+
+  function automatic logic [DataPtrWidth-1:0] next_ptr(input logic [DataPtrWidth-1:0] ptr);
+    return (ptr == DataPtrWidth'(CommitFifoDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign data_read_next = next_ptr(data_read_ptr_q);
+  assign data_read = (commit_pop && commit_count > CommitCountWidth'(1))
+                     || (!commit_pop && commit_valid && !head_data_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_write_ptr_q  <= '0;
+      data_read_ptr_q   <= '0;
+      head_data_valid_q <= 1'b0;
+    end else begin
+      if (commit_push) data_write_ptr_q <= next_ptr(data_write_ptr_q);
+      if (commit_pop) data_read_ptr_q <= data_read_next;
+      head_data_valid_q <= data_read || (head_data_valid_q && !commit_pop);
+    end
+  end
+
+  ang_ram_1r1w #(
+      .Depth(CommitFifoDepth),
+      .Width(DataWidth)
+  ) u_commit_data (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .read_en_i(data_read),
+      .read_addr_i(commit_pop ? data_read_next : data_read_ptr_q),
+      .read_data_o(commit_data),
+      .write_en_i(commit_push),
+      .write_addr_i(data_write_ptr_q),
+      .write_data_i(slot_data_i & byte_mask(slot_i.strb)),
+      .write_mask_i('1)
+  );
+
+  assign data_wr_req_valid_o = commit_valid && head_data_valid_q
+                               && (!commit_head.mac || head_mac_done_q);
+  assign data_wr_req_o = '{
+          tag: EngineTagWidth'(commit_head.lock),
+          line: commit_head.line,
+          data: commit_data,
+          strb: commit_head.strb
+      };
+  assign commit_pop = data_wr_req_valid_o && data_wr_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_mac_done_q <= 1'b0;
+    else if (commit_pop) head_mac_done_q <= 1'b0;
+    else if (commit_mac_push) head_mac_done_q <= 1'b1;
+  end
+
+  // mac requests, checks first
+
+  logic skid_in_valid, skid_in_ready, mac_fire;
+  mac_req_t skid_in, commit_mac;
+  logic [1:0] skid_count_q;
+  logic [PadCountWidth:0] pad_used_q;
+  logic [MetaCountWidth:0] meta_used_q;
+  logic pad_fifo_push, pad_fifo_valid, pad_fifo_pop;
+  pad_entry_t pad_fifo_in, pad_fifo_head;
+  logic meta_fifo_push, meta_fifo_valid, meta_fifo_pop;
+  meta_entry_t meta_fifo_in, meta_fifo_head;
+
+  assign commit_mac = '{
+          line: commit_data,
+          mask: bound_block(commit_head.line, commit_head.table_line),
+          expected: '0,
+          tag: {MacKindCommit, (MacTagWidth - 1)'(commit_head.lock)}
+      };
+
+  assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac && !head_mac_done_q && !check_valid_i
+                           && skid_in_ready
+                           && (32'(pad_used_q) + 1 <= PadFifoDepth)
+                           && (32'(meta_used_q) < MetaFifoDepth);
+  assign skid_in_valid = check_valid_i || commit_mac_push;
+  assign skid_in = check_valid_i ? check_i : commit_mac;
+  assign mac_fire = mac_req_valid_o && mac_req_ready_i;
+
+  ang_skid #(
+      .Width($bits(mac_req_t))
+  ) u_mac_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(skid_in_valid),
+      .in_ready_o(skid_in_ready),
+      .in_data_i(skid_in),
+      .out_valid_o(mac_req_valid_o),
+      .out_ready_i(mac_req_ready_i),
+      .out_data_o(mac_req_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_count_q <= '0;
+      pad_used_q   <= '0;
+      meta_used_q  <= '0;
+    end else begin
+      skid_count_q <= skid_count_q + 2'(skid_in_valid) - 2'(mac_fire);
+      pad_used_q <= pad_used_q + (PadCountWidth + 1)'(skid_in_valid)
+                    - (PadCountWidth + 1)'(pad_fifo_pop);
+      meta_used_q <= meta_used_q + (MetaCountWidth + 1)'(commit_mac_push)
+                     - (MetaCountWidth + 1)'(meta_fifo_pop);
+    end
+  end
+
+  // a check launched now reaches the skid next cycle and must find room there.
+  // the room is judged from registers alone to keep the launch choice short
+  assign check_room_o = (skid_count_q == '0) && !check_valid_i
+                        && (32'(pad_used_q) + 2 <= PadFifoDepth);
+
+  // pad lane, mac values before tweaks
+
+  assign pad_fifo_push = mac_rsp_valid_i;
+  assign pad_fifo_in = '{
+          tag: {
+            mac_rsp_i.tag[MacTagWidth-1] ? PadKindCommit : PadKindCheck,
+            (PadTagWidth - 2)'(mac_rsp_i.tag[MacTagWidth-2:0])
+          },
+          value: mac_rsp_i.value
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width($bits(pad_entry_t)),
+      .Depth(PadFifoDepth)
+  ) u_pad_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(pad_fifo_push),
+      .push_ready_o(),
+      .push_data_i(pad_fifo_in),
+      .pop_valid_o(pad_fifo_valid),
+      .pop_ready_i(pad_fifo_pop),
+      .pop_data_o(pad_fifo_head),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic pad_valid_q, pad_load;
+  pad_req_t pad_q;
+
+  assign pad_load = !pad_valid_q || pad_req_ready_i;
+  assign pad_fifo_pop = pad_load && pad_fifo_valid;
+  assign tweak_ready_o = pad_load && !pad_fifo_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_valid_q <= 1'b0;
+    end else if (pad_load) begin
+      pad_valid_q <= pad_fifo_valid || tweak_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pad_load) begin
+      if (pad_fifo_valid) begin
+        pad_q <= '{
+            key_sel: PadKeyIntegrity,
+            key_id: '0,
+            block: pad_fifo_head.value,
+            tag: pad_fifo_head.tag
+        };
+      end else begin
+        pad_q <= tweak_i;
+      end
+    end
+  end
+
+  assign pad_req_valid_o = pad_valid_q;
+  assign pad_req_o = pad_q;
+
+  // mac line writes
+
+  assign meta_fifo_push = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCommit);
+  // the mac line address is formed on the way in, away from the request port
+  assign info_entry_o[0] = LockIdxWidth'(pad_rsp_i.tag);
+  assign meta_fifo_in = '{
+          lock: LockIdxWidth'(pad_rsp_i.tag),
+          mac_line: mac_line(cfg_i, info_line_i[0]),
+          slot: info_line_i[0][2:0],
+          tag56: trunc56(pad_rsp_i.block)
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width($bits(meta_entry_t)),
+      .Depth(MetaFifoDepth)
+  ) u_meta_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(meta_fifo_push),
+      .push_ready_o(),
+      .push_data_i(meta_fifo_in),
+      .pop_valid_o(meta_fifo_valid),
+      .pop_ready_i(meta_fifo_pop),
+      .pop_data_o(meta_fifo_head),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // commit records, one per line lock
+  logic [NumLocks-1:0] active_q;
+  logic [1:0] pending_q[NumLocks];
+  err_type_e fault_q[NumLocks];
+  client_e client_q[NumLocks];
+  logic [IntTagWidth-1:0] int_tag_q[NumLocks];
+  logic [BurstIdxWidth-1:0] burst_q[NumLocks];
+  logic [KeyIdWidth-1:0] key_q[NumLocks];
+  logic [NumLocks-1:0] epoch_q, flags_valid_q, group_valid_q, key_valid_q;
+  logic [7:0] flags_q[NumLocks];
+  logic [GroupIdxWidth-1:0] group_q[NumLocks];
+
+  logic [2:0] meta_k;
+
+  assign meta_k = meta_fifo_head.slot;
+
+  always_comb begin
+    meta_wr_req_o.tag = EngineTagWidth'(meta_fifo_head.lock);
+    meta_wr_req_o.line = meta_fifo_head.mac_line;
+    meta_wr_req_o.data = '0;
+    meta_wr_req_o.strb = '0;
+    meta_wr_req_o.data[MacWidth*meta_k+:MacWidth] = meta_fifo_head.tag56;
+    meta_wr_req_o.strb[7*meta_k+:7] = '1;
+    if (flags_valid_q[meta_fifo_head.lock]) begin
+      meta_wr_req_o.data[8*FlagByte+:8] = flags_q[meta_fifo_head.lock];
+      meta_wr_req_o.strb[FlagByte] = 1'b1;
+    end
+  end
+
+  assign meta_wr_req_valid_o = meta_fifo_valid;
+  assign meta_fifo_pop = meta_fifo_valid && meta_wr_req_ready_i;
+
+  // memory responses of committed lines
+
+  logic rsp_take, rsp_meta, rsp_err, rsp_last;
+  logic [LockIdxWidth-1:0] rsp_lock;
+  err_type_e rsp_fault;
+  logic err_push, err_room;
+  err_event_t err_in;
+
+  assign data_wr_rsp_ready_o = err_room && !slot_internal_i;
+  assign meta_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i;
+  assign rsp_meta = !data_wr_rsp_valid_i;
+  assign rsp_take = (data_wr_rsp_valid_i && data_wr_rsp_ready_o)
+                    || (meta_wr_rsp_valid_i && meta_wr_rsp_ready_o);
+  assign rsp_lock = rsp_meta ? LockIdxWidth'(meta_wr_rsp_i.tag) : LockIdxWidth'(data_wr_rsp_i.tag);
+  assign rsp_err = rsp_meta ? meta_wr_rsp_i.err : data_wr_rsp_i.err;
+  assign rsp_last = rsp_take && (pending_q[rsp_lock] == 2'd1);
+
+  always_comb begin
+    rsp_fault = fault_q[rsp_lock];
+    if (rsp_fault == ErrNone && rsp_err) rsp_fault = rsp_meta ? ErrMetaWrite : ErrDataWrite;
+  end
+
+  assign info_entry_o[1] = rsp_lock;
+  assign release_valid_o = rsp_last;
+  assign release_set_o = rsp_lock[LockIdxWidth-1:LockWayWidth];
+  assign release_way_o = rsp_lock[LockWayWidth-1:0];
+  assign group_release_valid_o = rsp_last && group_valid_q[rsp_lock];
+  assign group_release_idx_o = group_q[rsp_lock];
+  assign burst_done_valid_o = rsp_last && (client_q[rsp_lock] == ClientUser);
+  assign burst_done_idx_o = burst_q[rsp_lock];
+  assign burst_done_err_o = (rsp_fault != ErrNone);
+  assign int_done_valid_o = rsp_last && (client_q[rsp_lock] != ClientUser);
+  assign int_done_client_o = client_q[rsp_lock];
+  assign int_done_tag_o = int_tag_q[rsp_lock];
+  assign int_done_fault_o = rsp_fault;
+
+  assign err_push = rsp_last && (rsp_fault != ErrNone);
+  assign err_in = '{
+          err_type: rsp_fault,
+          write: 1'b1,
+          addr: line_addr(info_line_i[1]),
+          key_valid: key_valid_q[rsp_lock],
+          key_id: key_q[rsp_lock],
+          contain: 1'b0
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width($bits(err_event_t)),
+      .Depth(ErrFifoDepth)
+  ) u_err_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(err_push),
+      .push_ready_o(err_room),
+      .push_data_i(err_in),
+      .pop_valid_o(err_valid_o),
+      .pop_ready_i(err_ready_i),
+      .pop_data_o(err_o),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  for (genvar lock = 0; lock < NumLocks; lock++) begin : gen_record
+    localparam logic [LockIdxWidth-1:0] Lock = LockIdxWidth'(lock);
+    logic open, respond;
+
+    assign open = commit_push && slot_i.lock == Lock;
+    assign respond = rsp_take && rsp_lock == Lock;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[lock] <= 1'b0;
+        pending_q[lock] <= '0;
+        fault_q[lock] <= ErrNone;
+        client_q[lock] <= ClientUser;
+        epoch_q[lock] <= 1'b0;
+        flags_valid_q[lock] <= 1'b0;
+        group_valid_q[lock] <= 1'b0;
+      end else if (open) begin
+        active_q[lock] <= 1'b1;
+        pending_q[lock] <= slot_i.mac ? 2'd2 : 2'd1;
+        fault_q[lock] <= ErrNone;
+        client_q[lock] <= slot_i.client;
+        epoch_q[lock] <= slot_i.epoch;
+        flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
+        group_valid_q[lock] <= slot_i.group_valid;
+      end else if (respond) begin
+        pending_q[lock] <= pending_q[lock] - 2'd1;
+        fault_q[lock]   <= rsp_fault;
+        if (pending_q[lock] == 2'd1) active_q[lock] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (open) begin
+        int_tag_q[lock] <= slot_i.int_tag;
+        burst_q[lock] <= slot_i.burst;
+        key_q[lock] <= slot_i.key_id;
+        key_valid_q[lock] <= slot_i.key_valid;
+        flags_q[lock] <= slot_i.flags;
+        group_q[lock] <= slot_i.group;
+      end
+    end
+
+    `ANG_ASSERT(crypto_open_free, open |-> !active_q[lock])
+    `ANG_ASSERT(crypto_respond_active, respond |-> active_q[lock] && pending_q[lock] != '0)
+  end
+
+  always_comb begin
+    epoch_busy_o = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (active_q[lock] && client_q[lock] != ClientUser) epoch_busy_o[epoch_q[lock]] = 1'b1;
+    end
+  end
+
+  `ANG_ASSERT(crypto_commit_no_overflow,
+              commit_push |-> commit_count < CommitCountWidth'(CommitFifoDepth))
+  `ANG_ASSERT(crypto_pad_no_overflow,
+              pad_fifo_push |-> pad_used_q <= (PadCountWidth + 1)'(PadFifoDepth))
+  `ANG_ASSERT(crypto_meta_no_overflow,
+              meta_fifo_push |-> meta_used_q <= (MetaCountWidth + 1)'(MetaFifoDepth))
+  `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> skid_in_ready)
+  `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
+  `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
+  `ANG_ASSERT_HANDSHAKE(crypto_meta_wr_req, meta_wr_req_valid_o, meta_wr_req_ready_i, meta_wr_req_o)
+  `ANG_ASSERT_HANDSHAKE(crypto_pad_req, pad_req_valid_o, pad_req_ready_i, pad_req_o)
+
+endmodule

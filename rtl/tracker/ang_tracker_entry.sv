@@ -1,0 +1,558 @@
+`include "ang_assert.svh"
+
+module ang_tracker_entry
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+#(
+    parameter int unsigned Idx = 0,
+    parameter bit EnableTree = 1'b1
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [NumKeys-1:0] contained_i,
+
+    // acceptance and start
+    input logic                          claim_valid_i,
+    input logic    [TrackerIdxWidth-1:0] claim_idx_i,
+    // read trackers take no write data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                          claim_int_write_i,
+    input logic    [      StrbWidth-1:0] claim_strb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          init_valid_i,
+    input logic    [TrackerIdxWidth-1:0] init_idx_i,
+    input client_e                       init_client_i,
+    input logic    [    IntTagWidth-1:0] init_int_tag_i,
+    input logic                          init_table_i,
+    input logic                          init_zero_fill_i,
+    input logic    [   LineIdxWidth-1:0] init_line_i,
+    input logic    [    RobIdxWidth-1:0] init_rob_i,
+    input logic    [  BurstIdxWidth-1:0] init_burst_i,
+    input logic                          init_epoch_i,
+    input logic    [   LockSetWidth-1:0] init_lock_set_i,
+    input logic    [   LockWayWidth-1:0] init_lock_way_i,
+    input logic    [       LockWays-1:0] init_wait_i,
+    input logic                          init_pol_sent_i,
+    input logic                          init_rd_sent_i,
+
+    // requests taken and responses returned, by tracker index
+    input logic                                             pol_sent_i,
+    input logic     [TrackerIdxWidth-1:0]                   pol_idx_i,
+    input logic                                             pol_stuck_i,
+    input logic     [TrackerIdxWidth-1:0]                   pol_stuck_idx_i,
+    input logic                                             pol_rsp_valid_i,
+    input pol_rsp_t                                         pol_rsp_i,
+    input logic                                             rd_sent_i,
+    input logic     [TrackerIdxWidth-1:0]                   rd_idx_i,
+    input logic                                             rd_stuck_i,
+    input logic     [TrackerIdxWidth-1:0]                   rd_stuck_idx_i,
+    input logic                                             port_valid_i,
+    input logic     [TrackerIdxWidth-1:0]                   port_idx_i,
+    input logic                                             port_err_i,
+    input logic                                             port_park_i,
+    input logic                                             port_done_i,
+    input logic                                             tweak_sent_i,
+    input logic     [TrackerIdxWidth-1:0]                   tweak_idx_i,
+    input logic                                             pad_tweak_rsp_i,
+    input logic                                             pad_check_rsp_i,
+    input logic     [TrackerIdxWidth-1:0]                   pad_idx_i,
+    input logic                                             pad_check_match_i,
+    input logic                                             group_take_i,
+    input logic     [TrackerIdxWidth-1:0]                   group_idx_i,
+    input logic     [  GroupIdxWidth-1:0]                   group_slot_i,
+    input logic                                             ml_sent_i,
+    input logic     [TrackerIdxWidth-1:0]                   ml_idx_i,
+    input logic                                             ml_stuck_i,
+    input logic     [TrackerIdxWidth-1:0]                   ml_stuck_idx_i,
+    input logic                                             meta_valid_i,
+    input logic     [TrackerIdxWidth-1:0]                   meta_idx_i,
+    input logic                                             meta_err_i,
+    input logic     [       MacWidth-1:0]                   meta_mac_i,
+    input logic     [                7:0]                   meta_flags_i,
+    input logic                                             meta_own_flag_i,
+    input logic                                             act_go_i,
+    input logic     [TrackerIdxWidth-1:0]                   act_idx_i,
+    input action_e                                          act_i,
+    input logic                                             merge_done_i,
+    input logic     [TrackerIdxWidth-1:0]                   merge_idx_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                             beat_take_i,
+    input logic     [ BufferIdxWidth-1:0]                   beat_buffer_i,
+    input logic     [      StrbWidth-1:0]                   beat_strb_i,
+    input logic                                             beat_last_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [ NumLockRelease-1:0]                   lock_release_valid_i,
+    input logic     [ NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
+    input logic     [ NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
+
+    // shared resources free this cycle
+    input logic lanes_up_i,
+    input logic short_free_i,
+    input logic long_free_i,
+    input logic plain_free_i,
+    input logic commit_room_i,
+    input logic err_room_i,
+    input logic check_room_i,
+
+    // state seen by the pickers
+    output logic                       valid_o,
+    output logic    [LineIdxWidth-1:0] line_o,
+    output logic    [  KeyIdWidth-1:0] key_o,
+    output logic                       short_o,
+    output logic                       table_o,
+    output logic    [    MacWidth-1:0] mac_expected_o,
+    output logic                       drop_o,
+    output logic                       check_retry_o,
+    output logic                       ml_retry_o,
+    output logic                       pol_request_o,
+    output logic                       rd_request_o,
+    output logic                       ml_request_o,
+    output logic                       tweak_request_o,
+    output logic                       group_request_o,
+    output logic                       port_lane_ok_o,
+    output logic                       port_plain_ok_o,
+    output action_e                    act_kind_o,
+    output logic                       act_request_o,
+    output slot_t                      slot_o,
+    output logic    [   StrbWidth-1:0] strb_o,
+    output logic                       contain_o,
+    output logic                       internal_busy_o,
+    output logic                       epoch_o
+);
+
+  localparam bit IsWrite = (Idx >= FirstWrite);
+  localparam logic [TrackerIdxWidth-1:0] Self = TrackerIdxWidth'(Idx);
+
+  logic valid_q, live_q, table_q, zero_fill_q, epoch_q;
+  client_e client_q;
+  logic [IntTagWidth-1:0] int_tag_q;
+  logic [LineIdxWidth-1:0] line_q;
+  logic [RobIdxWidth-1:0] rob_q;
+  logic [BurstIdxWidth-1:0] burst_q;
+  logic [LockSetWidth-1:0] lock_set_q;
+  logic [LockWayWidth-1:0] lock_way_q;
+  logic [LockWays-1:0] wait_q;
+  logic pol_pend_q, pol_out_q, pol_done_q, aes256_q, contain_q;
+  page_mode_e mode_q;
+  logic [KeyIdWidth-1:0] key_q;
+  logic fail_q;
+  err_type_e fault_q;
+  logic rd_need_q, rd_out_q, discard_q, here_q;
+  logic tweak_out_q, tweak_done_q;
+  logic ml_out_q, ml_done_q, ml_retry_q;
+  logic [MacWidth-1:0] mac_expected_q;
+  logic [7:0] flags_q;
+  logic check_busy_q, check_done_q, check_retry_q;
+  logic beats_done_q, merge_busy_q, merged_q, group_held_q;
+  logic [GroupIdxWidth-1:0] group_q;
+  logic [StrbWidth-1:0] strb;
+
+  logic is_write_once, is_xts, is_mac, wait_clear, key_known, rmw, none, full, need_ml, quiet;
+  logic stuck_here;
+
+  // conditions
+
+  assign none = (strb == '0);
+  assign full = (strb == '1);
+  assign is_write_once = pol_done_q && !table_q && (mode_q == ModeWriteOnce);
+  assign is_xts = pol_done_q && !table_q && (mode_q == ModeXts || mode_q == ModeWriteOnce);
+  assign is_mac = table_q || is_write_once;
+  assign wait_clear = (wait_q == '0);
+  assign key_known = pol_done_q && !table_q && (mode_q != ModeBypass) && (fault_q != ErrTableWalk);
+
+  // a bypass-mode partial write goes out with its strobes and no read
+  assign rmw = IsWrite && beats_done_q && pol_done_q && !full && !none && !zero_fill_q
+               && (table_q || mode_q != ModeBypass);
+  assign need_ml = is_mac && (!IsWrite || (beats_done_q && !none && (is_write_once || rmw)));
+
+  assign stuck_here = (pol_stuck_i && pol_stuck_idx_i == Self)
+                      || (rd_stuck_i && rd_stuck_idx_i == Self)
+                      || (ml_stuck_i && ml_stuck_idx_i == Self);
+  assign quiet = !pol_pend_q && !pol_out_q && !rd_out_q && !ml_out_q && !tweak_out_q
+                 && !check_busy_q && !merge_busy_q && !stuck_here;
+
+  // requests on the shared channels
+  assign pol_request_o = live_q && pol_pend_q && !fail_q;
+  assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q
+                        && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
+  assign group_request_o = live_q && IsWrite && is_write_once && need_ml && !group_held_q
+                           && !fail_q && wait_clear;
+  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear
+                        && (!IsWrite || !is_write_once || group_held_q);
+  // a write without strobes finishes without its tweak, and must not leave one
+  // in flight when it does
+  assign tweak_request_o = live_q && is_xts && !tweak_out_q && !tweak_done_q && !fail_q
+                           && (act_kind_o != ActFail);
+
+  // returning data that can skip the parking store
+  assign port_lane_ok_o = !IsWrite && !fail_q && is_xts && !is_mac && tweak_done_q && wait_clear
+                          && lanes_up_i && (aes256_q ? long_free_i : short_free_i);
+  assign port_plain_ok_o = !IsWrite && !fail_q && pol_done_q && !is_xts && !is_mac && wait_clear
+                           && plain_free_i;
+
+  // next step
+  always_comb begin
+    act_kind_o = ActNone;
+    if (live_q) begin
+      if (fail_q) begin
+        if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
+      end else if (!IsWrite) begin
+        if (here_q && is_mac && !check_done_q) begin
+          if (ml_done_q && !check_busy_q) act_kind_o = ActCheck;
+        end else if (here_q && pol_done_q && quiet && wait_clear) begin
+          if (!is_xts) act_kind_o = ActDeliverPlain;
+          else if (tweak_done_q) act_kind_o = ActDeliverLane;
+        end
+      end else if (beats_done_q && pol_done_q) begin
+        if (none) begin
+          if (quiet) act_kind_o = ActFail;
+        end else if (rmw && !merged_q) begin
+          if (here_q && is_mac && !check_done_q) begin
+            if (ml_done_q && !check_busy_q) act_kind_o = ActCheck;
+          end else if (here_q && quiet) begin
+            if (!is_xts) act_kind_o = ActMergePlain;
+            else if (tweak_done_q) act_kind_o = ActMergeLane;
+          end
+        end else if (wait_clear && quiet && (!need_ml || ml_done_q)) begin
+          if (!is_xts) act_kind_o = ActCommitPlain;
+          else if (tweak_done_q) act_kind_o = ActCommitLane;
+        end
+      end
+    end
+  end
+
+  // launch only what the shared resources take this cycle
+  always_comb begin
+    unique case (act_kind_o)
+      ActDeliverLane, ActMergeLane: begin
+        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i);
+      end
+      ActCommitLane: begin
+        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i) && commit_room_i;
+      end
+      ActDeliverPlain, ActMergePlain: act_request_o = plain_free_i;
+      ActCommitPlain: act_request_o = plain_free_i && commit_room_i;
+      ActFail: act_request_o = plain_free_i && (fault_q == ErrNone || err_room_i);
+      ActCheck: act_request_o = check_room_i;
+      default: act_request_o = 1'b0;
+    endcase
+  end
+
+  // completion record, kind and source set at launch
+  always_comb begin
+    logic [2:0] k;
+    k = line_q[2:0];
+    slot_o.kind = EvNone;
+    slot_o.source = SrcZero;
+    slot_o.tracker = Self;
+    slot_o.lock = {lock_set_q, lock_way_q};
+    slot_o.rob = rob_q;
+    slot_o.burst = burst_q;
+    slot_o.client = client_q;
+    slot_o.int_tag = int_tag_q;
+    slot_o.fault = fail_q ? fault_q : ErrNone;
+    slot_o.line = line_q;
+    slot_o.key_valid = key_known;
+    slot_o.key_id = key_q;
+    slot_o.epoch = epoch_q;
+    slot_o.mac = is_mac;
+    slot_o.table_line = table_q;
+    slot_o.flags_valid = is_write_once;
+    slot_o.flags = zero_fill_q ? (flags_q & ~(8'd1 << k)) : (flags_q | (8'd1 << k));
+    slot_o.group_valid = group_held_q;
+    slot_o.group = group_q;
+    slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
+  end
+
+  assign valid_o = valid_q;
+  assign line_o = line_q;
+  assign key_o = key_q;
+  assign short_o = !aes256_q;
+  assign table_o = table_q;
+  assign mac_expected_o = mac_expected_q;
+  assign drop_o = discard_q || fail_q;
+  assign check_retry_o = check_retry_q;
+  assign ml_retry_o = ml_retry_q;
+  assign strb_o = strb;
+  assign contain_o = contain_q;
+  assign internal_busy_o = valid_q && (client_q != ClientUser);
+  assign epoch_o = epoch_q;
+
+  // events
+
+  logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
+  logic port_drop, port_err;
+  logic [LockWays-1:0] wait_release;
+  err_type_e pol_fault;
+
+  assign claim = claim_valid_i && claim_idx_i == Self;
+  assign init = init_valid_i && init_idx_i == Self;
+  assign pol_rsp = pol_rsp_valid_i && PolicyTagWidth'(Idx) == pol_rsp_i.tag;
+  assign port_rsp = port_valid_i && port_idx_i == Self;
+  assign meta_rsp = meta_valid_i && meta_idx_i == Self;
+  assign tweak_rsp = pad_tweak_rsp_i && pad_idx_i == Self;
+  assign check_rsp = pad_check_rsp_i && pad_idx_i == Self;
+  assign launch = act_go_i && act_idx_i == Self;
+  assign merged_now = merge_done_i && merge_idx_i == Self;
+  assign port_drop = discard_q || fail_q;
+  assign port_err = port_err_i && !port_drop;
+
+  always_comb begin
+    wait_release = '0;
+    for (int unsigned port = 0; port < NumLockRelease; port++) begin
+      if (lock_release_valid_i[port] && lock_release_set_i[port] == lock_set_q) begin
+        wait_release[lock_release_way_i[port]] = 1'b1;
+      end
+    end
+  end
+
+  // refusals found on the policy response, first in the specified order
+  always_comb begin
+    pol_fault = pol_rsp_i.fault;
+    if (pol_fault == ErrNone) begin
+      if (pol_rsp_i.mode == ModeCounter || (!EnableTree && pol_rsp_i.mode == ModeBypass)) begin
+        pol_fault = ErrModeDenied;
+      end else if (pol_rsp_i.mode != ModeBypass && contained_i[pol_rsp_i.key_id]) begin
+        pol_fault = ErrContained;
+      end
+    end
+  end
+
+  // state
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      live_q <= 1'b0;
+      table_q <= 1'b0;
+      zero_fill_q <= 1'b0;
+      epoch_q <= 1'b0;
+      client_q <= ClientUser;
+      wait_q <= '0;
+      pol_pend_q <= 1'b0;
+      pol_out_q <= 1'b0;
+      pol_done_q <= 1'b0;
+      aes256_q <= 1'b0;
+      contain_q <= 1'b0;
+      mode_q <= ModeBypass;
+      key_q <= '0;
+      fail_q <= 1'b0;
+      fault_q <= ErrNone;
+      rd_need_q <= 1'b0;
+      rd_out_q <= 1'b0;
+      discard_q <= 1'b0;
+      here_q <= 1'b0;
+      tweak_out_q <= 1'b0;
+      tweak_done_q <= 1'b0;
+      ml_out_q <= 1'b0;
+      ml_done_q <= 1'b0;
+      ml_retry_q <= 1'b0;
+      check_busy_q <= 1'b0;
+      check_done_q <= 1'b0;
+      check_retry_q <= 1'b0;
+      merge_busy_q <= 1'b0;
+      merged_q <= 1'b0;
+      group_held_q <= 1'b0;
+      group_q <= '0;
+    end else begin
+      wait_q <= wait_q & ~wait_release;
+
+      if (claim) begin
+        valid_q <= 1'b1;
+        live_q  <= 1'b0;
+      end
+
+      if (init) begin
+        live_q <= 1'b1;
+        table_q <= init_table_i;
+        zero_fill_q <= init_zero_fill_i;
+        epoch_q <= init_epoch_i;
+        client_q <= init_client_i;
+        wait_q <= init_wait_i;
+        pol_done_q <= init_table_i;
+        pol_pend_q <= !init_table_i && !init_pol_sent_i;
+        pol_out_q <= !init_table_i && init_pol_sent_i;
+        mode_q <= ModeBypass;
+        key_q <= '0;
+        aes256_q <= 1'b0;
+        contain_q <= 1'b0;
+        fail_q <= 1'b0;
+        fault_q <= ErrNone;
+        rd_need_q <= 1'b1;
+        rd_out_q <= init_rd_sent_i;
+        discard_q <= init_rd_sent_i && (init_wait_i != '0);
+        here_q <= 1'b0;
+        tweak_out_q <= 1'b0;
+        tweak_done_q <= 1'b0;
+        ml_out_q <= 1'b0;
+        ml_done_q <= 1'b0;
+        ml_retry_q <= 1'b0;
+        check_busy_q <= 1'b0;
+        check_done_q <= 1'b0;
+        check_retry_q <= 1'b0;
+        merge_busy_q <= 1'b0;
+        merged_q <= 1'b0;
+        group_held_q <= 1'b0;
+      end else if (live_q) begin
+        // policy
+        if (pol_sent_i && pol_idx_i == Self) begin
+          pol_pend_q <= 1'b0;
+          pol_out_q  <= 1'b1;
+        end else if (fail_q && pol_pend_q && !(pol_stuck_i && pol_stuck_idx_i == Self)) begin
+          pol_pend_q <= 1'b0;
+        end
+        if (pol_rsp) begin
+          pol_out_q <= 1'b0;
+          pol_done_q <= 1'b1;
+          mode_q <= pol_rsp_i.mode;
+          key_q <= pol_rsp_i.key_id;
+          aes256_q <= pol_rsp_i.aes256;
+          contain_q <= pol_rsp_i.contain;
+          if (pol_fault != ErrNone && !fail_q) begin
+            fail_q  <= 1'b1;
+            fault_q <= pol_fault;
+          end
+        end
+
+        // line read
+        if (rd_sent_i && rd_idx_i == Self) begin
+          rd_out_q  <= 1'b1;
+          discard_q <= (wait_q != '0);
+        end
+        if (port_rsp) begin
+          rd_out_q  <= 1'b0;
+          discard_q <= 1'b0;
+          if (!port_drop) begin
+            rd_need_q <= 1'b0;
+            if (port_err) begin
+              if (!fail_q) begin
+                fail_q  <= 1'b1;
+                fault_q <= ErrDataRead;
+              end
+            end else if (port_park_i) begin
+              here_q <= 1'b1;
+            end
+          end
+        end
+
+        // tweak
+        if (tweak_sent_i && tweak_idx_i == Self) tweak_out_q <= 1'b1;
+        if (tweak_rsp) begin
+          tweak_out_q  <= 1'b0;
+          tweak_done_q <= 1'b1;
+        end
+
+        // written-flag group and mac line
+        if (group_take_i && group_idx_i == Self) begin
+          group_held_q <= 1'b1;
+          group_q <= group_slot_i;
+        end
+        if (ml_sent_i && ml_idx_i == Self) ml_out_q <= 1'b1;
+        if (meta_rsp) begin
+          ml_out_q <= 1'b0;
+          if (meta_err_i) begin
+            ml_retry_q <= 1'b1;
+            if (ml_retry_q && !fail_q) begin
+              fail_q  <= 1'b1;
+              fault_q <= ErrMetaRead;
+            end
+          end else begin
+            ml_done_q <= 1'b1;
+            if (IsWrite && is_write_once && !zero_fill_q && meta_own_flag_i && !fail_q) begin
+              fail_q  <= 1'b1;
+              fault_q <= ErrWriteOnce;
+            end
+          end
+        end
+
+        // mac check, and the one retry from memory
+        if (launch && act_i == ActCheck) check_busy_q <= 1'b1;
+        if (check_rsp) begin
+          check_busy_q <= 1'b0;
+          if (pad_check_match_i) begin
+            check_done_q <= 1'b1;
+          end else if (!check_retry_q) begin
+            check_retry_q <= 1'b1;
+            here_q <= 1'b0;
+            rd_need_q <= 1'b1;
+            ml_done_q <= 1'b0;
+          end else if (!fail_q) begin
+            fail_q  <= 1'b1;
+            fault_q <= ErrDataMac;
+          end
+        end
+
+        // merge of a read-modify-write
+        if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) merge_busy_q <= 1'b1;
+        if (merged_now) begin
+          merge_busy_q <= 1'b0;
+          merged_q <= 1'b1;
+          here_q <= 1'b0;
+        end
+
+        if (launch && act_i == ActFail) group_held_q <= 1'b0;
+        if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
+                                    ActCommitPlain}))
+            || (port_rsp && port_done_i)) begin
+          valid_q <= 1'b0;
+          live_q  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init) begin
+      int_tag_q <= init_int_tag_i;
+      line_q <= init_line_i;
+      rob_q <= init_rob_i;
+      burst_q <= init_burst_i;
+      lock_set_q <= init_lock_set_i;
+      lock_way_q <= init_lock_way_i;
+    end
+    if (meta_rsp && !meta_err_i) begin
+      mac_expected_q <= meta_mac_i;
+      flags_q <= meta_flags_i;
+    end
+  end
+
+  // write data arrives in beats, in the order of acceptance
+  if (IsWrite) begin : gen_beats
+    localparam logic [BufferIdxWidth-1:0] Buffer = BufferIdxWidth'(Idx - FirstWrite);
+    logic [StrbWidth-1:0] strb_q;
+
+    assign strb = strb_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        strb_q <= '0;
+      end else if (claim) begin
+        strb_q <= claim_int_write_i ? claim_strb_i : '0;
+      end else if (beat_take_i && beat_buffer_i == Buffer) begin
+        strb_q <= strb_q | beat_strb_i;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beats_done_q <= 1'b0;
+      end else if (claim) begin
+        beats_done_q <= claim_int_write_i;
+      end else if (beat_take_i && beat_buffer_i == Buffer && beat_last_i) begin
+        beats_done_q <= 1'b1;
+      end
+    end
+  end else begin : gen_no_beats
+    assign strb = '1;
+    assign beats_done_q = 1'b0;
+  end
+
+  `ANG_ASSERT(entry_claim_free, claim |-> !valid_q)
+  `ANG_ASSERT(entry_init_claimed, init |-> valid_q && !live_q)
+  `ANG_ASSERT(entry_rsp_expected, port_rsp |-> live_q && rd_out_q)
+  `ANG_ASSERT(entry_meta_expected, meta_rsp |-> live_q && ml_out_q)
+  `ANG_ASSERT(entry_pol_expected, pol_rsp |-> live_q && pol_out_q)
+  `ANG_ASSERT(entry_check_expected, check_rsp |-> live_q && check_busy_q)
+  `ANG_ASSERT(entry_tweak_expected, tweak_rsp |-> live_q && tweak_out_q)
+
+endmodule

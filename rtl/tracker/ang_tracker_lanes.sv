@@ -1,0 +1,302 @@
+`include "ang_assert.svh"
+
+module ang_tracker_lanes
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // returning line data
+    input logic                        port_valid_i,
+    input logic  [      DataWidth-1:0] port_data_i,
+    input logic  [TrackerIdxWidth-1:0] port_idx_i,
+    input logic                        port_lane_i,
+    input logic                        port_plain_i,
+    input logic                        port_park_i,
+    input logic                        port_short_i,
+    input slot_t                       port_slot_i,
+
+    // launch of one tracker step
+    input logic  [TrackerIdxWidth-1:0] act_idx_i,
+    input logic                        act_lane_i,
+    input logic                        act_plain_i,
+    input logic                        act_short_i,
+    input logic                        act_encrypt_i,
+    input logic                        act_park_read_i,
+    input logic                        act_buffer_read_i,
+    input slot_t                       act_slot_i,
+    input logic  [     KeyIdWidth-1:0] lane_key_i,
+
+    output logic short_free_o,
+    output logic long_free_o,
+    output logic plain_free_o,
+    output logic lanes_up_o,
+
+    output logic          lane_issue_valid_o,
+    input  logic          lane_issue_ready_i,
+    output lane_issue_t   lane_issue_o,
+    output lane_payload_t lane_payload_o,
+    input  logic          lane_result_valid_i,
+    input  lane_result_t  lane_result_i,
+
+    input  logic                       tweak_write_i,
+    input  logic [TrackerIdxWidth-1:0] tweak_write_idx_i,
+    input  logic [     BlockWidth-1:0] tweak_write_data_i,
+    output logic [      DataWidth-1:0] park_read_data_o,
+
+    // write data into the line buffers
+    input  logic                           claim_valid_i,
+    input  logic     [TrackerIdxWidth-1:0] claim_idx_i,
+    input  logic                           claim_user_write_i,
+    input  logic                           claim_int_write_i,
+    input  logic     [      DataWidth-1:0] claim_data_i,
+    input  logic     [      StrbWidth-1:0] claim_strb_i,
+    input  logic                           wr_beat_valid_i,
+    output logic                           wr_beat_ready_o,
+    input  wr_beat_t                       wr_beat_i,
+    output logic                           beat_take_o,
+    output logic     [ BufferIdxWidth-1:0] beat_buffer_o,
+    input  logic     [      StrbWidth-1:0] merge_strb_i,
+    output logic                           buffer_busy_o,
+
+    output slot_t                   slot_o,
+    output logic  [  DataWidth-1:0] slot_data_o,
+    output logic                    slot_internal_o,
+    output logic                    rob_next_valid_o,
+    output logic  [RobIdxWidth-1:0] rob_next_idx_o
+);
+
+  localparam int unsigned ShortSlot = Aes128Rounds + 1;
+  localparam int unsigned LongSlot = Aes256Rounds + 1;
+
+  function automatic logic [DataWidth-1:0] byte_mask(input logic [StrbWidth-1:0] strb);
+    logic [DataWidth-1:0] mask;
+    for (int unsigned b = 0; b < StrbWidth; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  slot_t slot_q[SlotDepth];
+  slot_t slot_d[SlotDepth];
+  logic lanes_up_q;
+  logic [DataWidth-1:0] port_data_q, buffer_read_data;
+  logic [BlockWidth-1:0] tweak_read_data;
+  source_e payload_source_q;
+  logic [LaneTagWidth-1:0] payload_tag_q;
+  logic [TrackerIdxWidth-1:0] lane_idx;
+
+  // timeline slots free for a new completion
+  assign short_free_o = (slot_q[ShortSlot].kind == EvNone);
+  assign long_free_o  = (slot_q[LongSlot].kind == EvNone);
+  assign plain_free_o = (slot_q[1].kind == EvNone);
+
+  // the lanes wait for the key-slot sweep after reset, then never stall a
+  // request whose result slot is free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lanes_up_q <= 1'b0;
+    else if (lane_issue_ready_i) lanes_up_q <= 1'b1;
+  end
+  assign lanes_up_o = lanes_up_q;
+
+  // parking store and tweaks
+
+  always_ff @(posedge clk_i) begin
+    if (port_valid_i) port_data_q <= port_data_i;
+  end
+
+  ang_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(DataWidth)
+  ) u_park (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .read_en_i(act_park_read_i),
+      .read_addr_i(act_idx_i),
+      .read_data_o(park_read_data_o),
+      .write_en_i(port_park_i),
+      .write_addr_i(port_idx_i),
+      .write_data_i(port_data_i),
+      .write_mask_i('1)
+  );
+
+  ang_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(BlockWidth)
+  ) u_tweak (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .read_en_i(lane_issue_valid_o),
+      .read_addr_i(lane_idx),
+      .read_data_o(tweak_read_data),
+      .write_en_i(tweak_write_i),
+      .write_addr_i(tweak_write_idx_i),
+      .write_data_i(tweak_write_data_i),
+      .write_mask_i('1)
+  );
+
+  // data lanes, the port first
+
+  assign lane_idx = port_lane_i ? port_idx_i : act_idx_i;
+  assign lane_issue_valid_o = port_lane_i || act_lane_i;
+  assign lane_issue_o = '{
+          op: (!port_lane_i && act_encrypt_i) ? LaneXtsEncrypt : LaneXtsDecrypt,
+          key_id: lane_key_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_source_q <= SrcZero;
+      payload_tag_q <= '0;
+    end else if (lane_issue_valid_o) begin
+      if (port_lane_i) begin
+        payload_source_q <= SrcPort;
+        payload_tag_q <= LaneTagWidth'(port_idx_i);
+      end else if (act_encrypt_i) begin
+        payload_source_q <= SrcBuffer;
+        payload_tag_q <= {1'b1, act_slot_i.lock};
+      end else begin
+        payload_source_q <= SrcPark;
+        payload_tag_q <= LaneTagWidth'(act_idx_i);
+      end
+    end
+  end
+
+  always_comb begin
+    lane_payload_o.tweak = tweak_read_data;
+    lane_payload_o.tag   = payload_tag_q;
+    unique case (payload_source_q)
+      SrcPort:   lane_payload_o.data = port_data_q;
+      SrcBuffer: lane_payload_o.data = buffer_read_data;
+      default:   lane_payload_o.data = park_read_data_o;
+    endcase
+  end
+
+  // completion timeline
+
+  always_comb begin
+    for (int unsigned s = 0; s < SlotDepth - 1; s++) slot_d[s] = slot_q[s+1];
+    slot_d[SlotDepth-1] = '0;
+
+    if (port_lane_i) begin
+      if (port_short_i) slot_d[ShortSlot-1] = port_slot_i;
+      else slot_d[LongSlot-1] = port_slot_i;
+    end else if (port_plain_i) begin
+      slot_d[0] = port_slot_i;
+    end
+
+    if (act_lane_i) begin
+      if (act_short_i) slot_d[ShortSlot-1] = act_slot_i;
+      else slot_d[LongSlot-1] = act_slot_i;
+    end else if (act_plain_i) begin
+      slot_d[0] = act_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < SlotDepth; s++) slot_q[s] <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SlotDepth; s++) slot_q[s] <= slot_d[s];
+    end
+  end
+
+  assign slot_o = slot_q[0];
+
+  always_comb begin
+    unique case (slot_q[0].source)
+      SrcLane:   slot_data_o = lane_result_i.data;
+      SrcPark:   slot_data_o = park_read_data_o;
+      SrcBuffer: slot_data_o = buffer_read_data;
+      SrcPort:   slot_data_o = port_data_q;
+      default:   slot_data_o = '0;
+    endcase
+  end
+
+  assign slot_internal_o = (slot_q[0].kind == EvIntRead)
+                           || (slot_q[0].kind == EvDrop && slot_q[0].client != ClientUser);
+  // only lane results are announced a cycle early, plain completions go
+  // through the data store
+  assign rob_next_valid_o = (slot_q[1].kind == EvRead);
+  assign rob_next_idx_o = slot_q[1].rob;
+
+  // line buffers, merges ahead of internal data ahead of beats
+
+  logic order_valid;
+  logic buffer_write;
+  logic [BufferIdxWidth-1:0] buffer_write_addr;
+  logic [DataWidth-1:0] buffer_write_data, buffer_write_mask;
+
+  assign buffer_busy_o = (slot_q[0].kind == EvMerge);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width(BufferIdxWidth),
+      .Depth(NumUserWrites)
+  ) u_beat_order (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(claim_valid_i && claim_user_write_i),
+      .push_ready_o(),
+      .push_data_i(BufferIdxWidth'(claim_idx_i - TrackerIdxWidth'(FirstWrite))),
+      .pop_valid_o(order_valid),
+      .pop_ready_i(beat_take_o && wr_beat_i.last),
+      .pop_data_o(beat_buffer_o),
+      .count_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign wr_beat_ready_o = order_valid && !buffer_busy_o && !claim_int_write_i;
+  assign beat_take_o = wr_beat_valid_i && wr_beat_ready_o;
+
+  always_comb begin
+    buffer_write = 1'b0;
+    buffer_write_addr = beat_buffer_o;
+    buffer_write_data = wr_beat_i.data;
+    buffer_write_mask = byte_mask(wr_beat_i.strb);
+    if (buffer_busy_o) begin
+      buffer_write = 1'b1;
+      buffer_write_addr = BufferIdxWidth'(slot_q[0].tracker - TrackerIdxWidth'(FirstWrite));
+      buffer_write_data = slot_data_o;
+      buffer_write_mask = ~byte_mask(merge_strb_i);
+    end else if (claim_valid_i && claim_int_write_i) begin
+      buffer_write = 1'b1;
+      buffer_write_addr = BufferIdxWidth'(claim_idx_i - TrackerIdxWidth'(FirstWrite));
+      buffer_write_data = claim_data_i;
+      buffer_write_mask = byte_mask(claim_strb_i);
+    end else if (beat_take_o) begin
+      buffer_write = 1'b1;
+    end
+  end
+
+  ang_ram_1r1w #(
+      .Depth(NumWriteTrackers),
+      .Width(DataWidth)
+  ) u_buffer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .read_en_i(act_buffer_read_i),
+      .read_addr_i(BufferIdxWidth'(act_idx_i - TrackerIdxWidth'(FirstWrite))),
+      .read_data_o(buffer_read_data),
+      .write_en_i(buffer_write),
+      .write_addr_i(buffer_write_addr),
+      .write_data_i(buffer_write_data),
+      .write_mask_i(buffer_write_mask)
+  );
+
+  `ANG_ASSERT(lanes_issue_taken, lane_issue_valid_o |-> lane_issue_ready_i)
+  `ANG_ASSERT(lanes_one_issue, !(port_lane_i && act_lane_i))
+  `ANG_ASSERT(lanes_one_plain, !(port_plain_i && act_plain_i))
+  `ANG_ASSERT(lanes_result_expected,
+              lane_result_valid_i == (slot_q[0].kind != EvNone && slot_q[0].source == SrcLane))
+  `ANG_ASSERT(
+      lanes_tag_expected,
+      lane_result_valid_i |-> lane_result_i.tag == ((slot_q[0].kind == EvCommit) ? {1'b1, slot_q[0].lock} : LaneTagWidth'(slot_q[0].tracker)))
+  `ANG_ASSERT(lanes_short_slot_free,
+              (port_lane_i && port_short_i) || (act_lane_i && act_short_i) |-> short_free_o)
+  `ANG_ASSERT(lanes_long_slot_free,
+              (port_lane_i && !port_short_i) || (act_lane_i && !act_short_i) |-> long_free_o)
+  `ANG_ASSERT(lanes_plain_slot_free, port_plain_i || act_plain_i |-> plain_free_o)
+  `ANG_ASSERT(lanes_beat_merge_apart, !(buffer_busy_o && beat_take_o))
+
+endmodule

@@ -1,0 +1,699 @@
+`include "ang_assert.svh"
+
+module ang_tracker_ops
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+#(
+    parameter bit EnableTree = 1'b1
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input cfg_t               cfg_i,
+    input logic [NumKeys-1:0] contained_i,
+
+    // tracker taken at acceptance
+    input logic                       claim_valid_i,
+    input logic [TrackerIdxWidth-1:0] claim_idx_i,
+    input logic                       claim_user_write_i,
+    input logic                       claim_int_write_i,
+    input logic [      DataWidth-1:0] claim_data_i,
+    input logic [      StrbWidth-1:0] claim_strb_i,
+
+    // operation leaving the holding register with its line lock
+    input logic                          init_valid_i,
+    input logic    [TrackerIdxWidth-1:0] init_idx_i,
+    input client_e                       init_client_i,
+    input logic    [    IntTagWidth-1:0] init_int_tag_i,
+    input logic                          init_table_i,
+    input logic                          init_zero_fill_i,
+    input logic    [   LineIdxWidth-1:0] init_line_i,
+    input logic    [    RobIdxWidth-1:0] init_rob_i,
+    input logic    [  BurstIdxWidth-1:0] init_burst_i,
+    input logic                          init_epoch_i,
+    input logic    [   LockSetWidth-1:0] init_lock_set_i,
+    input logic    [   LockWayWidth-1:0] init_lock_way_i,
+    input logic    [       LockWays-1:0] init_wait_i,
+
+    input  logic     wr_beat_valid_i,
+    output logic     wr_beat_ready_o,
+    input  wr_beat_t wr_beat_i,
+    output logic     buffer_busy_o,
+
+    output logic        data_rd_req_valid_o,
+    input  logic        data_rd_req_ready_i,
+    output mem_rd_req_t data_rd_req_o,
+    input  logic        data_rd_rsp_valid_i,
+    output logic        data_rd_rsp_ready_o,
+    input  mem_rd_rsp_t data_rd_rsp_i,
+
+    output logic     pol_req_valid_o,
+    input  logic     pol_req_ready_i,
+    output pol_req_t pol_req_o,
+    input  logic     pol_rsp_valid_i,
+    input  pol_rsp_t pol_rsp_i,
+
+    output logic        meta_rd_req_valid_o,
+    input  logic        meta_rd_req_ready_i,
+    output mem_rd_req_t meta_rd_req_o,
+    input  logic        meta_rd_rsp_valid_i,
+    output logic        meta_rd_rsp_ready_o,
+    input  mem_rd_rsp_t meta_rd_rsp_i,
+
+    output logic          lane_issue_valid_o,
+    input  logic          lane_issue_ready_i,
+    output lane_issue_t   lane_issue_o,
+    output lane_payload_t lane_payload_o,
+    input  logic          lane_result_valid_i,
+    input  lane_result_t  lane_result_i,
+
+    output logic     tweak_valid_o,
+    input  logic     tweak_ready_i,
+    output pad_req_t tweak_o,
+    input  logic     pad_rsp_valid_i,
+    input  pad_rsp_t pad_rsp_i,
+
+    output logic     check_valid_o,
+    output mac_req_t check_o,
+    input  logic     check_room_i,
+    input  logic     commit_room_i,
+    output logic     commit_launch_o,
+
+    output logic [               1:0]                   release_valid_o,
+    output logic [               1:0][LockSetWidth-1:0] release_set_o,
+    output logic [               1:0][LockWayWidth-1:0] release_way_o,
+    input  logic [NumLockRelease-1:0]                   lock_release_valid_i,
+    input  logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
+    input  logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
+
+    output logic [1:0]                      free_valid_o,
+    output logic [1:0][TrackerIdxWidth-1:0] free_idx_o,
+
+    input logic                     group_release_valid_i,
+    input logic [GroupIdxWidth-1:0] group_release_idx_i,
+
+    output slot_t                   slot_o,
+    output logic  [  DataWidth-1:0] slot_data_o,
+    output logic                    slot_internal_o,
+    output logic                    rob_next_valid_o,
+    output logic  [RobIdxWidth-1:0] rob_next_idx_o,
+
+    output logic       err_valid_o,
+    output err_event_t err_o,
+    input  logic       err_room_i,
+
+    output logic       retry_pass_o,
+    output logic [1:0] epoch_busy_o
+);
+
+  localparam int unsigned Num = NumTrackers;
+
+  // entry state seen here
+  logic [Num-1:0] valid, short, table_line, drop, check_retry, ml_retry, contain, internal_busy;
+  logic [Num-1:0] entry_epoch;
+  logic [LineIdxWidth-1:0] line[Num];
+  logic [KeyIdWidth-1:0] key[Num];
+  logic [MacWidth-1:0] mac_expected[Num];
+  logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request, group_request;
+  logic [Num-1:0] port_lane_ok, port_plain_ok, act_request;
+  action_e act_kind[Num];
+  slot_t entry_slot[Num];
+  logic [StrbWidth-1:0] entry_strb[Num];
+
+  // timeline
+  logic lanes_up, short_free, long_free, plain_free;
+
+  // channel pickers
+  logic pol_valid, pol_from_hold, pol_fire, pol_stuck;
+  logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
+  logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
+  logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
+  logic ml_valid, ml_fire, ml_stuck;
+  logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
+  logic tweak_grant_valid;
+  logic [TrackerIdxWidth-1:0] tweak_idx;
+  logic group_grant_valid, group_take;
+  logic [TrackerIdxWidth-1:0] group_idx;
+  logic act_grant_valid, act_go;
+  logic [TrackerIdxWidth-1:0] act_idx;
+  action_e act;
+
+  // write-once flag groups
+  logic [NumGroups-1:0] group_valid_q;
+  logic [LineIdxWidth-1:0] group_line_q[NumGroups];
+  logic [LineIdxWidth-1:0] group_want_line;
+  logic group_conflict, group_free_found;
+  logic [  GroupIdxWidth-1:0] group_free_idx;
+
+  // port
+  logic [TrackerIdxWidth-1:0] port_idx;
+  logic port_drop, port_err, port_lane, port_plain, port_park;
+
+  // lanes and stores
+  logic [DataWidth-1:0] park_read_data;
+  logic park_read, act_lane, act_plain;
+
+  // check stage
+  logic check_stage_q;
+  logic [TrackerIdxWidth-1:0] check_idx_q;
+
+  // write beat order
+  logic beat_take;
+  logic [BufferIdxWidth-1:0] beat_buffer;
+
+  logic [TrackerIdxWidth-1:0] pad_idx, meta_idx;
+  logic pad_tweak_rsp, pad_check_rsp, pad_check_match;
+
+  // trackers
+
+  logic [2:0] meta_k;
+  logic [7:0] meta_flags;
+
+  assign meta_k = line[meta_idx][2:0];
+  assign meta_flags = meta_rd_rsp_i.data[8*FlagByte+:8];
+
+  for (genvar i = 0; i < Num; i++) begin : gen_entry
+    ang_tracker_entry #(
+        .Idx(i),
+        .EnableTree(EnableTree)
+    ) u_entry (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .contained_i(contained_i),
+        .claim_valid_i(claim_valid_i),
+        .claim_idx_i(claim_idx_i),
+        .claim_int_write_i(claim_int_write_i),
+        .claim_strb_i(claim_strb_i),
+        .init_valid_i(init_valid_i),
+        .init_idx_i(init_idx_i),
+        .init_client_i(init_client_i),
+        .init_int_tag_i(init_int_tag_i),
+        .init_table_i(init_table_i),
+        .init_zero_fill_i(init_zero_fill_i),
+        .init_line_i(init_line_i),
+        .init_rob_i(init_rob_i),
+        .init_burst_i(init_burst_i),
+        .init_epoch_i(init_epoch_i),
+        .init_lock_set_i(init_lock_set_i),
+        .init_lock_way_i(init_lock_way_i),
+        .init_wait_i(init_wait_i),
+        .init_pol_sent_i(pol_fire && pol_from_hold),
+        .init_rd_sent_i(rd_fire && rd_from_hold),
+        .pol_sent_i(pol_fire && !pol_from_hold),
+        .pol_idx_i(pol_idx),
+        .pol_stuck_i(pol_stuck),
+        .pol_stuck_idx_i(pol_stuck_idx),
+        .pol_rsp_valid_i(pol_rsp_valid_i),
+        .pol_rsp_i(pol_rsp_i),
+        .rd_sent_i(rd_fire && !rd_from_hold),
+        .rd_idx_i(rd_idx),
+        .rd_stuck_i(rd_stuck),
+        .rd_stuck_idx_i(rd_stuck_idx),
+        .port_valid_i(data_rd_rsp_valid_i),
+        .port_idx_i(port_idx),
+        .port_err_i(data_rd_rsp_i.err),
+        .port_park_i(port_park),
+        .port_done_i(port_lane || port_plain),
+        .tweak_sent_i(tweak_valid_o && tweak_ready_i),
+        .tweak_idx_i(tweak_idx),
+        .pad_tweak_rsp_i(pad_tweak_rsp),
+        .pad_check_rsp_i(pad_check_rsp),
+        .pad_idx_i(pad_idx),
+        .pad_check_match_i(pad_check_match),
+        .group_take_i(group_take),
+        .group_idx_i(group_idx),
+        .group_slot_i(group_free_idx),
+        .ml_sent_i(ml_fire),
+        .ml_idx_i(ml_idx),
+        .ml_stuck_i(ml_stuck),
+        .ml_stuck_idx_i(ml_stuck_idx),
+        .meta_valid_i(meta_rd_rsp_valid_i),
+        .meta_idx_i(meta_idx),
+        .meta_err_i(meta_rd_rsp_i.err),
+        .meta_mac_i(meta_rd_rsp_i.data[MacWidth*meta_k+:MacWidth]),
+        .meta_flags_i(meta_flags),
+        .meta_own_flag_i(meta_flags[meta_k]),
+        .act_go_i(act_go),
+        .act_idx_i(act_idx),
+        .act_i(act),
+        .merge_done_i(buffer_busy_o),
+        .merge_idx_i(slot_o.tracker),
+        .beat_take_i(beat_take),
+        .beat_buffer_i(beat_buffer),
+        .beat_strb_i(wr_beat_i.strb),
+        .beat_last_i(wr_beat_i.last),
+        .lock_release_valid_i(lock_release_valid_i),
+        .lock_release_set_i(lock_release_set_i),
+        .lock_release_way_i(lock_release_way_i),
+        .lanes_up_i(lanes_up),
+        .short_free_i(short_free),
+        .long_free_i(long_free),
+        .plain_free_i(plain_free),
+        .commit_room_i(commit_room_i),
+        .err_room_i(err_room_i),
+        .check_room_i(check_room_i),
+        .valid_o(valid[i]),
+        .line_o(line[i]),
+        .key_o(key[i]),
+        .short_o(short[i]),
+        .table_o(table_line[i]),
+        .mac_expected_o(mac_expected[i]),
+        .drop_o(drop[i]),
+        .check_retry_o(check_retry[i]),
+        .ml_retry_o(ml_retry[i]),
+        .pol_request_o(pol_request[i]),
+        .rd_request_o(rd_request[i]),
+        .ml_request_o(ml_request[i]),
+        .tweak_request_o(tweak_request[i]),
+        .group_request_o(group_request[i]),
+        .port_lane_ok_o(port_lane_ok[i]),
+        .port_plain_ok_o(port_plain_ok[i]),
+        .act_kind_o(act_kind[i]),
+        .act_request_o(act_request[i]),
+        .slot_o(entry_slot[i]),
+        .strb_o(entry_strb[i]),
+        .contain_o(contain[i]),
+        .internal_busy_o(internal_busy[i]),
+        .epoch_o(entry_epoch[i])
+    );
+  end
+
+  // returning line data
+
+  assign data_rd_rsp_ready_o = 1'b1;
+  assign port_idx = TrackerIdxWidth'(data_rd_rsp_i.tag);
+  assign port_drop = drop[port_idx];
+  assign port_err = data_rd_rsp_i.err && !port_drop;
+  assign port_lane = data_rd_rsp_valid_i && !port_drop && !port_err && !act_lane
+                     && port_lane_ok[port_idx];
+  assign port_plain = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !act_plain
+                      && port_plain_ok[port_idx];
+  assign port_park = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !port_plain;
+
+  // policy, line reads, mac lines and tweaks
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_pol_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(pol_request),
+      .hold_valid_i(init_valid_i && !init_table_i),
+      .hold_idx_i(init_idx_i),
+      .ready_i(pol_req_ready_i),
+      .valid_o(pol_valid),
+      .idx_o(pol_idx),
+      .from_hold_o(pol_from_hold),
+      .fire_o(pol_fire),
+      .stuck_valid_o(pol_stuck),
+      .stuck_idx_o(pol_stuck_idx)
+  );
+
+  logic [PageIdxWidth-1:0] pol_page;
+
+  assign pol_page = pol_from_hold ? init_line_i[LineIdxWidth-1:LinesPerPageWidth]
+                                  : line[pol_idx][LineIdxWidth-1:LinesPerPageWidth];
+  assign pol_req_valid_o = pol_valid;
+  assign pol_req_o = '{
+          page: pol_page,
+          write: (pol_idx >= TrackerIdxWidth'(FirstWrite)),
+          tag: PolicyTagWidth'(pol_idx)
+      };
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_rd_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(rd_request),
+      .hold_valid_i(init_valid_i && (init_idx_i < TrackerIdxWidth'(FirstWrite))),
+      .hold_idx_i(init_idx_i),
+      .ready_i(data_rd_req_ready_i),
+      .valid_o(rd_valid),
+      .idx_o(rd_idx),
+      .from_hold_o(rd_from_hold),
+      .fire_o(rd_fire),
+      .stuck_valid_o(rd_stuck),
+      .stuck_idx_o(rd_stuck_idx)
+  );
+
+  assign data_rd_req_valid_o = rd_valid;
+  assign data_rd_req_o = '{
+          tag: EngineTagWidth'(rd_idx),
+          line: rd_from_hold ? init_line_i : line[rd_idx]
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // mac-line reads are chosen a cycle ahead with their address, so the request
+  // leaves from registers
+  logic ml_grant_valid, ml_load;
+  logic [TrackerIdxWidth-1:0] ml_grant_idx;
+  logic [LineIdxWidth-1:0] ml_line_q;
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_ml_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(ml_request),
+      .accept_i(ml_load && ml_grant_valid),
+      .grant_idx_o(ml_grant_idx),
+      .grant_valid_o(ml_grant_valid)
+  );
+
+  assign ml_load = !ml_valid || ml_fire;
+  assign ml_fire = ml_valid && meta_rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ml_valid <= 1'b0;
+      ml_idx <= '0;
+      ml_line_q <= '0;
+    end else if (ml_load) begin
+      ml_valid <= ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx);
+      ml_idx <= ml_grant_idx;
+      ml_line_q <= mac_line(cfg_i, line[ml_grant_idx]);
+    end
+  end
+
+  assign ml_stuck = ml_valid;
+  assign ml_stuck_idx = ml_idx;
+  assign meta_rd_req_valid_o = ml_valid;
+  assign meta_rd_req_o = '{tag: EngineTagWidth'(ml_idx), line: ml_line_q};
+  assign meta_rd_rsp_ready_o = 1'b1;
+  assign meta_idx = TrackerIdxWidth'(meta_rd_rsp_i.tag);
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_tweak_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(tweak_request),
+      .accept_i(tweak_ready_i),
+      .grant_idx_o(tweak_idx),
+      .grant_valid_o(tweak_grant_valid)
+  );
+
+  assign tweak_valid_o = tweak_grant_valid;
+  assign tweak_o = '{
+          key_sel: PadKeyTweak,
+          key_id: key[tweak_idx],
+          block: BlockWidth'(line[tweak_idx]),
+          tag: {PadKindTweak, (PadTagWidth - 2)'(tweak_idx)}
+      };
+
+  assign pad_idx = TrackerIdxWidth'(pad_rsp_i.tag);
+  assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
+  assign pad_check_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCheck);
+  assign pad_check_match = (trunc56(pad_rsp_i.block) == mac_expected[pad_idx]);
+
+  // written-flag groups of write-once writes
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_group_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(group_request),
+      .accept_i(group_grant_valid),
+      .grant_idx_o(group_idx),
+      .grant_valid_o(group_grant_valid)
+  );
+
+  assign group_want_line = mac_line(cfg_i, line[group_idx]);
+
+  always_comb begin
+    group_conflict   = 1'b0;
+    group_free_found = 1'b0;
+    group_free_idx   = '0;
+    for (int g = NumGroups - 1; g >= 0; g--) begin
+      if (group_valid_q[g] && group_line_q[g] == group_want_line) group_conflict = 1'b1;
+      if (!group_valid_q[g]) begin
+        group_free_found = 1'b1;
+        group_free_idx   = GroupIdxWidth'(g);
+      end
+    end
+  end
+
+  assign group_take = group_grant_valid && !group_conflict && group_free_found;
+
+  logic act_group_release;
+  assign act_group_release = act_go && (act == ActFail) && entry_slot[act_idx].group_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q <= '0;
+    end else begin
+      if (group_release_valid_i) group_valid_q[group_release_idx_i] <= 1'b0;
+      if (act_group_release) group_valid_q[entry_slot[act_idx].group] <= 1'b0;
+      if (group_take) group_valid_q[group_free_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (group_take) group_line_q[group_free_idx] <= group_want_line;
+  end
+
+  // one launch per cycle into the lanes, the timeline or the mac
+
+  // the step is chosen a cycle ahead and launched from registers, after its
+  // lane, slot or queue room is checked again. a launch owns its lane or slot,
+  // and returning data that meets it is parked.
+  logic [TrackerIdxWidth-1:0] next_act_idx;
+  logic pick_valid_q, pick_short_q, pick_feasible;
+  action_e pick_kind_q;
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_act_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(act_request),
+      .accept_i(act_grant_valid),
+      .grant_idx_o(next_act_idx),
+      .grant_valid_o(act_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_kind_q <= ActNone;
+      pick_short_q <= 1'b0;
+      act_idx <= '0;
+    end else begin
+      // a choice of the entry launching now is dropped, it is no longer due
+      pick_valid_q <= act_grant_valid && !(act_go && next_act_idx == act_idx);
+      pick_kind_q <= act_kind[next_act_idx];
+      pick_short_q <= short[next_act_idx];
+      act_idx <= next_act_idx;
+    end
+  end
+
+  always_comb begin
+    unique case (pick_kind_q)
+      ActDeliverLane, ActMergeLane:
+      pick_feasible = lanes_up && (pick_short_q ? short_free : long_free);
+      ActCommitLane: begin
+        pick_feasible = lanes_up && (pick_short_q ? short_free : long_free) && commit_room_i;
+      end
+      ActDeliverPlain, ActMergePlain: pick_feasible = plain_free;
+      ActCommitPlain: pick_feasible = plain_free && commit_room_i;
+      ActFail: pick_feasible = plain_free && err_room_i;
+      ActCheck: pick_feasible = check_room_i;
+      default: pick_feasible = 1'b0;
+    endcase
+  end
+
+  assign act_go = pick_valid_q && pick_feasible;
+  assign act = act_go ? pick_kind_q : ActNone;
+  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane};
+  assign act_plain = act inside {ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail};
+  assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
+                                 ActCheck};
+  assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_stage_q <= 1'b0;
+      check_idx_q   <= '0;
+    end else begin
+      check_stage_q <= (act == ActCheck);
+      if (act == ActCheck) check_idx_q <= act_idx;
+    end
+  end
+
+  // mac check of a parked line, the cycle after its parking-store read
+  assign check_valid_o = check_stage_q;
+  assign check_o = '{
+          line: park_read_data,
+          mask: bound_block(line[check_idx_q], table_line[check_idx_q]),
+          expected: mac_expected[check_idx_q],
+          tag: {MacKindCheck, (MacTagWidth - 1)'(check_idx_q)}
+      };
+
+  // timeline entries
+
+
+  slot_t port_slot, act_slot;
+  logic port_internal, act_internal, act_is_write;
+
+  assign port_internal = (entry_slot[port_idx].client != ClientUser);
+  always_comb begin
+    port_slot = entry_slot[port_idx];
+    port_slot.kind = port_internal ? EvIntRead : EvRead;
+    port_slot.source = port_lane ? SrcLane : SrcPort;
+  end
+
+  assign act_internal = (entry_slot[act_idx].client != ClientUser);
+  assign act_is_write = (act_idx >= TrackerIdxWidth'(FirstWrite));
+
+  always_comb begin
+    act_slot = entry_slot[act_idx];
+    unique case (act)
+      ActDeliverLane: begin
+        act_slot.kind   = act_internal ? EvIntRead : EvRead;
+        act_slot.source = SrcLane;
+      end
+      ActDeliverPlain: begin
+        act_slot.kind   = act_internal ? EvIntRead : EvRead;
+        act_slot.source = SrcPark;
+      end
+      ActFail: act_slot.kind = act_is_write ? EvDrop : (act_internal ? EvIntRead : EvRead);
+      ActMergeLane: begin
+        act_slot.kind   = EvMerge;
+        act_slot.source = SrcLane;
+      end
+      ActMergePlain: begin
+        act_slot.kind   = EvMerge;
+        act_slot.source = SrcPark;
+      end
+      ActCommitLane: begin
+        act_slot.kind   = EvCommit;
+        act_slot.source = SrcLane;
+      end
+      ActCommitPlain: begin
+        act_slot.kind   = EvCommit;
+        act_slot.source = SrcBuffer;
+      end
+      default: act_slot.kind = EvNone;
+    endcase
+  end
+
+  // lanes, parking store, line buffers and the completion timeline
+
+  ang_tracker_lanes u_lanes (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .port_valid_i(data_rd_rsp_valid_i),
+      .port_data_i(data_rd_rsp_i.data),
+      .port_idx_i(port_idx),
+      .port_lane_i(port_lane),
+      .port_plain_i(port_plain),
+      .port_park_i(port_park),
+      .port_short_i(short[port_idx]),
+      .port_slot_i(port_slot),
+      .act_idx_i(act_idx),
+      .act_lane_i(act_lane),
+      .act_plain_i(act_plain),
+      .act_short_i(pick_short_q),
+      .act_encrypt_i(act == ActCommitLane),
+      .act_park_read_i(park_read),
+      .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain}),
+      .act_slot_i(act_slot),
+      .lane_key_i(key[port_lane?port_idx : act_idx]),
+      .short_free_o(short_free),
+      .long_free_o(long_free),
+      .plain_free_o(plain_free),
+      .lanes_up_o(lanes_up),
+      .lane_issue_valid_o(lane_issue_valid_o),
+      .lane_issue_ready_i(lane_issue_ready_i),
+      .lane_issue_o(lane_issue_o),
+      .lane_payload_o(lane_payload_o),
+      .lane_result_valid_i(lane_result_valid_i),
+      .lane_result_i(lane_result_i),
+      .tweak_write_i(pad_tweak_rsp),
+      .tweak_write_idx_i(pad_idx),
+      .tweak_write_data_i(pad_rsp_i.block),
+      .park_read_data_o(park_read_data),
+      .claim_valid_i(claim_valid_i),
+      .claim_idx_i(claim_idx_i),
+      .claim_user_write_i(claim_user_write_i),
+      .claim_int_write_i(claim_int_write_i),
+      .claim_data_i(claim_data_i),
+      .claim_strb_i(claim_strb_i),
+      .wr_beat_valid_i(wr_beat_valid_i),
+      .wr_beat_ready_o(wr_beat_ready_o),
+      .wr_beat_i(wr_beat_i),
+      .beat_take_o(beat_take),
+      .beat_buffer_o(beat_buffer),
+      .merge_strb_i(entry_strb[slot_o.tracker]),
+      .buffer_busy_o(buffer_busy_o),
+      .slot_o(slot_o),
+      .slot_data_o(slot_data_o),
+      .slot_internal_o(slot_internal_o),
+      .rob_next_valid_o(rob_next_valid_o),
+      .rob_next_idx_o(rob_next_idx_o)
+  );
+
+  // lock releases, tracker frees and failure log
+
+  logic port_done, act_done, act_release;
+
+  assign port_done = port_lane || port_plain;
+  assign act_release = act inside {ActDeliverLane, ActDeliverPlain, ActFail};
+  assign act_done = act_release || (act inside {ActCommitLane, ActCommitPlain});
+
+  assign release_valid_o = {act_release, port_done};
+  assign release_set_o = {
+    entry_slot[act_idx].lock[LockIdxWidth-1:LockWayWidth],
+    entry_slot[port_idx].lock[LockIdxWidth-1:LockWayWidth]
+  };
+  assign release_way_o = {
+    entry_slot[act_idx].lock[LockWayWidth-1:0], entry_slot[port_idx].lock[LockWayWidth-1:0]
+  };
+  assign free_valid_o = {act_done, port_done};
+  assign free_idx_o = {act_idx, port_idx};
+
+  assign err_valid_o = (act == ActFail) && (entry_slot[act_idx].fault != ErrNone);
+  assign err_o = '{
+          err_type: entry_slot[act_idx].fault,
+          write: act_is_write,
+          addr: line_addr(line[act_idx]),
+          key_valid: entry_slot[act_idx].key_valid,
+          key_id: key[act_idx],
+          contain: contains(entry_slot[act_idx].fault) && contain[act_idx]
+      };
+
+  // passes on a retry, at most two a cycle and rare, so one waits a cycle
+  logic retry_check_pass, retry_meta_pass, retry_wait_q;
+
+  assign retry_check_pass = pad_check_rsp && pad_check_match && check_retry[pad_idx];
+  assign retry_meta_pass  = meta_rd_rsp_valid_i && !meta_rd_rsp_i.err && ml_retry[meta_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pass_o <= 1'b0;
+      retry_wait_q <= 1'b0;
+    end else begin
+      retry_pass_o <= retry_check_pass || retry_meta_pass || retry_wait_q;
+      retry_wait_q <= (retry_check_pass && retry_meta_pass)
+                      || (retry_wait_q && (retry_check_pass || retry_meta_pass));
+    end
+  end
+
+  always_comb begin
+    epoch_busy_o = '0;
+    for (int unsigned i = 0; i < Num; i++) begin
+      if (internal_busy[i]) epoch_busy_o[entry_epoch[i]] = 1'b1;
+    end
+  end
+
+  `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind[act_idx] == pick_kind_q)
+  `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
+  `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
+  `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
+  `ANG_ASSERT_KNOWN(ops_rsp_valid_known, {data_rd_rsp_valid_i, pol_rsp_valid_i,
+                                          meta_rd_rsp_valid_i, pad_rsp_valid_i})
+
+endmodule

@@ -1,0 +1,148 @@
+package ang_tracker_pkg;
+
+  import ang_pkg::*;
+
+  // one index space with user reads, internal reads, user writes and internal writes
+  localparam int unsigned NumTrackers = NumReadTrackers + NumWriteTrackers;
+  localparam int unsigned TrackerIdxWidth = $clog2(NumTrackers);
+  localparam int unsigned FirstIntRead = NumUserReads;
+  localparam int unsigned FirstWrite = NumReadTrackers;
+  localparam int unsigned FirstIntWrite = NumReadTrackers + NumUserWrites;
+  localparam int unsigned BufferIdxWidth = $clog2(NumWriteTrackers);
+
+  localparam int unsigned LockSetWidth = $clog2(LockSets);
+  localparam int unsigned LockWayWidth = $clog2(LockWays);
+  localparam int unsigned LockIdxWidth = LockSetWidth + LockWayWidth;
+  localparam int unsigned LockTagWidth = LineIdxWidth - LockSetWidth;
+  localparam int unsigned NumLockRelease = 3;
+
+  localparam int unsigned BurstIdxWidth = $clog2(BOrderDepth);
+
+  // write-once lines share the written-flag byte of their mac line
+  localparam int unsigned NumGroups = 8;
+  localparam int unsigned GroupIdxWidth = $clog2(NumGroups);
+  localparam int unsigned FlagByte = 56;
+
+  // completion timeline, long enough for an aes-256 lane result
+  localparam int unsigned SlotDepth = Aes256Rounds + 2;
+
+  // an aes-256 lane holds fifteen commits in flight, all with a place reserved
+  localparam int unsigned CommitFifoDepth = Aes256Rounds + 6;
+  localparam int unsigned PadFifoDepth = 8;
+  localparam int unsigned MetaFifoDepth = 16;
+  localparam int unsigned ErrFifoDepth = 4;
+
+  typedef enum logic [1:0] {
+    ClientUser  = 2'd0,
+    ClientWalk  = 2'd1,
+    ClientCmd   = 2'd2,
+    ClientSweep = 2'd3
+  } client_e;
+
+  // a line operation between acceptance and its line lock
+  typedef struct packed {
+    logic [TrackerIdxWidth-1:0] idx;
+    logic write;
+    client_e client;
+    logic [IntTagWidth-1:0] int_tag;
+    logic table_line;
+    logic zero_fill;
+    logic epoch;
+    logic [LineIdxWidth-1:0] line;
+    logic [RobIdxWidth-1:0] rob;
+    logic [BurstIdxWidth-1:0] burst;
+  } hold_t;
+
+  // next step of a tracker
+  typedef enum logic [3:0] {
+    ActNone = 4'd0,
+    ActFail = 4'd1,
+    ActDeliverLane = 4'd2,
+    ActDeliverPlain = 4'd3,
+    ActMergeLane = 4'd4,
+    ActMergePlain = 4'd5,
+    ActCommitLane = 4'd6,
+    ActCommitPlain = 4'd7,
+    ActCheck = 4'd8
+  } action_e;
+
+  // what a timeline slot completes
+  typedef enum logic [2:0] {
+    EvNone = 3'd0,
+    EvRead = 3'd1,
+    EvIntRead = 3'd2,
+    EvMerge = 3'd3,
+    EvCommit = 3'd4,
+    EvDrop = 3'd5
+  } event_e;
+
+  // where the slot's line comes from
+  typedef enum logic [2:0] {
+    SrcZero   = 3'd0,
+    SrcLane   = 3'd1,
+    SrcPark   = 3'd2,
+    SrcBuffer = 3'd3,
+    SrcPort   = 3'd4
+  } source_e;
+
+  typedef struct packed {
+    event_e kind;
+    source_e source;
+    logic [TrackerIdxWidth-1:0] tracker;
+    logic [LockIdxWidth-1:0] lock;
+    logic [RobIdxWidth-1:0] rob;
+    logic [BurstIdxWidth-1:0] burst;
+    client_e client;
+    logic [IntTagWidth-1:0] int_tag;
+    err_type_e fault;
+    logic [LineIdxWidth-1:0] line;
+    logic key_valid;
+    logic [KeyIdWidth-1:0] key_id;
+    logic epoch;
+    logic mac;
+    logic table_line;
+    logic flags_valid;
+    logic [7:0] flags;
+    logic group_valid;
+    logic [GroupIdxWidth-1:0] group;
+    logic [StrbWidth-1:0] strb;
+  } slot_t;
+
+  // tag layouts on the shared units
+  localparam logic [1:0] PadKindTweak = 2'd0;
+  localparam logic [1:0] PadKindCheck = 2'd1;
+  localparam logic [1:0] PadKindCommit = 2'd2;
+  localparam logic MacKindCheck = 1'b0;
+  localparam logic MacKindCommit = 1'b1;
+
+  function automatic logic poison_of(input err_type_e fault);
+    return fault inside {ErrDataMac, ErrTree, ErrDataRead, ErrMetaRead, ErrContained,
+                         ErrKeyInvalid, ErrTableWalk};
+  endfunction
+
+  // failure action applies only to integrity failures
+  function automatic logic contains(input err_type_e fault);
+    return fault inside {ErrDataMac, ErrTree, ErrMetaRead};
+  endfunction
+
+  // address-bound block of domain, line index and zero counters
+  function automatic logic [BlockWidth-1:0] bound_block(input logic [LineIdxWidth-1:0] line,
+                                                        input logic table_line);
+    logic [BlockWidth-1:0] block;
+    block = '0;
+    block[7:0] = table_line ? DomainBoundTable : DomainBoundData;
+    block[55:8] = 48'(line);
+    return block;
+  endfunction
+
+  // mac line of a data line, from the bases and the range mask only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LineIdxWidth-1:0] mac_line(input cfg_t cfg,
+                                                       input logic [LineIdxWidth-1:0] line);
+    logic [LineIdxWidth-1:0] offset;
+    offset = line & cfg.range_mask[AddrWidth-1:LineOffsetWidth];
+    return cfg.meta_base[AddrWidth-1:LineOffsetWidth] + (offset >> 3);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,18 @@
++incdir+rtl/common
+rtl/pkg/ang_pkg.sv
+rtl/common/ang_fifo.sv
+rtl/common/ang_skid.sv
+rtl/common/ang_rr_arb.sv
+rtl/common/ang_ram_1r1w.sv
+rtl/tracker/ang_tracker_pkg.sv
+rtl/tracker/ang_tracker_alloc.sv
+rtl/tracker/ang_tracker_arb.sv
+rtl/tracker/ang_tracker_pick.sv
+rtl/tracker/ang_tracker_lock.sv
+rtl/tracker/ang_tracker_border.sv
+rtl/tracker/ang_tracker_rob.sv
+rtl/tracker/ang_tracker_lanes.sv
+rtl/tracker/ang_tracker_entry.sv
+rtl/tracker/ang_tracker_ops.sv
+rtl/tracker/ang_tracker_crypto.sv
+rtl/tracker/ang_tracker.sv
