@@ -7,6 +7,7 @@ result because the copy did not build, is reported as such and counts as a failu
 out of the table.
 """
 import argparse
+import concurrent.futures
 import csv
 import pathlib
 import shutil
@@ -48,10 +49,36 @@ def apply(row, target):
     return True
 
 
+def run_one(row, build, waived):
+    target = build / row["id"]
+    shutil.rmtree(target, ignore_errors=True)
+    copy_tree(target)
+    if not apply(row, target):
+        return "line gone"
+    log = target / "mutant.log"
+    with log.open("w") as output:
+        result = subprocess.run(
+            ["make", "--no-print-directory", f"BUILD_DIR={target / 'build'}", f"test-{row['test']}"],
+            cwd=target, stdout=output, stderr=subprocess.STDOUT)
+    outcome = target / "build" / "results" / f"{row['test']}.result"
+    verdict = outcome.read_text().strip() if outcome.exists() else "error"
+    if result.returncode == 0 and verdict == "pass":
+        state = "waived" if row["id"] in waived else "SURVIVED"
+    elif verdict == "fail":
+        state = "killed"
+    else:
+        state = "does not build"
+    shutil.copy2(log, build / f"{row['id']}.log")
+    if state == "killed":
+        shutil.rmtree(target, ignore_errors=True)
+    return state
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     active = set(load("active.txt"))
@@ -65,35 +92,14 @@ def main():
         return 1
 
     build = pathlib.Path(args.build)
-    killed = survived = broken = 0
-    for row in rows:
-        target = build / row["id"]
-        shutil.rmtree(target, ignore_errors=True)
-        copy_tree(target)
-        if not apply(row, target):
-            print(f"mutant {row['id']}: line gone ({row['file']}:{row['line']})")
-            broken += 1
-            continue
-        log = target / "mutant.log"
-        with log.open("w") as output:
-            result = subprocess.run(
-                ["make", "--no-print-directory", f"BUILD_DIR={target / 'build'}", f"test-{row['test']}"],
-                cwd=target, stdout=output, stderr=subprocess.STDOUT)
-        outcome = target / "build" / "results" / f"{row['test']}.result"
-        ran = outcome.exists()
-        if result.returncode == 0 and ran and outcome.read_text().strip() == "pass":
-            state = "waived" if row["id"] in waived else "SURVIVED"
-            survived += row["id"] not in waived
-        elif not ran:
-            state = "does not build"
-            broken += 1
-        else:
-            state = "killed"
-            killed += 1
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {state}")
-        shutil.copy2(log, build / f"{row['id']}.log")
-        if state == "killed":
-            shutil.rmtree(target, ignore_errors=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state in zip(rows, pool.map(lambda row: run_one(row, build, waived), rows)):
+            results[row["id"]] = state
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {state}", flush=True)
+    killed = sum(state == "killed" for state in results.values())
+    survived = sum(state == "SURVIVED" for state in results.values())
+    broken = sum(state in ("line gone", "does not build") for state in results.values())
     print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
     return 1 if survived or broken else 0
 
