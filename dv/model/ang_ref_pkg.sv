@@ -238,6 +238,15 @@ package ang_ref_pkg;
     int read_error_budget[line_idx_t];
     bit write_error[line_idx_t];
 
+    // read responses delivered with one bit flipped, for a number of reads;
+    // a MAC line needs the bit in the slot of the line being read
+    int read_corrupt_budget[line_idx_t];
+    int read_corrupt_bit[line_idx_t];
+
+    // lines whose read data the test checks itself, for example under page
+    // initialization, where old and cleared data are both legal
+    bit data_unchecked[line_idx_t];
+
     // lines whose next read may fail its check instead of returning the data
     bit either_read[line_idx_t];
 
@@ -288,6 +297,7 @@ package ang_ref_pkg;
       failfast_count = 0;
       retry_count = 0;
       either_read.delete();
+      data_unchecked.delete();
     endfunction
 
     // geometry
@@ -588,6 +598,28 @@ package ang_ref_pkg;
       return read_error_budget.exists(line) ? read_error_budget[line] : 0;
     endfunction
 
+    // bit to flip in the next response, or -1
+    function int take_read_corrupt(line_idx_t line);
+      if (read_corrupt_budget.exists(line) && read_corrupt_budget[line] > 0) begin
+        read_corrupt_budget[line]--;
+        return read_corrupt_bit.exists(line) ? read_corrupt_bit[line] : 0;
+      end
+      return -1;
+    endfunction
+
+    function int read_corrupts_left(line_idx_t line);
+      return read_corrupt_budget.exists(line) ? read_corrupt_budget[line] : 0;
+    endfunction
+
+    // a line that now holds known data, as the test found it
+    function void settle_line(line_idx_t line, line_t data, bit now_written);
+      history.delete(line);
+      line_bad.delete(line);
+      start_history(line, data, '1);
+      if (now_written) written[line] = 1'b1;
+      else written.delete(line);
+    endfunction
+
     // first refusal that applies to a line operation, 0 if none
     function int refusal(addr_t addr, bit is_write, output key_id_t key_id,
                          output bit key_known, output int mode);
@@ -740,6 +772,18 @@ package ang_ref_pkg;
           if (read_errors_left(mac_line) >= 2) err_type = ErrMetaRead;
           else if (read_errors_left(mac_line) == 1) retry_count++;
         end
+        // A corrupted data or MAC line fails the check once. The retry fetches
+        // both again, so one corruption passes on the retry and two fail.
+        if (err_type == 0 && !txn.write && mode == ModeWriteOnce &&
+            !line_bad.exists(txn.ops[i].line)) begin
+          mac_line = line_idx_t'(mac_line_addr(addr_t'(txn.ops[i].line) << 6) >> 6);
+          if (read_corrupts_left(txn.ops[i].line) + read_corrupts_left(mac_line) >= 2) begin
+            err_type = ErrDataMac;
+          end else if (read_corrupts_left(txn.ops[i].line) + read_corrupts_left(mac_line) == 1)
+          begin
+            retry_count++;
+          end
+        end
         if (err_type == 0 && mode == ModeWriteOnce && line_bad.exists(txn.ops[i].line) &&
             !(txn.write && txn.ops[i].mask == '1)) begin
           err_type = ErrDataMac;
@@ -766,8 +810,10 @@ package ang_ref_pkg;
           add_version(txn.ops[i], now);
           continue;
         end
+        // a full-line write needs no read, so it replaces a tampered line
         if (txn.write && txn.ops[i].mask != '0) begin
           if (mode == ModeWriteOnce) written[txn.ops[i].line] = 1'b1;
+          if (txn.ops[i].mask == '1) line_bad.delete(txn.ops[i].line);
           add_version(txn.ops[i], now);
         end
       end
@@ -863,7 +909,8 @@ package ang_ref_pkg;
         end
         return "";
       end
-      if (!op.bypass && op.region == RegionProtected && resp == RespOkay) begin
+      if (!op.bypass && op.region == RegionProtected && resp == RespOkay &&
+          !data_unchecked.exists(op.line)) begin
         if (!window_match(op.line, data, '1, txn.accept_time, now, expected)) begin
           return $sformatf("beat %0d line %0h: data %0h, expected %0h", beat, op.line, data,
                            expected);

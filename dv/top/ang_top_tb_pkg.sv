@@ -277,12 +277,15 @@ package ang_top_tb_pkg;
     function void sample_read(ang_ddr_req req);
       addr_t beat_addr;
       line_idx_t line;
+      int corrupt_bit;
       req.data.delete();
       req.resp.delete();
       for (int beat = 0; beat < req.beats(); beat++) begin
         beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
         line = line_idx_t'(beat_addr >> 6);
         req.data.push_back(image.peek(line));
+        corrupt_bit = model.take_read_corrupt(line);
+        if (corrupt_bit >= 0) req.data[beat][corrupt_bit] ^= 1'b1;
         req.resp.push_back(model.take_read_error(line) ? RespSlvErr
                                                        : (req.lock ? RespExOkay : RespOkay));
       end
@@ -771,6 +774,29 @@ package ang_top_tb_pkg;
       model.resync_line(line_idx_t'(second >> 6));
     endfunction
 
+    // swaps two lines together with their MAC slots
+    function void swap_with_macs(addr_t first, addr_t second);
+      line_t mac_first;
+      line_t mac_second;
+      bit [MacWidth-1:0] slot_value;
+      swap_lines(first, second);
+      mac_first = image.peek(line_idx_t'(model.mac_line_addr(first) >> 6));
+      slot_value = mac_first[MacWidth*model.mac_slot(first)+:MacWidth];
+      mac_second = image.peek(line_idx_t'(model.mac_line_addr(second) >> 6));
+      mac_first[MacWidth*model.mac_slot(first)+:MacWidth] =
+          mac_second[MacWidth*model.mac_slot(second)+:MacWidth];
+      if (model.mac_line_addr(first) == model.mac_line_addr(second)) begin
+        mac_first[MacWidth*model.mac_slot(second)+:MacWidth] = slot_value;
+        image.poke(line_idx_t'(model.mac_line_addr(first) >> 6), mac_first);
+      end else begin
+        mac_second[MacWidth*model.mac_slot(second)+:MacWidth] = slot_value;
+        image.poke(line_idx_t'(model.mac_line_addr(first) >> 6), mac_first);
+        image.poke(line_idx_t'(model.mac_line_addr(second) >> 6), mac_second);
+      end
+      resync_group(first);
+      resync_group(second);
+    endfunction
+
     // copies a line and its MAC slot to another address
     function void relocate(addr_t from, addr_t to);
       line_t mac_from;
@@ -864,6 +890,9 @@ package ang_top_tb_pkg;
   localparam int PageBypassMode = 15;
   localparam int PageRetire = 16;
   localparam int PageUnset = 20;
+  localparam int PageTableReplay = 18;
+  localparam int PageWoUninit = 21;
+  localparam int PageWoFresh = 24;
 
   class ang_top_env;
     ctl_vif_t ctl;
@@ -892,6 +921,10 @@ package ang_top_tb_pkg;
     ang_axi_txn bypass_writes[$];
     addr_t hot_offsets[$];
     bit pausing;
+    bit init_stop;
+    ang_axi_txn init_read_list[$];
+    ang_axi_txn init_write_list[int];
+    longint init_rise;
     int behind_new;
     int behind_total;
 
@@ -943,12 +976,35 @@ package ang_top_tb_pkg;
           finish_test($sformatf("watchdog expired after %0d cycles", watchdog_cycles));
         end
         if (port.pending() > 0 && ctl.rst_n && ctl.cycle - port.last_progress > stall_cycles) begin
+          dump_pending();
           finish_test($sformatf("no handshake on s_axi for %0d cycles with %0d requests pending (reads %0d, writes %0d)",
                                 stall_cycles, port.pending(), port.reads_outstanding,
                                 port.writes_outstanding));
         end
       end
     endtask
+
+    // what the initiators and the memory still hold when traffic stalls
+    function void dump_pending();
+      foreach (port.reads[id]) begin
+        foreach (port.reads[id].items[n]) begin
+          $display("stall: outstanding %s accepted at %0d, %0d beats done",
+                   port.reads[id].items[n].describe(), port.reads[id].items[n].accept_time,
+                   port.reads[id].items[n].beats_done);
+        end
+      end
+      foreach (port.writes[id]) begin
+        foreach (port.writes[id].items[n]) begin
+          $display("stall: outstanding %s accepted at %0d, %0d W beats taken",
+                   port.writes[id].items[n].describe(), port.writes[id].items[n].accept_time,
+                   port.writes[id].items[n].beats_done);
+        end
+      end
+      if (port.ar_current != null) $display("stall: AR waiting, %s", port.ar_current.describe());
+      if (port.aw_current != null) $display("stall: AW waiting, %s", port.aw_current.describe());
+      $display("stall: memory holds %0d reads, %0d writes, %0d B waiting, %0d W beats unmatched",
+               ddr.reads.size(), ddr.writes.size(), ddr.b_waiting.size(), ddr.w_data.size());
+    endfunction
 
     task finish_test(string reason = "");
       if (reason != "") report.fail(reason);
@@ -1386,6 +1442,15 @@ package ang_top_tb_pkg;
         "read_errors": test_read_errors();
         "first_cycle": test_first_cycle();
         "error_log": test_error_log();
+        "write_once": test_write_once();
+        "write_once_retry": test_write_once_retry();
+        "tamper_write": test_tamper_write();
+        "replay": test_replay();
+        "page_init_xts": test_page_init_traffic(1'b0);
+        "page_init_write_once": test_page_init_traffic(1'b1);
+        "page_init_w_order": test_page_init_w_order();
+        "key_retire_reload": test_key_retire_reload();
+        "write_once_perf": test_write_once_perf();
         default: report.fail($sformatf("unknown test '%s'", name));
       endcase
       finish_test();
@@ -2292,6 +2357,781 @@ package ang_top_tb_pkg;
         apb.write(RegErrPop, 32'h1);
       end
       model.log_emptied();
+    endtask
+
+    // write-once pages 24 to 31 (key 3, initialized), 21 (key 3, never
+    // initialized) and 18 (XTS, key 1)
+    task add_write_once_pages();
+      table_write(TableBase + addr_t'(PageWoFresh), {8{2'd3, 6'd3}}, 8'hff);
+      set_page_entry(PageWoUninit, 3, 3);
+      set_page_entry(PageTableReplay, 1, 1);
+      invalidate_pages();
+      for (int page = PageWoFresh; page < PageWoFresh + 8; page++) begin
+        page_init(page_addr(page), page == PageWoFresh);
+      end
+    endtask
+
+    function ang_axi_txn full_write(int initiator, addr_t addr, int lines);
+      ang_axi_txn txn;
+      txn = make_txn(initiator, 1'b1, addr, lines - 1, 6, BurstIncr);
+      foreach (txn.wstrb[beat]) txn.wstrb[beat] = '1;
+      return txn;
+    endfunction
+
+    // strobes on every active lane, so no line operation is empty
+    function ang_axi_txn lane_write(int initiator, addr_t addr, int len, int size, int burst);
+      ang_axi_txn txn;
+      txn = make_txn(initiator, 1'b1, addr, len, size, burst);
+      foreach (txn.wstrb[beat]) begin
+        txn.wstrb[beat] = beat_lanes(beat_address(addr, len, size, burst, beat), size);
+      end
+      return txn;
+    endfunction
+
+    task expect_line(ang_axi_txn txn, line_t expected, string what);
+      if (txn.rresp[0] != RespOkay || txn.ruser[0] || txn.rdata[0] != expected) begin
+        report.fail($sformatf("%s: read of %0h returned resp %0d poison %0d data %0h, expected OKAY with %0h",
+                              what, txn.addr, txn.rresp[0], txn.ruser[0], txn.rdata[0],
+                              expected));
+      end
+    endtask
+
+    task expect_unchanged(addr_t addr, line_t data, line_t mac, string what);
+      if (attacker.snapshot(addr) != data) begin
+        report.fail($sformatf("%s: line %0h changed in memory", what, addr));
+      end
+      if (attacker.snapshot(model.mac_line_addr(addr)) != mac) begin
+        report.fail($sformatf("%s: MAC line of %0h changed in memory", what, addr));
+      end
+    endtask
+
+    task expect_retry_count(string what);
+      apb.expect_read(RegRetryCount, 32'(model.retry_count), 32'hffff,
+                      {what, ": RETRY_COUNT"});
+    endtask
+
+    // RETRY_COUNT when the corrupted response may have gone to a dropped read
+    task accept_retry_count(int lowest, string what);
+      bit [31:0] value;
+      apb.read(RegRetryCount, value);
+      if (int'(value[15:0]) < lowest || int'(value[15:0]) > model.retry_count) begin
+        report.fail($sformatf("%s: RETRY_COUNT %0d, expected %0d to %0d", what, value[15:0],
+                              lowest, model.retry_count));
+      end
+      model.retry_count = int'(value[15:0]);
+    endtask
+
+    task test_write_once();
+      addr_t page;
+      ang_axi_txn txn;
+      bring_up();
+      add_write_once_pages();
+      check_log("set-up");
+      page = page_addr(PageWoFresh);
+
+      // unwritten lines read as initialized
+      send_and_wait(make_txn(0, 1'b0, page, 7, 6, BurstIncr));
+      access_line(1'b0, page + 12'h9c0);
+
+      // full, partial and narrow writes, each followed by a second write
+      access_line(1'b1, page);
+      access_line(1'b1, page, 1);
+      access_line(1'b0, page, 2);
+      txn = make_txn(1, 1'b1, page + 12'h040, 0, 6, BurstIncr);
+      txn.wstrb[0] = 64'h0000_ffff_0000_ff0f;
+      send_and_wait(txn);
+      txn = make_txn(2, 1'b1, page + 12'h040, 0, 6, BurstIncr);
+      txn.wstrb[0] = 64'hffff_0000_ffff_00f0;
+      send_and_wait(txn);
+      access_line(1'b0, page + 12'h040);
+      send_and_wait(lane_write(2, page + 12'h090, 3, 2, BurstIncr));
+      send_and_wait(lane_write(3, page + 12'h0a3, 0, 0, BurstIncr));
+      send_and_wait(lane_write(3, page + 12'h008, 1, 3, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, page + 12'h080, 15, 2, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, page + 12'h000, 3, 3, BurstFixed));
+      check_log("single lines");
+
+      // bursts over written and unwritten lines
+      access_line(1'b1, page + 12'h100);
+      access_line(1'b1, page + 12'h180);
+      send_and_wait(full_write(1, page + 12'h0c0, 6));
+      send_and_wait(make_txn(2, 1'b0, page + 12'h0c0, 5, 6, BurstIncr));
+      access_line(1'b1, page + 12'h280);
+      send_and_wait(lane_write(3, page + 12'h260, 3, 5, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, page + 12'h240, 2, 6, BurstIncr));
+      send_and_wait(lane_write(1, page + 12'h330, 7, 4, BurstWrap));
+      send_and_wait(make_txn(2, 1'b0, page + 12'h300, 1, 6, BurstIncr));
+      send_and_wait(lane_write(2, page + 12'h3c0, 3, 4, BurstFixed));
+      send_and_wait(lane_write(2, page + 12'h3c0, 3, 4, BurstFixed));
+      access_line(1'b0, page + 12'h3c0);
+      check_log("bursts");
+
+      // a page that was never initialized
+      model.resync_line(line_idx_t'((page_addr(PageWoUninit) + 12'h100) >> 6));
+      access_line(1'b0, page_addr(PageWoUninit) + 12'h100);
+      check_log("uninitialized page");
+
+      // initialized again, every line takes one more write
+      page_init(page, 1'b0);
+      send_and_wait(make_txn(0, 1'b0, page, 63, 6, BurstIncr));
+      access_line(1'b1, page);
+      access_line(1'b1, page, 1);
+      send_and_wait(lane_write(1, page + 12'h090, 3, 2, BurstIncr));
+      send_and_wait(full_write(2, page + 12'h0c0, 6));
+      send_and_wait(full_write(3, page + 12'h0c0, 2));
+      send_and_wait(make_txn(0, 1'b0, page, 15, 6, BurstIncr));
+      check_log("after initialization");
+      check_image("write-once");
+    endtask
+
+    // review row 5 in the minimal build's form
+    task test_write_once_retry();
+      addr_t page;
+      addr_t line;
+      addr_t mac_line;
+      ang_axi_txn reader;
+      ang_axi_txn writer;
+      line_t expected;
+      int lowest;
+      bring_up();
+      add_write_once_pages();
+      page = page_addr(PageWoFresh + 1);
+      for (int k = 0; k < 4; k++) access_line(1'b1, page + addr_t'(k) * 64);
+      check_log("set-up");
+      apb.write(RegRetryCount, 32'h0);
+      model.retry_count = 0;
+
+      // one corrupted response of the data line, of an unwritten line, and of
+      // the MAC line
+      model.read_corrupt_budget[line_idx_t'(page >> 6)] = 1;
+      access_line(1'b0, page);
+      expect_retry_count("corrupted data line");
+      model.read_corrupt_budget[line_idx_t'((page + 12'h300) >> 6)] = 1;
+      access_line(1'b0, page + 12'h300);
+      mac_line = model.mac_line_addr(page + 12'h040);
+      model.read_corrupt_budget[line_idx_t'(mac_line >> 6)] = 1;
+      model.read_corrupt_bit[line_idx_t'(mac_line >> 6)] =
+          MacWidth * model.mac_slot(page + 12'h040) + 5;
+      access_line(1'b0, page + 12'h040);
+      expect_retry_count("corrupted MAC line");
+      check_log("single corruptions");
+
+      // corrupted twice, the error stands and memory is still good
+      model.read_corrupt_budget[line_idx_t'((page + 12'h080) >> 6)] = 2;
+      access_line(1'b0, page + 12'h080);
+      access_line(1'b0, page + 12'h080);
+      expect_retry_count("corrupted twice");
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO under continue");
+      check_log("double corruption");
+
+      // a write from another initiator while the read is retried
+      line = page + 12'h0c0;
+      expected = model.latest(line_idx_t'(line >> 6)).data;
+      for (int round = 0; round < 2; round++) begin
+        model.read_corrupt_budget[line_idx_t'(line >> 6)] = 1;
+        reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+        port.push(reader);
+        while (reader.accept_time < 0) @(posedge ctl.clk);
+        cycles(2);
+        writer = make_txn(1, 1'b1, line, 0, 6, BurstIncr);
+        writer.wstrb[0] = round == 0 ? '1 : 64'h0f0f_0000_ffff_0ff0;
+        port.push(writer);
+        while (reader.done_time < 0 || writer.done_time < 0) @(posedge ctl.clk);
+        expect_line(reader, expected, $sformatf("read with a concurrent write, round %0d", round));
+        if (writer.bresp != RespSlvErr) begin
+          report.fail($sformatf("second write to write-once line %0h during a retry got bresp %0d",
+                                line, writer.bresp));
+        end
+        expect_retry_count($sformatf("retry with a concurrent write, round %0d", round));
+      end
+      check_log("concurrent write");
+
+      // The read follows the write here, so its first fetch may be dropped and
+      // issued again, and the corrupted response is then never checked.
+      lowest = model.retry_count;
+      model.read_corrupt_budget[line_idx_t'(line >> 6)] = 1;
+      writer = full_write(1, line, 1);
+      port.push(writer);
+      while (writer.accept_time < 0) @(posedge ctl.clk);
+      reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+      port.push(reader);
+      while (reader.done_time < 0 || writer.done_time < 0) @(posedge ctl.clk);
+      expect_line(reader, expected, "read behind a refused write");
+      accept_retry_count(lowest, "read behind a refused write");
+      model.read_corrupt_budget.delete();
+
+      // an unwritten line, whose read may be placed on either side of the write
+      line = page + 12'h380;
+      lowest = model.retry_count;
+      model.read_corrupt_budget[line_idx_t'(line >> 6)] = 1;
+      reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+      port.push(reader);
+      while (reader.accept_time < 0) @(posedge ctl.clk);
+      cycles(2);
+      writer = full_write(1, line, 1);
+      port.push(writer);
+      while (reader.done_time < 0 || writer.done_time < 0) @(posedge ctl.clk);
+      accept_retry_count(lowest, "first write during a retry");
+      model.read_corrupt_budget.delete();
+      access_line(1'b0, line);
+      check_log("first write during a retry");
+      check_image("write-once retry");
+    endtask
+
+    // review row 6
+    task test_tamper_write();
+      addr_t page;
+      addr_t line;
+      addr_t table_line;
+      line_t tampered;
+      line_t mac;
+      ang_axi_txn txn;
+      bit [63:0] rdata;
+      bring_up();
+      add_write_once_pages();
+      page = page_addr(PageWoFresh + 2);
+      check_log("set-up");
+
+      // unwritten line: the read of the partial write fails, the write is dropped
+      line = page + 12'h100;
+      attacker.flip_bit(line, 100);
+      tampered = attacker.snapshot(line);
+      mac = attacker.snapshot(model.mac_line_addr(line));
+      txn = make_txn(1, 1'b1, line, 0, 6, BurstIncr);
+      txn.wstrb[0] = 64'h0000_0000_ffff_ffff;
+      send_and_wait(txn);
+      send_and_wait(lane_write(2, line + 12'h020, 3, 2, BurstIncr));
+      expect_unchanged(line, tampered, mac, "partial write over a tampered unwritten line");
+      access_line(1'b0, line);
+      check_log("tampered unwritten line");
+
+      // written line: the write is refused before any check
+      line = page + 12'h200;
+      access_line(1'b1, line);
+      attacker.flip_bit(line, 300);
+      tampered = attacker.snapshot(line);
+      mac = attacker.snapshot(model.mac_line_addr(line));
+      txn = make_txn(1, 1'b1, line, 0, 6, BurstIncr);
+      txn.wstrb[0] = 64'hffff_0000_0000_0000;
+      send_and_wait(txn);
+      access_line(1'b1, line, 2);
+      expect_unchanged(line, tampered, mac, "write over a tampered written line");
+      access_line(1'b0, line);
+      check_log("tampered written line");
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO under continue");
+
+      // a full-line write reads nothing, so it replaces the tampered line
+      access_line(1'b1, page + 12'h100, 3);
+      access_line(1'b0, page + 12'h100);
+      check_log("full write over a tampered line");
+
+      // page-table line
+      table_line = TableBase + 12'h040;
+      attacker.flip_bit(table_line, 77);
+      tampered = attacker.snapshot(table_line);
+      mac = attacker.snapshot(model.mac_line_addr(table_line));
+      command(CmdTableWrite, table_line + 12'h008, 64'h0123_4567_89ab_cdef, 8'hff, 0, 1'b0,
+              CodeIntegrity, rdata);
+      model.expect_log(ErrTableWalk, 1'b1, 1'b0, 0, table_line);
+      expect_unchanged(table_line, tampered, mac, "TABLE_WRITE over a tampered table line");
+      command(CmdTableRead, table_line + 12'h008, '0, '0, 0, 1'b0, CodeIntegrity, rdata);
+      model.expect_log(ErrTableWalk, 1'b0, 1'b0, 0, table_line);
+      invalidate_pages();
+      access_line(1'b0, ProtBase + addr_t'(64) * 4096 + 12'h040);
+      check_log("tampered page-table line");
+
+      // policy line of key IDs 56 to 63, none in use
+      table_line = TableBase + (addr_t'(1) << (ProtLog2 - 12)) + 12'h1c0;
+      attacker.flip_bit(table_line, 9);
+      tampered = attacker.snapshot(table_line);
+      mac = attacker.snapshot(model.mac_line_addr(table_line));
+      command(CmdTableWrite, table_line + 12'h020, 64'h0000_0000_0000_0201, 8'h03, 0, 1'b0,
+              CodeIntegrity, rdata);
+      model.expect_log(ErrTableWalk, 1'b1, 1'b0, 0, table_line);
+      expect_unchanged(table_line, tampered, mac, "TABLE_WRITE over a tampered policy line");
+      check_log("tampered policy line");
+      check_image("tamper write");
+    endtask
+
+    // review row 7, minimal build
+    task test_replay();
+      addr_t page;
+      addr_t other;
+      addr_t line;
+      addr_t table_line;
+      line_t old_data;
+      line_t old_mac;
+      line_t old_value;
+      line_t written_value;
+      ang_axi_txn reader;
+      bring_up();
+      add_write_once_pages();
+      check_log("set-up");
+
+      // a write-once line and its MAC line back to initialization
+      page = page_addr(PageWoFresh + 3);
+      line = page + 12'h140;
+      old_data = attacker.snapshot(line);
+      old_mac = attacker.snapshot(model.mac_line_addr(line));
+      access_line(1'b1, line);
+      attacker.restore(line, old_data);
+      attacker.restore(model.mac_line_addr(line), old_mac);
+      attacker.resync_group(line);
+      reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+      send_and_wait(reader);
+      expect_line(reader, '0, "replayed initialization");
+      access_line(1'b1, line, 1);
+      access_line(1'b0, line);
+      check_log("write-once replay");
+
+      // an older written value, replayed across a later initialization
+      line = page + 12'h400;
+      access_line(1'b1, line);
+      old_value = model.latest(line_idx_t'(line >> 6)).data;
+      old_data = attacker.snapshot(line);
+      old_mac = attacker.snapshot(model.mac_line_addr(line));
+      page_init(page, 1'b0);
+      access_line(1'b1, line, 2);
+      attacker.restore(line, old_data);
+      attacker.restore(model.mac_line_addr(line), old_mac);
+      attacker.resync_group(line);
+      reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+      send_and_wait(reader);
+      expect_line(reader, old_value, "replayed older value");
+      access_line(1'b1, line, 3);
+      check_log("older value replay");
+
+      // a page-table line: the page goes back to its old key unnoticed
+      table_line = model.page_entry_addr(page_addr(PageTableReplay)) & ~addr_t'(63);
+      old_data = attacker.snapshot(table_line);
+      old_mac = attacker.snapshot(model.mac_line_addr(table_line));
+      line = page_addr(PageTableReplay) + 12'h080;
+      access_line(1'b1, line);
+      set_page_entry(PageTableReplay, 1, 10);
+      invalidate_pages();
+      access_line(1'b1, line, 1);
+      written_value = model.latest(line_idx_t'(line >> 6)).data;
+      attacker.restore(table_line, old_data);
+      attacker.restore(model.mac_line_addr(table_line), old_mac);
+      attacker.resync_group(table_line);
+      invalidate_pages();
+      model.resync_line(line_idx_t'(line >> 6));
+      reader = make_txn(2, 1'b0, line, 0, 6, BurstIncr);
+      send_and_wait(reader);
+      expect_line(reader, model.xts_decrypt(1, line_idx_t'(line >> 6),
+                                            attacker.snapshot(line)), "replayed table line");
+      if (reader.rdata[0] == written_value) begin
+        report.fail("replayed table line: the read decrypted under the new key");
+      end
+      check_log("table replay");
+
+      // splicing and relocation are caught on the next read
+      page = page_addr(PageWoFresh + 4);
+      other = page_addr(PageWoFresh + 5);
+      for (int k = 0; k < 10; k++) access_line(1'b1, page + addr_t'(k) * 64, k % 4);
+      access_line(1'b1, other + 12'h140);
+      attacker.swap_lines(page + 12'h040, page + 12'h080);
+      access_line(1'b0, page + 12'h040);
+      access_line(1'b0, page + 12'h080);
+      attacker.swap_with_macs(page + 12'h0c0, page + 12'h100);
+      access_line(1'b0, page + 12'h0c0);
+      access_line(1'b0, page + 12'h100);
+      attacker.swap_with_macs(page + 12'h140, other + 12'h140);
+      access_line(1'b0, other + 12'h140);
+      access_line(1'b0, page + 12'h140);
+      attacker.relocate(page + 12'h180, page + 12'h1c0);
+      access_line(1'b0, page + 12'h1c0);
+      access_line(1'b0, page + 12'h180);
+      attacker.relocate(page + 12'h200, page + 12'h3c0);
+      access_line(1'b0, page + 12'h3c0);
+      access_line(1'b0, page + 12'h200);
+      check_log("splicing and relocation");
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO under continue");
+      check_image("replay");
+    endtask
+
+    // traffic beside a page initialization
+    task init_reads(int initiator, addr_t page);
+      ang_axi_txn txn;
+      int first;
+      int len;
+      while (!init_stop) begin
+        first = $urandom_range(63, 0);
+        len = $urandom_range(3, 0);
+        if (first + len > 63) len = 63 - first;
+        txn = make_txn(initiator, 1'b0, page + addr_t'(first) * 64, len, 6, BurstIncr);
+        init_read_list.push_back(txn);
+        send(txn);
+        cycles($urandom_range(12, 0));
+      end
+      active_generators--;
+    endtask
+
+    task init_writes(int initiator, addr_t page, int lines[$]);
+      foreach (lines[n]) begin
+        cycles($urandom_range(60, 20));
+        init_write_list[lines[n]] = full_write(initiator, page + addr_t'(lines[n]) * 64, 1);
+        send(init_write_list[lines[n]]);
+      end
+      active_generators--;
+    endtask
+
+    task neighbour_traffic(int initiator, addr_t pages[$], bit write_once);
+      int next_line[addr_t];
+      addr_t page;
+      foreach (pages[n]) next_line[pages[n]] = 40 + initiator;
+      while (!init_stop) begin
+        page = pages[$urandom_range(pages.size() - 1, 0)];
+        if (!write_once) begin
+          send(random_txn(initiator, chance(50), page, 1'b0));
+        end else if (chance(40) && next_line[page] < 64) begin
+          send(full_write(initiator, page + addr_t'(next_line[page]) * 64, 1));
+          next_line[page] += 2;
+        end else begin
+          send(make_txn(initiator, 1'b0, page + addr_t'($urandom_range(63, 0)) * 64, 0, 6,
+                        BurstIncr));
+        end
+        cycles($urandom_range(15, 0));
+      end
+      active_generators--;
+    endtask
+
+    task irq_rise_watch();
+      while (apb_vif.irq !== 1'b1) @(posedge ctl.clk);
+      init_rise = ctl.cycle;
+    endtask
+
+    task init_under_traffic(int target, addr_t neighbours[$], bit write_once, int lines[$]);
+      addr_t page;
+      line_idx_t line;
+      line_t old_lines[64];
+      line_t data;
+      ang_axi_txn reader;
+      ang_axi_txn txn;
+      longint push_time;
+      longint rise;
+      bit [31:0] value;
+      bit zero_ok;
+      bit old_ok;
+      bit new_ok;
+      int seen_old;
+      int seen_zero;
+      int seen_new;
+      int late_writes;
+      string label;
+      label = write_once ? "write-once page" : "XTS page";
+      page = page_addr(target);
+
+      // known content before the command
+      if (write_once) begin
+        send_and_wait(full_write(0, page, 16));
+        send_and_wait(full_write(1, page + 12'h400, 16));
+      end else begin
+        for (int quarter = 0; quarter < 4; quarter++) begin
+          send_and_wait(full_write(quarter, page + addr_t'(quarter) * 1024, 16));
+        end
+      end
+      foreach (neighbours[n]) begin
+        send_and_wait(full_write(2, neighbours[n], 8));
+      end
+      for (int k = 0; k < 64; k++) begin
+        line = line_idx_t'((page >> 6) + k);
+        old_lines[k] = model.latest(line).data;
+        model.data_unchecked[line] = 1'b1;
+      end
+      check_log({label, ": before initialization"});
+
+      // traffic, then the command in the middle of it
+      apb.write(RegIrqEnable, 32'h2);
+      max_outstanding = 32;
+      init_stop = 1'b0;
+      init_read_list.delete();
+      init_write_list.delete();
+      active_generators = 4;
+      fork
+        init_reads(0, page);
+        init_writes(1, page, lines);
+        neighbour_traffic(2, neighbours, write_once);
+        neighbour_traffic(3, neighbours, write_once);
+      join_none
+      cycles(150);
+      init_rise = -1;
+      fork
+        irq_rise_watch();
+      join_none
+      apb.write(RegCmdAddrLo, page[31:0]);
+      apb.write(RegCmdAddrHi, 32'(page[47:32]));
+      apb.write(RegCmdArg, 32'h0);
+      apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+      push_time = ctl.cycle;
+      $display("page init: %s, PAGE_INIT_FIRST pushed at cycle %0d", label, push_time);
+      while (init_rise < 0 && ctl.cycle - push_time < 20000) @(posedge ctl.clk);
+      rise = init_rise;
+      if (rise < 0) report.fail($sformatf("%s: PAGE_INIT_FIRST did not complete", label));
+      cycles(200);
+      init_stop = 1'b1;
+      apb.read(RegCmdResult, value);
+      if (value[3:0] != CmdPageInitFirst || value[11:8] != CodeOk) begin
+        report.fail($sformatf("%s: PAGE_INIT_FIRST result opcode %0d code %0d", label,
+                              value[3:0], value[11:8]));
+      end
+      apb.write(RegCmdPop, 32'h1);
+      apb.write(RegIrqEnable, 32'h0);
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      $display("page init: %s, irq_o rose at cycle %0d", label, rise);
+
+      // every line is cleared, or holds a write that took effect after the
+      // clearing; the completion lies one or two cycles before irq_o rises
+      reader = make_txn(0, 1'b0, page, 63, 6, BurstIncr);
+      send_and_wait(reader);
+      late_writes = 0;
+      for (int k = 0; k < 64; k++) begin
+        line = line_idx_t'((page >> 6) + k);
+        data = reader.rdata[k];
+        zero_ok = 1'b1;
+        new_ok = 1'b0;
+        if (init_write_list.exists(k)) begin
+          if (init_write_list[k].accept_time >= rise) zero_ok = 1'b0;
+          new_ok = init_write_list[k].done_time >= push_time;
+        end
+        if (reader.rresp[k] != RespOkay ||
+            !((zero_ok && data == '0) || (new_ok && data == init_write_list[k].wdata[0]))) begin
+          report.fail($sformatf("%s: line %0d after the command reads resp %0d data %0h",
+                                label, k, reader.rresp[k], data));
+        end
+        if (data != '0) late_writes++;
+        model.settle_line(line, data, write_once && data != '0);
+        model.data_unchecked.delete(line);
+      end
+
+      // reads during the command saw each line whole, old or cleared
+      seen_old = 0;
+      seen_zero = 0;
+      seen_new = 0;
+      foreach (init_read_list[n]) begin
+        txn = init_read_list[n];
+        if (txn.done_time < 0) continue;
+        for (int beat = 0; beat < txn.beats(); beat++) begin
+          int k;
+          k = int'(((txn.addr + addr_t'(beat) * 64) >> 6) & 63);
+          data = txn.rdata[beat];
+          old_ok = txn.accept_time <= rise - 1 && data == old_lines[k] &&
+                   !(init_write_list.exists(k) &&
+                     init_write_list[k].done_time < txn.accept_time &&
+                     init_write_list[k].done_time >= 0);
+          zero_ok = data == '0 && (old_lines[k] == '0 || txn.done_time >= rise - 2);
+          new_ok = init_write_list.exists(k) && init_write_list[k].accept_time <= txn.done_time &&
+                   data == init_write_list[k].wdata[0];
+          if (txn.rresp[beat] != RespOkay || !(old_ok || zero_ok || new_ok)) begin
+            report.fail($sformatf("%s: read of line %0d accepted at %0d, done at %0d, resp %0d data %0h is neither old, cleared after completion nor written",
+                                  label, k, txn.accept_time, txn.done_time, txn.rresp[beat],
+                                  data));
+            break;
+          end
+          if (old_ok) seen_old++;
+          else if (zero_ok) seen_zero++;
+          else seen_new++;
+        end
+      end
+      $display("page init: %s, %0d beats old, %0d cleared, %0d newly written; %0d lines written after the clearing",
+               label, seen_old, seen_zero, seen_new, late_writes);
+
+      // model checks from here on
+      send_and_wait(make_txn(1, 1'b0, page, 63, 6, BurstIncr));
+      foreach (neighbours[n]) send_and_wait(make_txn(2, 1'b0, neighbours[n], 63, 6, BurstIncr));
+      if (write_once) begin
+        foreach (lines[n]) access_line(1'b1, page + addr_t'(lines[n]) * 64, 3);
+        access_line(1'b1, page + 12'h000, 3);
+      end
+      check_log({label, ": after initialization"});
+      check_image(label);
+    endtask
+
+    task test_page_init_traffic(bit write_once);
+      addr_t neighbours[$];
+      int lines[$];
+      bring_up();
+      add_write_once_pages();
+      ddr.set_stress();
+      ddr.latency = 40;
+      ddr.jitter = 30;
+      port.set_stress();
+      if (!write_once) begin
+        neighbours = '{page_addr(PageXts128), page_addr(PageXts128 + 2)};
+        lines = '{3, 9, 17, 22, 30, 36, 41, 47, 55, 60};
+        init_under_traffic(PageXts128 + 1, neighbours, 1'b0, lines);
+      end else begin
+        neighbours = '{page_addr(PageWoFresh + 6), page_addr(PageWoFresh)};
+        lines = '{33, 37, 42, 45, 50, 53, 58, 61};
+        init_under_traffic(PageWoFresh + 7, neighbours, 1'b1, lines);
+      end
+    endtask
+
+    // A write to the page has its AW accepted before the push, while its W
+    // beats wait behind a burst to the neighbouring page.
+    task test_page_init_w_order();
+      addr_t page;
+      addr_t line;
+      ang_axi_txn ahead;
+      ang_axi_txn behind;
+      ang_axi_txn reader;
+      bit [31:0] value;
+      bring_up();
+      page = page_addr(PageXts128 + 1);
+      line = page + 12'h440;
+      for (int round = 0; round < 3; round++) begin
+        port.w_gap_percent = 80;
+        model.data_unchecked[line_idx_t'(line >> 6)] = 1'b1;
+        ahead = full_write(2, page_addr(PageXts128) + addr_t'(round) * 1024, 16);
+        behind = full_write(1, line, 1);
+        port.push(ahead);
+        port.push(behind);
+        while (behind.accept_time < 0) @(posedge ctl.clk);
+        cycles(round * 10);
+        apb.write(RegCmdAddrLo, page[31:0]);
+        apb.write(RegCmdAddrHi, 32'(page[47:32]));
+        apb.write(RegCmdArg, 32'h0);
+        apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+        $display("page init: W order round %0d, pushed at cycle %0d with %0d of %0d W beats of the burst ahead taken",
+                 round, ctl.cycle, ahead.beats_done, ahead.beats());
+        poll(RegCmdStatus, 32'h200, 32'h200, 3000,
+             $sformatf("PAGE_INIT_FIRST, W order round %0d", round));
+        apb.read(RegCmdResult, value);
+        if (value[11:8] != CodeOk) begin
+          report.fail($sformatf("W order round %0d: result code %0d", round, value[11:8]));
+        end
+        apb.write(RegCmdPop, 32'h1);
+        port.w_gap_percent = 0;
+        wait_idle();
+        model.page_init(page);
+        reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+        send_and_wait(reader);
+        if (reader.rresp[0] != RespOkay ||
+            !(reader.rdata[0] == '0 || reader.rdata[0] == behind.wdata[0])) begin
+          report.fail($sformatf("W order round %0d: line %0h reads resp %0d data %0h, neither cleared nor written",
+                                round, line, reader.rresp[0], reader.rdata[0]));
+        end
+        model.settle_line(line_idx_t'(line >> 6), reader.rdata[0], 1'b0);
+        model.data_unchecked.delete();
+      end
+      check_log("W order");
+      check_image("W order");
+    endtask
+
+    // key 10 retired while keys 10 and 1 both have traffic, then loaded again
+    task test_key_retire_reload();
+      addr_t retired_pages[$];
+      addr_t other_pages[$];
+      bit [63:0] unused;
+      bit [31:0] value;
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      for (int n = 0; n < 8; n++) access_line(1'b1, page_addr(PageRetire) + addr_t'(n) * 64);
+
+      // a load into a valid slot is refused and changes nothing
+      for (int w = 0; w < 8; w++) apb.write(RegKeyK1 + 4 * w, $urandom());
+      apb.write(RegKeyCtrl, {1'b1, 22'h0, 1'b0, 2'b00, 6'd10});
+      poll(RegKeyStatus, 32'h1, 32'h0, 200, "refused key load");
+      apb.expect_read(RegKeyStatus, 32'h2, 32'h2,
+                      "KEY_STATUS.ERROR after a load into a valid slot");
+      access_line(1'b0, page_addr(PageRetire));
+
+      retired_pages = '{page_addr(PageRetire), page_addr(PageRetire + 1)};
+      other_pages = '{page_addr(PageXts128), page_addr(PageXts128 + 1)};
+      active_generators = 4;
+      fork
+        generate_traffic(0, 50, retired_pages, 50, 0);
+        generate_traffic(1, 50, retired_pages, 50, 0);
+        generate_traffic(2, 70, other_pages, 50, 0);
+        generate_traffic(3, 70, other_pages, 50, 0);
+      join_none
+      cycles(400);
+      model.retiring[10] = 1'b1;
+      command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
+      model.retire_key(10);
+      model.retiring[10] = 1'b0;
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      apb.expect_read(RegKeyValidLo, 32'h1 << 1, 32'h1 << 10 | 32'h1 << 1,
+                      "KEY_VALID after retirement");
+      apb.expect_read(RegRetiredLo, 32'h1 << 10, 32'hffff_ffff, "RETIRED_LO after retirement");
+      apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO after retirement");
+      drain_log_type(ErrKeyInvalid, 10);
+
+      // later accesses under key 10 fail fast while key 1 goes on
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      active_generators = 1;
+      fork
+        generate_traffic(2, 30, other_pages, 50, 0);
+      join_none
+      access_line(1'b0, page_addr(PageRetire) + 12'h040);
+      access_line(1'b1, page_addr(PageRetire) + 12'h080);
+      send_and_wait(make_txn(1, 1'b0, page_addr(PageRetire + 1), 3, 6, BurstIncr));
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("after retirement");
+
+      // the slot takes a new key, and old ciphertext decrypts under it
+      load_key(10, 1'b0);
+      apb.expect_read(RegKeyValidLo, 32'h1 << 10, 32'h1 << 10, "KEY_VALID bit 10 after reload");
+      apb.expect_read(RegRetiredLo, 32'h0, 32'hffff_ffff, "RETIRED_LO after reload");
+      for (int k = 0; k < 128; k++) begin
+        model.resync_line(line_idx_t'((page_addr(PageRetire) >> 6) + k));
+      end
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      send_and_wait(make_txn(0, 1'b0, page_addr(PageRetire), 15, 6, BurstIncr));
+      active_generators = 2;
+      fork
+        generate_traffic(0, 30, retired_pages, 50, 0);
+        generate_traffic(2, 30, other_pages, 50, 0);
+      join_none
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      apb.expect_read(RegFailfastCount, 32'h0, 32'hffff, "FAILFAST_COUNT after reload");
+      check_log("after reload");
+      check_image("key retire and reload");
+    endtask
+
+    // review row 13: sequential full lines, ideal memory, eight pages
+    task test_write_once_perf();
+      real write_rate;
+      real read_rate;
+      bring_up();
+      add_write_once_pages();
+      ddr.set_ideal();
+      port.set_ideal();
+      max_outstanding = 64;
+      for (int page = 0; page < 8; page++) access_line(1'b0, page_addr(PageWoFresh + page));
+
+      port.clear_measurements();
+      for (int page = 0; page < 8; page++) begin
+        send(full_write(page % 4, page_addr(PageWoFresh + page), 64));
+      end
+      wait_idle();
+      write_rate = real'(port.w_beats) / real'(port.last_w - port.first_w + 1);
+      port.clear_measurements();
+      for (int page = 0; page < 8; page++) begin
+        send(make_txn(page % 4, 1'b0, page_addr(PageWoFresh + page), 63, 6, BurstIncr));
+      end
+      wait_idle();
+      read_rate = real'(port.r_beats) / real'(port.last_r - port.first_r + 1);
+      $display("measure: write-once write %0.3f lines per cycle over 512 lines (stated figure 0.50)",
+               write_rate);
+      $display("measure: write-once read %0.3f lines per cycle over 512 lines (stated figure 0.50)",
+               read_rate);
+      if (write_rate < 0.5) begin
+        report.fail($sformatf("write-once write: %0.3f lines per cycle, stated 0.50", write_rate));
+      end
+      if (read_rate < 0.5) begin
+        report.fail($sformatf("write-once read: %0.3f lines per cycle, stated 0.50", read_rate));
+      end
+      check_image("write-once throughput");
+      check_log("write-once throughput");
     endtask
   endclass
 

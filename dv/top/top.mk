@@ -16,7 +16,9 @@ top_aes256 := -GEnableTree=0 -GEnableAes256=1
 TOP_SIM_TESTS := top-bypass-smoke top-bypass-random top-xts-random top-xts-random-aes256 \
   top-long-bursts top-perf top-perf-aes256 top-reset top-random-state top-errors \
   top-attacker top-key-retire top-bypass-interleave top-read-after-write top-walk-lock-sets \
-  top-write-error top-read-errors top-first-cycle top-error-log
+  top-write-error top-read-errors top-first-cycle top-error-log top-write-once \
+  top-write-once-retry top-tamper-write top-replay top-page-init-xts \
+  top-page-init-write-once top-page-init-w-order top-key-retire-reload top-write-once-perf
 TOP_VERILATOR_TESTS := top-xts-random-verilator
 TOP_TESTS += $(TOP_SIM_TESTS)
 # the Verilator build of the whole testbench takes over 20 minutes, so it runs
@@ -62,6 +64,15 @@ test-top-write-error: TOP_CASE = write_error
 test-top-read-errors: TOP_CASE = read_errors
 test-top-first-cycle: TOP_CASE = first_cycle
 test-top-error-log: TOP_CASE = error_log
+test-top-write-once: TOP_CASE = write_once
+test-top-write-once-retry: TOP_CASE = write_once_retry
+test-top-tamper-write: TOP_CASE = tamper_write
+test-top-replay: TOP_CASE = replay
+test-top-page-init-xts: TOP_CASE = page_init_xts
+test-top-page-init-write-once: TOP_CASE = page_init_write_once
+test-top-page-init-w-order: TOP_CASE = page_init_w_order
+test-top-key-retire-reload: TOP_CASE = key_retire_reload
+test-top-write-once-perf: TOP_CASE = write_once_perf
 
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS)): TOP_PARAMS = $(top_minimal)
 test-top-xts-random-aes256 test-top-perf-aes256 test-top-long-bursts: TOP_PARAMS = $(top_aes256)
