@@ -834,6 +834,7 @@ package ang_top_tb_pkg;
   localparam bit [11:0] RegMbaseHi = 12'h024;
   localparam bit [11:0] RegTbaseLo = 12'h028;
   localparam bit [11:0] RegTbaseHi = 12'h02C;
+  localparam bit [11:0] RegMdcap = 12'h030;
   localparam bit [11:0] RegCtrsrcLo = 12'h034;
   localparam bit [11:0] RegKeyK1 = 12'h040;
   localparam bit [11:0] RegKeyK2 = 12'h060;
@@ -927,6 +928,7 @@ package ang_top_tb_pkg;
     longint init_rise;
     int behind_new;
     int behind_total;
+    bit ikey_refused;
 
     function new(ctl_vif_t ctl, axi_vif_t s_vif, axi_vif_t m_vif, apb_vif_t apb_vif,
                  bit tree_build, bit aes256_build, int sid_width, int mcache_kib);
@@ -1272,8 +1274,8 @@ package ang_top_tb_pkg;
       end
       apb.write(RegKeyCtrl, {1'b1, 22'h0, aes256, 2'b00, 6'(key_id)});
       poll(RegKeyStatus, 32'h1, 32'h0, 200, $sformatf("key load %0d", key_id));
-      apb.expect_read(RegKeyStatus, 32'h0, 32'h2, $sformatf("KEY_STATUS.ERROR after load %0d",
-                                                            key_id));
+      apb.expect_read(RegKeyStatus, 32'(ikey_refused) << 10, 32'h402,
+                      $sformatf("KEY_STATUS.ERROR and IKEY_ERROR after load %0d", key_id));
       model.load_key(key_id, aes256, k1, k2);
     endtask
 
@@ -1304,9 +1306,12 @@ package ang_top_tb_pkg;
       configure_range(1'b1);
 
       ki = random_block();
+      ikey_refused = 1'b0;
+      apb.expect_read(RegKeyStatus, 32'h0, 32'h700, "KEY_STATUS before the Ki load");
       for (int w = 0; w < 4; w++) apb.write(RegIkey + 4 * w, ki[32*w+:32]);
       apb.write(RegIkeyCtrl, 32'h8000_0000);
       poll(RegKeyStatus, 32'h100, 32'h100, 200, "KEY_STATUS.IKEY_VALID");
+      apb.expect_read(RegKeyStatus, 32'h100, 32'h700, "KEY_STATUS after the Ki load");
       model.load_integrity_key(ki);
 
       key256 = aes256_build;
@@ -1442,6 +1447,7 @@ package ang_top_tb_pkg;
         "read_errors": test_read_errors();
         "first_cycle": test_first_cycle();
         "error_log": test_error_log();
+        "register_rules": test_register_rules();
         "write_once": test_write_once();
         "write_once_retry": test_write_once_retry();
         "tamper_write": test_tamper_write();
@@ -2341,6 +2347,193 @@ package ang_top_tb_pkg;
       expect_irq(1'b0, "command popped");
       apb.expect_read(RegIrqStatus, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the pop");
       apb.write(RegIrqEnable, 32'h0);
+    endtask
+
+    // a register write under a byte strobe, read back against the lanes written
+    task strobe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit [31:0] fields,
+                      inout bit [31:0] value, input string what);
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      end
+      value &= fields;
+      apb.write(addr, data, strb);
+      apb.expect_read(addr, value, 32'hffff_ffff, $sformatf("%s after a write under strobe %04b",
+                                                            what, strb));
+    endtask
+
+    // an AES-128 key in K1 and K2, with random words 4 to 7 that the load must not use
+    task stage_key(output bit [KeyWidth-1:0] k1, output bit [KeyWidth-1:0] k2);
+      k1 = random_key(1'b0);
+      do k2 = random_key(1'b0); while (k2 == k1);
+      for (int w = 0; w < 8; w++) begin
+        apb.write(RegKeyK1 + 4 * w, w < 4 ? k1[32*w+:32] : $urandom());
+        apb.write(RegKeyK2 + 4 * w, w < 4 ? k2[32*w+:32] : $urandom());
+      end
+    endtask
+
+    task expect_key_slots(bit [31:0] valid, bit [31:0] size, string what);
+      apb.expect_read(RegKeyValidLo, valid, 32'hffff_ffff, {"KEY_VALID_LO ", what});
+      apb.expect_read(RegKeySizeLo, size, 32'hffff_ffff, {"KEY_SIZE_LO ", what});
+      apb.expect_read(RegKeyStatus, 32'h100, 32'h703, {"KEY_STATUS ", what});
+    endtask
+
+    task test_register_rules();
+      bit [31:0] value;
+      bit [31:0] valid;
+      bit [31:0] data;
+      bit [63:0] rdata;
+      bit [KeyWidth-1:0] k1;
+      bit [KeyWidth-1:0] k2;
+      addr_t line;
+
+      // strobed lanes of the range registers before the lock
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+      apb.expect_read(RegKeyStatus, 32'h0, 32'hffff_ffff, "KEY_STATUS after reset");
+      value = 32'h0;
+      strobe_write(RegTbaseLo, 32'hffff_ffff, 4'b1111, 32'hffff_f000, value, "TBASE_LO");
+      strobe_write(RegTbaseLo, 32'h0000_0000, 4'b1010, 32'hffff_f000, value, "TBASE_LO");
+      strobe_write(RegTbaseLo, 32'h0000_0000, 4'b0000, 32'hffff_f000, value, "TBASE_LO");
+      value = 32'h0;
+      strobe_write(RegRange, 32'h0000_0018, 4'b1110, 32'h3f, value, "RANGE");
+      strobe_write(RegRange, 32'hffff_ff18, 4'b0001, 32'h3f, value, "RANGE");
+      apb.write(RegRange, 32'h0);
+
+      bring_up();
+      expect_key_slots(32'h0000_07be, aes256_build ? 32'h0000_0204 : 32'h0, "after bring-up");
+
+      // RW registers with fields in several bytes
+      value = 32'h0;
+      strobe_write(RegCmdArg, 32'h0001_2a5c, 4'b1111, 32'h0001_3fff, value, "CMD_ARG");
+      strobe_write(RegCmdArg, 32'hffff_ffa3, 4'b0001, 32'h0001_3fff, value, "CMD_ARG");
+      strobe_write(RegCmdArg, 32'hffff_d7ff, 4'b0010, 32'h0001_3fff, value, "CMD_ARG");
+      strobe_write(RegCmdArg, 32'h0000_0000, 4'b0100, 32'h0001_3fff, value, "CMD_ARG");
+      strobe_write(RegCmdArg, 32'hffff_ffff, 4'b1000, 32'h0001_3fff, value, "CMD_ARG");
+      strobe_write(RegCmdArg, 32'h0001_0000, 4'b1011, 32'h0001_3fff, value, "CMD_ARG");
+      value = 32'h0;
+      strobe_write(RegIrqEnable, 32'h0000_0003, 4'b1110, 32'h3, value, "IRQ_ENABLE");
+      strobe_write(RegIrqEnable, 32'hffff_ff03, 4'b0001, 32'h3, value, "IRQ_ENABLE");
+      strobe_write(RegIrqEnable, 32'h0000_0000, 4'b1110, 32'h3, value, "IRQ_ENABLE");
+      strobe_write(RegIrqEnable, 32'h0000_0000, 4'b0001, 32'h3, value, "IRQ_ENABLE");
+      value = 32'h8;
+      apb.expect_read(RegMdcap, value, 32'hffff_ffff, "MDCAP at its reset value");
+      strobe_write(RegMdcap, 32'h0000_0003, 4'b1110, 32'hf, value, "MDCAP");
+      strobe_write(RegMdcap, 32'hffff_fff3, 4'b0001, 32'hf, value, "MDCAP");
+      strobe_write(RegMdcap, 32'h0000_0008, 4'b1111, 32'hf, value, "MDCAP");
+      value = 32'h0;
+      strobe_write(RegCmdAddrLo, 32'hffff_ffff, 4'b1111, 32'hffff_ffff, value, "CMD_ADDR_LO");
+      strobe_write(RegCmdAddrLo, 32'h0000_0000, 4'b0101, 32'hffff_ffff, value, "CMD_ADDR_LO");
+
+      // a command takes CMD_ADDR as left by a byte write
+      line = TableBase + 48'h8;
+      apb.write(RegCmdAddrLo, line[31:0]);
+      apb.write(RegCmdAddrHi, 32'(line[47:32]));
+      line = TableBase + 48'h10;
+      apb.write(RegCmdAddrLo, {24'hff_ffff, line[7:0]}, 4'b0001);
+      apb.write(RegCmdPush, 32'(CmdTableRead));
+      poll(RegCmdStatus, 32'h200, 32'h200, 2000, "table read after a byte write");
+      apb.expect_read(RegCmdResult, 32'(CodeOk) << 8 | 32'(CmdTableRead), 32'hf0f,
+                      "CMD_RESULT of the table read");
+      apb.read(RegCmdRdataLo, value);
+      rdata[31:0] = value;
+      apb.read(RegCmdRdataHi, value);
+      rdata[63:32] = value;
+      if (rdata != model.table_read(line)) begin
+        report.fail($sformatf("strobe: table read returned %016h, expected %016h at %0h", rdata,
+                              model.table_read(line), line));
+      end
+
+      // action bits in unstrobed lanes do nothing
+      apb.write(RegCmdPop, 32'h1, 4'b1110);
+      apb.expect_read(RegCmdStatus, 32'h201, 32'h30f, "CMD_STATUS after an unstrobed pop");
+      apb.write(RegCmdPop, 32'h1, 4'b0001);
+      apb.expect_read(RegCmdStatus, 32'h0, 32'h30f, "CMD_STATUS after the pop");
+      apb.write(RegIkeyCtrl, 32'h8000_0000, 4'b0111);
+      cycles(4);
+      apb.expect_read(RegKeyStatus, 32'h100, 32'h700, "KEY_STATUS after an unstrobed Ki load");
+      stage_key(k1, k2);
+      apb.write(RegKeyCtrl, {1'b1, 22'h0, 1'b0, 2'b00, 6'd6}, 4'b0111);
+      cycles(4);
+      expect_key_slots(32'h0000_07be, aes256_build ? 32'h0000_0204 : 32'h0,
+                       "after an unstrobed key load");
+
+      // LOAD in byte 3 and KEY_ID in byte 0; the unstrobed SIZE is taken as 0
+      stage_key(k1, k2);
+      apb.write(RegKeyCtrl, 32'h8055_0106, 4'b1001);
+      poll(RegKeyStatus, 32'h1, 32'h0, 200, "key load under strobe 1001");
+      model.load_key(6, 1'b0, k1, k2);
+      expect_key_slots(32'h0000_07fe, aes256_build ? 32'h0000_0204 : 32'h0,
+                       "after a load under strobe 1001");
+
+      // with byte 0 unstrobed the load goes to key ID 0
+      stage_key(k1, k2);
+      apb.write(RegKeyCtrl, 32'h8000_000b, 4'b1000);
+      poll(RegKeyStatus, 32'h1, 32'h0, 200, "key load under strobe 1000");
+      model.load_key(0, 1'b0, k1, k2);
+      expect_key_slots(32'h0000_07ff, aes256_build ? 32'h0000_0204 : 32'h0,
+                       "after a load under strobe 1000");
+
+      // traffic under the key loaded by the byte write
+      for (int n = 0; n < 4; n++) access_line(1'b1, page_addr(PageNoKey) + addr_t'(n) * 64);
+      for (int n = 0; n < 4; n++) access_line(1'b0, page_addr(PageNoKey) + addr_t'(n) * 64);
+      check_log("strobed key loads");
+      check_image("strobed key loads");
+      apb.expect_read(RegKeyStatus, 32'h100, 32'h703, "KEY_STATUS after traffic");
+
+      // a fail-fast key ID with an earlier logged event of another type
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      set_policy(12, 1'b0, 1'b0, 1'b0, 4'b0010);
+      set_page_entry(PageUnset, 1, 12);
+      invalidate_pages();
+      command(CmdInvalidatePolicies, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
+      access_line(1'b0, page_addr(PageUnset));
+      access_line(1'b1, page_addr(PageUnset) + 12'h040);
+      check_log("policy 12 disabled");
+      set_policy(12, 1'b1, 1'b0, 1'b0, 4'b0010);
+      command(CmdInvalidatePolicies, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
+      access_line(1'b0, page_addr(PageUnset) + 12'h080);
+      access_line(1'b1, page_addr(PageUnset) + 12'h0c0);
+      access_line(1'b0, page_addr(PageUnset) + 12'h100);
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      if (model.failfast_count != 3) begin
+        report.fail($sformatf("fail fast: the model counted %0d fail-fast operations, expected 3",
+                              model.failfast_count));
+      end
+      check_log("key 12 never loaded");
+
+      // the same key ID once loaded, then retired
+      stage_key(k1, k2);
+      apb.write(RegKeyCtrl, {1'b1, 22'h0, 1'b0, 2'b00, 6'd12});
+      poll(RegKeyStatus, 32'h1, 32'h0, 200, "key load 12");
+      model.load_key(12, 1'b0, k1, k2);
+      access_line(1'b1, page_addr(PageUnset) + 12'h140);
+      set_policy(12, 1'b1, 1'b0, 1'b0, 4'b0001);
+      command(CmdInvalidatePolicies, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
+      access_line(1'b0, page_addr(PageUnset) + 12'h140);
+      set_policy(12, 1'b1, 1'b0, 1'b0, 4'b0010);
+      command(CmdInvalidatePolicies, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
+      model.retiring[12] = 1'b1;
+      command(CmdKeyRetire, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
+      model.retire_key(12);
+      model.retiring[12] = 1'b0;
+      access_line(1'b0, page_addr(PageUnset) + 12'h140);
+      access_line(1'b0, page_addr(PageUnset) + 12'h180);
+      check_log("key 12 retired");
+
+      // a refused Ki load sets IKEY_ERROR and leaves H as it was
+      data = $urandom();
+      for (int w = 0; w < 4; w++) apb.write(RegIkey + 4 * w, data + w);
+      apb.write(RegIkeyCtrl, 32'h8000_0000);
+      cycles(4);
+      ikey_refused = 1'b1;
+      apb.expect_read(RegKeyStatus, 32'h500, 32'h700, "KEY_STATUS after a refused Ki load");
+      line = page_addr(PageWriteOnce + 1) + 12'hfc0;
+      access_line(1'b1, line);
+      access_line(1'b0, line);
+      load_key(13, 1'b0);
+      apb.expect_read(RegKeyStatus, 32'h500, 32'h700, "KEY_STATUS after a later key load");
+      check_log("refused Ki load");
+      check_image("register rules");
     endtask
 
     // entries logged while requests raced the retirement
