@@ -43,9 +43,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "no layout config for $*"; exit 1; }
 	@test -n "$(pnr_files_$*)" || { echo "no file list for $*"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "$(PNR_BIN) not found"; exit 1; }
-	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results slack.txt summary.txt)
+	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results stages eq slack.txt summary.txt)
 	@mkdir -p $(call pnr_work,$*)
-	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*),$(call pnr_work,$*)/$*_synth.v) \
+	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*) --stages $(call pnr_work,$*)/stages,$(call pnr_work,$*)/$*_synth.v) \
 	  > $(call pnr_work,$*)/synth.log 2>&1
 	$(call pnr_flow,$*) synth > $(call pnr_work,$*)/flow.log 2>&1 \
 	  && $(call pnr_flow,$*) $(call pnr_keep_netlist,$*) finish >> $(call pnr_work,$*)/flow.log 2>&1 \
@@ -55,3 +55,5 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  $(PNR_EXE) -no_init -exit syn/pnr/report.tcl > $(call pnr_work,$*)/timing.log 2>&1
 	python3 syn/pnr/summary.py $* $(call pnr_work,$*) $(call pnr_work,$*)/logs/asap7/$*/base \
 	  $(call pnr_results,$*)
+
+include tools/eq.mk

@@ -1,0 +1,55 @@
+# equivalence of a routed unit to its rtl: gatesyn writes the reference, and
+# eqcheck proves the routed netlist against it with the stages of the
+# synthesis run as hints
+
+EQ_THREADS ?= 4
+EQ_BUDGET_S ?= 3600
+EQ_EXE ?= $(shell command -v $(EQ_BIN))
+
+comma := ,
+eq_work = $(PNR_DIR)/$(1)/eq
+
+# eqcheck refuses inputs in its own folder and paths through links, so it runs
+# in the real folder with every input one level below
+eq_job = \
+  printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst ' ','$(comma) ',$(strip $(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)')))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk_i']" \
+  "hints: ['in/stages']" \
+  "threads: $(EQ_THREADS)" \
+  "budget_wall_s: $(EQ_BUDGET_S)" \
+  "report_json: report.json" \
+  "log_file: eq.log"
+
+.PHONY: eq $(addprefix eq-,$(PNR_UNITS))
+
+eq: $(addprefix eq-,$(PNR_UNITS))
+	@cat $(PNR_DIR)/*/eq/result.txt
+
+.NOTPARALLEL: eq
+
+$(addprefix eq-,$(PNR_UNITS)): eq-%:
+	@test -x "$(EQ_EXE)" || { echo "$(EQ_BIN) not found"; exit 1; }
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "no routed netlist of $*, run make pnr-$*"; exit 1; }
+	@test -d $(call pnr_work,$*)/stages || { echo "no synthesis stages of $*, run make pnr-$*"; exit 1; }
+	@rm -rf $(call eq_work,$*)
+	@mkdir -p $(call eq_work,$*)/in
+	cp $(call pnr_results,$*)/6_final.v $(call eq_work,$*)/in/net.v
+	cp -R $(call pnr_work,$*)/stages $(call eq_work,$*)/in/stages
+	$(SYN_BIN) ref --top $* $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --findings $(call eq_work,$*)/in/ref.findings -o $(call eq_work,$*)/in/ref.v \
+	  -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(pnr_params_$*) -f $(pnr_files_$*) \
+	  > $(call eq_work,$*)/ref.log 2>&1
+	@$(call eq_job,$*) > $(call eq_work,$*)/job.yaml
+	@cd $(call eq_work,$*) && start=$$(date +%s) \
+	  && { $(EQ_EXE) --config job.yaml > run.log 2>&1; status=$$?; } \
+	  ; echo "$* exit=$$status wall_s=$$(( $$(date +%s) - start ))" | tee result.txt \
+	  ; tail -n 5 run.log; exit $$status
