@@ -18,6 +18,14 @@ statistics, the flow's ``logs``, ``reports`` and ``results`` folders, the slack
 file and a one-line summary. The target fails when any check below fails or
 any figure is missing.
 
+``make eq-<unit>`` proves the routed netlist of a unit equal to its RTL, and
+``make eq`` does so for every unit. Each needs the results of
+``make pnr-<unit>`` in the same build folder, including the stages that
+synthesis writes beside the netlist to guide the proof, and fails without
+them. The job runs in ``$(BUILD_DIR)/pnr/<unit>/eq`` on four threads with a
+budget of one hour, and writes its status and run time to ``result.txt``
+there.
+
 Synthesis reads the unit's file list with ``ANG_SYNTHESIS`` and
 ``ANG_ASAP7_MACROS`` defined and the default parameters of the unit, so the
 default build is laid out. ``ang_regs`` is built with ``McacheKiB`` set to 8,
@@ -46,6 +54,8 @@ placement density           0.60
 pin placement               every track of M4 and M5
 hold margin                 10 ps
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
+macro placement             automatic, but ``ang_policy`` is placed by
+                            ``syn/pnr/ang_policy/macros.tcl``
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
@@ -55,6 +65,26 @@ hold, so the configuration runs the repair again with a larger budget.
 
 The macro libraries are single-corner models, so a macro has the same timing
 at both corners. The macros have no GDS, and the merge accepts them empty.
+
+Macro placement of ang_policy
+-----------------------------
+
+The four ``fakeregfile_128x64`` line RAMs of the page cache are placed in
+two columns of two, 18 um inside the left and right core edges, so that the
+rows between the core edge and a column stay long enough for taps. The left
+column is mirrored (``MY``) and the right one is not (``R0``), so every pin
+edge faces the middle of the die. The two RAMs of a column are 2 um apart and
+the pair is centred vertically.
+
+Every signal pin of these macros is a 24 nm M4 rectangle on the macro edge,
+and the M4 power bars inside the macro start 24 nm behind it. The script
+shifts each macro by less than one track so that every pin lies on an M4
+track and halfway between two M5 tracks. The router then reaches the pins on
+M4 from outside the macro. Where an M5 track crosses a pin, the router lands a
+via on it, and the via's M4 pad comes within spacing of the power bars. The
+automatic placement ignores the M5 tracks: it left a track across the pins of
+two of the four macros, and the 690 M4 spacing faults of that layout lay
+exactly along the pin edges of those two.
 
 Constraints
 -----------
@@ -97,17 +127,18 @@ hold slack not negative   worst hold slack at ``WC`` and ``BC``, likewise
 also writes the three worst setup and hold paths at each corner to
 ``timing.log`` in the unit's folder.
 
-Equivalence of the routed netlist to the RTL and the gate-level test are not
-part of ``make pnr``.
+Equivalence is checked by its own target, described below. The gate-level
+test of the synthesized netlist is not part of ``make pnr``.
 
 Results
 -------
 
-The figures below were measured by ``make pnr-<unit>`` on the default build
-at 425 MHz. Cells after synthesis are those of the synthesized netlist. Cells
-after layout are the standard cells of the finished layout without taps and
-fillers, so they include clock, repair and hold buffers. Area is that of the
-cells and macros, and slack is the worst at each corner after extraction.
+Every figure in the table below was measured by ``make pnr-<unit>`` for the
+unit of its row, on the default build at 425 MHz. Cells after synthesis are
+those of the synthesized netlist. Cells after layout are the standard cells
+of the finished layout without taps and fillers, so they include clock,
+repair and hold buffers. Area is that of the cells and macros, and slack is the worst at
+each corner after extraction.
 
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  routed
@@ -116,33 +147,66 @@ unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  r
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 ang_aes     333,376  373,498  12      50,164  74.3   6.1   394.3    6.0   0    all
 ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    all
-ang_mem     25,368   42,450   0       5,195   320.2  27.7  571.8    8.6   0    all
+ang_front   23,106   35,188   0       4,378   434.1  18.7  641.2    9.5   0    all
+ang_mem     25,526   43,521   0       5,255   137.8  18.8  478.5    8.9   0    all
+ang_policy  24,000   30,865   4       5,215   494.6  19.9  1,178.1  9.3   0    all
 ang_regs    14,111   21,005   0       2,777   168.4  24.2  565.4    9.6   0    all
 ang_err     4,259    6,130    0       791     928.5  50.7  1,275.5  9.9   0    all
-ang_policy  24,000   30,993   4       5,204   478.0  18.9  1,154.5  8.5   690  all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
-No unit has an antenna violation. The dies are square, of 104,821 um²
-(``ang_aes``), 33,925 um² (``ang_mac``), 8,791 um² (``ang_mem``), 5,176 um²
-(``ang_regs``), 1,535 um² (``ang_err``) and 10,593 um² (``ang_policy``). The
-key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its worst
-setup paths at the slow corner run from the direction flag of the last stage
-(``inverse_q``) through the final round to ``lane_result_o``, and from the
-direction flag of stage 3 through a full round into stage 4. Those of
-``ang_mac`` run from ``req_i`` through the first stage of the carry-less
-multipliers into ``product_q``.
+Every unit in the table passes the sign-off checks, and none has an antenna
+violation. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
+7,866 um² (``ang_front``), 8,819 um² (``ang_mem``), 10,593 um²
+(``ang_policy``), 5,176 um² (``ang_regs``) and 1,535 um² (``ang_err``).
+The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
+three worst setup paths at the slow corner run from the direction flag of
+stage 3 (``inverse_q``) through a full round into the state of stage 4. The
+worst setup paths of ``ang_mac`` at the slow corner run from
+``req_i`` through the first stage of the carry-less multipliers into
+``product_q``. Those of ``ang_front`` are port paths, from the write and
+address channel inputs into the skid buffers and from the write router to
+``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
+request line.
 
-``ang_policy`` fails. Its four ``fakeregfile_128x64`` line RAMs are placed
-in a row along the lower edge of a 103 um die, and the router leaves 690
-spacing faults on M4 (metal, end-of-line and corner spacing) at the macro
-edges, against the power straps and the clock. A run with a 4 um halo was
-worse (836 faults, and extraction refused the layout), so the shared halo was
-kept. The macros need a placement of their own.
+Equivalence
+-----------
 
-``ang_front`` and ``ang_tracker`` have configurations but have not been run
-through the flow, and ``make pnr`` over every unit has not been run as one
-command. ``ang_tree``, ``ang_mcache`` and
-``ang_reenc`` have no configuration yet.
+The routed netlist of each unit is proved equal to its RTL by the
+equivalence checker. The reference is read from the same file list,
+defines and parameters as synthesis, and the macros are compared at their
+pins. The proof is sequential and one way: from any power-up state, the
+routed netlist shows at its ports what the RTL shows from some power-up
+state, cycle for cycle on ``clk_i``. Registers are matched freely, not one
+to one, because synthesis removes registers that hold constants (a one-to-one
+proof of ``ang_err`` ended without an answer for that reason). An unknown
+value in the RTL must be matched for every value it can take. With one clock
+in every unit, no clock crossing is involved. The checker rechecks each
+certificate before it reports a pass, and only exit status 0 counts as one.
+
+Every figure in the table below was measured by ``make eq-<unit>`` for the
+unit of its row, on the routed netlist of the run above.
+
+==========  ===========  ==========
+unit        exit status  run time
+                         (s)
+==========  ===========  ==========
+ang_aes     0            157
+ang_mac     0            41
+ang_front   0            15
+ang_mem     0            12
+ang_policy  0            16
+ang_regs    0            10
+ang_err     0            4
+==========  ===========  ==========
+
+Not run
+-------
+
+``ang_tracker`` has a configuration but has not been run through the flow,
+and ``ang_tree``, ``ang_mcache`` and ``ang_reenc`` have no configuration
+yet. ``make pnr`` and ``make eq`` over every unit have not been run as one
+command. The gate-level test of the synthesized netlist, and its start from
+unknown values, have not been run.
 
 Macro models
 ------------
