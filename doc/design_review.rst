@@ -64,7 +64,7 @@ or says that none does yet.
      - medium, false error and containment
      - A read keeps its line lock until its check passes, and a retry runs
        the counter and MAC lookups again on a reserved retry tracker.
-     - not yet covered
+     - minimal build: ``test-top-write-once-retry``. Counter mode: not yet covered, because the tree is not built
    * - 6
      - The read of a partial write fails its check twice, the write merges
        into the returned zeros and commits a fresh MAC, so the tampered line
@@ -72,7 +72,7 @@ or says that none does yet.
      - high, tamper accepted
      - A failed read inside a read-modify-write drops the write with SLVERR.
        A sweep leaves a failing line unwritten, marks it swept and logs it.
-     - not yet covered
+     - write-once and table lines: ``test-top-tamper-write``. Sweeps: not yet covered, because re-encryption is not built
    * - 7
      - On a write-once page the attacker restores the ciphertext and tag of
        initialization and clears the written flag, and the read returns
@@ -83,7 +83,7 @@ or says that none does yet.
        by the tree and bound into its tag. Minimal build: bypass pages are
        refused inside the protected range, and the specification states that
        this build does not catch replay.
-     - not yet covered
+     - minimal build: ``test-top-replay`` and ``test-top-attacker``. Default build: not yet covered, because the tree is not built
    * - 8
      - A top-level node's write-back gets an error B, the root's update
        commits anyway, and every later walk through that node fails as
@@ -130,7 +130,7 @@ or says that none does yet.
      - medium, throughput
      - The specification states half a line per cycle for write-once and
        table lines. No target depends on them.
-     - not yet covered
+     - ``test-top-write-once-perf`` (failing: see the known issues)
    * - 14
      - Four table walks are busy. Eight reads whose lines share the lock set
        of a fifth walk's table line take all eight ways while they wait for
@@ -185,4 +185,4 @@ or says that none does yet.
      - A retry fetches the MAC line from memory again and replaces every MAC
        not updated since the fill. The cache keeps a dirty bit per MAC field
        and writes back only the dirty fields.
-     - not yet covered
+     - minimal build, where MAC lines are not cached: ``test-top-write-once-retry``. Metadata cache: not yet covered, because it is not built
