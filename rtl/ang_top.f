@@ -17,6 +17,7 @@ rtl/mac/ang_mac.sv
 rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv
 rtl/mem/ang_mem_rsp_queue.sv
+rtl/mem/ang_mem_ar_slice.sv
 rtl/mem/ang_mem.sv
 rtl/policy/ang_policy_pkg.sv
 rtl/policy/ang_policy_page_cache.sv

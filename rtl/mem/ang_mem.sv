@@ -228,7 +228,9 @@ module ang_mem
   assign byp_ar_ready_o = ar_slot_ready && ar_grant[ClassBypass];
   assign rd_req_ready = ar_grant[NumClasses-1:FirstEngine] & {NumEngines{ar_slot_ready}};
 
-  ang_skid #(
+  // a read leaves in the cycle it is chosen while the slice is empty, which
+  // keeps the protected read inside its two-cycle request budget
+  ang_mem_ar_slice #(
     .Width($bits(maxi_ax_t))
   ) u_ar_slice (
     .clk_i(clk_i),

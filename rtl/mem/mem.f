@@ -6,4 +6,5 @@ rtl/common/ang_rr_arb.sv
 rtl/mem/ang_mem_arb.sv
 rtl/mem/ang_mem_id_pool.sv
 rtl/mem/ang_mem_rsp_queue.sv
+rtl/mem/ang_mem_ar_slice.sv
 rtl/mem/ang_mem.sv
