@@ -356,7 +356,10 @@ module ang_tracker
 
     assign lookup_set[h] = hold_q[h].line[LockSetWidth-1:0];
     assign lookup_class[h] = hold_q[h].client;
+    // only operations of the epoch that the command opened wait. older ones
+    // must finish, as the command's fence waits for them
     assign init_blocked[h] = init_hold_valid_i && (hold_q[h].client != ClientCmd)
+                             && (hold_q[h].epoch == cfg_i.epoch)
                              && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth]
                                  == init_hold_page_i);
     assign hold_can_leave[h] = hold_valid_q[h] && way_available[h] && !init_blocked[h];

@@ -414,9 +414,11 @@ module ang_tracker_crypto
   assign rsp_err = rsp_meta ? meta_wr_rsp_i.err : data_wr_rsp_i.err;
   assign rsp_last = rsp_take && (pending_q[rsp_lock] == 2'd1);
 
+  // the mac-line write of a write-once or table line belongs to its line
+  // write, so its error is a data write error too
   always_comb begin
     rsp_fault = fault_q[rsp_lock];
-    if (rsp_fault == ErrNone && rsp_err) rsp_fault = rsp_meta ? ErrMetaWrite : ErrDataWrite;
+    if (rsp_fault == ErrNone && rsp_err) rsp_fault = ErrDataWrite;
   end
 
   assign info_entry_o[1] = rsp_lock;

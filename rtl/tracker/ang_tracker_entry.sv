@@ -152,13 +152,11 @@ module ang_tracker_entry
 
   // conditions
 
-  assign none = (strb == '0);
-  assign full = (strb == '1);
   assign is_write_once = pol_done_q && !table_q && (mode_q == ModeWriteOnce);
   assign is_xts = pol_done_q && !table_q && (mode_q == ModeXts || mode_q == ModeWriteOnce);
   assign is_mac = table_q || is_write_once;
   assign wait_clear = (wait_q == '0);
-  assign key_known = pol_done_q && !table_q && (mode_q != ModeBypass) && (fault_q != ErrTableWalk);
+  assign key_known = pol_done_q && !table_q && (fault_q != ErrTableWalk);
 
   // a bypass-mode partial write goes out with its strobes and no read
   assign rmw = IsWrite && beats_done_q && pol_done_q && !full && !none && !zero_fill_q
@@ -312,7 +310,7 @@ module ang_tracker_entry
     if (pol_fault == ErrNone) begin
       if (pol_rsp_i.mode == ModeCounter || (!EnableTree && pol_rsp_i.mode == ModeBypass)) begin
         pol_fault = ErrModeDenied;
-      end else if (pol_rsp_i.mode != ModeBypass && contained_i[pol_rsp_i.key_id]) begin
+      end else if (contained_i[pol_rsp_i.key_id]) begin
         pol_fault = ErrContained;
       end
     end
@@ -408,7 +406,8 @@ module ang_tracker_entry
           key_q <= pol_rsp_i.key_id;
           aes256_q <= pol_rsp_i.aes256;
           contain_q <= pol_rsp_i.contain;
-          if (pol_fault != ErrNone && !fail_q) begin
+          // a refusal outranks a data read error that came back first
+          if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
             fail_q  <= 1'b1;
             fault_q <= pol_fault;
           end
@@ -519,17 +518,27 @@ module ang_tracker_entry
   // write data arrives in beats, in the order of acceptance
   if (IsWrite) begin : gen_beats
     localparam logic [BufferIdxWidth-1:0] Buffer = BufferIdxWidth'(Idx - FirstWrite);
-    logic [StrbWidth-1:0] strb_q;
+    logic [StrbWidth-1:0] strb_d, strb_q;
+    logic beat_here, full_q, none_q;
 
     assign strb = strb_q;
+    assign beat_here = beat_take_i && beat_buffer_i == Buffer;
+    assign strb_d = claim ? (claim_int_write_i ? claim_strb_i : '0) : (strb_q | beat_strb_i);
+
+    // full and empty are kept in flops because the read choice, and from it
+    // the manager port's read address, starts from them
+    assign full = full_q;
+    assign none = none_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         strb_q <= '0;
-      end else if (claim) begin
-        strb_q <= claim_int_write_i ? claim_strb_i : '0;
-      end else if (beat_take_i && beat_buffer_i == Buffer) begin
-        strb_q <= strb_q | beat_strb_i;
+        full_q <= 1'b0;
+        none_q <= 1'b1;
+      end else if (claim || beat_here) begin
+        strb_q <= strb_d;
+        full_q <= (strb_d == '1);
+        none_q <= (strb_d == '0);
       end
     end
 
@@ -538,12 +547,14 @@ module ang_tracker_entry
         beats_done_q <= 1'b0;
       end else if (claim) begin
         beats_done_q <= claim_int_write_i;
-      end else if (beat_take_i && beat_buffer_i == Buffer && beat_last_i) begin
+      end else if (beat_here && beat_last_i) begin
         beats_done_q <= 1'b1;
       end
     end
   end else begin : gen_no_beats
     assign strb = '1;
+    assign full = 1'b1;
+    assign none = 1'b0;
     assign beats_done_q = 1'b0;
   end
 

@@ -41,7 +41,8 @@ module ang_tracker_lock
 
   logic [LockSets-1:0][LockWays-1:0] valid_d, valid_q;
   logic [LockSets-1:0][LockWays-1:0] write_q;
-  logic [TagWidth-1:0] tag_q[LockSets][LockWays];
+  // packed, so the tags stay flops rather than a memory
+  logic [LockSets-1:0][LockWays-1:0][TagWidth-1:0] tag_q;
 
   logic [LockWays-1:0] releasing_ways;
   logic [SetWidth-1:0] insert_set;
@@ -113,14 +114,8 @@ module ang_tracker_lock
   end
 
   // tags are flops, one register per way, compared eight at a time
-  for (genvar set = 0; set < LockSets; set++) begin : gen_set
-    for (genvar way = 0; way < LockWays; way++) begin : gen_way
-      always_ff @(posedge clk_i) begin
-        if (insert_i && insert_set == SetWidth'(set) && insert_way == WayWidth'(way)) begin
-          tag_q[set][way] <= insert_tag_i;
-        end
-      end
-    end
+  always_ff @(posedge clk_i) begin
+    if (insert_i) tag_q[insert_set][insert_way] <= insert_tag_i;
   end
 
   for (genvar port = 0; port < 2; port++) begin : gen_info

@@ -653,14 +653,25 @@ module ang_tracker_ops
   assign free_valid_o = {act_done, port_done};
   assign free_idx_o = {act_idx, port_idx};
 
-  assign err_valid_o = (act == ActFail) && (entry_slot[act_idx].fault != ErrNone);
+  // a walk's failure is logged on the user line that waits for it, as type
+  // 13. a command logs only integrity and memory failures and contains nothing
+  err_type_e act_fault;
+  client_e act_client;
+  logic act_logged;
+
+  assign act_fault = entry_slot[act_idx].fault;
+  assign act_client = entry_slot[act_idx].client;
+  assign act_logged = (act_client == ClientUser) || (act_client == ClientSweep)
+                      || (act_client == ClientCmd && command_logged(act_fault));
+
+  assign err_valid_o = (act == ActFail) && (act_fault != ErrNone) && act_logged;
   assign err_o = '{
-          err_type: entry_slot[act_idx].fault,
+          err_type: logged_type(act_fault, table_line[act_idx]),
           write: act_is_write,
           addr: line_addr(line[act_idx]),
           key_valid: entry_slot[act_idx].key_valid,
           key_id: key[act_idx],
-          contain: contains(entry_slot[act_idx].fault) && contain[act_idx]
+          contain: contains(act_fault) && contain[act_idx] && (act_client != ClientCmd)
       };
 
   // passes on a retry, at most two a cycle and rare, so one waits a cycle

@@ -125,6 +125,18 @@ package ang_tracker_pkg;
     return fault inside {ErrDataMac, ErrTree, ErrMetaRead};
   endfunction
 
+  // integrity and memory failures, the only ones a command logs
+  function automatic logic command_logged(input err_type_e fault);
+    return fault inside {ErrDataMac, ErrTree, ErrDataRead, ErrMetaRead, ErrDataWrite,
+                         ErrMetaWrite, ErrTableWalk};
+  endfunction
+
+  // a table line that fails its read is a table walk failure to the log
+  function automatic err_type_e logged_type(input err_type_e fault, input logic table_line);
+    if (table_line && fault inside {ErrDataMac, ErrDataRead, ErrMetaRead}) return ErrTableWalk;
+    return fault;
+  endfunction
+
   // address-bound block of domain, line index and zero counters
   function automatic logic [BlockWidth-1:0] bound_block(input logic [LineIdxWidth-1:0] line,
                                                         input logic table_line);
