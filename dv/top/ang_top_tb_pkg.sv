@@ -1553,9 +1553,13 @@ package ang_top_tb_pkg;
     task stream(bit write, int first_page, string label, real target);
       real rate;
       longint start;
+      ang_axi_txn txn;
       port.clear_measurements();
+      // the targets are stated for full-line bursts, so every strobe is set
       for (int n = 0; n < 32; n++) begin
-        send(make_txn(n % 4, write, page_addr(first_page + n % 4), 63, 6, BurstIncr));
+        txn = make_txn(n % 4, write, page_addr(first_page + n % 4), 63, 6, BurstIncr);
+        if (write) foreach (txn.wstrb[beat]) txn.wstrb[beat] = '1;
+        send(txn);
       end
       wait_idle();
       if (write) rate = real'(port.w_beats) / real'(port.last_w - port.first_w + 1);
