@@ -8,7 +8,8 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
-# ports are registered on both sides of the block boundary
+# ports are registered on both sides of the block boundary, except m_axi ar,
+# which an engine read reaches through an empty slice within the output budget
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set_input_delay -max [expr {$clock_period * 0.30}] -clock clk_ports $non_clock_inputs
 set_input_delay -min [expr {$clock_period * 0.05}] -clock clk_ports $non_clock_inputs
