@@ -321,6 +321,7 @@ package ang_pkg;
 
   typedef struct packed {
     page_mode_e mode;
+    logic key_valid;
     logic [KeyIdWidth-1:0] key_id;
     logic aes256;
     logic contain;

@@ -257,6 +257,7 @@ module ang_policy
   always_comb begin
     rsp_d = '{
         mode: lookup_entry.mode,
+        key_valid: 1'b1,
         key_id: lookup_entry.key_id,
         aes256: policy_aes256,
         contain: policy_contain,
@@ -267,6 +268,8 @@ module ang_policy
       rsp_d.aes256  = !lookup_q.walk_fault && replay_key.aes256;
       rsp_d.contain = !lookup_q.walk_fault && walk_policy.contain;
       rsp_d.fault   = lookup_q.walk_fault ? ErrTableWalk : walk_check;
+      // the page entry, and with it the key id, is known unless its own line failed
+      rsp_d.key_valid = !(lookup_q.walk_fault && (lookup_q.kind != WalkPolicy));
     end
   end
 

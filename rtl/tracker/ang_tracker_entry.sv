@@ -132,7 +132,7 @@ module ang_tracker_entry
   logic [LockSetWidth-1:0] lock_set_q;
   logic [LockWayWidth-1:0] lock_way_q;
   logic [LockWays-1:0] wait_q;
-  logic pol_pend_q, pol_out_q, pol_done_q, aes256_q, contain_q;
+  logic pol_pend_q, pol_out_q, pol_done_q, aes256_q, contain_q, key_valid_q;
   page_mode_e mode_q;
   logic [KeyIdWidth-1:0] key_q;
   logic fail_q;
@@ -156,7 +156,7 @@ module ang_tracker_entry
   assign is_xts = pol_done_q && !table_q && (mode_q == ModeXts || mode_q == ModeWriteOnce);
   assign is_mac = table_q || is_write_once;
   assign wait_clear = (wait_q == '0);
-  assign key_known = pol_done_q && !table_q && (fault_q != ErrTableWalk);
+  assign key_known = pol_done_q && !table_q && key_valid_q;
 
   // a bypass-mode partial write goes out with its strobes and no read
   assign rmw = IsWrite && beats_done_q && pol_done_q && !full && !none && !zero_fill_q
@@ -334,6 +334,7 @@ module ang_tracker_entry
       contain_q <= 1'b0;
       mode_q <= ModeBypass;
       key_q <= '0;
+      key_valid_q <= 1'b0;
       fail_q <= 1'b0;
       fault_q <= ErrNone;
       rd_need_q <= 1'b0;
@@ -372,6 +373,7 @@ module ang_tracker_entry
         pol_out_q <= !init_table_i && init_pol_sent_i;
         mode_q <= ModeBypass;
         key_q <= '0;
+        key_valid_q <= 1'b0;
         aes256_q <= 1'b0;
         contain_q <= 1'b0;
         fail_q <= 1'b0;
@@ -404,6 +406,7 @@ module ang_tracker_entry
           pol_done_q <= 1'b1;
           mode_q <= pol_rsp_i.mode;
           key_q <= pol_rsp_i.key_id;
+          key_valid_q <= pol_rsp_i.key_valid;
           aes256_q <= pol_rsp_i.aes256;
           contain_q <= pol_rsp_i.contain;
           // a refusal outranks a data read error that came back first
