@@ -228,12 +228,12 @@ module ang_tracker
   // intake into the holding registers
 
   // user and internal operations wait for their line lock in separate
-  // registers, so a user operation stalled on a full set or on a page under
-  // initialization never holds back the walk or the command it waits for
+  // registers, so a user operation stalled on a full set never holds back the
+  // walk or the command it waits for
   localparam int unsigned HoldUser = 0;
   localparam int unsigned HoldInt = 1;
 
-  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave, init_blocked;
+  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave;
   hold_t hold_q[2];
   hold_t hold_in, hold_out;
   logic hold_out_port;
@@ -245,14 +245,39 @@ module ang_tracker
   logic source_valid, intake;
   logic [NumIntClients-1:0] int_take;
 
+  // page under initialization
+  //
+  // operations of the epoch that the command opened wait in their own
+  // channel, not in a holding register. the user register is shared by reads
+  // and writes, so a blocked read there would keep out an older write that
+  // the command's fence waits for, and a blocked sweep in the internal
+  // register would keep out the command's own zero-fill writes
+  logic [NumSources-1:0] init_blocked;
+
+  assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == cfg_i.epoch)
+                                 && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+                                     == init_hold_page_i);
+  assign init_blocked[SrcWrite] = init_hold_valid_i && (wr_line_i.epoch == cfg_i.epoch)
+                                  && (wr_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+                                      == init_hold_page_i);
+  for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
+    if (SrcWalk + client == SrcCmd) begin : gen_cmd
+      assign init_blocked[SrcCmd] = 1'b0;
+    end else begin : gen_other
+      assign init_blocked[SrcWalk+client] = init_hold_valid_i
+          && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i);
+    end
+  end
+
   assign source_request[SrcRead] = rd_line_valid_i && user_read_valid && rob_head_valid
-                                   && hold_free[HoldUser];
+                                   && hold_free[HoldUser] && !init_blocked[SrcRead];
   assign source_request[SrcWrite] = wr_line_valid_i && user_write_valid && border_line_ready
-                                    && hold_free[HoldUser];
+                                    && hold_free[HoldUser] && !init_blocked[SrcWrite];
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
     assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
                                             && !(int_is_write[client] && buffer_busy)
-                                            && hold_free[HoldInt];
+                                            && hold_free[HoldInt]
+                                            && !init_blocked[SrcWalk+client];
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -356,13 +381,7 @@ module ang_tracker
 
     assign lookup_set[h] = hold_q[h].line[LockSetWidth-1:0];
     assign lookup_class[h] = hold_q[h].client;
-    // only operations of the epoch that the command opened wait. older ones
-    // must finish, as the command's fence waits for them
-    assign init_blocked[h] = init_hold_valid_i && (hold_q[h].client != ClientCmd)
-                             && (hold_q[h].epoch == cfg_i.epoch)
-                             && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth]
-                                 == init_hold_page_i);
-    assign hold_can_leave[h] = hold_valid_q[h] && way_available[h] && !init_blocked[h];
+    assign hold_can_leave[h] = hold_valid_q[h] && way_available[h];
     assign hold_free[h] = !hold_valid_q[h] || hold_leave[h];
     assign enter = intake && ((h == HoldInt) == (int_take != '0));
 
@@ -764,6 +783,13 @@ module ang_tracker
   `ANG_ASSERT_HANDSHAKE(tracker_err_event, err_event_valid_o, err_event_ready_i, err_event_o)
   `ANG_ASSERT(tracker_one_int_rsp, !(slot_int_rsp && int_done_valid))
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
+  for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
+    // an operation taken before the hold rose belongs to the older epoch
+    `ANG_ASSERT(tracker_hold_not_under_init,
+                init_hold_valid_i && hold_valid_q[h] && (hold_q[h].client != ClientCmd)
+                && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
+                |-> (hold_q[h].epoch != cfg_i.epoch))
+  end
   `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, wr_beat_valid_i,
                                            walk_req_valid_i, cmd_req_valid_i, sweep_req_valid_i})
 
