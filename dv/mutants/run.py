@@ -38,7 +38,11 @@ def apply(row, target):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        # a line that moved is still the same line when its text is unique
+        places = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(places) != 1:
+            return False
+        index = places[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return True
