@@ -14,28 +14,30 @@ UNIT_TESTS :=
 TOP_TESTS :=
 COVERAGE_TESTS :=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants coverage-runs synth-unit clean
+.PHONY: all ci lint test elab model mutants coverage-runs synth-unit clean
 
 all: lint test elab
 
-# the per-landing checks, run by continuous integration
-ci: lint test elab mutants
+# the per-landing checks, run by continuous integration; each step runs its
+# own parts side by side
+CI_JOBS ?= 6
+ci:
+	$(MAKE) --no-print-directory -j4 lint
+	$(MAKE) --no-print-directory test JOBS=$(CI_JOBS)
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS)
 
-lint: lint-verilator lint-slang
+LINT_TARGETS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
-lint-verilator:
-	@for build in $(BUILDS); do \
-	  params="$(params_default)"; [ $$build = minimal ] && params="$(params_minimal)"; \
-	  echo "verilator lint: $$build"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_FILES) --top-module ang_top $$params || exit 1; \
-	done
+lint: $(LINT_TARGETS)
 
-lint-slang:
-	@for build in $(BUILDS); do \
-	  params="$(params_default)"; [ $$build = minimal ] && params="$(params_minimal)"; \
-	  echo "slang: $$build"; \
-	  slang -q --top ang_top -f $(TOP_FILES) $$params || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator lint: $*"
+	@verilator --lint-only -Wall rtl/lint.vlt -f $(TOP_FILES) --top-module ang_top $(params_$*)
+
+lint-slang-%:
+	@echo "slang: $*"
+	@slang -q --top ang_top -f $(TOP_FILES) $(params_$*)
 
 -include dv/unit/unit.mk
 -include dv/top/top.mk
@@ -55,8 +57,9 @@ elab:
 	  $(call elab_run,ang_top,$(TOP_FILES),$$params,$(BUILD_DIR)/elab/$$build) || exit 1; \
 	done
 
+MUTANT_JOBS ?= 4
 mutants:
-	python3 dv/mutants/run.py --build $(abspath $(BUILD_DIR))/mutants
+	python3 dv/mutants/run.py --build $(abspath $(BUILD_DIR))/mutants --jobs $(MUTANT_JOBS)
 
 # Verilator builds of the testbenches that take too long for every landing;
 # line and branch coverage will be collected from these
