@@ -929,6 +929,9 @@ package ang_top_tb_pkg;
     int behind_new;
     int behind_total;
     bit ikey_refused;
+    bit racing;
+    bit racer_running;
+    ang_axi_txn racers[$];
 
     function new(ctl_vif_t ctl, axi_vif_t s_vif, axi_vif_t m_vif, apb_vif_t apb_vif,
                  bit tree_build, bit aes256_build, int sid_width, int mcache_kib);
@@ -1457,6 +1460,7 @@ package ang_top_tb_pkg;
         "page_init_w_order": test_page_init_w_order();
         "key_retire_reload": test_key_retire_reload();
         "write_once_perf": test_write_once_perf();
+        "table_race": test_table_race();
         default: report.fail($sformatf("unknown test '%s'", name));
       endcase
       finish_test();
@@ -3329,6 +3333,182 @@ package ang_top_tb_pkg;
       end
       check_image("write-once throughput");
       check_log("write-once throughput");
+    endtask
+    // command staged ahead of its push, so that the push lands on a chosen cycle
+    task stage_command(addr_t addr, bit [63:0] data, bit [7:0] mask, bit all);
+      apb.write(RegCmdAddrLo, addr[31:0]);
+      apb.write(RegCmdAddrHi, 32'(addr[47:32]));
+      apb.write(RegCmdDataLo, data[31:0]);
+      apb.write(RegCmdDataHi, data[63:32]);
+      apb.write(RegCmdArg, {15'h0, all, 8'h00, mask});
+    endtask
+
+    task collect_command(int opcode, string what, output longint done_cycle);
+      bit [31:0] value;
+      poll(RegCmdStatus, 32'h200, 32'h200, 2000, what);
+      done_cycle = ctl.cycle;
+      apb.read(RegCmdResult, value);
+      if (value[3:0] != opcode || value[11:8] != CodeOk) begin
+        report.fail($sformatf("%s: result opcode %0d code %0d", what, value[3:0], value[11:8]));
+      end
+      apb.write(RegCmdPop, 32'h1);
+    endtask
+
+    function ang_axi_txn line_read(addr_t page, int line);
+      return make_txn($urandom_range(3, 0), 1'b0, page + addr_t'(line) * 64, 0, 6, BurstIncr);
+    endfunction
+
+    // read data against the plaintext under one key or the other
+    function void check_keyed(ang_axi_txn txn, int old_key, int new_key, bit strict,
+                              string what);
+      line_idx_t line;
+      line_t under_old;
+      line_t under_new;
+      line = line_idx_t'(txn.addr >> 6);
+      if (txn.rdata.size() != 1 || txn.rresp[0] != RespOkay) return;
+      under_new = model.xts_decrypt(6'(new_key), line, image.peek(line));
+      under_old = model.xts_decrypt(6'(old_key), line, image.peek(line));
+      if (txn.rdata[0] == under_new) return;
+      if (!strict && txn.rdata[0] == under_old) return;
+      report.fail($sformatf("%s: %s accepted at %0d returned %s", what, txn.describe(),
+                            txn.accept_time,
+                            txn.rdata[0] == under_old ? $sformatf("data under the old key %0d",
+                                                                  old_key)
+                                                      : "data under neither key"));
+    endfunction
+
+    task race_reads(addr_t page);
+      ang_axi_txn txn;
+      racer_running = 1'b1;
+      while (racing) begin
+        cycles($urandom_range(30, 4));
+        if (!racing) break;
+        txn = line_read(page, $urandom_range(63, 0));
+        racers.push_back(txn);
+        port.push(txn);
+      end
+      racer_running = 1'b0;
+    endtask
+
+    // page entries rewritten while a walk of their line is in flight
+    task test_table_race();
+      localparam int Rounds = 200;
+      int race_key[2];
+      addr_t pages[$];
+      int page_key[$];
+      addr_t page;
+      int index;
+      int old_key;
+      int new_key;
+      int variant;
+      int delay;
+      int fast_latency;
+      int page_number;
+      bit [63:0] entry_data;
+      bit [7:0] entry_mask;
+      addr_t entry_addr;
+      ang_axi_txn first;
+      ang_axi_txn later[$];
+      longint write_done;
+      longint unused_cycle;
+      int in_flight;
+      int saw_old;
+      int racer_count;
+
+      bring_up();
+      ddr.set_ideal();
+      port.set_ideal();
+      race_key = '{1, 10};
+
+      // one page per table line, so every round walks its own line
+      for (int k = 1; k <= 16; k++) begin
+        page_number = 64 * k + 40;
+        pages.push_back(page_addr(page_number));
+        page_key.push_back(race_key[k % 2]);
+        set_page_entry(page_number, ModeXts, race_key[k % 2]);
+        for (int line = 0; line < 64; line++) begin
+          model.data_unchecked[line_idx_t'((page_addr(page_number) >> 6) + line)] = 1'b1;
+        end
+      end
+
+      for (int round = 0; round < Rounds; round++) begin
+        index = round % pages.size();
+        page = pages[index];
+        page_number = int'((page - ProtBase) >> 12);
+        old_key = page_key[index];
+        new_key = old_key == race_key[0] ? race_key[1] : race_key[0];
+        variant = round % 3;
+        delay = $urandom_range(92, 0);
+        invalidate_pages();
+
+        entry_addr = (TableBase + addr_t'(page_number)) & ~addr_t'(7);
+        entry_data = '0;
+        entry_data[8*(page_number%8)+:8] = {2'(ModeXts), 6'(new_key)};
+        entry_mask = 8'(1 << (page_number % 8));
+        stage_command(entry_addr, entry_data, entry_mask, 1'b0);
+
+        // Slow memory for the walk and fast memory for the table write, so that
+        // the walk's line returns anywhere from before the push to after the
+        // table write's B.
+        fast_latency = $urandom_range(30, 4);
+        ddr.latency = delay + 2 * fast_latency + 60 + $urandom_range(80, 0) - 60;
+        ddr.jitter = chance(25) ? $urandom_range(20, 1) : 0;
+        first = line_read(page, $urandom_range(63, 0));
+        racers.delete();
+        racing = 1'b1;
+        racer_running = 1'b1;
+        port.push(first);
+        fork
+          race_reads(page);
+        join_none
+        cycles(8);
+        ddr.latency = fast_latency;
+        ddr.jitter = chance(25) ? $urandom_range(8, 1) : 0;
+        cycles(delay);
+        if (first.done_time < 0) in_flight++;
+        apb.write(RegCmdPush, CmdTableWrite);
+        if (variant != 0) begin
+          stage_command(variant == 1 ? page : '0, '0, '0, variant == 2);
+          apb.write(RegCmdPush, CmdInvalidatePages);
+        end
+        collect_command(CmdTableWrite, $sformatf("round %0d table write", round), write_done);
+        model.table_write(entry_addr, entry_data, entry_mask);
+        page_key[index] = new_key;
+        if (variant != 0) begin
+          collect_command(CmdInvalidatePages, $sformatf("round %0d invalidation", round),
+                          unused_cycle);
+        end
+        racing = 1'b0;
+        while (racer_running) @(posedge ctl.clk);
+
+        // requests after completion, on the walked line and others
+        later.delete();
+        later.push_back(line_read(page, int'(first.addr[11:6])));
+        later.push_back(line_read(page, $urandom_range(63, 0)));
+        foreach (later[n]) send_and_wait(later[n]);
+        wait_idle();
+
+        check_keyed(first, old_key, new_key, 1'b0, $sformatf("round %0d first read", round));
+        if (first.rdata.size() == 1 &&
+            first.rdata[0] == model.xts_decrypt(6'(old_key), line_idx_t'(first.addr >> 6),
+                                                image.peek(line_idx_t'(first.addr >> 6)))) begin
+          saw_old++;
+        end
+        foreach (racers[n]) begin
+          check_keyed(racers[n], old_key, new_key, racers[n].accept_time > write_done,
+                      $sformatf("round %0d racing read", round));
+        end
+        racer_count += racers.size();
+        foreach (later[n]) begin
+          check_keyed(later[n], old_key, new_key, 1'b1, $sformatf("round %0d later read", round));
+        end
+        if (report.errors > 0) break;
+      end
+
+      check_log("table race");
+      check_image("table race");
+      $display("measure: table race, %0d rounds, first read in flight at the push in %0d, old entry seen by %0d, %0d racing reads",
+               Rounds, in_flight, saw_old, racer_count);
     endtask
   endclass
 
