@@ -58,7 +58,9 @@ module ang_aes
     .integrity_key_i(integrity_key_i),
     .sweep_done_o(keys_ready_o),
     .key_long_o(key_long),
-    .data_read_i(lane_fire),
+    // the key ram reads on valid alone, so the result-cycle check stays off the
+    // port-cycle path into the macro; only an accepted issue uses the word
+    .data_read_i(lane_issue_valid_i && keys_ready_o),
     .data_read_id_i(lane_issue_i.key_id),
     .data_key_o(data_key),
     .decrypt_key_o(decrypt_key),
