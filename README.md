@@ -107,12 +107,14 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_regs | 21,005 | 168.4 / 565.4 | 24.2 / 9.6 |
 | ang_err | 6,130 | 928.5 / 1,275.5 | 50.7 / 9.9 |
 
-`ang_tracker` has not been laid out. Synthesis of the whole minimal build
-against the slow corner met the clock with 290 ps of setup slack before
-layout (`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f
-PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Units whose RTL changed after
-their layout run (`ang_policy`, `ang_regs`, small changes) have not been laid
-out again.
+`ang_tracker` has not been laid out. The whole top, synthesized against the
+slow corner and timed before layout, meets 425 MHz in both shipped
+parameter sets: +41 ps setup and +13 ps hold with the default parameters
+(`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`) and +301 ps setup and
++3 ps hold in the minimal build (the same with
+`PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Units whose RTL changed after
+their layout run (`ang_aes`, `ang_policy`, `ang_regs`, `ang_tracker`, small
+changes) have not been laid out again.
 
 ## Known issues
 
