@@ -1,0 +1,370 @@
+Metadata protocol
+=================
+
+The counter tree, the metadata cache and the tracker's line locks keep data
+fresh only if a small set of ordering rules holds between verify walks,
+write-backs, counter increments and re-encryption sweeps. Those rules were
+checked in two Murphi models before ``ang_tree`` and ``ang_mcache`` were
+written. The protocol model (``model/protocol.m``) exchanges messages between
+the metadata cache and memory, with an attacker on the memory side. The
+pipeline model (``model/pipeline.m``) steps the line-lock table and the
+metadata pipeline cycle by cycle. ``make model`` generates both verifiers with
+rumur, compiles them and runs them on two threads. A run fails if the
+verifier reports an error, misses a cover point or is cut off after 300 s.
+The target is not part of continuous integration.
+
+Rules
+-----
+
+The models settle the following rules, which the architecture leaves open or
+which its first form got wrong. They are stated here as rules for the
+specification and for the RTL of ``ang_tree``, ``ang_mcache``, ``ang_reenc``
+and the tracker. Rules marked with a case name were changed after the model
+found a counterexample, and the case is kept in ``dv/tests/cases/``.
+
+Verify walks and fills
+~~~~~~~~~~~~~~~~~~~~~~
+
+1. A read of a missing counter block starts a verify walk over the missing
+   lines from the block up to the first line found in the cache or the
+   failed-write-back buffer, or up to the root.
+2. A write to a clean counter block needs every clean ancestor up to the first
+   dirty one in the cache, because the counter advance writes into each of
+   them. Missing ancestors are fetched by a verify walk before the increment.
+3. A walk is admitted only when there are free MSHRs for every line it
+   covers, plus one for the page's first MAC line when the counter block is
+   fetched and that MAC line is neither cached nor being filled. It is not
+   admitted while any of those lines has an MSHR of another walk or fill, or
+   has a write-back or masked write in flight. A fill therefore never waits
+   for a write once it is issued.
+4. The walk takes the counter of its topmost line from the cached parent at
+   admission. That counter cannot change before the walk ends, because it
+   changes only when the line it counts turns dirty, which needs that line in
+   the cache.
+5. A line whose counter in its parent is zero is taken as all zero without a
+   fetch, but its walk still holds an MSHR for it until the walk installs it,
+   so that a second walk over the same line waits
+   (``model_zero_counter_walk_overlap``).
+6. Lines are installed only after the whole walk has verified top down. A walk
+   that fails installs nothing.
+
+Write-backs
+~~~~~~~~~~~
+
+7. A write-back takes the line out of the cache into its write-back entry,
+   which pins the parent until every part of the write-back has an OKAY B.
+8. A counter block's write-back is its line write and its MAC. The MAC goes
+   into the page's first MAC line when that line is cached, is held in the
+   MSHR and merged when the line has a fill outstanding, and otherwise goes
+   out as a byte-masked write.
+9. A masked MAC write waits while any write to its MAC line is in flight,
+   including that line's own write-back and its retry, because memory can
+   complete two writes to one line in either order
+   (``model_block_tag_overtakes_mac_write_back``).
+10. An error B on either part of a write-back reissues that part once. A
+    write that gets an error B is taken as not done.
+11. After a second error the line goes to the failed-write-back buffer, which
+    releases the parent. The buffered line serves lookups as a clean line. A
+    buffered line that has to change, as a counter block being written or as
+    a node whose child turns dirty, moves back into the cache, which needs a
+    free way and its parent in the cache. Its parent's counter for it then
+    advances as for a clean line, because its content has already gone out on
+    the bus under the current counter.
+12. When the buffer is full the line is dropped. Its next fetch fails its
+    check, which is the expected outcome and not a false error.
+
+Line locks and the metadata pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+13. The lock table keeps one entry per line. Walks, sweeps and commands each
+    own one reserved way per set, and user operations use the other ways. A
+    user operation that finds its ways full stalls before it issues. A second
+    walk, sweep line or command in a set whose reserved way is taken waits
+    like a user operation. The model has one operation of each internal
+    client, so it checks the reserved ways but not that second case.
+14. A read looks up the lock table in the cycle it is accepted and issues in
+    the next. A hit on a write-class holder still issues the read, drops its
+    data, and looks up again after the holder's B. Without a hit the read
+    takes a shared lock and holds it until its check has passed.
+15. A counter operation enters the metadata pipeline only after its line lock
+    is held and its policy is known.
+16. The metadata pipeline takes one operation a cycle. It reads the counter
+    block and the sweep context in its first stage and writes them in its
+    second, and the first stage takes the second stage's result when both
+    touch the block in the same cycle. Without that bypass two increments in
+    consecutive cycles repeat a counter value.
+17. Misses to one counter block merge in its one MSHR, and the merged
+    operations re-enter arbitration when the fill returns.
+18. An overflow installs the new major, the cleared minors and the sweep
+    context in one operation. The overflowing write takes minor 1 under the
+    new major and marks its own line swept.
+19. A write to an unswept line advances that line's cleared minor under the
+    new major and marks the line swept in the same operation. The sweep
+    rewrites each remaining line under the new major and minor 0, holding
+    the line lock from its read to its B.
+20. A sweep context stays busy, and its page stays under sweep, until the B
+    of the sweep's last write has returned (``model_sweep_context_reuse``).
+21. A write that would overflow a page under sweep leaves the metadata
+    pipeline and is offered again only when the context is free. If it kept
+    its turn in arbitration it could starve the read whose lock the sweep is
+    waiting for (``model_overflow_retry_starves_sweep``).
+22. A table write drops the cached policy when it commits and holds the table
+    line's lock until its B, so a walk cannot fetch the old table line.
+
+Protocol model
+--------------
+
+The model holds two counter blocks under one level-1 node, whose level-2
+parent has its counter in the on-chip root. Each counter block keeps its MAC
+in its page's MAC line. A MAC is represented by the (line, content, parent
+counter) it was computed over, and it verifies only against exactly that
+triple. Memory answers every request slot in any order, and every answer is
+checked against the engine state that should be waiting for it.
+
+.. list-table:: Protocol model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Tree lines
+     - 2 counter blocks, 1 level-1 node, 1 level-2 node
+   * - Cache ways
+     - 3 for tree lines, 1 for MAC lines
+   * - MSHRs
+     - 4, shared by walks and MAC line fills
+   * - Failed-write-back buffer
+     - 1 entry
+   * - Counter source
+     - values 1 to 6
+   * - Writes
+     - 1 per counter block (2 to the first block in the fault mode)
+
+The model has three start states, which are explored in the same run.
+
+.. list-table:: Protocol model modes
+   :header-rows: 1
+
+   * - Mode
+     - Behaviour
+   * - traffic
+     - Data accesses also fill and dirty the MAC lines.
+   * - replay
+     - The attacker acts once.
+   * - fault
+     - Memory answers up to four writes with an error B.
+
+The attacker keeps, for every line, the content and MAC that memory held
+before the engine's last write to it. It can put back the old content, the old
+MAC, both, or a whole old subtree under either node.
+
+.. list-table:: Protocol model checks
+   :header-rows: 1
+
+   * - Check
+     - Meaning
+   * - stale line accepted
+     - Every line that passes verification equals the engine's last value for
+       it, so no replay is accepted on the next dependent read.
+   * - integrity error on honest memory
+     - A failed check is allowed only on a line the attacker changed, or one
+       dropped from a full failed-write-back buffer.
+   * - counter value repeated for a line, two contents tagged under one counter
+     - No line gets a parent counter twice, no minor is reused, and no line
+       is written with two contents under one parent counter.
+   * - write-back needs a fill, every dirty line has its parent cached
+     - A write-back always finds its parent's counter on chip.
+   * - unexpected read, write or masked write response
+     - No answer arrives for which the engine has no waiting entry.
+   * - quiescent (liveness)
+     - From every reachable state, a state with no request, walk, fill or
+       write outstanding can be reached.
+
+Pipeline model
+--------------
+
+The model steps one clock per transition. Each cycle takes at most one
+outside event (a read answer, a write B, a metadata fill, an eviction of the
+counter block, an arriving write or read, or a table-write command), then the
+second and first metadata stages, then every client in a fixed order.
+
+.. list-table:: Pipeline model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Lines
+     - 3 data lines of one page and 1 table line, all in one lock set
+   * - Lock ways
+     - 5 (walk, sweep, command, 2 user)
+   * - Clients
+     - 2 write trackers, 1 read tracker, the walker, the sweeper, the command
+       engine
+   * - Counters
+     - minors overflow on the second write to a line, one sweep context
+   * - Budget
+     - 3 user writes and 1 table write, reads without limit
+
+.. list-table:: Pipeline model checks
+   :header-rows: 1
+
+   * - Check
+     - Meaning
+   * - one writer per line, lock taken twice, counter operation before its hazards cleared
+     - A line has at most one write-class owner, every write in flight holds
+       its line exclusively, and no counter operation runs without the lock.
+   * - read returns a value other than the last committed one, integrity error on honest memory
+     - A read returns the last committed version under the counter it was
+       written with. The same holds for the sweep's reads and the walker's
+       table reads.
+   * - writes to a line out of order
+     - Writes to a line land in memory with strictly increasing counters and
+       never go back to an older version.
+   * - counter value repeated for a line
+     - Every write and sweep write of a line uses a counter above all earlier
+       ones.
+   * - user ways, second sweep context
+     - User operations stay within their ways, and no overflow reuses a busy
+       context.
+   * - quiescent (liveness)
+     - From every reachable state, all clients can become idle.
+
+What the models leave out
+-------------------------
+
+Both models are cut to the smallest sizes at which the cases above collide,
+so that each run ends well inside 300 s on two threads. The liveness check is
+existential. It shows that no state is stuck, but not that every schedule
+makes progress, so starvation under an adversarial arbiter is not covered.
+
+The protocol model leaves out the following.
+
+* Data lines. Their freshness is represented by the counter block minor.
+* Splicing and relocation, which a MAC that names its line catches by
+  construction.
+* The refetch after a failed check, read error responses, page
+  initialization and key retirement.
+* The attacker and write errors in one run, since each mode has only one of
+  them, and more than one attack a run.
+* MAC line data traffic outside the traffic mode.
+* A MAC line in the failed-write-back buffer moving back into the cache. The
+  model merges a counter block's MAC into the buffered line in place.
+* The attacker acting on a line while a read or write of it is outstanding,
+  since acting just before or just after the answer reaches the same states.
+
+After a caught replay the run returns to its start state, because the failure
+handling that follows is outside the model. The reads of one walk are
+answered together.
+
+The pipeline model leaves out the following.
+
+* Partial writes and their read-modify-write, errors and the attacker.
+* The second sweep context, more pages and more lock sets.
+* The write tracker's release at commit. The model keeps the tracker until
+  the line's B, which only the line lock does in the design.
+* The tree behind the counter block, whose fill comes back after any delay.
+* Two outside events in one cycle, and a write landing in memory before its
+  B.
+
+Results
+-------
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time on two threads
+     - Result
+   * - protocol
+     - 3,198,518
+     - 11,831,574
+     - 143 s
+     - pass, every cover point hit
+   * - pipeline
+     - 668,382
+     - 2,724,164
+     - 28 s
+     - pass, every cover point hit
+
+The times are from one run on a machine shared with other jobs. A second run
+took 124 s and 26 s, with the same state counts. Generating and compiling the
+two verifiers adds about a minute, so the whole target took 3 to 4 min. At
+these sizes the protocol model covers the design review's rows 1, 2, 8, 16 and
+17, and the pipeline model its rows 4 and 14.
+
+Four counterexamples were found, each against a rule in its first form. The
+rules above are the fixed ones.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - Case
+     - Model
+     - Failure
+   * - ``model_zero_counter_walk_overlap``
+     - protocol
+     - Two walks created the same never-written node, and the later one
+       installed zeros over the node after the other page's write had made it
+       dirty.
+   * - ``model_block_tag_overtakes_mac_write_back``
+     - protocol
+     - A masked MAC write was overtaken by the MAC line's own write-back, and
+       the counter block's next fetch failed on honest memory.
+   * - ``model_sweep_context_reuse``
+     - pipeline
+     - A second overflow took the sweep context while the sweep's last write
+       was still in flight.
+   * - ``model_overflow_retry_starves_sweep``
+     - pipeline
+     - A write refused for an overflow kept winning arbitration, so the read
+       that the sweep waited for never got its counter.
+
+To confirm that the checks can fail, each rule in the next table was removed
+from a copy of its model, and the copy was run. The copies are not kept.
+
+.. list-table:: Rules removed in copies
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Check that failed
+   * - walk admission waits for writes in flight to its lines (rule 3)
+     - protocol
+     - integrity error on honest memory
+   * - zero-counter walks hold MSHRs (rule 5)
+     - protocol
+     - stale line accepted
+   * - counter advance continues through clean ancestors
+     - protocol
+     - clean line pinned
+   * - parent pinned by a dirty child or a write-back (rule 7)
+     - protocol
+     - every dirty line has its parent cached
+   * - MAC held and merged into an outstanding fill (rule 8)
+     - protocol
+     - integrity error on honest memory
+   * - masked MAC write waits for writes to its MAC line (rule 9)
+     - protocol
+     - integrity error on honest memory
+   * - parent counter bound into the MAC check
+     - protocol
+     - stale line accepted
+   * - reserved ways (rule 13), with all clients sharing two ways instead
+     - pipeline
+     - quiescent (liveness)
+   * - dropping the data of a read that hit (rule 14)
+     - pipeline
+     - integrity error on honest memory
+   * - sweep holds the line lock (rule 19)
+     - pipeline
+     - counter operation before its hazards cleared
+   * - user write marks an unswept line swept (rule 19)
+     - pipeline
+     - sweep read fails its check
+   * - context busy until the last sweep B (rule 20)
+     - pipeline
+     - second sweep context
+   * - refused overflow leaves the pipeline (rule 21)
+     - pipeline
+     - quiescent (liveness)
