@@ -28,7 +28,7 @@ or says that none does yet.
      - high, deadlock
      - A verify walk is admitted only when MSHRs for its whole missing path
        are free, and it keeps them until it completes.
-     - not yet covered
+     - protocol model (``make model``); top-level test not yet written, because the tree is not built
    * - 2
      - The only victim in a set is a dirty counter block whose parent and
        grandparent were evicted. Its write-back needs a walk over several
@@ -38,7 +38,7 @@ or says that none does yet.
        up to the first dirty ancestor. A parent with dirty children stays
        cached until their write-backs return OKAY, so a write-back never needs
        a fill.
-     - not yet covered
+     - protocol model (``make model``); metadata cache test not yet written, because the cache is not built
    * - 3
      - Protected write bursts from one initiator and a bypass write from
        another. The bypass AW reaches memory first, and its W beats sit on
@@ -56,7 +56,7 @@ or says that none does yet.
      - Each sweep line is one write-class operation that holds the line lock
        from its read to its commit, and it marks the line swept in the same
        metadata operation as its counter write.
-     - not yet covered
+     - pipeline model (``make model``); top-level test not yet written, because re-encryption is not built
    * - 5
      - A counter-mode read fails its MAC check after its tracker is released,
        a waiting write to the line commits, and the retry checks the new data
@@ -91,7 +91,7 @@ or says that none does yet.
      - high, requirement unmet
      - A write-back entry and its parent's pin are held until an OKAY B. An
        error B is retried once, and a second failure is handled as in row 17.
-     - not yet covered
+     - protocol model (``make model``); top-level test not yet written, because the tree is not built
    * - 9
      - XTS writes at 0.95 lines per cycle need a read and a write in the same
        cycle on single-port write-buffer and key macros.
@@ -139,7 +139,7 @@ or says that none does yet.
      - high, deadlock
      - In each lock set one way is reserved for table walks, one for sweeps
        and one for commands. User operations take only the other five ways.
-     - ``test-top-walk-lock-sets``
+     - pipeline model (``make model``) and ``test-top-walk-lock-sets``
    * - 15
      - A memory write on an XTS page fails after the burst's B was sent as
        OKAY, and later reads return the old data with no error.
@@ -158,7 +158,7 @@ or says that none does yet.
      - While the MAC line has a fill outstanding, the counter block's MAC is
        held and merged into the line as it is installed, and is not written
        to memory.
-     - not yet covered
+     - protocol model (``make model``); not yet covered in simulation, because the cache is not built
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
@@ -176,7 +176,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - not yet covered
+     - protocol model (``make model``); not yet covered in simulation, because the cache is not built
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and
