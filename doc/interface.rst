@@ -872,8 +872,10 @@ major 0. A counter-mode or write-once page with major 0 is uninitialized.
 
 A sweep reads each remaining line of the page under the old counters, checks
 it, and writes it under the new major. At most two pages are swept at a time.
-User accesses to the page are served throughout. A write that would overflow
-a page under sweep, or that finds both sweep contexts busy, waits. A line that
+User accesses to the page are served throughout. The page stays under sweep
+until the B of the sweep's last write has returned. A write that would
+overflow a page under sweep, or that finds both sweep contexts busy, waits
+without holding up other metadata operations. A line that
 fails its check during the sweep is not rewritten. It is logged (type 1,
 cause write), the key ID's failure action applies, and its next read fails.
 

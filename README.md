@@ -32,6 +32,9 @@ The tree (`ang_tree`), the metadata cache (`ang_mcache`) and re-encryption
 - `doc/design_review.rst`: review findings, their fixes and the tests that
   cover them.
 - `sw/ang_ime_regs.h`: the register header for software.
+- `doc/metadata_protocol.rst`: the rules of the metadata protocol as the
+  models check them.
+- `doc/layout.rst`: the layout flow and its results.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
 ## Building and testing
@@ -43,7 +46,16 @@ The test command, which continuous integration runs, is
 It runs `make lint` (Verilator -Wall and slang on both shipped builds),
 `make test` (unit and top-level tests in the simulator and in Verilator),
 `make elab` (no latch, combinational loop, undriven or multiply driven net)
-and `make mutants`.
+and `make mutants` (one-line faults of every built unit, each against the
+test named in `dv/mutants/mutants.tsv`). It takes about 7 minutes on 8
+cores.
+
+Outside CI, `make model` checks the two Murphi models of the metadata
+protocol and the tracker pipeline (it needs the Debian package rumur, and
+takes 3 to 4 minutes; see `doc/metadata_protocol.rst`), `make pnr-<unit>`
+and `make eq-<unit>` lay out a unit and prove it equal to its RTL
+(`doc/layout.rst`), and `make synth-unit` synthesizes and times one unit or
+the whole top.
 
 ## Features
 
