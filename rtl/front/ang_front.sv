@@ -350,7 +350,6 @@ module ang_front
   localparam int unsigned PendingWidth = 4;
 
   logic [1:0][PendingWidth-1:0] pending_d, pending_q;
-  logic [1:0] split_busy;
 
   always_comb begin
     pending_d = pending_q;
@@ -368,11 +367,10 @@ module ang_front
     else pending_q <= pending_d;
   end
 
-  assign split_busy[0] = (rd_line_valid_o && !rd_line_o.epoch) || (wr_line_valid_o && !wr_line_o.epoch);
-  assign split_busy[1] = (rd_line_valid_o && rd_line_o.epoch) || (wr_line_valid_o && wr_line_o.epoch);
-
   for (genvar epoch = 0; epoch < 2; epoch++) begin : gen_epoch_busy
-    assign epoch_busy_o[epoch] = (pending_q[epoch] != '0) || split_busy[epoch];
+    assign epoch_busy_o[epoch] = (pending_q[epoch] != '0)
+        || (rd_line_valid_o && (rd_line_o.epoch == epoch[0]))
+        || (wr_line_valid_o && (wr_line_o.epoch == epoch[0]));
   end
 
   `ANG_ASSERT(front_pending_no_wrap, pending_q[0] != '1 && pending_q[1] != '1)
