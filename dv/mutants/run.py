@@ -3,8 +3,8 @@
 
 A mutant is killed when its test ran and failed, the cycle watchdog included.
 A mutant whose line no longer holds its old text, or whose test wrote no
-result because the copy did not build, is reported as such and counts as a failure of this run until its row is taken
-out of the table.
+result because the copy did not build, is reported as such and counts as a
+failure of this run until its row is taken out of the table.
 """
 import argparse
 import concurrent.futures
@@ -26,11 +26,15 @@ def load(name):
             if line.split("#", 1)[0].strip()]
 
 
-def copy_tree(target):
+def committed_tree():
     # the committed tree, so that work in progress never leaks into a run
+    return subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True,
+                          check=True).stdout
+
+
+def copy_tree(archive, target):
     target.mkdir(parents=True, exist_ok=True)
-    archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True, check=True)
-    subprocess.run(["tar", "-x", "-C", str(target)], input=archive.stdout, check=True)
+    subprocess.run(["tar", "-x", "-C", str(target)], input=archive, check=True)
 
 
 def apply(row, target):
@@ -48,10 +52,10 @@ def apply(row, target):
     return True
 
 
-def run_one(row, build, waived):
+def run_one(row, build, waived, archive):
     target = build / row["id"]
     shutil.rmtree(target, ignore_errors=True)
-    copy_tree(target)
+    copy_tree(archive, target)
     if not apply(row, target):
         return "line gone"
     log = target / "mutant.log"
@@ -91,9 +95,10 @@ def main():
         return 1
 
     build = pathlib.Path(args.build)
+    archive = committed_tree()
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state in zip(rows, pool.map(lambda row: run_one(row, build, waived), rows)):
+        for row, state in zip(rows, pool.map(lambda row: run_one(row, build, waived, archive), rows)):
             results[row["id"]] = state
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {state}", flush=True)
     killed = sum(state == "killed" for state in results.values())
