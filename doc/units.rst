@@ -110,3 +110,83 @@ The mask is the Carter-Wegman pad for a counter-mode check, the
 address-bound block for a write-once or table line (whose value then goes to
 the pad lane), or zero. The unit accepts one request per cycle and never
 stalls once the powers are ready.
+
+ang_tree
+--------
+
+The unit serves every counter and MAC operation of the default build. It
+holds the on-chip root counters, the counter source, the two sweep contexts
+and the metadata cache (``ang_mcache``, instantiated inside it), and it runs
+verify walks and write-backs on the metadata class of ``ang_mem``. It is
+built only with ``EnableTree``.
+
+=======================  ==========  ==================================================
+port                     direction   use
+=======================  ==========  ==================================================
+``cfg_i``                in          range base, mask and size, metadata base, enable
+``ctr_req``              in          counter operations, valid/ready, ``ctr_req_t``
+``ctr_rsp``              out         results, valid only, ``ctr_rsp_t``
+``mac_store``            in          a data line's new MAC, valid/ready, ``mac_store_t``
+``sweep_start``          out         an overflowed page and its context, valid/ready
+``sweep_done``           in          valid and context: the sweep's last B has returned
+``pad_req``/``pad_rsp``  out/in      pad-lane blocks under Ki for node and block tags
+``mac_req``/``mac_rsp``  out/in      GHASH of nodes and counter blocks
+``meta_rd_*``            out/in      metadata line reads, ``mem_rd_req_t``/``mem_rd_rsp_t``
+``meta_wr_*``            out/in      metadata line writes, ``mem_wr_req_t``/``mem_wr_rsp_t``
+``err_event``            out         write-back failures (type 6), valid/ready
+``idle_o``               out         no operation, walk, write-back or sweep in flight
+=======================  ==========  ==================================================
+
+The tracker sends a counter operation only while it holds the line's lock
+and knows the page's policy, so the unit never sees two operations of one
+line at once. Operations of different lines may complete in any order, and
+``ctr_rsp`` returns the request's tag. The tracker takes every response in the
+cycle it is valid.
+
+=================  =========================================================
+operation          effect and result
+=================  =========================================================
+CtrRead            The line's major and minor, and its stored MAC from its
+                   MAC line. A line of a page under sweep that is not yet
+                   swept gets the old major and minor from the context. With
+                   ``retry`` set the MAC line is fetched from memory again
+                   first, and its fields that are not dirty are replaced
+CtrIncrement       The minor advances by one and the new major and minor are
+                   returned. A minor of 127 overflows the page (new major,
+                   cleared minors, this line minor 1 and swept, context
+                   taken, ``sweep_start`` raised). Overflow of a page under
+                   sweep, or with both contexts busy, waits in the unit
+CtrSetWritten      A write-once line: minor 0 becomes 1 and (major, 1) is
+                   returned. A minor that is already 1 returns fault 9 and
+                   changes nothing
+CtrInitFirst       A new major for the page and cleared minors. The page's
+                   level-1 node is written fresh, with its other seven
+                   counters zero, and the cached counter blocks of the
+                   sibling pages are dropped. Returns (major, 0)
+CtrInitNext        As CtrInitFirst, but the level-1 node is fetched and
+                   verified and only this page's counter changes
+CtrSweepCommit     The line takes minor 0 under the page's new major and is
+                   marked swept. Returns (major, 0)
+=================  =========================================================
+
+The fault field is 0 on success, 2 when a counter block or node on the path
+fails its check twice, 4 when a metadata read fails twice, and 9 for a second
+write-once write. A failed operation changes no counter. The unit does not
+know page modes, so the tracker turns a major of 0 into type 12 or 13.
+
+After a ``mac_store`` handshake every later ``ctr_req`` of that line returns
+the stored MAC. The tracker sends exactly one ``mac_store`` for every
+successful CtrIncrement, CtrSetWritten, CtrSweepCommit and zero-fill write,
+before it releases the line's lock.
+
+Every metadata read has its response room reserved when it is issued, so
+``meta_rd_rsp_ready_o`` and ``meta_wr_rsp_ready_o`` are held high.
+
+ang_crypto_share
+----------------
+
+The tracker and the tree share the pad lane and ``ang_mac``. Requests are
+granted round-robin. Tree requests use Ki only, so their pad results return
+exactly 12 cycles after the handshake and their MAC results 2 cycles after,
+and the share routes each result by a record of its issue cycle, with the
+tags passed through unchanged.

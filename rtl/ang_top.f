@@ -43,4 +43,5 @@ rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_ops.sv
 rtl/tracker/ang_tracker_crypto.sv
 rtl/tracker/ang_tracker.sv
+rtl/top/ang_crypto_share.sv
 rtl/top/ang_top.sv

@@ -337,10 +337,13 @@ package ang_pkg;
   } inval_req_t;
 
   // internal line operations from walker, command engine and sweeper
-  typedef enum logic [1:0] {
-    IntRead = 2'd0,
-    IntWrite = 2'd1,
-    IntInitWrite = 2'd2
+  typedef enum logic [2:0] {
+    IntRead = 3'd0,
+    IntWrite = 3'd1,
+    IntInitWrite = 3'd2,
+    IntInitFirst = 3'd3,
+    IntInitNext = 3'd4,
+    IntSweepLine = 3'd5
   } int_op_e;
 
   typedef struct packed {
@@ -390,11 +393,13 @@ package ang_pkg;
   } mem_wr_rsp_t;
 
   // counter and mac operations of the tree
-  typedef enum logic [1:0] {
-    CtrRead = 2'd0,
-    CtrIncrement = 2'd1,
-    CtrSetWritten = 2'd2,
-    CtrInitPage = 2'd3
+  typedef enum logic [2:0] {
+    CtrRead = 3'd0,
+    CtrIncrement = 3'd1,
+    CtrSetWritten = 3'd2,
+    CtrInitFirst = 3'd3,
+    CtrInitNext = 3'd4,
+    CtrSweepCommit = 3'd5
   } ctr_op_e;
 
   typedef struct packed {
@@ -416,6 +421,15 @@ package ang_pkg;
     logic [LineIdxWidth-1:0] line;
     logic [MacWidth-1:0] mac;
   } mac_store_t;
+
+  // sweep contexts of overflowed pages
+  localparam int unsigned NumSweepCtx = 2;
+  localparam int unsigned SweepCtxWidth = $clog2(NumSweepCtx);
+
+  typedef struct packed {
+    logic [SweepCtxWidth-1:0] ctx;
+    logic [PageIdxWidth-1:0] page;
+  } sweep_start_t;
 
   // error events and the log
   typedef struct packed {
