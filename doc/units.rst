@@ -137,6 +137,20 @@ port                     direction   use
 ``idle_o``               out         no operation, walk, write-back or sweep in flight
 =======================  ==========  ==================================================
 
+The port names follow the house convention: ``ctr_req_valid_i``,
+``ctr_req_ready_o``, ``ctr_req_i``, ``ctr_rsp_valid_o``, ``ctr_rsp_o``,
+``mac_store_valid_i``, ``mac_store_ready_o``, ``mac_store_i``,
+``sweep_start_valid_o``, ``sweep_start_ready_i``, ``sweep_start_o``,
+``sweep_done_valid_i``, ``sweep_done_ctx_i``, ``pad_req_valid_o``,
+``pad_req_ready_i``, ``pad_req_o``, ``pad_rsp_valid_i``, ``pad_rsp_i``,
+``mac_req_valid_o``, ``mac_req_ready_i``, ``mac_req_o``, ``mac_rsp_valid_i``,
+``mac_rsp_i``, ``meta_rd_req_valid_o``, ``meta_rd_req_ready_i``,
+``meta_rd_req_o``, ``meta_rd_rsp_valid_i``, ``meta_rd_rsp_ready_o``,
+``meta_rd_rsp_i``, the same four groups for ``meta_wr``, ``err_event_valid_o``,
+``err_event_ready_i``, ``err_event_o`` and ``idle_o``, with ``clk_i``,
+``rst_ni`` and ``cfg_i``. The parameter ``McacheKiB`` (default 32) sets the
+cache size.
+
 The tracker sends a counter operation only while it holds the line's lock
 and knows the page's policy, so the unit never sees two operations of one
 line at once. Operations of different lines may complete in any order, and
