@@ -183,6 +183,12 @@ CtrSweepCommit     The line takes minor 0 under the page's new major and is
                    marked swept. Returns (major, 0)
 =================  =========================================================
 
+The ``unswept`` field of a CtrRead result is set when the line's page is
+under sweep and the line is not yet swept, so the old counter was returned. A
+sweep line operation reads it first and leaves a line without it untouched,
+and CtrSweepCommit is sent only for a line that was unswept at its CtrRead,
+under the same lock.
+
 The fault field is 0 on success, 2 when a counter block or node on the path
 fails its check twice, 4 when a metadata read fails twice, and 9 for a second
 write-once write. A failed operation changes no counter. The unit does not

@@ -413,6 +413,7 @@ package ang_pkg;
     logic [MajorWidth-1:0] major;
     logic [MinorWidth-1:0] minor;
     logic [MacWidth-1:0] mac;
+    logic unswept;
     err_type_e fault;
     logic [TrackerTagWidth-1:0] tag;
   } ctr_rsp_t;
