@@ -210,3 +210,29 @@ granted round-robin. Tree requests use Ki only, so their pad results return
 exactly 12 cycles after the handshake and their MAC results 2 cycles after,
 and the share routes each result by a record of its issue cycle, with the
 tags passed through unchanged.
+
+ang_reenc
+---------
+
+The unit sweeps overflowed pages. ``ang_tree`` raises ``sweep_start`` with
+the page and its context when a minor overflows, and the unit sends one
+``IntSweepLine`` operation for each of the page's 64 lines to the tracker's
+sweep channel. The tracker runs each as a write-class operation and answers
+on ``sweep_rsp`` once the line's B has returned, or at once when the line was
+already swept or failed its check. When the last line of a context has its
+answer, the unit raises ``sweep_done`` with the context for one cycle and
+the tree frees it.
+
+======================  ==========  ===============================================
+port                    direction   use
+======================  ==========  ===============================================
+``cfg_i``               in          table region, to mark table lines
+``sweep_start_*``       in          valid/ready, ``sweep_start_t``
+``sweep_done_valid_o``  out         one cycle, with ``sweep_done_ctx_o``
+``sweep_req_*``         out         valid/ready, ``int_req_t`` with op IntSweepLine
+``sweep_rsp_*``         in          valid only, ``int_rsp_t``, tag as sent
+``idle_o``              out         no context busy
+======================  ==========  ===============================================
+
+Both contexts are served side by side. Lines of a context are sent in
+address order, and responses may return in any order.
