@@ -1636,6 +1636,7 @@ Error log registers
 line for every event on a line operation, the swept or command line for an
 internal one, and the metadata line for type 6. ``KEY_VALID`` is 0 for type
 6, for a type 13 whose page-table line failed, and for events on table lines.
+``CAUSE`` is 1 for type 6, because a write-back is a write.
 ``ERR_POP`` bit 0 removes the oldest entry. All fields read zero while the log
 is empty.
 
@@ -1913,7 +1914,10 @@ read of a read-modify-write and every line of a sweep.
 
 When several refusals apply to one line operation, the first in this order is
 reported: 13, 11, 10, 7, 8, 14, 12, 9. Integrity and memory errors can only
-follow once all of these have passed.
+follow once all of these have passed. Types 12 and 9 depend on the page's
+counter block, so in the default build they are decided only after that block
+and its path have been verified. A counter block or node that fails its check
+or its fetch gives type 2 or 4 instead, and a write is then dropped.
 
 Responses
 ~~~~~~~~~

@@ -147,13 +147,14 @@ The port names follow the house convention: ``ctr_req_valid_i``,
 ``mac_rsp_i``, ``meta_rd_req_valid_o``, ``meta_rd_req_ready_i``,
 ``meta_rd_req_o``, ``meta_rd_rsp_valid_i``, ``meta_rd_rsp_ready_o``,
 ``meta_rd_rsp_i``, the same four groups for ``meta_wr``, ``err_event_valid_o``,
-``err_event_ready_i``, ``err_event_o`` and ``idle_o``, with ``clk_i``,
+``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o`` and ``idle_o``, with ``clk_i``,
 ``rst_ni`` and ``cfg_i``. The parameter ``McacheKiB`` (default 32) sets the
 cache size.
 
 The tracker sends a counter operation only while it holds the line's lock
 and knows the page's policy, so the unit never sees two operations of one
-line at once. Operations of different lines may complete in any order, and
+line at once, except CtrReads (reads share a line's lock, and a retry's
+CtrRead can meet another read's). Operations of different lines may complete in any order, and
 ``ctr_rsp`` returns the request's tag. The tracker takes every response in the
 cycle it is valid.
 
@@ -186,13 +187,42 @@ CtrSweepCommit     The line takes minor 0 under the page's new major and is
 The ``unswept`` field of a CtrRead result is set when the line's page is
 under sweep and the line is not yet swept, so the old counter was returned. A
 sweep line operation reads it first and leaves a line without it untouched,
-and CtrSweepCommit is sent only for a line that was unswept at its CtrRead,
-under the same lock.
+and CtrSweepCommit is sent only for a line that was unswept at its CtrRead
+and passed its check, under the same lock. A sweep line that fails its check
+gets no counter operation and no ``mac_store``. It stays unswept, is logged,
+and once the context frees it reads under the new major with minor 0, which
+fails its check.
 
 The fault field is 0 on success, 2 when a counter block or node on the path
-fails its check twice, 4 when a metadata read fails twice, and 9 for a second
-write-once write. A failed operation changes no counter. The unit does not
-know page modes, so the tracker turns a major of 0 into type 12 or 13.
+fails its check twice, 4 when a metadata read fails twice, 9 for a second
+write-once write, and 12 when CtrIncrement, CtrSetWritten or CtrSweepCommit
+finds the page's major at 0. A failed operation changes no counter. CtrRead
+returns a major of 0 without a fault, because the unit does not know page
+modes, and the tracker turns it into type 12, or 13 for a table line. The
+tracker also turns a fault 12 on a table line into 13.
+
+A data line's ``mac_store`` follows the rule of a counter block's MAC. It
+updates the MAC line when the line is cached, is held and merged when the
+line has a fill outstanding, and otherwise goes out as a byte-masked write,
+and a fill of that MAC line waits for every write to it still in flight. A
+retry's refetch never replaces a MAC line held in the failed-write-back
+buffer, because the engine wrote that copy itself.
+
+CtrInitFirst is admitted like a verify walk over the page's level-1 node and
+the eight counter blocks under it. It waits while any of those lines has an
+MSHR, a write-back or a masked write in flight, holds the node's MSHR until
+it has installed the node, and drops the sibling counter blocks wherever the
+unit holds them (cache, failed-write-back buffer or pipeline).
+
+A write parked for an overflow is offered again whenever a context frees or
+its page's counter block changes. A write that would overflow a page under
+sweep waits in the unit while the
+tracker holds its line lock. Such a line has been swept already, so the sweep
+must never wait for its lock. The unit shows the swept bits of both contexts
+on ``sweep_swept_o`` (one 64-bit vector per context, registered), and the
+sweep unit sends no operation for a line whose bit is set. A line that is
+swept after its operation was sent is found swept by that operation's
+CtrRead, and the operation then finishes without a write.
 
 After a ``mac_store`` handshake every later ``ctr_req`` of that line returns
 the stored MAC. The tracker sends exactly one ``mac_store`` for every
@@ -211,6 +241,51 @@ exactly 12 cycles after the handshake and their MAC results 2 cycles after,
 and the share routes each result by a record of its issue cycle, with the
 tags passed through unchanged.
 
+ang_mem
+-------
+
+The unit is the AXI4 manager. It arbitrates bypass bursts and the line
+requests of the data, metadata and re-encryption classes onto ``m_axi``, and
+routes each R and B beat by the class tag of its ID into a queue of that
+class.
+
+=============  =====  ========================================================
+queue          depth  output
+=============  =====  ========================================================
+R, each class  2      falls through, so the client sees a beat in the cycle it
+                      arrives
+B, each class  4      registered
+=============  =====  ========================================================
+
+A beat is taken from ``m_axi`` R or B only when every queue of that channel
+has room, so ``m_axi_rready_o`` and ``m_axi_bready_o`` depend on no input.
+The memory returns one stream of beats for all classes, and a full queue
+holds up every class behind it. That is safe only under the following rule.
+
+Every engine read and write must have room for its response reserved when it
+is issued, in the client's own tracker, MSHR or sweep entry, so that the
+client never needs another memory response before it can take this one. A
+client whose response waited on a later beat would deadlock the port. An
+engine client holds its read response ready (``data_rd_rsp_ready_i``,
+``meta_rd_rsp_ready_i``, ``reenc_rd_rsp_ready_i``) high while it has a read
+outstanding, and takes read data in the cycle it is offered. It may hold off
+a write response for a few cycles for reasons of its own, as the tracker does
+when it takes one B per cycle, but its B queue must never be full while a
+beat waits on ``m_axi`` B. Only the bypass queues can hold up the port, and
+they drain as the initiator takes its responses on ``s_axi``.
+
+=========================  ====================================================
+assertion                  check
+=========================  ====================================================
+``engine_rd_rsp_ready``    an engine class's read response ready is high while
+                           a read of that class is outstanding on ``m_axi`` or
+                           its response is offered
+``engine_r_room``          every engine R queue has room while ``m_axi`` R is
+                           valid
+``engine_b_room``          every engine B queue has room while ``m_axi`` B is
+                           valid
+=========================  ====================================================
+
 ang_reenc
 ---------
 
@@ -228,6 +303,7 @@ port                    direction   use
 ======================  ==========  ===============================================
 ``cfg_i``               in          table region, to mark table lines
 ``sweep_start_*``       in          valid/ready, ``sweep_start_t``
+``sweep_swept_i``       in          swept bits of both contexts, from the tree
 ``sweep_done_valid_o``  out         one cycle, with ``sweep_done_ctx_o``
 ``sweep_req_*``         out         valid/ready, ``int_req_t`` with op IntSweepLine
 ``sweep_rsp_*``         in          valid only, ``int_rsp_t``, tag as sent
@@ -235,4 +311,18 @@ port                    direction   use
 ======================  ==========  ===============================================
 
 Both contexts are served side by side. Lines of a context are sent in
-address order, and responses may return in any order.
+address order, and responses may return in any order. A line whose bit in
+``sweep_swept_i`` is set when its turn comes is counted as answered and not
+sent.
+
+The two contexts share the 16 tags of ``IntTagWidth``, so at most 16 lines
+are in flight, and a line waits for a tag when all are in use. The unit
+ignores the data and fault of a response, because the tracker logs a line
+that fails its check. ``table_line`` is set on every line of a page that lies
+in the table region (from ``cfg_i.table_base`` up to, but not including,
+``cfg_i.table_limit``), and ``data`` and ``strb`` of a request are zero.
+``sweep_done`` follows the last response by one cycle. The context is free
+in that cycle, so ``sweep_start`` can name it again in the same cycle.
+``sweep_start_ready_o`` is low in reset and while the context named by the
+request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
+passed.

@@ -432,6 +432,8 @@ package ang_pkg;
     logic [PageIdxWidth-1:0] page;
   } sweep_start_t;
 
+  typedef logic [NumSweepCtx-1:0][(1 << LinesPerPageWidth)-1:0] sweep_swept_t;
+
   // error events and the log
   typedef struct packed {
     err_type_e err_type;
