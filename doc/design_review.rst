@@ -7,7 +7,9 @@ cases through it step by step (operations that meet on the same state, full
 queues, errors and resets in mid-operation), recomputed its budgets, and
 reported only faults they could show with a failing case. Rows 1 to 13 come
 from that review. The revised plan was reviewed again in the same way, which
-gave rows 14 to 18. Every fix below has been adopted in the design, and the
+gave rows 14 to 18. The contracts between the tracker, the tree, the sweep
+unit and the shared pad lane were reviewed in the same way before those units
+were wired, which gave rows 19 to 27. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -186,3 +188,73 @@ or says that none does yet.
        not updated since the fill. The cache keeps a dirty bit per MAC field
        and writes back only the dirty fields.
      - minimal build, where MAC lines are not cached: ``test-top-write-once-retry``. Metadata cache: not yet covered, because it is not built
+   * - 19
+     - A write to a swept line of a page under sweep would overflow the page
+       again and waits for the sweep while it holds the line's lock. The sweep
+       then reaches that line and waits for the same lock.
+     - high, deadlock
+     - The tree shows each context's swept bits, and the sweep unit sends no
+       operation for a swept line. A parked write is also offered again when
+       its page's counter block changes, not only when a context frees.
+     - not yet covered, because sweeps are not wired
+   * - 20
+     - Reads of a polled line keep at least one shared lock held at all
+       times, and a write to that line waits for ever. Sweep lines starve
+       the same way.
+     - high, deadlock
+     - A write-class operation that waits for readers is recorded in the
+       line's lock entry, and a later read treats it as a write-class holder.
+     - not yet covered
+   * - 21
+     - A table write waits for a sweep context while it holds its table line,
+       and the sweeps need a policy walk of that line.
+     - high, deadlock
+     - The sweep context keeps the page's key ID and key size from the
+       overflowing write, and sweep lines run from that copy without a policy
+       lookup. Key retirement waits for the contexts that hold its key ID.
+     - not yet covered, because sweeps are not wired
+   * - 22
+     - Page initialization runs while the page is under sweep. A sweep line
+       that read the old counter commits under the page's new major with
+       minor 0, which the zero-fill then uses too.
+     - high, counter reuse
+     - The command engine waits until no context holds the page, or any page
+       of the group for ``PAGE_INIT_FIRST``. Sweep lines do not wait for a
+       page's initialization hold.
+     - not yet covered, because sweeps are not wired
+   * - 23
+     - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the
+       same level-1 node, and the walk installs zeros over the fresh node.
+     - high, false error or replay accepted
+     - ``CtrInitFirst`` is admitted like a walk over the node and the eight
+       counter blocks under it, and holds the node's MSHR until it has
+       installed the node.
+     - not yet covered
+   * - 24
+     - A sweep line fails its check, and a tracker that marks it swept with
+       ``CtrSweepCommit`` must then store a MAC over the tampered line.
+     - high, tamper accepted
+     - A failing sweep line gets no counter operation and no MAC store. It
+       stays unswept and, once the context frees, fails under the new major.
+     - not yet covered, because sweeps are not wired
+   * - 25
+     - The sweep's data read gets one memory error, and the line can never be
+       read again once the context frees.
+     - medium, lost write
+     - The sweep's data read is retried once. A second error is logged as
+       type 3 with cause write.
+     - not yet covered, because sweeps are not wired
+   * - 26
+     - A MAC line sits in the failed-write-back buffer, and a retry's refetch
+       replaces its fields with the older copy in memory.
+     - medium, false error
+     - A retry never refreshes a line held in the failed-write-back buffer.
+     - not yet covered
+   * - 27
+     - A write accepted before ``PAGE_INIT_NEXT`` takes its counter after the
+       new major is installed, and the zero-fill then writes the line under
+       minor 0 while its minor is 1.
+     - medium, false error
+     - Already fixed: the command's fence waits for every request accepted
+       before it, and the page's new accesses wait while it runs.
+     - ``test-top-page-init-xts`` and ``test-top-page-init-write-once`` (fence); counter pages not yet covered
