@@ -277,6 +277,18 @@ module ang_top
   logic contain_clear_valid;
   logic [KeyIdWidth-1:0] contain_clear_id;
 
+  // tracker side of the shared crypto, metadata and error ports
+  logic trk_pad_req_valid, trk_pad_req_ready, trk_pad_rsp_valid;
+  pad_req_t trk_pad_req;
+  logic trk_mac_req_valid, trk_mac_req_ready, trk_mac_rsp_valid;
+  mac_req_t trk_mac_req;
+  logic trk_meta_rd_req_valid, trk_meta_rd_req_ready, trk_meta_rd_rsp_valid, trk_meta_rd_rsp_ready;
+  logic trk_meta_wr_req_valid, trk_meta_wr_req_ready, trk_meta_wr_rsp_valid, trk_meta_wr_rsp_ready;
+  mem_rd_req_t trk_meta_rd_req;
+  mem_wr_req_t trk_meta_wr_req;
+  logic trk_err_valid, trk_err_ready;
+  err_event_t trk_err;
+
   ang_front u_front (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -381,15 +393,15 @@ module ang_top
     .lane_payload_o(lane_payload),
     .lane_result_valid_i(lane_result_valid),
     .lane_result_i(lane_result),
-    .pad_req_valid_o(pad_req_valid),
-    .pad_req_ready_i(pad_req_ready),
-    .pad_req_o(pad_req),
-    .pad_rsp_valid_i(pad_rsp_valid),
+    .pad_req_valid_o(trk_pad_req_valid),
+    .pad_req_ready_i(trk_pad_req_ready),
+    .pad_req_o(trk_pad_req),
+    .pad_rsp_valid_i(trk_pad_rsp_valid),
     .pad_rsp_i(pad_rsp),
-    .mac_req_valid_o(mac_req_valid),
-    .mac_req_ready_i(mac_req_ready),
-    .mac_req_o(mac_req),
-    .mac_rsp_valid_i(mac_rsp_valid),
+    .mac_req_valid_o(trk_mac_req_valid),
+    .mac_req_ready_i(trk_mac_req_ready),
+    .mac_req_o(trk_mac_req),
+    .mac_rsp_valid_i(trk_mac_rsp_valid),
     .mac_rsp_i(mac_rsp),
     .ctr_req_valid_o(ctr_req_valid),
     .ctr_req_ready_i(ctr_req_ready),
@@ -411,21 +423,21 @@ module ang_top
     .data_wr_rsp_valid_i(data_wr_rsp_valid),
     .data_wr_rsp_ready_o(data_wr_rsp_ready),
     .data_wr_rsp_i(data_wr_rsp),
-    .meta_rd_req_valid_o(meta_rd_req_valid),
-    .meta_rd_req_ready_i(meta_rd_req_ready),
-    .meta_rd_req_o(meta_rd_req),
-    .meta_rd_rsp_valid_i(meta_rd_rsp_valid),
-    .meta_rd_rsp_ready_o(meta_rd_rsp_ready),
+    .meta_rd_req_valid_o(trk_meta_rd_req_valid),
+    .meta_rd_req_ready_i(trk_meta_rd_req_ready),
+    .meta_rd_req_o(trk_meta_rd_req),
+    .meta_rd_rsp_valid_i(trk_meta_rd_rsp_valid),
+    .meta_rd_rsp_ready_o(trk_meta_rd_rsp_ready),
     .meta_rd_rsp_i(meta_rd_rsp),
-    .meta_wr_req_valid_o(meta_wr_req_valid),
-    .meta_wr_req_ready_i(meta_wr_req_ready),
-    .meta_wr_req_o(meta_wr_req),
-    .meta_wr_rsp_valid_i(meta_wr_rsp_valid),
-    .meta_wr_rsp_ready_o(meta_wr_rsp_ready),
+    .meta_wr_req_valid_o(trk_meta_wr_req_valid),
+    .meta_wr_req_ready_i(trk_meta_wr_req_ready),
+    .meta_wr_req_o(trk_meta_wr_req),
+    .meta_wr_rsp_valid_i(trk_meta_wr_rsp_valid),
+    .meta_wr_rsp_ready_o(trk_meta_wr_rsp_ready),
     .meta_wr_rsp_i(meta_wr_rsp),
-    .err_event_valid_o(err_event_valid),
-    .err_event_ready_i(err_event_ready),
-    .err_event_o(err_event),
+    .err_event_valid_o(trk_err_valid),
+    .err_event_ready_i(trk_err_ready),
+    .err_event_o(trk_err),
     .retry_pass_o(retry_pass)
   );
 
@@ -651,14 +663,172 @@ module ang_top
   // a fence waits for requests still in the front as well as in the tracker
   assign epoch_busy = front_epoch_busy | tracker_epoch_busy;
 
-  // tree, metadata cache and re-encryption are not built yet, so counter
-  // operations and sweeps are never accepted in either build
-  assign ctr_req_ready = 1'b0;
-  assign ctr_rsp_valid = 1'b0;
-  assign ctr_rsp = '0;
-  assign mac_store_ready = 1'b0;
-  assign sweep_req_valid = 1'b0;
-  assign sweep_req = '0;
+  if (EnableTree) begin : gen_tree
+    logic tree_pad_req_valid, tree_pad_req_ready, tree_pad_rsp_valid;
+    pad_req_t tree_pad_req;
+    logic tree_mac_req_valid, tree_mac_req_ready, tree_mac_rsp_valid;
+    mac_req_t tree_mac_req;
+    logic sweep_start_valid, sweep_start_ready, sweep_done_valid;
+    sweep_start_t sweep_start;
+    logic [SweepCtxWidth-1:0] sweep_done_ctx;
+    logic tree_err_valid, tree_err_ready, tree_idle;
+    err_event_t tree_err;
+    logic [1:0] err_grant;
+    logic err_grant_idx, err_grant_valid;
+
+    ang_crypto_share u_share (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .trk_pad_req_valid_i(trk_pad_req_valid),
+      .trk_pad_req_ready_o(trk_pad_req_ready),
+      .trk_pad_req_i(trk_pad_req),
+      .trk_pad_rsp_valid_o(trk_pad_rsp_valid),
+      .trk_mac_req_valid_i(trk_mac_req_valid),
+      .trk_mac_req_ready_o(trk_mac_req_ready),
+      .trk_mac_req_i(trk_mac_req),
+      .trk_mac_rsp_valid_o(trk_mac_rsp_valid),
+      .tree_pad_req_valid_i(tree_pad_req_valid),
+      .tree_pad_req_ready_o(tree_pad_req_ready),
+      .tree_pad_req_i(tree_pad_req),
+      .tree_pad_rsp_valid_o(tree_pad_rsp_valid),
+      .tree_mac_req_valid_i(tree_mac_req_valid),
+      .tree_mac_req_ready_o(tree_mac_req_ready),
+      .tree_mac_req_i(tree_mac_req),
+      .tree_mac_rsp_valid_o(tree_mac_rsp_valid),
+      .pad_req_valid_o(pad_req_valid),
+      .pad_req_ready_i(pad_req_ready),
+      .pad_req_o(pad_req),
+      .pad_rsp_valid_i(pad_rsp_valid),
+      .mac_req_valid_o(mac_req_valid),
+      .mac_req_ready_i(mac_req_ready),
+      .mac_req_o(mac_req),
+      .mac_rsp_valid_i(mac_rsp_valid)
+    );
+
+    ang_tree #(
+      .McacheKiB(McacheKiB)
+    ) u_tree (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .ctr_req_valid_i(ctr_req_valid),
+      .ctr_req_ready_o(ctr_req_ready),
+      .ctr_req_i(ctr_req),
+      .ctr_rsp_valid_o(ctr_rsp_valid),
+      .ctr_rsp_o(ctr_rsp),
+      .mac_store_valid_i(mac_store_valid),
+      .mac_store_ready_o(mac_store_ready),
+      .mac_store_i(mac_store),
+      .sweep_start_valid_o(sweep_start_valid),
+      .sweep_start_ready_i(sweep_start_ready),
+      .sweep_start_o(sweep_start),
+      .sweep_done_valid_i(sweep_done_valid),
+      .sweep_done_ctx_i(sweep_done_ctx),
+      .pad_req_valid_o(tree_pad_req_valid),
+      .pad_req_ready_i(tree_pad_req_ready),
+      .pad_req_o(tree_pad_req),
+      .pad_rsp_valid_i(tree_pad_rsp_valid),
+      .pad_rsp_i(pad_rsp),
+      .mac_req_valid_o(tree_mac_req_valid),
+      .mac_req_ready_i(tree_mac_req_ready),
+      .mac_req_o(tree_mac_req),
+      .mac_rsp_valid_i(tree_mac_rsp_valid),
+      .mac_rsp_i(mac_rsp),
+      .meta_rd_req_valid_o(meta_rd_req_valid),
+      .meta_rd_req_ready_i(meta_rd_req_ready),
+      .meta_rd_req_o(meta_rd_req),
+      .meta_rd_rsp_valid_i(meta_rd_rsp_valid),
+      .meta_rd_rsp_ready_o(meta_rd_rsp_ready),
+      .meta_rd_rsp_i(meta_rd_rsp),
+      .meta_wr_req_valid_o(meta_wr_req_valid),
+      .meta_wr_req_ready_i(meta_wr_req_ready),
+      .meta_wr_req_o(meta_wr_req),
+      .meta_wr_rsp_valid_i(meta_wr_rsp_valid),
+      .meta_wr_rsp_ready_o(meta_wr_rsp_ready),
+      .meta_wr_rsp_i(meta_wr_rsp),
+      .err_event_valid_o(tree_err_valid),
+      .err_event_ready_i(tree_err_ready),
+      .err_event_o(tree_err),
+      .idle_o(tree_idle)
+    );
+
+    // sweeps wait for the tracker's sweep line operations
+    assign sweep_start_ready = 1'b0;
+    assign sweep_done_valid = 1'b0;
+    assign sweep_done_ctx = '0;
+    assign sweep_req_valid = 1'b0;
+    assign sweep_req = '0;
+
+    // the tracker keeps its mac-line ports idle in this build
+    assign trk_meta_rd_req_ready = 1'b0;
+    assign trk_meta_rd_rsp_valid = 1'b0;
+    assign trk_meta_wr_req_ready = 1'b0;
+    assign trk_meta_wr_rsp_valid = 1'b0;
+
+    // error events, the log takes one a cycle
+    ang_rr_arb #(
+      .Num(2)
+    ) u_err_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i({tree_err_valid, trk_err_valid}),
+      .accept_i(err_event_ready),
+      .grant_o(err_grant),
+      .grant_idx_o(err_grant_idx),
+      .grant_valid_o(err_grant_valid)
+    );
+
+    assign err_event_valid = err_grant_valid;
+    assign err_event = err_grant_idx ? tree_err : trk_err;
+    assign trk_err_ready = err_grant[0] && err_event_ready;
+    assign tree_err_ready = err_grant[1] && err_event_ready;
+
+    logic unused_tree;
+    assign unused_tree = ^{sweep_start_valid, sweep_start, sweep_req_ready, sweep_rsp_valid,
+                           sweep_rsp, tree_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
+                           trk_meta_rd_rsp_ready, trk_meta_wr_req_valid, trk_meta_wr_req,
+                           trk_meta_wr_rsp_ready};
+
+    `ANG_ASSERT(top_tracker_meta_idle, !trk_meta_rd_req_valid && !trk_meta_wr_req_valid)
+  end else begin : gen_no_tree
+    assign pad_req_valid = trk_pad_req_valid;
+    assign pad_req = trk_pad_req;
+    assign trk_pad_req_ready = pad_req_ready;
+    assign trk_pad_rsp_valid = pad_rsp_valid;
+    assign mac_req_valid = trk_mac_req_valid;
+    assign mac_req = trk_mac_req;
+    assign trk_mac_req_ready = mac_req_ready;
+    assign trk_mac_rsp_valid = mac_rsp_valid;
+
+    assign meta_rd_req_valid = trk_meta_rd_req_valid;
+    assign meta_rd_req = trk_meta_rd_req;
+    assign trk_meta_rd_req_ready = meta_rd_req_ready;
+    assign trk_meta_rd_rsp_valid = meta_rd_rsp_valid;
+    assign meta_rd_rsp_ready = trk_meta_rd_rsp_ready;
+    assign meta_wr_req_valid = trk_meta_wr_req_valid;
+    assign meta_wr_req = trk_meta_wr_req;
+    assign trk_meta_wr_req_ready = meta_wr_req_ready;
+    assign trk_meta_wr_rsp_valid = meta_wr_rsp_valid;
+    assign meta_wr_rsp_ready = trk_meta_wr_rsp_ready;
+
+    assign err_event_valid = trk_err_valid;
+    assign err_event = trk_err;
+    assign trk_err_ready = err_event_ready;
+
+    // counter operations and sweeps exist only with the tree
+    assign ctr_req_ready = 1'b0;
+    assign ctr_rsp_valid = 1'b0;
+    assign ctr_rsp = '0;
+    assign mac_store_ready = 1'b0;
+    assign sweep_req_valid = 1'b0;
+    assign sweep_req = '0;
+
+    logic unused_tree;
+    assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
+                           sweep_rsp_valid, sweep_rsp};
+  end
+
+  // re-encryption traffic class, unused until sweeps run
   assign reenc_rd_req_valid = 1'b0;
   assign reenc_rd_req = '0;
   assign reenc_rd_rsp_ready = 1'b1;
@@ -666,9 +836,8 @@ module ang_top
   assign reenc_wr_req = '0;
   assign reenc_wr_rsp_ready = 1'b1;
 
-  logic unused_tree;
-  assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
-                         sweep_rsp_valid, sweep_rsp, reenc_rd_req_ready, reenc_rd_rsp_valid,
-                         reenc_rd_rsp, reenc_wr_req_ready, reenc_wr_rsp_valid, reenc_wr_rsp};
+  logic unused_reenc;
+  assign unused_reenc = ^{reenc_rd_req_ready, reenc_rd_rsp_valid, reenc_rd_rsp,
+                          reenc_wr_req_ready, reenc_wr_rsp_valid, reenc_wr_rsp};
 
 endmodule
