@@ -1,6 +1,3 @@
-// simulation model of the asap7 register-file macro. read data changes only
-// on an enabled read and holds otherwise. a read of the word being written in
-// the same cycle returns the old word.
 module fakeregfile_64x64 (
   input  logic        rclk,
   input  logic        wclk,
@@ -13,28 +10,19 @@ module fakeregfile_64x64 (
   input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned Words = 64;
-
-  logic [63:0] storage[Words];
-
-  // write port
-  always_ff @(posedge wclk) begin
-    if (wen_in !== 1'b0) begin
-      if ($isunknown(waddr_in)) begin
-        for (int word = 0; word < Words; word++) storage[word] <= 'x;
-      end else if (wen_in !== 1'b1) begin
-        storage[waddr_in] <= 'x;
-      end else begin
-        storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-      end
-    end
-  end
-
-  // read port
-  always_ff @(posedge rclk) begin
-    if (ren_in !== 1'b0) begin
-      rdata_out <= (ren_in === 1'b1 && !$isunknown(raddr_in)) ? storage[raddr_in] : 'x;
-    end
-  end
+  fakeregfile_model #(
+    .Words(64),
+    .Width(64)
+  ) u_model (
+    .rclk(rclk),
+    .wclk(wclk),
+    .ren_in(ren_in),
+    .raddr_in(raddr_in),
+    .rdata_out(rdata_out),
+    .wen_in(wen_in),
+    .waddr_in(waddr_in),
+    .wdata_in(wdata_in),
+    .wmask_in(wmask_in)
+  );
 
 endmodule

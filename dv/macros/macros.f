@@ -1,3 +1,6 @@
++incdir+rtl/common
+dv/macros/fakeregfile_model.sv
+dv/macros/fakeram7_model.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeram7_64x256.sv
