@@ -547,6 +547,15 @@ module ang_mem
   `ANG_ASSERT(burst_length_nonzero, burst_open_q |-> burst_left_q != '0)
   `ANG_ASSERT(w_push_needs_room, w_push |-> w_skid_ready)
 
+  // response room of the engine classes
+  // only the bypass queue may hold up a beat on m_axi r or b. an engine queue
+  // that did would stall every class behind a client that can itself be
+  // waiting for one of the beats held up
+  for (genvar c = FirstEngine; c < NumClasses; c++) begin : gen_room_checks
+    `ANG_ASSERT(engine_r_room, m_r_valid_i |-> r_room[c])
+    `ANG_ASSERT(engine_b_room, m_b_valid_i |-> b_room[c])
+  end
+
 `ifndef ANG_SYNTHESIS
   // checks that watch only the manager port and keep their own state
   localparam int unsigned OrderLogDepth = 16;
@@ -667,6 +676,13 @@ module ang_mem
               m_ar_fire && m_ar_class != ClassBypass |-> !port_read_busy_q[m_ar_class][m_ar_tag])
   `ANG_ASSERT(read_r_for_issued_id,
               m_r_fire && r_class != ClassBypass |-> port_read_busy_q[r_class][m_r_tag])
+
+  // an engine client takes read data in the cycle it arrives while a read of
+  // its class is outstanding on the port
+  for (genvar c = FirstEngine; c < NumClasses; c++) begin : gen_read_rsp_ready
+    `ANG_ASSERT(engine_rd_rsp_ready,
+                port_read_busy_q[c] != '0 || rd_rsp_valid[c] |-> rd_rsp_ready[c])
+  end
 `endif
 
 endmodule
