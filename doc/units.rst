@@ -314,6 +314,9 @@ Both contexts are served side by side. Lines of a context are sent in
 address order, and responses may return in any order. A line whose bit in
 ``sweep_swept_i`` is set when its turn comes is counted as answered and not
 sent.
+The unit reads the bits of a context from the cycle after its start, so the
+tree must show the new context's bits by the time it offers ``sweep_start``,
+and never the bits left over from the context's previous sweep.
 
 The two contexts share the 16 tags of ``IntTagWidth``, so at most 16 lines
 are in flight, and a line waits for a tag when all are in use. The unit
@@ -321,8 +324,10 @@ ignores the data and fault of a response, because the tracker logs a line
 that fails its check. ``table_line`` is set on every line of a page that lies
 in the table region (from ``cfg_i.table_base`` up to, but not including,
 ``cfg_i.table_limit``), and ``data`` and ``strb`` of a request are zero.
-``sweep_done`` follows the last response by one cycle. The context is free
-in that cycle, so ``sweep_start`` can name it again in the same cycle.
+``sweep_done`` is raised two cycles after the context's last response, or
+after its last unsent lines are found swept, and a cycle later when the other
+context ends in the same cycle. The context is free in the ``sweep_done``
+cycle, so ``sweep_start`` can name it again in that cycle.
 ``sweep_start_ready_o`` is low in reset and while the context named by the
 request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
 passed.

@@ -86,3 +86,7 @@ $(addprefix test-,$(UNIT_VERILATOR_TESTS)): test-%: $(UNIT_DPI).so
 	    --Mdir $(UNIT_BUILD)/$*.obj -o $(UNIT_TOP) -LDFLAGS "$(abspath $(UNIT_DPI).so) -lcrypto" && \
 	  timeout $(UNIT_TIMEOUT) $(UNIT_BUILD)/$*.obj/$(UNIT_TOP) +verilator+seed+1 +verilator+rand+reset+2 \
 	    +test_name=$* +fixtures=$(UNIT_FIXTURES); } > $(UNIT_BUILD)/$*.log 2>&1; $(call unit_verdict,$*)
+
+-include dv/unit/reenc/reenc.mk
+
+-include dv/unit/tree/tree.mk

@@ -1,0 +1,2 @@
+-f rtl/reenc/reenc.f
+dv/unit/reenc/tb_ang_reenc.sv
