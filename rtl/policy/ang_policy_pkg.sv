@@ -92,8 +92,7 @@ package ang_policy_pkg;
     needs_key = (mode != ModeBypass);
     if (!policy.enable) return ErrPolicyDisabled;
     if (!policy.modes[mode]) return ErrModeDenied;
-    // counter mode is refused in both builds while the tree is not built
-    if (mode == ModeCounter) return ErrModeDenied;
+    if (mode == ModeCounter && !enable_tree) return ErrModeDenied;
     if (mode == ModeBypass && !enable_tree) return ErrModeDenied;
     if (key.contained) return ErrContained;
     if (needs_key && (!key.valid || key.retiring)) return ErrKeyInvalid;
