@@ -1413,8 +1413,10 @@ that is not refused clears it.
      - 8
      - Among any 16 consecutive requests on one ``m_axi`` address channel, at
        most ``SHARE`` are metadata requests (tag 2) issued while a request of
-       another class was waiting. Metadata uses idle slots freely. A value of
-       0 is taken as 1, so metadata always progresses
+       another class was waiting at the memory port. A request held back
+       before it, for example by the per-ID order of `Ordering`_ or by a full
+       tracker pool, is not waiting there. Metadata uses idle slots freely. A
+       value of 0 is taken as 1, so metadata always progresses
 
 ``PBASE``, ``MBASE`` and ``TBASE`` store only the address bits listed in the
 register map, and the lower bits read zero. ``RANGE.LOG2`` is a 6-bit field
