@@ -3,7 +3,9 @@
 module ang_regs_cmd
   import ang_pkg::*;
   import ang_regs_pkg::*;
-(
+#(
+  parameter bit EnableTree = 1'b1
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -70,6 +72,8 @@ module ang_regs_cmd
     EngPrepare,
     EngCheck,
     EngFence,
+    EngInitCounter,
+    EngInitCounterWait,
     EngInitIssue,
     EngTableRequest,
     EngTableResponse,
@@ -162,6 +166,12 @@ module ang_regs_cmd
     };
     if (state_q == EngInitIssue) begin
       cmd_req_valid_o = init_issue_open;
+    end else if (state_q == EngInitCounter) begin
+      // the page's new major, installed on its first line before the zero fill
+      cmd_req_valid_o = 1'b1;
+      cmd_req_o.op = (cmd_q.opcode == CmdPageInitFirst) ? IntInitFirst : IntInitNext;
+      cmd_req_o.line = {init_hold_page_o, LinesPerPageWidth'(0)};
+      cmd_req_o.tag = '0;
     end else if (state_q == EngTableRequest) begin
       cmd_req_valid_o = 1'b1;
       cmd_req_o.table_line = 1'b1;
@@ -266,10 +276,27 @@ module ang_regs_cmd
       EngFence: begin
         if (fence_clear) begin
           unique case (cmd_q.opcode)
-            CmdPageInitFirst, CmdPageInitNext: state_d = EngInitIssue;
+            CmdPageInitFirst, CmdPageInitNext: state_d = EnableTree ? EngInitCounter : EngInitIssue;
             CmdKeyRetire: state_d = EngKeyZero;
             default: state_d = EngFinish;
           endcase
+        end
+      end
+
+      EngInitCounter: begin
+        if (req_fire) state_d = EngInitCounterWait;
+      end
+
+      // a refused or failed counter install ends the command without the fill
+      EngInitCounterWait: begin
+        if (cmd_rsp_valid_i) begin
+          if (cmd_rsp_i.fault != ErrNone) begin
+            hold_d = 1'b0;
+            result_d = fault_code(cmd_rsp_i.fault);
+            state_d = EngFinish;
+          end else begin
+            state_d = EngInitIssue;
+          end
         end
       end
 
@@ -451,7 +478,10 @@ module ang_regs_cmd
   `ANG_ASSERT_HANDSHAKE(cmd_req, cmd_req_valid_o, cmd_req_ready_i, cmd_req_o)
   `ANG_ASSERT_HANDSHAKE(inval, inval_valid_o, inval_ready_i, inval_o)
   `ANG_ASSERT_HANDSHAKE(key_zero, key_zero_valid_o, key_zero_ready_i, key_zero_id_o)
-  `ANG_ASSERT(cmd_rsp_expected, cmd_rsp_valid_i |-> (state_q == EngTableResponse) || init_waiting)
+  `ANG_ASSERT(cmd_rsp_expected, cmd_rsp_valid_i |-> (state_q == EngTableResponse) || init_waiting
+                                                    || (state_q == EngInitCounterWait))
+  `ANG_ASSERT(init_counter_with_tree,
+              EnableTree || (state_q != EngInitCounter && state_q != EngInitCounterWait))
   `ANG_ASSERT(cmd_rsp_tag_busy,
               cmd_rsp_valid_i && (state_q == EngInitIssue) |-> tag_busy_q[cmd_rsp_i.tag])
   `ANG_ASSERT(inval_done_expected,

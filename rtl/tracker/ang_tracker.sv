@@ -76,20 +76,14 @@ module ang_tracker
     input  logic          mac_rsp_valid_i,
     input  mac_rsp_t      mac_rsp_i,
 
-    // tree, idle until counter mode is served
+    // tree, idle in the minimal build
     output logic       ctr_req_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       ctr_req_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ctr_req_t   ctr_req_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       ctr_rsp_valid_i,
     input  ctr_rsp_t   ctr_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       mac_store_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       mac_store_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output mac_store_t mac_store_o,
 
     // memory
@@ -135,28 +129,22 @@ module ang_tracker
   localparam int unsigned UserReadIdxWidth = $clog2(NumUserReads);
   localparam int unsigned UserWriteIdxWidth = $clog2(NumUserWrites);
 
-  // counter mode has no tree to serve it yet, so its channels stay idle
-  assign ctr_req_valid_o = 1'b0;
-  assign ctr_req_o = '0;
-  assign mac_store_valid_o = 1'b0;
-  assign mac_store_o = '0;
-
   // tracker free lists
 
   logic user_read_valid, user_write_valid;
   logic [ UserReadIdxWidth-1:0] user_read_idx;
   logic [UserWriteIdxWidth-1:0] user_write_idx;
   logic user_read_alloc, user_write_alloc;
-  logic [1:0] free_valid;
-  logic [1:0][TrackerIdxWidth-1:0] free_idx;
-  logic [1:0] user_read_release, user_write_release;
-  logic [1:0][UserReadIdxWidth-1:0] user_read_release_idx;
-  logic [1:0][UserWriteIdxWidth-1:0] user_write_release_idx;
+  logic [NumFree-1:0] free_valid;
+  logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx;
+  logic [NumFree-1:0] user_read_release, user_write_release;
+  logic [NumFree-1:0][UserReadIdxWidth-1:0] user_read_release_idx;
+  logic [NumFree-1:0][UserWriteIdxWidth-1:0] user_write_release_idx;
   logic [NumIntReads-1:0] int_read_free_q;
   logic [NumIntWrites-1:0] int_write_free_q;
 
   always_comb begin
-    for (int unsigned port = 0; port < 2; port++) begin
+    for (int unsigned port = 0; port < NumFree; port++) begin
       user_read_release[port] = free_valid[port] && free_idx[port] < TrackerIdxWidth'(FirstIntRead);
       user_read_release_idx[port] = UserReadIdxWidth'(free_idx[port]);
       user_write_release[port] = free_valid[port]
@@ -170,7 +158,7 @@ module ang_tracker
   /* verilator lint_off PINCONNECTEMPTY */
   ang_tracker_alloc #(
       .Num(NumUserReads),
-      .NumRelease(2)
+      .NumRelease(NumFree)
   ) u_user_reads (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -186,7 +174,7 @@ module ang_tracker
   /* verilator lint_off PINCONNECTEMPTY */
   ang_tracker_alloc #(
       .Num(NumUserWrites),
-      .NumRelease(2)
+      .NumRelease(NumFree)
   ) u_user_writes (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -336,7 +324,7 @@ module ang_tracker
       int_read_free_q  <= '1;
       int_write_free_q <= '1;
     end else begin
-      for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned port = 0; port < NumFree; port++) begin
         if (free_valid[port] && free_idx[port] >= TrackerIdxWidth'(FirstIntRead)
             && free_idx[port] < TrackerIdxWidth'(FirstWrite)) begin
           int_read_free_q[IntLocalWidth'(free_idx[port]-TrackerIdxWidth'(FirstIntRead))] <= 1'b1;
@@ -358,6 +346,7 @@ module ang_tracker
     hold_in.client = source_grant[SrcWalk] ? ClientWalk
                    : source_grant[SrcCmd] ? ClientCmd
                    : source_grant[SrcSweep] ? ClientSweep : ClientUser;
+    hold_in.int_op = (int_take != '0) ? claim_int.op : IntRead;
     hold_in.int_tag = claim_int.tag;
     hold_in.table_line = (int_take != '0) && claim_int.table_line;
     hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
@@ -406,9 +395,9 @@ module ang_tracker
   logic [NumLockRelease-1:0] lock_release_valid;
   logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set;
   logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way;
-  logic [1:0] ops_release_valid;
-  logic [1:0][LockSetWidth-1:0] ops_release_set;
-  logic [1:0][LockWayWidth-1:0] ops_release_way;
+  logic [2:0] ops_release_valid;
+  logic [2:0][LockSetWidth-1:0] ops_release_set;
+  logic [2:0][LockWayWidth-1:0] ops_release_way;
   logic crypto_release_valid;
   logic [LockSetWidth-1:0] crypto_release_set;
   logic [LockWayWidth-1:0] crypto_release_way;
@@ -442,6 +431,37 @@ module ang_tracker
 
   // line operations
 
+  // zero fill and counter installs carry no data of their own
+  claim_t claim;
+  start_t start;
+  logic   claim_no_data;
+
+  assign claim_no_data = claim_int.op inside {IntInitWrite, IntInitFirst, IntInitNext,
+                                              IntSweepLine};
+  // a sweep line rewrites the line as read, so it sets no strobe of its own
+  assign claim = '{
+          idx: claim_idx,
+          user_write: source_grant[SrcWrite],
+          int_write: claim_int_write,
+          data: claim_no_data ? '0 : claim_int.data,
+          strb: (claim_int.op == IntSweepLine) ? '0 : (claim_no_data ? '1 : claim_int.strb)
+      };
+  assign start = '{
+          idx: hold_out.idx,
+          client: hold_out.client,
+          int_op: hold_out.int_op,
+          int_tag: hold_out.int_tag,
+          table_line: hold_out.table_line,
+          zero_fill: hold_out.zero_fill,
+          line: hold_out.line,
+          rob: hold_out.rob,
+          burst: hold_out.burst,
+          epoch: hold_out.epoch,
+          lock_set: hold_out.line[LockSetWidth-1:0],
+          lock_way: lock_way[hold_out_port],
+          wait_ways: wait_mask
+      };
+
   slot_t slot;
   logic [DataWidth-1:0] slot_data;
   logic slot_internal, rob_next_valid;
@@ -454,6 +474,11 @@ module ang_tracker
   logic ops_err_valid, ops_err_room;
   err_event_t ops_err;
   logic [1:0] ops_epoch_busy, crypto_epoch_busy, rob_epoch_busy, border_epoch_busy;
+  logic ctr_mac_valid, ctr_mac_ready, ctr_mac_rsp_valid;
+  mac_req_t ctr_mac;
+  logic ctr_store_valid, ctr_store_ready;
+  mac_store_t ctr_store;
+  logic [LockIdxWidth-1:0] ctr_store_lock;
 
   ang_tracker_ops #(
       .EnableTree(EnableTree)
@@ -463,24 +488,9 @@ module ang_tracker
       .cfg_i(cfg_i),
       .contained_i(contained_i),
       .claim_valid_i(intake),
-      .claim_idx_i(claim_idx),
-      .claim_user_write_i(source_grant[SrcWrite]),
-      .claim_int_write_i(claim_int_write),
-      .claim_data_i(claim_int.op == IntInitWrite ? '0 : claim_int.data),
-      .claim_strb_i(claim_int.op == IntInitWrite ? '1 : claim_int.strb),
+      .claim_i(claim),
       .init_valid_i(hold_leave != '0),
-      .init_idx_i(hold_out.idx),
-      .init_client_i(hold_out.client),
-      .init_int_tag_i(hold_out.int_tag),
-      .init_table_i(hold_out.table_line),
-      .init_zero_fill_i(hold_out.zero_fill),
-      .init_line_i(hold_out.line),
-      .init_rob_i(hold_out.rob),
-      .init_burst_i(hold_out.burst),
-      .init_epoch_i(hold_out.epoch),
-      .init_lock_set_i(hold_out.line[LockSetWidth-1:0]),
-      .init_lock_way_i(lock_way[hold_out_port]),
-      .init_wait_i(wait_mask),
+      .init_i(start),
       .wr_beat_valid_i(wr_beat_valid_i),
       .wr_beat_ready_o(wr_beat_ready_o),
       .wr_beat_i(wr_beat_i),
@@ -508,6 +518,20 @@ module ang_tracker
       .lane_payload_o(lane_payload_o),
       .lane_result_valid_i(lane_result_valid_i),
       .lane_result_i(lane_result_i),
+      .ctr_req_valid_o(ctr_req_valid_o),
+      .ctr_req_ready_i(ctr_req_ready_i),
+      .ctr_req_o(ctr_req_o),
+      .ctr_rsp_valid_i(ctr_rsp_valid_i),
+      .ctr_rsp_i(ctr_rsp_i),
+      .ctr_mac_valid_o(ctr_mac_valid),
+      .ctr_mac_ready_i(ctr_mac_ready),
+      .ctr_mac_o(ctr_mac),
+      .ctr_mac_rsp_valid_i(ctr_mac_rsp_valid),
+      .mac_rsp_i(mac_rsp_i),
+      .store_valid_o(ctr_store_valid),
+      .store_ready_i(ctr_store_ready),
+      .store_o(ctr_store),
+      .store_lock_o(ctr_store_lock),
       .tweak_valid_o(tweak_valid),
       .tweak_ready_i(tweak_ready),
       .tweak_o(tweak),
@@ -550,7 +574,9 @@ module ang_tracker
   err_type_e int_done_fault;
   err_event_t crypto_err;
 
-  ang_tracker_crypto u_crypto (
+  ang_tracker_crypto #(
+      .EnableTree(EnableTree)
+  ) u_crypto (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
@@ -565,6 +591,10 @@ module ang_tracker
       .tweak_valid_i(tweak_valid),
       .tweak_ready_o(tweak_ready),
       .tweak_i(tweak),
+      .ctr_mac_valid_i(ctr_mac_valid),
+      .ctr_mac_ready_o(ctr_mac_ready),
+      .ctr_mac_i(ctr_mac),
+      .ctr_mac_rsp_valid_o(ctr_mac_rsp_valid),
       .mac_req_valid_o(mac_req_valid_o),
       .mac_req_ready_i(mac_req_ready_i),
       .mac_req_o(mac_req_o),
@@ -581,6 +611,13 @@ module ang_tracker
       .data_wr_rsp_valid_i(data_wr_rsp_valid_i),
       .data_wr_rsp_ready_o(data_wr_rsp_ready_o),
       .data_wr_rsp_i(data_wr_rsp_i),
+      .ctr_store_valid_i(ctr_store_valid),
+      .ctr_store_ready_o(ctr_store_ready),
+      .ctr_store_i(ctr_store),
+      .ctr_store_lock_i(ctr_store_lock),
+      .mac_store_valid_o(mac_store_valid_o),
+      .mac_store_ready_i(mac_store_ready_i),
+      .mac_store_o(mac_store_o),
       .meta_wr_req_valid_o(meta_wr_req_valid_o),
       .meta_wr_req_ready_i(meta_wr_req_ready_i),
       .meta_wr_req_o(meta_wr_req_o),

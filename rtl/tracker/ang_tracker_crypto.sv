@@ -3,7 +3,9 @@
 module ang_tracker_crypto
   import ang_pkg::*;
   import ang_tracker_pkg::*;
-(
+#(
+    parameter bit EnableTree = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -24,6 +26,12 @@ module ang_tracker_crypto
     input  logic     tweak_valid_i,
     output logic     tweak_ready_o,
     input  pad_req_t tweak_i,
+
+    // carter-wegman tags, which go to the mac ahead of the rest
+    input  logic     ctr_mac_valid_i,
+    output logic     ctr_mac_ready_o,
+    input  mac_req_t ctr_mac_i,
+    output logic     ctr_mac_rsp_valid_o,
 
     output logic     mac_req_valid_o,
     input  logic     mac_req_ready_i,
@@ -46,6 +54,15 @@ module ang_tracker_crypto
     input  logic        data_wr_rsp_valid_i,
     output logic        data_wr_rsp_ready_o,
     input  mem_wr_rsp_t data_wr_rsp_i,
+
+    // tags for the tree: counter-mode commits and, with the tree, write-once lines
+    input  logic                          ctr_store_valid_i,
+    output logic                          ctr_store_ready_o,
+    input  mac_store_t                    ctr_store_i,
+    input  logic       [LockIdxWidth-1:0] ctr_store_lock_i,
+    output logic                          mac_store_valid_o,
+    input  logic                          mac_store_ready_i,
+    output mac_store_t                    mac_store_o,
 
     output logic        meta_wr_req_valid_o,
     input  logic        meta_wr_req_ready_i,
@@ -89,7 +106,10 @@ module ang_tracker_crypto
     logic [LineIdxWidth-1:0] line;
     logic [StrbWidth-1:0] strb;
     logic mac;
+    logic stored;
     logic table_line;
+    logic [MajorWidth-1:0] major;
+    logic [MinorWidth-1:0] minor;
   } commit_t;
 
   typedef struct packed {
@@ -99,6 +119,7 @@ module ang_tracker_crypto
 
   typedef struct packed {
     logic [LockIdxWidth-1:0] lock;
+    logic [LineIdxWidth-1:0] line;
     logic [LineIdxWidth-1:0] mac_line;
     logic [2:0] slot;
     logic [MacWidth-1:0] tag56;
@@ -124,7 +145,10 @@ module ang_tracker_crypto
           line: slot_i.line,
           strb: slot_i.strb,
           mac: slot_i.mac,
-          table_line: slot_i.table_line
+          stored: slot_i.source == SrcCtr,
+          table_line: slot_i.table_line,
+          major: slot_i.major,
+          minor: slot_i.minor
       };
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -198,8 +222,15 @@ module ang_tracker_crypto
       .write_mask_i('1)
   );
 
+  // with the tree a line's tag reaches the tree before its data write, so
+  // the line lock is never released ahead of its tag
+  logic head_stored;
+  logic [NumLocks-1:0] stored_q;
+
+  assign head_stored = !(commit_head.stored || (EnableTree && commit_head.mac))
+                       || stored_q[commit_head.lock];
   assign data_wr_req_valid_o = commit_valid && head_data_valid_q
-                               && (!commit_head.mac || head_mac_done_q);
+                               && (!commit_head.mac || head_mac_done_q) && head_stored;
   assign data_wr_req_o = '{
           tag: EngineTagWidth'(commit_head.lock),
           line: commit_head.line,
@@ -217,6 +248,8 @@ module ang_tracker_crypto
   // mac requests, checks first
 
   logic skid_in_valid, skid_in_ready, mac_fire;
+  logic skid_out_valid, skid_out_ready, skid_held_q, ctr_pick;
+  mac_req_t skid_out;
   mac_req_t skid_in, commit_mac;
   logic [1:0] skid_count_q;
   logic [PadCountWidth:0] pad_used_q;
@@ -226,11 +259,16 @@ module ang_tracker_crypto
   logic meta_fifo_push, meta_fifo_valid, meta_fifo_pop;
   meta_entry_t meta_fifo_in, meta_fifo_head;
 
+  logic [BlockWidth-1:0] commit_mask;
+
+  assign commit_mask = bound_block(
+      commit_head.line, commit_head.table_line, commit_head.major, commit_head.minor
+  );
   assign commit_mac = '{
           line: commit_data,
-          mask: bound_block(commit_head.line, commit_head.table_line),
+          mask: commit_mask,
           expected: '0,
-          tag: {MacKindCommit, (MacTagWidth - 1)'(commit_head.lock)}
+          tag: {MacKindCommit, (MacTagWidth - 2)'(commit_head.lock)}
       };
 
   assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac && !head_mac_done_q && !check_valid_i
@@ -239,7 +277,7 @@ module ang_tracker_crypto
                            && (32'(meta_used_q) < MetaFifoDepth);
   assign skid_in_valid = check_valid_i || commit_mac_push;
   assign skid_in = check_valid_i ? check_i : commit_mac;
-  assign mac_fire = mac_req_valid_o && mac_req_ready_i;
+  assign mac_fire = skid_out_valid && skid_out_ready;
 
   ang_skid #(
       .Width($bits(mac_req_t))
@@ -249,10 +287,23 @@ module ang_tracker_crypto
       .in_valid_i(skid_in_valid),
       .in_ready_o(skid_in_ready),
       .in_data_i(skid_in),
-      .out_valid_o(mac_req_valid_o),
-      .out_ready_i(mac_req_ready_i),
-      .out_data_o(mac_req_o)
+      .out_valid_o(skid_out_valid),
+      .out_ready_i(skid_out_ready),
+      .out_data_o(skid_out)
   );
+
+  // a request shown and not taken is shown again, so the counter path waits
+  // behind a held one
+  assign ctr_pick = ctr_mac_valid_i && !skid_held_q;
+  assign mac_req_valid_o = ctr_pick || skid_out_valid;
+  assign mac_req_o = ctr_pick ? ctr_mac_i : skid_out;
+  assign ctr_mac_ready_o = mac_req_ready_i && !skid_held_q;
+  assign skid_out_ready = mac_req_ready_i && !ctr_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) skid_held_q <= 1'b0;
+    else skid_held_q <= skid_out_valid && !ctr_pick && !mac_req_ready_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,11 +326,13 @@ module ang_tracker_crypto
 
   // pad lane, mac values before tweaks
 
-  assign pad_fifo_push = mac_rsp_valid_i;
+  assign ctr_mac_rsp_valid_o = mac_rsp_valid_i
+                               && (mac_rsp_i.tag[MacTagWidth-1-:2] == MacKindCounter);
+  assign pad_fifo_push = mac_rsp_valid_i && !ctr_mac_rsp_valid_o;
   assign pad_fifo_in = '{
           tag: {
-            mac_rsp_i.tag[MacTagWidth-1] ? PadKindCommit : PadKindCheck,
-            (PadTagWidth - 2)'(mac_rsp_i.tag[MacTagWidth-2:0])
+            (mac_rsp_i.tag[MacTagWidth-1-:2] == MacKindCommit) ? PadKindCommit : PadKindCheck,
+            (PadTagWidth - 2)'(mac_rsp_i.tag[MacTagWidth-3:0])
           },
           value: mac_rsp_i.value
       };
@@ -342,6 +395,7 @@ module ang_tracker_crypto
   assign info_entry_o[0] = LockIdxWidth'(pad_rsp_i.tag);
   assign meta_fifo_in = '{
           lock: LockIdxWidth'(pad_rsp_i.tag),
+          line: info_line_i[0],
           mac_line: mac_line(cfg_i, info_line_i[0]),
           slot: info_line_i[0][2:0],
           tag56: trunc56(pad_rsp_i.block)
@@ -373,7 +427,7 @@ module ang_tracker_crypto
   logic [IntTagWidth-1:0] int_tag_q[NumLocks];
   logic [BurstIdxWidth-1:0] burst_q[NumLocks];
   logic [KeyIdWidth-1:0] key_q[NumLocks];
-  logic [NumLocks-1:0] epoch_q, flags_valid_q, group_valid_q, key_valid_q;
+  logic [NumLocks-1:0] epoch_q, flags_valid_q, group_valid_q, key_valid_q, store_due_q;
   logic [7:0] flags_q[NumLocks];
   logic [GroupIdxWidth-1:0] group_q[NumLocks];
 
@@ -394,8 +448,29 @@ module ang_tracker_crypto
     end
   end
 
-  assign meta_wr_req_valid_o = meta_fifo_valid;
-  assign meta_fifo_pop = meta_fifo_valid && meta_wr_req_ready_i;
+  // with the tree the tags of write-once lines go to the tree, so the mac
+  // lines are never written here
+  logic store_held_q, store_pick_ctr, store_fire;
+  logic [LockIdxWidth-1:0] store_lock;
+
+  assign meta_wr_req_valid_o = !EnableTree && meta_fifo_valid;
+  assign store_pick_ctr = ctr_store_valid_i && !store_held_q;
+  assign mac_store_valid_o = store_pick_ctr || (EnableTree && meta_fifo_valid);
+  assign mac_store_o = store_pick_ctr ? ctr_store_i : '{
+          line: meta_fifo_head.line,
+          mac: meta_fifo_head.tag56
+      };
+  assign ctr_store_ready_o = mac_store_ready_i && !store_held_q;
+  assign store_fire = mac_store_valid_o && mac_store_ready_i;
+  assign store_lock = store_pick_ctr ? ctr_store_lock_i : meta_fifo_head.lock;
+  assign meta_fifo_pop = meta_fifo_valid
+                         && (EnableTree ? (mac_store_ready_i && !store_pick_ctr)
+                                        : meta_wr_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) store_held_q <= 1'b0;
+    else store_held_q <= EnableTree && meta_fifo_valid && !store_pick_ctr && !mac_store_ready_i;
+  end
 
   // memory responses of committed lines
 
@@ -413,6 +488,16 @@ module ang_tracker_crypto
   assign rsp_lock = rsp_meta ? LockIdxWidth'(meta_wr_rsp_i.tag) : LockIdxWidth'(data_wr_rsp_i.tag);
   assign rsp_err = rsp_meta ? meta_wr_rsp_i.err : data_wr_rsp_i.err;
   assign rsp_last = rsp_take && (pending_q[rsp_lock] == 2'd1);
+
+  // a line's tag is in the tree until its lock is released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q <= '0;
+    end else begin
+      if (rsp_last) stored_q[rsp_lock] <= 1'b0;
+      if (store_fire) stored_q[store_lock] <= 1'b1;
+    end
+  end
 
   // the mac-line write of a write-once or table line belongs to its line
   // write, so its error is a data write error too
@@ -479,14 +564,16 @@ module ang_tracker_crypto
         epoch_q[lock] <= 1'b0;
         flags_valid_q[lock] <= 1'b0;
         group_valid_q[lock] <= 1'b0;
+        store_due_q[lock] <= 1'b0;
       end else if (open) begin
         active_q[lock] <= 1'b1;
-        pending_q[lock] <= slot_i.mac ? 2'd2 : 2'd1;
+        pending_q[lock] <= (slot_i.mac && !EnableTree) ? 2'd2 : 2'd1;
         fault_q[lock] <= ErrNone;
         client_q[lock] <= slot_i.client;
         epoch_q[lock] <= slot_i.epoch;
         flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
         group_valid_q[lock] <= slot_i.group_valid;
+        store_due_q[lock] <= commit_in.stored || (EnableTree && slot_i.mac);
       end else if (respond) begin
         pending_q[lock] <= pending_q[lock] - 2'd1;
         fault_q[lock]   <= rsp_fault;
@@ -527,5 +614,11 @@ module ang_tracker_crypto
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_meta_wr_req, meta_wr_req_valid_o, meta_wr_req_ready_i, meta_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_pad_req, pad_req_valid_o, pad_req_ready_i, pad_req_o)
+  `ANG_ASSERT_HANDSHAKE(crypto_mac_req, mac_req_valid_o, mac_req_ready_i, mac_req_o)
+  `ANG_ASSERT_HANDSHAKE(crypto_mac_store, mac_store_valid_o, mac_store_ready_i, mac_store_o)
+  `ANG_ASSERT(crypto_store_once, store_fire |-> !stored_q[store_lock])
+  `ANG_ASSERT(crypto_stored_before_release,
+              rsp_last && store_due_q[rsp_lock] |-> stored_q[rsp_lock])
+  `ANG_ASSERT(crypto_no_meta_write_with_tree, !EnableTree || !meta_wr_req_valid_o)
 
 endmodule

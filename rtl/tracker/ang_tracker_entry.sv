@@ -11,29 +11,15 @@ module ang_tracker_entry
     input logic               rst_ni,
     input logic [NumKeys-1:0] contained_i,
 
-    // acceptance and start
-    input logic                          claim_valid_i,
-    input logic    [TrackerIdxWidth-1:0] claim_idx_i,
-    // read trackers take no write data
+    // acceptance and start, where read trackers take no write data
+    input logic   claim_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                          claim_int_write_i,
-    input logic    [      StrbWidth-1:0] claim_strb_i,
+    input claim_t claim_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          init_valid_i,
-    input logic    [TrackerIdxWidth-1:0] init_idx_i,
-    input client_e                       init_client_i,
-    input logic    [    IntTagWidth-1:0] init_int_tag_i,
-    input logic                          init_table_i,
-    input logic                          init_zero_fill_i,
-    input logic    [   LineIdxWidth-1:0] init_line_i,
-    input logic    [    RobIdxWidth-1:0] init_rob_i,
-    input logic    [  BurstIdxWidth-1:0] init_burst_i,
-    input logic                          init_epoch_i,
-    input logic    [   LockSetWidth-1:0] init_lock_set_i,
-    input logic    [   LockWayWidth-1:0] init_lock_way_i,
-    input logic    [       LockWays-1:0] init_wait_i,
-    input logic                          init_pol_sent_i,
-    input logic                          init_rd_sent_i,
+    input logic   init_valid_i,
+    input start_t init_i,
+    input logic   init_pol_sent_i,
+    input logic   init_rd_sent_i,
 
     // requests taken and responses returned, by tracker index
     input logic                                             pol_sent_i,
@@ -57,6 +43,19 @@ module ang_tracker_entry
     input logic                                             pad_check_rsp_i,
     input logic     [TrackerIdxWidth-1:0]                   pad_idx_i,
     input logic                                             pad_check_match_i,
+    input logic                                             pad_ctr_rsp_i,
+    input logic                                             ctr_sent_i,
+    input logic     [TrackerIdxWidth-1:0]                   ctr_idx_i,
+    input logic                                             ctr_stuck_i,
+    input logic     [TrackerIdxWidth-1:0]                   ctr_stuck_idx_i,
+    input logic                                             ctr_rsp_valid_i,
+    input ctr_rsp_t                                         ctr_rsp_i,
+    input logic                                             keystream_write_i,
+    input logic     [TrackerIdxWidth-1:0]                   keystream_write_idx_i,
+    input logic                                             port_ctr_i,
+    input logic                                             result_valid_i,
+    input logic     [TrackerIdxWidth-1:0]                   result_idx_i,
+    input logic                                             result_match_i,
     input logic                                             group_take_i,
     input logic     [TrackerIdxWidth-1:0]                   group_idx_i,
     input logic     [  GroupIdxWidth-1:0]                   group_slot_i,
@@ -93,6 +92,7 @@ module ang_tracker_entry
     input logic commit_room_i,
     input logic err_room_i,
     input logic check_room_i,
+    input logic ctr_room_i,
 
     // state seen by the pickers
     output logic                       valid_o,
@@ -108,9 +108,17 @@ module ang_tracker_entry
     output logic                       rd_request_o,
     output logic                       ml_request_o,
     output logic                       tweak_request_o,
+    output logic                       pad_counter_o,
+    output logic                       ctr_request_o,
+    output ctr_op_e                    ctr_op_o,
+    output logic                       ctr_retry_o,
+    output logic    [  MajorWidth-1:0] major_o,
+    output logic    [  MinorWidth-1:0] minor_o,
+    output logic                       plain_o,
     output logic                       group_request_o,
     output logic                       port_lane_ok_o,
     output logic                       port_plain_ok_o,
+    output logic                       port_ctr_ok_o,
     output action_e                    act_kind_o,
     output logic                       act_request_o,
     output slot_t                      slot_o,
@@ -125,6 +133,7 @@ module ang_tracker_entry
 
   logic valid_q, live_q, table_q, zero_fill_q, epoch_q;
   client_e client_q;
+  int_op_e op_q;
   logic [IntTagWidth-1:0] int_tag_q;
   logic [LineIdxWidth-1:0] line_q;
   logic [RobIdxWidth-1:0] rob_q;
@@ -146,47 +155,84 @@ module ang_tracker_entry
   logic beats_done_q, merge_busy_q, merged_q, group_held_q;
   logic [GroupIdxWidth-1:0] group_q;
   logic [StrbWidth-1:0] strb;
+  logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q;
+  logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
+  logic [MajorWidth-1:0] major_q;
+  logic [MinorWidth-1:0] minor_q;
 
-  logic is_write_once, is_xts, is_mac, wait_clear, key_known, rmw, none, full, need_ml, quiet;
+  logic is_write_once, is_xts, is_bound, is_cw, is_keyed_cw, counter_only, sweep, uses_ctr;
+  logic wait_clear, key_known, rmw, none, full, need_ml, mac_known, cw_ready, quiet;
   logic stuck_here;
 
   // conditions
 
-  assign is_write_once = pol_done_q && !table_q && (mode_q == ModeWriteOnce);
-  assign is_xts = pol_done_q && !table_q && (mode_q == ModeXts || mode_q == ModeWriteOnce);
-  assign is_mac = table_q || is_write_once;
+  // an init operation only installs the page's counters
+  assign counter_only = EnableTree && (op_q inside {IntInitFirst, IntInitNext});
+  // a sweep line is a read-modify-write that keeps none of its own bytes
+  assign sweep = EnableTree && (op_q == IntSweepLine);
+  assign is_write_once = pol_done_q && !table_q && !counter_only && (mode_q == ModeWriteOnce);
+  assign is_xts = pol_done_q && !table_q && !counter_only
+                  && (mode_q == ModeXts || mode_q == ModeWriteOnce);
+  // carter-wegman lines: counter-mode data and, with the tree, table lines
+  assign is_cw = EnableTree && pol_done_q && !counter_only && (table_q || mode_q == ModeCounter);
+  assign is_keyed_cw = is_cw && !table_q;
+  // address-bound lines: write-once, and table lines without the tree
+  assign is_bound = is_write_once || (!EnableTree && table_q);
+  assign uses_ctr = counter_only || is_cw || (EnableTree && is_write_once);
   assign wait_clear = (wait_q == '0);
   assign key_known = pol_done_q && !table_q && key_valid_q;
 
   // a bypass-mode partial write goes out with its strobes and no read
-  assign rmw = IsWrite && beats_done_q && pol_done_q && !full && !none && !zero_fill_q
-               && (table_q || mode_q != ModeBypass);
-  assign need_ml = is_mac && (!IsWrite || (beats_done_q && !none && (is_write_once || rmw)));
+  assign rmw = IsWrite && beats_done_q && pol_done_q && !full && (!none || sweep) && !zero_fill_q
+               && !counter_only && (table_q || mode_q != ModeBypass);
+  assign need_ml = !EnableTree && is_bound
+                   && (!IsWrite || (beats_done_q && !none && (is_write_once || rmw)));
+  assign mac_known = EnableTree ? ctr_done_q : ml_done_q;
+  assign cw_ready = ctr_done_q && pad_done_q && (keystream_done_q || !is_keyed_cw);
 
   assign stuck_here = (pol_stuck_i && pol_stuck_idx_i == Self)
                       || (rd_stuck_i && rd_stuck_idx_i == Self)
-                      || (ml_stuck_i && ml_stuck_idx_i == Self);
+                      || (ml_stuck_i && ml_stuck_idx_i == Self)
+                      || (ctr_stuck_i && ctr_stuck_idx_i == Self);
   assign quiet = !pol_pend_q && !pol_out_q && !rd_out_q && !ml_out_q && !tweak_out_q
-                 && !check_busy_q && !merge_busy_q && !stuck_here;
+                 && !check_busy_q && !merge_busy_q && !ctr_out_q && !pad_out_q && !keystream_busy_q
+                 && !stuck_here;
 
   // requests on the shared channels
   assign pol_request_o = live_q && pol_pend_q && !fail_q;
   assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q
                         && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
-  assign group_request_o = live_q && IsWrite && is_write_once && need_ml && !group_held_q
-                           && !fail_q && wait_clear;
+  assign group_request_o = !EnableTree && live_q && IsWrite && is_write_once && need_ml
+                           && !group_held_q && !fail_q && wait_clear;
   assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear
                         && (!IsWrite || !is_write_once || group_held_q);
+  assign ctr_request_o = live_q && pol_done_q && uses_ctr && !ctr_out_q && !ctr_done_q && !fail_q
+                         && wait_clear && !sweep_skip_q
+                         && (!IsWrite || (beats_done_q && (!none || sweep) && !merge_busy_q));
   // a write without strobes finishes without its tweak, and must not leave one
   // in flight when it does
-  assign tweak_request_o = live_q && is_xts && !tweak_out_q && !tweak_done_q && !fail_q
-                           && (act_kind_o != ActFail);
+  assign tweak_request_o = live_q && !fail_q && (act_kind_o != ActFail)
+                           && ((is_xts && !tweak_out_q && !tweak_done_q)
+                               || (is_cw && ctr_done_q && !pad_out_q && !pad_done_q));
+  assign pad_counter_o = is_cw;
+
+  always_comb begin
+    if (counter_only) ctr_op_o = (op_q == IntInitFirst) ? CtrInitFirst : CtrInitNext;
+    else if (!IsWrite || zero_fill_q || (rmw && !merged_q)) ctr_op_o = CtrRead;
+    else if (sweep) ctr_op_o = CtrSweepCommit;
+    else if (is_write_once) ctr_op_o = CtrSetWritten;
+    else ctr_op_o = CtrIncrement;
+  end
+  assign ctr_retry_o = ctr_retry_q && (ctr_op_o == CtrRead);
 
   // returning data that can skip the parking store
-  assign port_lane_ok_o = !IsWrite && !fail_q && is_xts && !is_mac && tweak_done_q && wait_clear
-                          && lanes_up_i && (aes256_q ? long_free_i : short_free_i);
-  assign port_plain_ok_o = !IsWrite && !fail_q && pol_done_q && !is_xts && !is_mac && wait_clear
-                           && plain_free_i;
+  assign port_lane_ok_o = !IsWrite && !fail_q && is_xts && !is_bound && tweak_done_q
+                          && wait_clear && lanes_up_i && (aes256_q ? long_free_i : short_free_i);
+  assign port_plain_ok_o = !IsWrite && !fail_q && pol_done_q && !is_xts && !is_bound && !is_cw
+                           && wait_clear && plain_free_i;
+  assign port_ctr_ok_o = live_q && !fail_q && is_cw && cw_ready && wait_clear && !check_busy_q
+                         && !check_done_q && ctr_room_i
+                         && (!IsWrite || (rmw && !merged_q && !merge_busy_q));
 
   // next step
   always_comb begin
@@ -194,27 +240,45 @@ module ang_tracker_entry
     if (live_q) begin
       if (fail_q) begin
         if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
+      end else if (counter_only || sweep_skip_q) begin
+        // the answer leaves as a drop without a fault
+        if ((ctr_done_q || sweep_skip_q) && quiet) act_kind_o = ActFail;
       end else if (!IsWrite) begin
-        if (here_q && is_mac && !check_done_q) begin
-          if (ml_done_q && !check_busy_q) act_kind_o = ActCheck;
+        if (here_q && is_cw) begin
+          if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
+        end else if (here_q && is_bound && !check_done_q) begin
+          if (mac_known && !check_busy_q) act_kind_o = ActCheck;
         end else if (here_q && pol_done_q && quiet && wait_clear) begin
           if (!is_xts) act_kind_o = ActDeliverPlain;
           else if (tweak_done_q) act_kind_o = ActDeliverLane;
         end
       end else if (beats_done_q && pol_done_q) begin
-        if (none) begin
+        if (none && !sweep) begin
           if (quiet) act_kind_o = ActFail;
         end else if (rmw && !merged_q) begin
-          if (here_q && is_mac && !check_done_q) begin
-            if (ml_done_q && !check_busy_q) act_kind_o = ActCheck;
-          end else if (here_q && quiet) begin
+          if (here_q && is_cw && !check_done_q) begin
+            if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
+          end else if (here_q && is_bound && !check_done_q) begin
+            if (mac_known && !check_busy_q) act_kind_o = ActCheck;
+          end else if (here_q && !is_cw && quiet) begin
             if (!is_xts) act_kind_o = ActMergePlain;
             else if (tweak_done_q) act_kind_o = ActMergeLane;
           end
-        end else if (wait_clear && quiet && (!need_ml || ml_done_q)) begin
-          if (!is_xts) act_kind_o = ActCommitPlain;
-          else if (tweak_done_q) act_kind_o = ActCommitLane;
+        end else if (wait_clear && quiet && (!need_ml || ml_done_q) && (!uses_ctr || ctr_done_q))
+        begin
+          if (is_cw) begin
+            if (cw_ready) act_kind_o = ActCommitCtr;
+          end else if (!is_xts) begin
+            act_kind_o = ActCommitPlain;
+          end else if (tweak_done_q) begin
+            act_kind_o = ActCommitLane;
+          end
         end
+      end
+      // the keystream runs while the line is read
+      if (act_kind_o == ActNone && !fail_q && is_keyed_cw && ctr_done_q && !keystream_done_q
+          && !keystream_busy_q) begin
+        act_kind_o = ActKeystream;
       end
     end
   end
@@ -222,7 +286,7 @@ module ang_tracker_entry
   // launch only what the shared resources take this cycle
   always_comb begin
     unique case (act_kind_o)
-      ActDeliverLane, ActMergeLane: begin
+      ActDeliverLane, ActMergeLane, ActKeystream: begin
         act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i);
       end
       ActCommitLane: begin
@@ -232,6 +296,8 @@ module ang_tracker_entry
       ActCommitPlain: act_request_o = plain_free_i && commit_room_i;
       ActFail: act_request_o = plain_free_i && (fault_q == ErrNone || err_room_i);
       ActCheck: act_request_o = check_room_i;
+      ActCtrCheck: act_request_o = ctr_room_i;
+      ActCommitCtr: act_request_o = ctr_room_i && commit_room_i;
       default: act_request_o = 1'b0;
     endcase
   end
@@ -253,10 +319,15 @@ module ang_tracker_entry
     slot_o.key_valid = key_known;
     slot_o.key_id = key_q;
     slot_o.epoch = epoch_q;
-    slot_o.mac = is_mac;
+    slot_o.mac = is_bound;
     slot_o.table_line = table_q;
-    slot_o.flags_valid = is_write_once;
-    slot_o.flags = zero_fill_q ? (flags_q & ~(8'd1 << k)) : (flags_q | (8'd1 << k));
+    slot_o.major = (uses_ctr && ctr_done_q) ? major_q : '0;
+    slot_o.minor = (uses_ctr && ctr_done_q) ? minor_q : '0;
+    slot_o.flags_valid = !EnableTree && is_write_once;
+    slot_o.flags = '0;
+    if (!EnableTree && is_write_once) begin
+      slot_o.flags = zero_fill_q ? (flags_q & ~(8'd1 << k)) : (flags_q | (8'd1 << k));
+    end
     slot_o.group_valid = group_held_q;
     slot_o.group = group_q;
     slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
@@ -272,24 +343,33 @@ module ang_tracker_entry
   assign check_retry_o = check_retry_q;
   assign ml_retry_o = ml_retry_q;
   assign strb_o = strb;
-  assign contain_o = contain_q;
+  // a write whose counter update failed contains its key id whatever the policy
+  assign contain_o = contain_q || (IsWrite && ctr_failed_q);
   assign internal_busy_o = valid_q && (client_q != ClientUser);
   assign epoch_o = epoch_q;
+  assign major_o = major_q;
+  assign minor_o = minor_q;
+  assign plain_o = table_q;
 
   // events
 
   logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
+  logic ctr_rsp, pad_rsp, keystream_rsp, result;
   logic port_drop, port_err;
   logic [LockWays-1:0] wait_release;
   err_type_e pol_fault;
 
-  assign claim = claim_valid_i && claim_idx_i == Self;
-  assign init = init_valid_i && init_idx_i == Self;
+  assign claim = claim_valid_i && claim_i.idx == Self;
+  assign init = init_valid_i && init_i.idx == Self;
   assign pol_rsp = pol_rsp_valid_i && PolicyTagWidth'(Idx) == pol_rsp_i.tag;
   assign port_rsp = port_valid_i && port_idx_i == Self;
   assign meta_rsp = meta_valid_i && meta_idx_i == Self;
   assign tweak_rsp = pad_tweak_rsp_i && pad_idx_i == Self;
   assign check_rsp = pad_check_rsp_i && pad_idx_i == Self;
+  assign pad_rsp = pad_ctr_rsp_i && pad_idx_i == Self;
+  assign ctr_rsp = ctr_rsp_valid_i && ctr_rsp_i.tag == TrackerTagWidth'(Idx);
+  assign keystream_rsp = keystream_write_i && keystream_write_idx_i == Self;
+  assign result = result_valid_i && result_idx_i == Self;
   assign launch = act_go_i && act_idx_i == Self;
   assign merged_now = merge_done_i && merge_idx_i == Self;
   assign port_drop = discard_q || fail_q;
@@ -308,7 +388,7 @@ module ang_tracker_entry
   always_comb begin
     pol_fault = pol_rsp_i.fault;
     if (pol_fault == ErrNone) begin
-      if (pol_rsp_i.mode == ModeCounter || (!EnableTree && pol_rsp_i.mode == ModeBypass)) begin
+      if ((!EnableTree && pol_rsp_i.mode inside {ModeCounter, ModeBypass})) begin
         pol_fault = ErrModeDenied;
       end else if (contained_i[pol_rsp_i.key_id]) begin
         pol_fault = ErrContained;
@@ -326,6 +406,7 @@ module ang_tracker_entry
       zero_fill_q <= 1'b0;
       epoch_q <= 1'b0;
       client_q <= ClientUser;
+      op_q <= IntRead;
       wait_q <= '0;
       pol_pend_q <= 1'b0;
       pol_out_q <= 1'b0;
@@ -353,6 +434,15 @@ module ang_tracker_entry
       merged_q <= 1'b0;
       group_held_q <= 1'b0;
       group_q <= '0;
+      ctr_out_q <= 1'b0;
+      ctr_done_q <= 1'b0;
+      ctr_retry_q <= 1'b0;
+      ctr_failed_q <= 1'b0;
+      sweep_skip_q <= 1'b0;
+      pad_out_q <= 1'b0;
+      pad_done_q <= 1'b0;
+      keystream_busy_q <= 1'b0;
+      keystream_done_q <= 1'b0;
     end else begin
       wait_q <= wait_q & ~wait_release;
 
@@ -363,14 +453,15 @@ module ang_tracker_entry
 
       if (init) begin
         live_q <= 1'b1;
-        table_q <= init_table_i;
-        zero_fill_q <= init_zero_fill_i;
-        epoch_q <= init_epoch_i;
-        client_q <= init_client_i;
-        wait_q <= init_wait_i;
-        pol_done_q <= init_table_i;
-        pol_pend_q <= !init_table_i && !init_pol_sent_i;
-        pol_out_q <= !init_table_i && init_pol_sent_i;
+        table_q <= init_i.table_line;
+        zero_fill_q <= init_i.zero_fill;
+        epoch_q <= init_i.epoch;
+        client_q <= init_i.client;
+        op_q <= init_i.int_op;
+        wait_q <= init_i.wait_ways;
+        pol_done_q <= init_i.table_line;
+        pol_pend_q <= !init_i.table_line && !init_pol_sent_i;
+        pol_out_q <= !init_i.table_line && init_pol_sent_i;
         mode_q <= ModeBypass;
         key_q <= '0;
         key_valid_q <= 1'b0;
@@ -378,9 +469,9 @@ module ang_tracker_entry
         contain_q <= 1'b0;
         fail_q <= 1'b0;
         fault_q <= ErrNone;
-        rd_need_q <= 1'b1;
+        rd_need_q <= !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
         rd_out_q <= init_rd_sent_i;
-        discard_q <= init_rd_sent_i && (init_wait_i != '0);
+        discard_q <= init_rd_sent_i && (init_i.wait_ways != '0);
         here_q <= 1'b0;
         tweak_out_q <= 1'b0;
         tweak_done_q <= 1'b0;
@@ -393,6 +484,15 @@ module ang_tracker_entry
         merge_busy_q <= 1'b0;
         merged_q <= 1'b0;
         group_held_q <= 1'b0;
+        ctr_out_q <= 1'b0;
+        ctr_done_q <= 1'b0;
+        ctr_retry_q <= 1'b0;
+        ctr_failed_q <= 1'b0;
+        sweep_skip_q <= 1'b0;
+        pad_out_q <= 1'b0;
+        pad_done_q <= 1'b0;
+        keystream_busy_q <= 1'b0;
+        keystream_done_q <= 1'b0;
       end else if (live_q) begin
         // policy
         if (pol_sent_i && pol_idx_i == Self) begin
@@ -433,15 +533,61 @@ module ang_tracker_entry
               end
             end else if (port_park_i) begin
               here_q <= 1'b1;
+            end else if (port_ctr_i) begin
+              check_busy_q <= 1'b1;
             end
           end
         end
 
-        // tweak
-        if (tweak_sent_i && tweak_idx_i == Self) tweak_out_q <= 1'b1;
+        // counters from the tree, a major of zero being an uninitialized page
+        if (ctr_sent_i && ctr_idx_i == Self) begin
+          ctr_out_q   <= 1'b1;
+          ctr_retry_q <= 1'b0;
+        end
+        if (ctr_rsp) begin
+          ctr_out_q <= 1'b0;
+          if (ctr_rsp_i.fault != ErrNone) begin
+            ctr_failed_q <= 1'b1;
+            if (!fail_q) begin
+              fail_q  <= 1'b1;
+              fault_q <= ctr_rsp_i.fault;
+            end
+          end else if (ctr_rsp_i.major == '0 && !counter_only) begin
+            if (!fail_q) begin
+              fail_q  <= 1'b1;
+              fault_q <= ErrUninitialized;
+            end
+          end else if (rmw && !merged_q && is_write_once && ctr_rsp_i.minor != '0) begin
+            // a second write-once write is refused before its read is checked
+            if (!fail_q) begin
+              fail_q  <= 1'b1;
+              fault_q <= ErrWriteOnce;
+            end
+          end else if (sweep && !merged_q && !ctr_rsp_i.unswept) begin
+            // swept since the sweep unit sent it, so nothing is rewritten
+            sweep_skip_q <= 1'b1;
+          end else begin
+            ctr_done_q <= 1'b1;
+          end
+        end
+
+        // tweak or carter-wegman pad, and keystream
+        if (tweak_sent_i && tweak_idx_i == Self) begin
+          if (is_cw) pad_out_q <= 1'b1;
+          else tweak_out_q <= 1'b1;
+        end
         if (tweak_rsp) begin
           tweak_out_q  <= 1'b0;
           tweak_done_q <= 1'b1;
+        end
+        if (pad_rsp) begin
+          pad_out_q  <= 1'b0;
+          pad_done_q <= 1'b1;
+        end
+        if (launch && act_i == ActKeystream) keystream_busy_q <= 1'b1;
+        if (keystream_rsp) begin
+          keystream_busy_q <= 1'b0;
+          keystream_done_q <= 1'b1;
         end
 
         // written-flag group and mac line
@@ -467,34 +613,50 @@ module ang_tracker_entry
           end
         end
 
-        // mac check, and the one retry from memory
-        if (launch && act_i == ActCheck) check_busy_q <= 1'b1;
-        if (check_rsp) begin
+        // address-bound check, and the one retry from memory
+        if (launch && act_i inside {ActCheck, ActCtrCheck}) check_busy_q <= 1'b1;
+        if (check_rsp || result) begin
           check_busy_q <= 1'b0;
-          if (pad_check_match_i) begin
+          if (check_rsp ? pad_check_match_i : result_match_i) begin
             check_done_q <= 1'b1;
+            // a carter-wegman line leaves with its check
+            if (result) begin
+              if (IsWrite) merge_busy_q <= 1'b1;
+              else begin
+                valid_q <= 1'b0;
+                live_q  <= 1'b0;
+              end
+            end
           end else if (!check_retry_q) begin
             check_retry_q <= 1'b1;
             here_q <= 1'b0;
             rd_need_q <= 1'b1;
             ml_done_q <= 1'b0;
+            ctr_done_q <= 1'b0;
+            ctr_retry_q <= EnableTree;
+            pad_done_q <= 1'b0;
+            keystream_done_q <= 1'b0;
           end else if (!fail_q) begin
             fail_q  <= 1'b1;
             fault_q <= ErrDataMac;
           end
         end
 
-        // merge of a read-modify-write
+        // merge of a read-modify-write, after which a counter line takes its
+        // new counters
         if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) merge_busy_q <= 1'b1;
         if (merged_now) begin
           merge_busy_q <= 1'b0;
           merged_q <= 1'b1;
           here_q <= 1'b0;
+          ctr_done_q <= 1'b0;
+          pad_done_q <= 1'b0;
+          keystream_done_q <= 1'b0;
         end
 
         if (launch && act_i == ActFail) group_held_q <= 1'b0;
         if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
-                                    ActCommitPlain}))
+                                    ActCommitPlain, ActCommitCtr}))
             || (port_rsp && port_done_i)) begin
           valid_q <= 1'b0;
           live_q  <= 1'b0;
@@ -505,16 +667,21 @@ module ang_tracker_entry
 
   always_ff @(posedge clk_i) begin
     if (init) begin
-      int_tag_q <= init_int_tag_i;
-      line_q <= init_line_i;
-      rob_q <= init_rob_i;
-      burst_q <= init_burst_i;
-      lock_set_q <= init_lock_set_i;
-      lock_way_q <= init_lock_way_i;
+      int_tag_q <= init_i.int_tag;
+      line_q <= init_i.line;
+      rob_q <= init_i.rob;
+      burst_q <= init_i.burst;
+      lock_set_q <= init_i.lock_set;
+      lock_way_q <= init_i.lock_way;
     end
     if (meta_rsp && !meta_err_i) begin
       mac_expected_q <= meta_mac_i;
       flags_q <= meta_flags_i;
+    end
+    if (EnableTree && ctr_rsp && ctr_rsp_i.fault == ErrNone) begin
+      mac_expected_q <= ctr_rsp_i.mac;
+      major_q <= ctr_rsp_i.major;
+      minor_q <= ctr_rsp_i.minor;
     end
   end
 
@@ -526,7 +693,7 @@ module ang_tracker_entry
 
     assign strb = strb_q;
     assign beat_here = beat_take_i && beat_buffer_i == Buffer;
-    assign strb_d = claim ? (claim_int_write_i ? claim_strb_i : '0) : (strb_q | beat_strb_i);
+    assign strb_d = claim ? (claim_i.int_write ? claim_i.strb : '0) : (strb_q | beat_strb_i);
 
     // full and empty are kept in flops because the read choice, and from it
     // the manager port's read address, starts from them
@@ -549,7 +716,7 @@ module ang_tracker_entry
       if (!rst_ni) begin
         beats_done_q <= 1'b0;
       end else if (claim) begin
-        beats_done_q <= claim_int_write_i;
+        beats_done_q <= claim_i.int_write;
       end else if (beat_here && beat_last_i) begin
         beats_done_q <= 1'b1;
       end
@@ -566,7 +733,11 @@ module ang_tracker_entry
   `ANG_ASSERT(entry_rsp_expected, port_rsp |-> live_q && rd_out_q)
   `ANG_ASSERT(entry_meta_expected, meta_rsp |-> live_q && ml_out_q)
   `ANG_ASSERT(entry_pol_expected, pol_rsp |-> live_q && pol_out_q)
-  `ANG_ASSERT(entry_check_expected, check_rsp |-> live_q && check_busy_q)
+  `ANG_ASSERT(entry_check_expected, check_rsp || result |-> live_q && check_busy_q)
   `ANG_ASSERT(entry_tweak_expected, tweak_rsp |-> live_q && tweak_out_q)
+  `ANG_ASSERT(entry_pad_expected, pad_rsp |-> live_q && pad_out_q)
+  `ANG_ASSERT(entry_ctr_expected, ctr_rsp |-> live_q && ctr_out_q)
+  `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> live_q && keystream_busy_q)
+  `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !ctr_out_q)
 
 endmodule

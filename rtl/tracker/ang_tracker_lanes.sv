@@ -23,6 +23,8 @@ module ang_tracker_lanes
     input logic                        act_plain_i,
     input logic                        act_short_i,
     input logic                        act_encrypt_i,
+    input logic                        act_keystream_i,
+    input logic  [      DataWidth-1:0] act_keystream_input_i,
     input logic                        act_park_read_i,
     input logic                        act_buffer_read_i,
     input slot_t                       act_slot_i,
@@ -44,21 +46,28 @@ module ang_tracker_lanes
     input  logic [TrackerIdxWidth-1:0] tweak_write_idx_i,
     input  logic [     BlockWidth-1:0] tweak_write_data_i,
     output logic [      DataWidth-1:0] park_read_data_o,
+    output logic [      DataWidth-1:0] buffer_read_data_o,
+    output logic [      DataWidth-1:0] port_data_o,
+
+    // keystream results, and counter-mode completions
+    output logic                        keystream_write_o,
+    output logic  [TrackerIdxWidth-1:0] keystream_write_idx_o,
+    input  logic                        ctr_want_i,
+    input  logic                        ctr_insert_i,
+    input  slot_t                       ctr_slot_i,
+    input  logic  [      DataWidth-1:0] ctr_data_i,
+    output logic                        ctr_free_o,
 
     // write data into the line buffers
-    input  logic                           claim_valid_i,
-    input  logic     [TrackerIdxWidth-1:0] claim_idx_i,
-    input  logic                           claim_user_write_i,
-    input  logic                           claim_int_write_i,
-    input  logic     [      DataWidth-1:0] claim_data_i,
-    input  logic     [      StrbWidth-1:0] claim_strb_i,
-    input  logic                           wr_beat_valid_i,
-    output logic                           wr_beat_ready_o,
-    input  wr_beat_t                       wr_beat_i,
-    output logic                           beat_take_o,
-    output logic     [ BufferIdxWidth-1:0] beat_buffer_o,
-    input  logic     [      StrbWidth-1:0] merge_strb_i,
-    output logic                           buffer_busy_o,
+    input  logic                          claim_valid_i,
+    input  claim_t                        claim_i,
+    input  logic                          wr_beat_valid_i,
+    output logic                          wr_beat_ready_o,
+    input  wr_beat_t                      wr_beat_i,
+    output logic                          beat_take_o,
+    output logic     [BufferIdxWidth-1:0] beat_buffer_o,
+    input  logic     [     StrbWidth-1:0] merge_strb_i,
+    output logic                          buffer_busy_o,
 
     output slot_t                   slot_o,
     output logic  [  DataWidth-1:0] slot_data_o,
@@ -82,13 +91,20 @@ module ang_tracker_lanes
   logic [DataWidth-1:0] port_data_q, buffer_read_data;
   logic [BlockWidth-1:0] tweak_read_data;
   source_e payload_source_q;
+  logic [DataWidth-1:0] keystream_input_q;
   logic [LaneTagWidth-1:0] payload_tag_q;
   logic [TrackerIdxWidth-1:0] lane_idx;
 
-  // timeline slots free for a new completion
-  assign short_free_o = (slot_q[ShortSlot].kind == EvNone);
-  assign long_free_o  = (slot_q[LongSlot].kind == EvNone);
-  assign plain_free_o = (slot_q[1].kind == EvNone);
+  // keystream results take a lane result cycle but no completion
+  logic [SlotDepth-1:0] keystream_valid_q, keystream_valid_d;
+  logic [TrackerIdxWidth-1:0] keystream_idx_q[SlotDepth];
+  logic [TrackerIdxWidth-1:0] keystream_idx_d[SlotDepth];
+
+  // timeline slots free for a new completion, counter-mode checks first
+  assign short_free_o = (slot_q[ShortSlot].kind == EvNone) && !keystream_valid_q[ShortSlot];
+  assign long_free_o  = (slot_q[LongSlot].kind == EvNone) && !keystream_valid_q[LongSlot];
+  assign ctr_free_o   = (slot_q[1].kind == EvNone);
+  assign plain_free_o = (slot_q[1].kind == EvNone) && !ctr_want_i;
 
   // the lanes wait for the key-slot sweep after reset, then never stall a
   // request whose result slot is free
@@ -138,10 +154,13 @@ module ang_tracker_lanes
 
   assign lane_idx = port_lane_i ? port_idx_i : act_idx_i;
   assign lane_issue_valid_o = port_lane_i || act_lane_i;
-  assign lane_issue_o = '{
-          op: (!port_lane_i && act_encrypt_i) ? LaneXtsEncrypt : LaneXtsDecrypt,
-          key_id: lane_key_i
-      };
+  always_comb begin
+    lane_issue_o.key_id = lane_key_i;
+    if (port_lane_i) lane_issue_o.op = LaneXtsDecrypt;
+    else if (act_keystream_i) lane_issue_o.op = LaneEcbEncrypt;
+    else if (act_encrypt_i) lane_issue_o.op = LaneXtsEncrypt;
+    else lane_issue_o.op = LaneXtsDecrypt;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +170,9 @@ module ang_tracker_lanes
       if (port_lane_i) begin
         payload_source_q <= SrcPort;
         payload_tag_q <= LaneTagWidth'(port_idx_i);
+      end else if (act_keystream_i) begin
+        payload_source_q <= SrcCtr;
+        payload_tag_q <= LaneTagWidth'(act_idx_i);
       end else if (act_encrypt_i) begin
         payload_source_q <= SrcBuffer;
         payload_tag_q <= {1'b1, act_slot_i.lock};
@@ -161,12 +183,17 @@ module ang_tracker_lanes
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (act_keystream_i) keystream_input_q <= act_keystream_input_i;
+  end
+
   always_comb begin
     lane_payload_o.tweak = tweak_read_data;
     lane_payload_o.tag   = payload_tag_q;
     unique case (payload_source_q)
       SrcPort:   lane_payload_o.data = port_data_q;
       SrcBuffer: lane_payload_o.data = buffer_read_data;
+      SrcCtr:    lane_payload_o.data = keystream_input_q;
       default:   lane_payload_o.data = park_read_data_o;
     endcase
   end
@@ -184,13 +211,42 @@ module ang_tracker_lanes
       slot_d[0] = port_slot_i;
     end
 
-    if (act_lane_i) begin
+    if (act_lane_i && !act_keystream_i) begin
       if (act_short_i) slot_d[ShortSlot-1] = act_slot_i;
       else slot_d[LongSlot-1] = act_slot_i;
     end else if (act_plain_i) begin
       slot_d[0] = act_slot_i;
     end
+
+    if (ctr_insert_i) slot_d[0] = ctr_slot_i;
   end
+
+  always_comb begin
+    keystream_valid_d = {1'b0, keystream_valid_q[SlotDepth-1:1]};
+    for (int unsigned s = 0; s < SlotDepth - 1; s++) keystream_idx_d[s] = keystream_idx_q[s+1];
+    keystream_idx_d[SlotDepth-1] = '0;
+    if (act_keystream_i) begin
+      if (act_short_i) begin
+        keystream_valid_d[ShortSlot-1] = 1'b1;
+        keystream_idx_d[ShortSlot-1]   = act_idx_i;
+      end else begin
+        keystream_valid_d[LongSlot-1] = 1'b1;
+        keystream_idx_d[LongSlot-1]   = act_idx_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) keystream_valid_q <= '0;
+    else keystream_valid_q <= keystream_valid_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < SlotDepth; s++) keystream_idx_q[s] <= keystream_idx_d[s];
+  end
+
+  assign keystream_write_o = keystream_valid_q[0];
+  assign keystream_write_idx_o = keystream_idx_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +257,8 @@ module ang_tracker_lanes
   end
 
   assign slot_o = slot_q[0];
+  assign port_data_o = port_data_q;
+  assign buffer_read_data_o = buffer_read_data;
 
   always_comb begin
     unique case (slot_q[0].source)
@@ -208,16 +266,18 @@ module ang_tracker_lanes
       SrcPark:   slot_data_o = park_read_data_o;
       SrcBuffer: slot_data_o = buffer_read_data;
       SrcPort:   slot_data_o = port_data_q;
+      SrcCtr:    slot_data_o = ctr_data_i;
       default:   slot_data_o = '0;
     endcase
   end
 
   assign slot_internal_o = (slot_q[0].kind == EvIntRead)
                            || (slot_q[0].kind == EvDrop && slot_q[0].client != ClientUser);
-  // only lane results are announced a cycle early, plain completions go
-  // through the data store
-  assign rob_next_valid_o = (slot_q[1].kind == EvRead);
-  assign rob_next_idx_o = slot_q[1].rob;
+  // lane results and counter-mode lines are announced a cycle early, other
+  // plain completions go through the data store
+  assign rob_next_valid_o = (slot_q[1].kind == EvRead)
+                            || (ctr_insert_i && ctr_slot_i.kind == EvRead);
+  assign rob_next_idx_o = (slot_q[1].kind == EvRead) ? slot_q[1].rob : ctr_slot_i.rob;
 
   // line buffers, merges ahead of internal data ahead of beats
 
@@ -236,9 +296,9 @@ module ang_tracker_lanes
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i(1'b0),
-      .push_valid_i(claim_valid_i && claim_user_write_i),
+      .push_valid_i(claim_valid_i && claim_i.user_write),
       .push_ready_o(),
-      .push_data_i(BufferIdxWidth'(claim_idx_i - TrackerIdxWidth'(FirstWrite))),
+      .push_data_i(BufferIdxWidth'(claim_i.idx - TrackerIdxWidth'(FirstWrite))),
       .pop_valid_o(order_valid),
       .pop_ready_i(beat_take_o && wr_beat_i.last),
       .pop_data_o(beat_buffer_o),
@@ -246,7 +306,7 @@ module ang_tracker_lanes
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign wr_beat_ready_o = order_valid && !buffer_busy_o && !claim_int_write_i;
+  assign wr_beat_ready_o = order_valid && !buffer_busy_o && !claim_i.int_write;
   assign beat_take_o = wr_beat_valid_i && wr_beat_ready_o;
 
   always_comb begin
@@ -259,11 +319,11 @@ module ang_tracker_lanes
       buffer_write_addr = BufferIdxWidth'(slot_q[0].tracker - TrackerIdxWidth'(FirstWrite));
       buffer_write_data = slot_data_o;
       buffer_write_mask = ~byte_mask(merge_strb_i);
-    end else if (claim_valid_i && claim_int_write_i) begin
+    end else if (claim_valid_i && claim_i.int_write) begin
       buffer_write = 1'b1;
-      buffer_write_addr = BufferIdxWidth'(claim_idx_i - TrackerIdxWidth'(FirstWrite));
-      buffer_write_data = claim_data_i;
-      buffer_write_mask = byte_mask(claim_strb_i);
+      buffer_write_addr = BufferIdxWidth'(claim_i.idx - TrackerIdxWidth'(FirstWrite));
+      buffer_write_data = claim_i.data;
+      buffer_write_mask = byte_mask(claim_i.strb);
     end else if (beat_take_o) begin
       buffer_write = 1'b1;
     end
@@ -287,11 +347,17 @@ module ang_tracker_lanes
   `ANG_ASSERT(lanes_issue_taken, lane_issue_valid_o |-> lane_issue_ready_i)
   `ANG_ASSERT(lanes_one_issue, !(port_lane_i && act_lane_i))
   `ANG_ASSERT(lanes_one_plain, !(port_plain_i && act_plain_i))
+  logic slot_lane_result;
+  assign slot_lane_result = (slot_q[0].kind != EvNone) && (slot_q[0].source == SrcLane);
   `ANG_ASSERT(lanes_result_expected,
-              lane_result_valid_i == (slot_q[0].kind != EvNone && slot_q[0].source == SrcLane))
+              lane_result_valid_i == (slot_lane_result || keystream_valid_q[0]))
+  `ANG_ASSERT(lanes_one_result, !(keystream_valid_q[0] && slot_lane_result))
   `ANG_ASSERT(
       lanes_tag_expected,
-      lane_result_valid_i |-> lane_result_i.tag == ((slot_q[0].kind == EvCommit) ? {1'b1, slot_q[0].lock} : LaneTagWidth'(slot_q[0].tracker)))
+      lane_result_valid_i && !keystream_valid_q[0] |-> lane_result_i.tag == ((slot_q[0].kind == EvCommit) ? {1'b1, slot_q[0].lock} : LaneTagWidth'(slot_q[0].tracker)))
+  `ANG_ASSERT(lanes_keystream_tag,
+              keystream_valid_q[0] |-> lane_result_i.tag == LaneTagWidth'(keystream_idx_q[0]))
+  `ANG_ASSERT(lanes_ctr_slot_free, ctr_insert_i |-> ctr_free_o && !port_plain_i && !act_plain_i)
   `ANG_ASSERT(lanes_short_slot_free,
               (port_lane_i && port_short_i) || (act_lane_i && act_short_i) |-> short_free_o)
   `ANG_ASSERT(lanes_long_slot_free,

@@ -11,28 +11,12 @@ module ang_tracker_ops
     input cfg_t               cfg_i,
     input logic [NumKeys-1:0] contained_i,
 
-    // tracker taken at acceptance
-    input logic                       claim_valid_i,
-    input logic [TrackerIdxWidth-1:0] claim_idx_i,
-    input logic                       claim_user_write_i,
-    input logic                       claim_int_write_i,
-    input logic [      DataWidth-1:0] claim_data_i,
-    input logic [      StrbWidth-1:0] claim_strb_i,
-
-    // operation leaving the holding register with its line lock
-    input logic                          init_valid_i,
-    input logic    [TrackerIdxWidth-1:0] init_idx_i,
-    input client_e                       init_client_i,
-    input logic    [    IntTagWidth-1:0] init_int_tag_i,
-    input logic                          init_table_i,
-    input logic                          init_zero_fill_i,
-    input logic    [   LineIdxWidth-1:0] init_line_i,
-    input logic    [    RobIdxWidth-1:0] init_rob_i,
-    input logic    [  BurstIdxWidth-1:0] init_burst_i,
-    input logic                          init_epoch_i,
-    input logic    [   LockSetWidth-1:0] init_lock_set_i,
-    input logic    [   LockWayWidth-1:0] init_lock_way_i,
-    input logic    [       LockWays-1:0] init_wait_i,
+    // tracker taken at acceptance, and the operation leaving its holding
+    // register with its line lock
+    input logic   claim_valid_i,
+    input claim_t claim_i,
+    input logic   init_valid_i,
+    input start_t init_i,
 
     input  logic     wr_beat_valid_i,
     output logic     wr_beat_ready_o,
@@ -72,21 +56,37 @@ module ang_tracker_ops
     input  logic     pad_rsp_valid_i,
     input  pad_rsp_t pad_rsp_i,
 
+    // counters and tags of the tree
+    output logic                          ctr_req_valid_o,
+    input  logic                          ctr_req_ready_i,
+    output ctr_req_t                      ctr_req_o,
+    input  logic                          ctr_rsp_valid_i,
+    input  ctr_rsp_t                      ctr_rsp_i,
+    output logic                          ctr_mac_valid_o,
+    input  logic                          ctr_mac_ready_i,
+    output mac_req_t                      ctr_mac_o,
+    input  logic                          ctr_mac_rsp_valid_i,
+    input  mac_rsp_t                      mac_rsp_i,
+    output logic                          store_valid_o,
+    input  logic                          store_ready_i,
+    output mac_store_t                    store_o,
+    output logic       [LockIdxWidth-1:0] store_lock_o,
+
     output logic     check_valid_o,
     output mac_req_t check_o,
     input  logic     check_room_i,
     input  logic     commit_room_i,
     output logic     commit_launch_o,
 
-    output logic [               1:0]                   release_valid_o,
-    output logic [               1:0][LockSetWidth-1:0] release_set_o,
-    output logic [               1:0][LockWayWidth-1:0] release_way_o,
+    output logic [               2:0]                   release_valid_o,
+    output logic [               2:0][LockSetWidth-1:0] release_set_o,
+    output logic [               2:0][LockWayWidth-1:0] release_way_o,
     input  logic [NumLockRelease-1:0]                   lock_release_valid_i,
     input  logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
     input  logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
 
-    output logic [1:0]                      free_valid_o,
-    output logic [1:0][TrackerIdxWidth-1:0] free_idx_o,
+    output logic [NumFree-1:0]                      free_valid_o,
+    output logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx_o,
 
     input logic                     group_release_valid_i,
     input logic [GroupIdxWidth-1:0] group_release_idx_i,
@@ -114,7 +114,11 @@ module ang_tracker_ops
   logic [KeyIdWidth-1:0] key[Num];
   logic [MacWidth-1:0] mac_expected[Num];
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request, group_request;
-  logic [Num-1:0] port_lane_ok, port_plain_ok, act_request;
+  logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
+  logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain;
+  ctr_op_e ctr_op[Num];
+  logic [MajorWidth-1:0] major[Num];
+  logic [MinorWidth-1:0] minor[Num];
   action_e act_kind[Num];
   slot_t entry_slot[Num];
   logic [StrbWidth-1:0] entry_strb[Num];
@@ -146,7 +150,18 @@ module ang_tracker_ops
 
   // port
   logic [TrackerIdxWidth-1:0] port_idx;
-  logic port_drop, port_err, port_lane, port_plain, port_park;
+  logic port_drop, port_err, port_lane, port_plain, port_ctr, port_park;
+
+  // counter mode
+  logic ctr_valid, ctr_fire, ctr_stuck, ctr_room, ctr_want, ctr_insert, ctr_free;
+  logic [TrackerIdxWidth-1:0] ctr_idx, ctr_stuck_idx;
+  logic keystream_write, result_valid, result_match, act_ctr_start, pad_ctr_rsp;
+  logic [TrackerIdxWidth-1:0] keystream_write_idx, result_idx;
+  slot_t ctr_slot;
+  logic [DataWidth-1:0] ctr_data, port_data_q, buffer_read_data;
+  logic ctr_release_valid;
+  logic [LockSetWidth-1:0] ctr_release_set;
+  logic [LockWayWidth-1:0] ctr_release_way;
 
   // lanes and stores
   logic [DataWidth-1:0] park_read_data;
@@ -180,22 +195,9 @@ module ang_tracker_ops
         .rst_ni(rst_ni),
         .contained_i(contained_i),
         .claim_valid_i(claim_valid_i),
-        .claim_idx_i(claim_idx_i),
-        .claim_int_write_i(claim_int_write_i),
-        .claim_strb_i(claim_strb_i),
+        .claim_i(claim_i),
         .init_valid_i(init_valid_i),
-        .init_idx_i(init_idx_i),
-        .init_client_i(init_client_i),
-        .init_int_tag_i(init_int_tag_i),
-        .init_table_i(init_table_i),
-        .init_zero_fill_i(init_zero_fill_i),
-        .init_line_i(init_line_i),
-        .init_rob_i(init_rob_i),
-        .init_burst_i(init_burst_i),
-        .init_epoch_i(init_epoch_i),
-        .init_lock_set_i(init_lock_set_i),
-        .init_lock_way_i(init_lock_way_i),
-        .init_wait_i(init_wait_i),
+        .init_i(init_i),
         .init_pol_sent_i(pol_fire && pol_from_hold),
         .init_rd_sent_i(rd_fire && rd_from_hold),
         .pol_sent_i(pol_fire && !pol_from_hold),
@@ -219,6 +221,19 @@ module ang_tracker_ops
         .pad_check_rsp_i(pad_check_rsp),
         .pad_idx_i(pad_idx),
         .pad_check_match_i(pad_check_match),
+        .pad_ctr_rsp_i(pad_ctr_rsp),
+        .ctr_sent_i(ctr_fire),
+        .ctr_idx_i(ctr_idx),
+        .ctr_stuck_i(ctr_stuck),
+        .ctr_stuck_idx_i(ctr_stuck_idx),
+        .ctr_rsp_valid_i(ctr_rsp_valid_i),
+        .ctr_rsp_i(ctr_rsp_i),
+        .keystream_write_i(keystream_write),
+        .keystream_write_idx_i(keystream_write_idx),
+        .port_ctr_i(port_ctr),
+        .result_valid_i(result_valid),
+        .result_idx_i(result_idx),
+        .result_match_i(result_match),
         .group_take_i(group_take),
         .group_idx_i(group_idx),
         .group_slot_i(group_free_idx),
@@ -251,6 +266,7 @@ module ang_tracker_ops
         .commit_room_i(commit_room_i),
         .err_room_i(err_room_i),
         .check_room_i(check_room_i),
+        .ctr_room_i(ctr_room),
         .valid_o(valid[i]),
         .line_o(line[i]),
         .key_o(key[i]),
@@ -264,9 +280,17 @@ module ang_tracker_ops
         .rd_request_o(rd_request[i]),
         .ml_request_o(ml_request[i]),
         .tweak_request_o(tweak_request[i]),
+        .pad_counter_o(pad_counter[i]),
+        .ctr_request_o(ctr_request[i]),
+        .ctr_op_o(ctr_op[i]),
+        .ctr_retry_o(ctr_retry[i]),
+        .major_o(major[i]),
+        .minor_o(minor[i]),
+        .plain_o(plain[i]),
         .group_request_o(group_request[i]),
         .port_lane_ok_o(port_lane_ok[i]),
         .port_plain_ok_o(port_plain_ok[i]),
+        .port_ctr_ok_o(port_ctr_ok[i]),
         .act_kind_o(act_kind[i]),
         .act_request_o(act_request[i]),
         .slot_o(entry_slot[i]),
@@ -287,7 +311,11 @@ module ang_tracker_ops
                      && port_lane_ok[port_idx];
   assign port_plain = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !act_plain
                       && port_plain_ok[port_idx];
-  assign port_park = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !port_plain;
+  // a counter-mode line goes to its tag check unless a launch holds the stores
+  assign port_ctr = data_rd_rsp_valid_i && !port_drop && !port_err && !act_ctr_start
+                    && port_ctr_ok[port_idx];
+  assign port_park = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !port_plain
+                     && !port_ctr;
 
   // policy, line reads, mac lines and tweaks
 
@@ -297,8 +325,8 @@ module ang_tracker_ops
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(pol_request),
-      .hold_valid_i(init_valid_i && !init_table_i),
-      .hold_idx_i(init_idx_i),
+      .hold_valid_i(init_valid_i && !init_i.table_line),
+      .hold_idx_i(init_i.idx),
       .ready_i(pol_req_ready_i),
       .valid_o(pol_valid),
       .idx_o(pol_idx),
@@ -310,7 +338,7 @@ module ang_tracker_ops
 
   logic [PageIdxWidth-1:0] pol_page;
 
-  assign pol_page = pol_from_hold ? init_line_i[LineIdxWidth-1:LinesPerPageWidth]
+  assign pol_page = pol_from_hold ? init_i.line[LineIdxWidth-1:LinesPerPageWidth]
                                   : line[pol_idx][LineIdxWidth-1:LinesPerPageWidth];
   assign pol_req_valid_o = pol_valid;
   assign pol_req_o = '{
@@ -325,8 +353,8 @@ module ang_tracker_ops
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(rd_request),
-      .hold_valid_i(init_valid_i && (init_idx_i < TrackerIdxWidth'(FirstWrite))),
-      .hold_idx_i(init_idx_i),
+      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite))),
+      .hold_idx_i(init_i.idx),
       .ready_i(data_rd_req_ready_i),
       .valid_o(rd_valid),
       .idx_o(rd_idx),
@@ -339,7 +367,36 @@ module ang_tracker_ops
   assign data_rd_req_valid_o = rd_valid;
   assign data_rd_req_o = '{
           tag: EngineTagWidth'(rd_idx),
-          line: rd_from_hold ? init_line_i : line[rd_idx]
+          line: rd_from_hold ? init_i.line : line[rd_idx]
+      };
+
+  // counter operations, after the line lock and the policy
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_ctr_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(ctr_request),
+      .hold_valid_i(1'b0),
+      .hold_idx_i('0),
+      .ready_i(ctr_req_ready_i),
+      .valid_o(ctr_valid),
+      .idx_o(ctr_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .from_hold_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .fire_o(ctr_fire),
+      .stuck_valid_o(ctr_stuck),
+      .stuck_idx_o(ctr_stuck_idx)
+  );
+
+  assign ctr_req_valid_o = EnableTree && ctr_valid;
+  assign ctr_req_o = '{
+          op: ctr_op[ctr_idx],
+          line: line[ctr_idx],
+          retry: ctr_retry[ctr_idx],
+          tag: TrackerTagWidth'(ctr_idx)
       };
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -394,16 +451,28 @@ module ang_tracker_ops
   );
 
   assign tweak_valid_o = tweak_grant_valid;
-  assign tweak_o = '{
+  always_comb begin
+    if (pad_counter[tweak_idx]) begin
+      tweak_o = '{
+          key_sel: PadKeyIntegrity,
+          key_id: '0,
+          block: pad_block(line[tweak_idx], plain[tweak_idx], major[tweak_idx], minor[tweak_idx]),
+          tag: {PadKindCounter, (PadTagWidth - 2)'(tweak_idx)}
+      };
+    end else begin
+      tweak_o = '{
           key_sel: PadKeyTweak,
           key_id: key[tweak_idx],
           block: BlockWidth'(line[tweak_idx]),
           tag: {PadKindTweak, (PadTagWidth - 2)'(tweak_idx)}
       };
+    end
+  end
 
   assign pad_idx = TrackerIdxWidth'(pad_rsp_i.tag);
   assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
   assign pad_check_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCheck);
+  assign pad_ctr_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCounter);
   assign pad_check_match = (trunc56(pad_rsp_i.block) == mac_expected[pad_idx]);
 
   // written-flag groups of write-once writes
@@ -499,17 +568,21 @@ module ang_tracker_ops
       ActCommitPlain: pick_feasible = plain_free && commit_room_i;
       ActFail: pick_feasible = plain_free && err_room_i;
       ActCheck: pick_feasible = check_room_i;
+      ActKeystream: pick_feasible = lanes_up && (pick_short_q ? short_free : long_free);
+      ActCtrCheck: pick_feasible = ctr_room;
+      ActCommitCtr: pick_feasible = ctr_room && commit_room_i;
       default: pick_feasible = 1'b0;
     endcase
   end
 
   assign act_go = pick_valid_q && pick_feasible;
   assign act = act_go ? pick_kind_q : ActNone;
-  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane};
+  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane, ActKeystream};
+  assign act_ctr_start = act inside {ActCtrCheck, ActCommitCtr};
   assign act_plain = act inside {ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail};
   assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
-                                 ActCheck};
-  assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain};
+                                 ActCheck, ActCtrCheck};
+  assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain, ActCommitCtr};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -522,12 +595,20 @@ module ang_tracker_ops
   end
 
   // mac check of a parked line, the cycle after its parking-store read
+  logic [BlockWidth-1:0] check_mask;
+
+  assign check_mask = bound_block(
+      line[check_idx_q],
+      table_line[check_idx_q],
+      EnableTree ? major[check_idx_q] : '0,
+      EnableTree ? minor[check_idx_q] : '0
+  );
   assign check_valid_o = check_stage_q;
   assign check_o = '{
           line: park_read_data,
-          mask: bound_block(line[check_idx_q], table_line[check_idx_q]),
+          mask: check_mask,
           expected: mac_expected[check_idx_q],
-          tag: {MacKindCheck, (MacTagWidth - 1)'(check_idx_q)}
+          tag: {MacKindCheck, (MacTagWidth - 2)'(check_idx_q)}
       };
 
   // timeline entries
@@ -574,6 +655,14 @@ module ang_tracker_ops
         act_slot.kind   = EvCommit;
         act_slot.source = SrcBuffer;
       end
+      ActCtrCheck: begin
+        act_slot.kind   = act_is_write ? EvMerge : (act_internal ? EvIntRead : EvRead);
+        act_slot.source = SrcCtr;
+      end
+      ActCommitCtr: begin
+        act_slot.kind   = EvCommit;
+        act_slot.source = SrcCtr;
+      end
       default: act_slot.kind = EvNone;
     endcase
   end
@@ -596,8 +685,10 @@ module ang_tracker_ops
       .act_plain_i(act_plain),
       .act_short_i(pick_short_q),
       .act_encrypt_i(act == ActCommitLane),
+      .act_keystream_i(act == ActKeystream),
+      .act_keystream_input_i(keystream_input(line[act_idx], major[act_idx], minor[act_idx])),
       .act_park_read_i(park_read),
-      .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain}),
+      .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain, ActCommitCtr}),
       .act_slot_i(act_slot),
       .lane_key_i(key[port_lane?port_idx : act_idx]),
       .short_free_o(short_free),
@@ -614,12 +705,17 @@ module ang_tracker_ops
       .tweak_write_idx_i(pad_idx),
       .tweak_write_data_i(pad_rsp_i.block),
       .park_read_data_o(park_read_data),
+      .buffer_read_data_o(buffer_read_data),
+      .port_data_o(port_data_q),
+      .keystream_write_o(keystream_write),
+      .keystream_write_idx_o(keystream_write_idx),
+      .ctr_want_i(ctr_want),
+      .ctr_insert_i(ctr_insert),
+      .ctr_slot_i(ctr_slot),
+      .ctr_data_i(ctr_data),
+      .ctr_free_o(ctr_free),
       .claim_valid_i(claim_valid_i),
-      .claim_idx_i(claim_idx_i),
-      .claim_user_write_i(claim_user_write_i),
-      .claim_int_write_i(claim_int_write_i),
-      .claim_data_i(claim_data_i),
-      .claim_strb_i(claim_strb_i),
+      .claim_i(claim_i),
       .wr_beat_valid_i(wr_beat_valid_i),
       .wr_beat_ready_o(wr_beat_ready_o),
       .wr_beat_i(wr_beat_i),
@@ -634,24 +730,114 @@ module ang_tracker_ops
       .rob_next_idx_o(rob_next_idx_o)
   );
 
+  // carter-wegman checks and commits
+
+  slot_t ctr_start_slot, port_ctr_slot;
+  logic ctr_start;
+  logic [TrackerIdxWidth-1:0] ctr_start_idx;
+  logic [1:0] ctr_epoch_busy;
+
+  always_comb begin
+    port_ctr_slot = entry_slot[port_idx];
+    port_ctr_slot.kind = (port_idx >= TrackerIdxWidth'(FirstWrite)) ? EvMerge
+                       : (port_internal ? EvIntRead : EvRead);
+    port_ctr_slot.source = SrcCtr;
+  end
+
+  assign ctr_start = port_ctr || act_ctr_start;
+  assign ctr_start_idx = port_ctr ? port_idx : act_idx;
+  assign ctr_start_slot = port_ctr ? port_ctr_slot : act_slot;
+
+  if (EnableTree) begin : gen_ctr
+    ang_tracker_ctr u_ctr (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .keystream_write_i(keystream_write),
+        .keystream_write_idx_i(keystream_write_idx),
+        .keystream_write_data_i(lane_result_i.data),
+        .pad_write_i(pad_ctr_rsp),
+        .pad_write_idx_i(pad_idx),
+        .pad_write_data_i(pad_rsp_i.block),
+        .room_o(ctr_room),
+        .start_valid_i(ctr_start),
+        .start_idx_i(ctr_start_idx),
+        .start_source_i(port_ctr ? SrcPort : (act == ActCommitCtr ? SrcBuffer : SrcPark)),
+        .start_commit_i(!port_ctr && act == ActCommitCtr),
+        .start_plain_i(plain[ctr_start_idx]),
+        .start_expected_i(mac_expected[ctr_start_idx]),
+        .start_slot_i(ctr_start_slot),
+        .port_data_i(port_data_q),
+        .park_data_i(park_read_data),
+        .buffer_data_i(buffer_read_data),
+        .mac_valid_o(ctr_mac_valid_o),
+        .mac_ready_i(ctr_mac_ready_i),
+        .mac_req_o(ctr_mac_o),
+        .mac_rsp_valid_i(ctr_mac_rsp_valid_i),
+        .mac_rsp_i(mac_rsp_i),
+        .result_valid_o(result_valid),
+        .result_idx_o(result_idx),
+        .result_match_o(result_match),
+        .release_valid_o(ctr_release_valid),
+        .release_set_o(ctr_release_set),
+        .release_way_o(ctr_release_way),
+        .slot_free_i(ctr_free),
+        .slot_want_o(ctr_want),
+        .insert_valid_o(ctr_insert),
+        .insert_slot_o(ctr_slot),
+        .data_o(ctr_data),
+        .store_valid_o(store_valid_o),
+        .store_ready_i(store_ready_i),
+        .store_o(store_o),
+        .store_lock_o(store_lock_o),
+        .epoch_busy_o(ctr_epoch_busy)
+    );
+  end else begin : gen_no_ctr
+    // the minimal build has no counters, and its lines never start a check here
+    assign ctr_room = 1'b0;
+    assign ctr_mac_valid_o = 1'b0;
+    assign ctr_mac_o = '0;
+    assign result_valid = 1'b0;
+    assign result_idx = '0;
+    assign result_match = 1'b0;
+    assign ctr_release_valid = 1'b0;
+    assign ctr_release_set = '0;
+    assign ctr_release_way = '0;
+    assign ctr_want = 1'b0;
+    assign ctr_insert = 1'b0;
+    assign ctr_slot = '0;
+    assign ctr_data = '0;
+    assign store_valid_o = 1'b0;
+    assign store_o = '0;
+    assign store_lock_o = '0;
+    assign ctr_epoch_busy = '0;
+
+    logic unused_ctr;
+    assign unused_ctr = ^{ctr_free, port_data_q, buffer_read_data, ctr_mac_ready_i,
+                          ctr_mac_rsp_valid_i, mac_rsp_i, store_ready_i, ctr_start_slot,
+                          ctr_start_idx};
+  end
+
   // lock releases, tracker frees and failure log
 
   logic port_done, act_done, act_release;
 
   assign port_done = port_lane || port_plain;
   assign act_release = act inside {ActDeliverLane, ActDeliverPlain, ActFail};
-  assign act_done = act_release || (act inside {ActCommitLane, ActCommitPlain});
+  assign act_done = act_release || (act inside {ActCommitLane, ActCommitPlain, ActCommitCtr});
 
-  assign release_valid_o = {act_release, port_done};
+  assign release_valid_o = {ctr_release_valid, act_release, port_done};
   assign release_set_o = {
+    ctr_release_set,
     entry_slot[act_idx].lock[LockIdxWidth-1:LockWayWidth],
     entry_slot[port_idx].lock[LockIdxWidth-1:LockWayWidth]
   };
   assign release_way_o = {
-    entry_slot[act_idx].lock[LockWayWidth-1:0], entry_slot[port_idx].lock[LockWayWidth-1:0]
+    ctr_release_way,
+    entry_slot[act_idx].lock[LockWayWidth-1:0],
+    entry_slot[port_idx].lock[LockWayWidth-1:0]
   };
-  assign free_valid_o = {act_done, port_done};
-  assign free_idx_o = {act_idx, port_idx};
+  assign free_valid_o = {ctr_release_valid, act_done, port_done};
+  assign free_idx_o = {result_idx, act_idx, port_idx};
 
   // a walk's failure is logged on the user line that waits for it, as type
   // 13. a command logs only integrity and memory failures and contains nothing
@@ -662,7 +848,9 @@ module ang_tracker_ops
   assign act_fault = entry_slot[act_idx].fault;
   assign act_client = entry_slot[act_idx].client;
   assign act_logged = (act_client == ClientUser) || (act_client == ClientSweep)
-                      || (act_client == ClientCmd && command_logged(act_fault));
+                      || (act_client == ClientCmd && command_logged(
+      act_fault
+  ));
 
   assign err_valid_o = (act == ActFail) && (act_fault != ErrNone) && act_logged;
   assign err_o = '{
@@ -674,25 +862,29 @@ module ang_tracker_ops
           contain: contains(act_fault) && contain[act_idx] && (act_client != ClientCmd)
       };
 
-  // passes on a retry, at most two a cycle and rare, so one waits a cycle
-  logic retry_check_pass, retry_meta_pass, retry_wait_q;
+  // passes on a retry, up to three a cycle and rare, so they leave one a cycle
+  localparam int unsigned RetryCountWidth = 4;
+  logic retry_check_pass, retry_meta_pass, retry_ctr_pass;
+  logic [RetryCountWidth-1:0] retry_pending_q, retry_pending;
 
   assign retry_check_pass = pad_check_rsp && pad_check_match && check_retry[pad_idx];
-  assign retry_meta_pass  = meta_rd_rsp_valid_i && !meta_rd_rsp_i.err && ml_retry[meta_idx];
+  assign retry_meta_pass = meta_rd_rsp_valid_i && !meta_rd_rsp_i.err && ml_retry[meta_idx];
+  assign retry_ctr_pass = result_valid && result_match && check_retry[result_idx];
+  assign retry_pending = retry_pending_q + RetryCountWidth'(retry_check_pass)
+                         + RetryCountWidth'(retry_meta_pass) + RetryCountWidth'(retry_ctr_pass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_pass_o <= 1'b0;
-      retry_wait_q <= 1'b0;
+      retry_pending_q <= '0;
     end else begin
-      retry_pass_o <= retry_check_pass || retry_meta_pass || retry_wait_q;
-      retry_wait_q <= (retry_check_pass && retry_meta_pass)
-                      || (retry_wait_q && (retry_check_pass || retry_meta_pass));
+      retry_pass_o <= (retry_pending != '0);
+      retry_pending_q <= retry_pending - RetryCountWidth'(retry_pending != '0);
     end
   end
 
   always_comb begin
-    epoch_busy_o = '0;
+    epoch_busy_o = ctr_epoch_busy;
     for (int unsigned i = 0; i < Num; i++) begin
       if (internal_busy[i]) epoch_busy_o[entry_epoch[i]] = 1'b1;
     end
@@ -704,6 +896,11 @@ module ang_tracker_ops
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_ctr_req, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o)
+  `ANG_ASSERT(ops_ctr_rsp_to_tracker, ctr_rsp_valid_i |-> valid[TrackerIdxWidth'(ctr_rsp_i.tag)])
+  `ANG_ASSERT(ops_ctr_start_one, !(port_ctr && act_ctr_start))
+  `ANG_ASSERT(ops_retry_count_range, retry_pending_q < RetryCountWidth'(12))
+  `ANG_ASSERT(ops_tree_idle_minimal, EnableTree || (!ctr_req_valid_o && !ctr_start))
   `ANG_ASSERT_KNOWN(ops_rsp_valid_known, {data_rd_rsp_valid_i, pol_rsp_valid_i,
                                           meta_rd_rsp_valid_i, pad_rsp_valid_i})
 

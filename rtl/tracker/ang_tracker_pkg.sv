@@ -14,7 +14,8 @@ package ang_tracker_pkg;
   localparam int unsigned LockWayWidth = $clog2(LockWays);
   localparam int unsigned LockIdxWidth = LockSetWidth + LockWayWidth;
   localparam int unsigned LockTagWidth = LineIdxWidth - LockSetWidth;
-  localparam int unsigned NumLockRelease = 3;
+  localparam int unsigned NumLockRelease = 4;
+  localparam int unsigned NumFree = 3;
 
   localparam int unsigned BurstIdxWidth = $clog2(BOrderDepth);
 
@@ -44,6 +45,7 @@ package ang_tracker_pkg;
     logic [TrackerIdxWidth-1:0] idx;
     logic write;
     client_e client;
+    int_op_e int_op;
     logic [IntTagWidth-1:0] int_tag;
     logic table_line;
     logic zero_fill;
@@ -52,6 +54,32 @@ package ang_tracker_pkg;
     logic [RobIdxWidth-1:0] rob;
     logic [BurstIdxWidth-1:0] burst;
   } hold_t;
+
+  // tracker taken at acceptance, with the data of an internal write
+  typedef struct packed {
+    logic [TrackerIdxWidth-1:0] idx;
+    logic user_write;
+    logic int_write;
+    logic [DataWidth-1:0] data;
+    logic [StrbWidth-1:0] strb;
+  } claim_t;
+
+  // operation leaving its holding register with its line lock
+  typedef struct packed {
+    logic [TrackerIdxWidth-1:0] idx;
+    client_e client;
+    int_op_e int_op;
+    logic [IntTagWidth-1:0] int_tag;
+    logic table_line;
+    logic zero_fill;
+    logic [LineIdxWidth-1:0] line;
+    logic [RobIdxWidth-1:0] rob;
+    logic [BurstIdxWidth-1:0] burst;
+    logic epoch;
+    logic [LockSetWidth-1:0] lock_set;
+    logic [LockWayWidth-1:0] lock_way;
+    logic [LockWays-1:0] wait_ways;
+  } start_t;
 
   // next step of a tracker
   typedef enum logic [3:0] {
@@ -63,7 +91,10 @@ package ang_tracker_pkg;
     ActMergePlain = 4'd5,
     ActCommitLane = 4'd6,
     ActCommitPlain = 4'd7,
-    ActCheck = 4'd8
+    ActCheck = 4'd8,
+    ActKeystream = 4'd9,
+    ActCtrCheck = 4'd10,
+    ActCommitCtr = 4'd11
   } action_e;
 
   // what a timeline slot completes
@@ -82,7 +113,8 @@ package ang_tracker_pkg;
     SrcLane   = 3'd1,
     SrcPark   = 3'd2,
     SrcBuffer = 3'd3,
-    SrcPort   = 3'd4
+    SrcPort   = 3'd4,
+    SrcCtr    = 3'd5
   } source_e;
 
   typedef struct packed {
@@ -101,6 +133,8 @@ package ang_tracker_pkg;
     logic epoch;
     logic mac;
     logic table_line;
+    logic [MajorWidth-1:0] major;
+    logic [MinorWidth-1:0] minor;
     logic flags_valid;
     logic [7:0] flags;
     logic group_valid;
@@ -112,8 +146,15 @@ package ang_tracker_pkg;
   localparam logic [1:0] PadKindTweak = 2'd0;
   localparam logic [1:0] PadKindCheck = 2'd1;
   localparam logic [1:0] PadKindCommit = 2'd2;
-  localparam logic MacKindCheck = 1'b0;
-  localparam logic MacKindCommit = 1'b1;
+  localparam logic [1:0] PadKindCounter = 2'd3;
+  localparam logic [1:0] MacKindCheck = 2'd0;
+  localparam logic [1:0] MacKindCommit = 2'd1;
+  localparam logic [1:0] MacKindCounter = 2'd2;
+
+  // counter-mode queues between the tag check and the completion slot
+  localparam int unsigned CtrQueueDepth = 4;
+  localparam int unsigned CtrDoneDepth = 4;
+  localparam int unsigned StoreFifoDepth = 8;
 
   function automatic logic poison_of(input err_type_e fault);
     return fault inside {ErrDataMac, ErrTree, ErrDataRead, ErrMetaRead, ErrContained,
@@ -133,18 +174,42 @@ package ang_tracker_pkg;
 
   // a table line that fails its read is a table walk failure to the log
   function automatic err_type_e logged_type(input err_type_e fault, input logic table_line);
-    if (table_line && fault inside {ErrDataMac, ErrDataRead, ErrMetaRead}) return ErrTableWalk;
+    if (table_line && fault inside {ErrDataMac, ErrDataRead, ErrMetaRead, ErrUninitialized}) begin
+      return ErrTableWalk;
+    end
     return fault;
   endfunction
 
-  // address-bound block of domain, line index and zero counters
-  function automatic logic [BlockWidth-1:0] bound_block(input logic [LineIdxWidth-1:0] line,
-                                                        input logic table_line);
-    logic [BlockWidth-1:0] block;
-    block = '0;
-    block[7:0] = table_line ? DomainBoundTable : DomainBoundData;
-    block[55:8] = 48'(line);
-    return block;
+  // block of a domain byte, the line index and the counters, as aes input
+  function automatic logic [BlockWidth-1:0] counter_block(
+      input logic [7:0] domain, input logic [LineIdxWidth-1:0] line,
+      input logic [MajorWidth-1:0] major, input logic [MinorWidth-1:0] minor);
+    return {1'b0, minor, major, 48'(line), domain};
+  endfunction
+
+  // address-bound block, with zero counters in the minimal build
+  function automatic logic [BlockWidth-1:0] bound_block(
+      input logic [LineIdxWidth-1:0] line, input logic table_line,
+      input logic [MajorWidth-1:0] major, input logic [MinorWidth-1:0] minor);
+    return counter_block(table_line ? DomainBoundTable : DomainBoundData, line, major, minor);
+  endfunction
+
+  // four keystream blocks of a counter-mode line
+  function automatic logic [DataWidth-1:0] keystream_input(input logic [LineIdxWidth-1:0] line,
+                                                           input logic [MajorWidth-1:0] major,
+                                                           input logic [MinorWidth-1:0] minor);
+    logic [DataWidth-1:0] blocks;
+    for (int unsigned j = 0; j < BlocksPerLine; j++) begin
+      blocks[BlockWidth*j+:BlockWidth] = counter_block(DomainKeystream + 8'(j), line, major, minor);
+    end
+    return blocks;
+  endfunction
+
+  // carter-wegman pad input of a counter-mode line or a table line
+  function automatic logic [BlockWidth-1:0] pad_block(
+      input logic [LineIdxWidth-1:0] line, input logic table_line,
+      input logic [MajorWidth-1:0] major, input logic [MinorWidth-1:0] minor);
+    return counter_block(table_line ? DomainTablePad : DomainDataPad, line, major, minor);
   endfunction
 
   // mac line of a data line, from the bases and the range mask only

@@ -12,6 +12,7 @@ rtl/tracker/ang_tracker_lock.sv
 rtl/tracker/ang_tracker_border.sv
 rtl/tracker/ang_tracker_rob.sv
 rtl/tracker/ang_tracker_lanes.sv
+rtl/tracker/ang_tracker_ctr.sv
 rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_ops.sv
 rtl/tracker/ang_tracker_crypto.sv
