@@ -134,6 +134,9 @@ port                     direction   use
 ``meta_rd_*``            out/in      metadata line reads, ``mem_rd_req_t``/``mem_rd_rsp_t``
 ``meta_wr_*``            out/in      metadata line writes, ``mem_wr_req_t``/``mem_wr_rsp_t``
 ``err_event``            out         write-back failures (type 6), valid/ready
+``sweep_swept_o``        out         swept bits of both contexts, registered
+``ctr_source_o``         out         the counter source's next value (``CTRSRC``)
+``retry_pass_o``         out         one pulse for each metadata fetch or check that passed on its retry
 ``idle_o``               out         no operation, walk, write-back or sweep in flight
 =======================  ==========  ==================================================
 
@@ -147,7 +150,7 @@ The port names follow the house convention: ``ctr_req_valid_i``,
 ``mac_rsp_i``, ``meta_rd_req_valid_o``, ``meta_rd_req_ready_i``,
 ``meta_rd_req_o``, ``meta_rd_rsp_valid_i``, ``meta_rd_rsp_ready_o``,
 ``meta_rd_rsp_i``, the same four groups for ``meta_wr``, ``err_event_valid_o``,
-``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o`` and ``idle_o``, with ``clk_i``,
+``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o``, ``ctr_source_o``, ``retry_pass_o`` and ``idle_o``, with ``clk_i``,
 ``rst_ni`` and ``cfg_i``. The parameter ``McacheKiB`` (default 32) sets the
 cache size.
 
@@ -199,7 +202,8 @@ write-once write, and 12 when CtrIncrement, CtrSetWritten or CtrSweepCommit
 finds the page's major at 0. A failed operation changes no counter. CtrRead
 returns a major of 0 without a fault, because the unit does not know page
 modes, and the tracker turns it into type 12, or 13 for a table line. The
-tracker also turns a fault 12 on a table line into 13.
+tracker also logs a fault 12 on a table line as type 13, while ``TABLE_READ``
+and ``TABLE_WRITE`` on such a line still complete with ``UNINIT``.
 
 A data line's ``mac_store`` follows the rule of a counter block's MAC. It
 updates the MAC line when the line is cached, is held and merged when the
@@ -227,10 +231,126 @@ CtrRead, and the operation then finishes without a write.
 After a ``mac_store`` handshake every later ``ctr_req`` of that line returns
 the stored MAC. The tracker sends exactly one ``mac_store`` for every
 successful CtrIncrement, CtrSetWritten, CtrSweepCommit and zero-fill write,
-before it releases the line's lock.
+before it releases the line's lock. It holds the line's data write until its
+``mac_store`` handshake, so the tag is in the unit before the line's B can
+arrive. A counter-mode line's tag is computed before that write, and a
+write-once line's tag after its XTS encryption.
 
 Every metadata read has its response room reserved when it is issued, so
 ``meta_rd_rsp_ready_o`` and ``meta_wr_rsp_ready_o`` are held high.
+
+Requests are taken from the second cycle after reset, once the unit has
+registered ``cfg_i``. A CtrRead or CtrIncrement whose counter block (and, for
+a CtrRead, MAC line) is cached answers in cycle c+4 for a handshake in cycle
+c. The unit takes one operation a cycle on hits. An operation that writes a
+bank (CtrIncrement, CtrSetWritten, ``mac_store``) keeps that bank's port for
+a second cycle, so an operation that reads the same bank three cycles later
+waits one cycle.
+
+An operation that misses is parked and offered again when the walk, fill or
+context it waits for is done. Parked operations are answered in any order.
+
+=================================  ======
+resource                           number
+=================================  ======
+parked operations                  64
+verify walks in flight             4
+MSHRs (walk lines and MAC fills)   16
+write-back slots, tree lines       4
+write-back slots, MAC lines        2
+failed-write-back entries          4
+stores waiting for a MAC-line way  4
+=================================  ======
+
+ang_mcache
+----------
+
+The metadata cache holds counter blocks and tree nodes in one bank and MAC
+lines in the other, so the counter and MAC lookups of one operation are done
+in the same cycle. Each bank has ``McacheKiB`` sets of 8 ways of 64-byte
+lines (a size of 32 gives 32 KiB in all), and any power of two from 1 is a
+legal size. Tags and lines are single-port SRAM behind ``ang_ram_1rw``, one
+word of eight tags per set and one line per word. Valid, dirty and
+bookkeeping bits are flops, so reset empties the cache in one cycle.
+
+``ang_tree`` drives the cache through a five-stage pipeline. Stage 0 reads the
+tags of the set, stage 1 compares them and reads the line, stage 2 receives
+the line, stage 3 decides and updates the bits, and stage 4 writes the line
+and, for an install, the set's tag word. A line written in stage 4 is
+forwarded to the two operations behind it that read it before the write.
+
+======================  ==================================================
+group                   use
+======================  ==================================================
+``tree_tag_*``          stage-0 tag read and stage-4 tag-word write
+``tree_data_*``         stage-1 line read, stage-4 line write
+``tree_state_o``        valid, dirty, children and parent way of every line
+``tree_line_*``         stage-3 write of one line's bits
+``tree_child_inc/dec``  stage-3 change of one line's children count
+``tree_release_*``      children count decrement when a write-back is done
+``mac_*``               the same groups for the MAC-line bank, whose bits
+                        are valid, filling, and a valid and a dirty bit for
+                        each of the nine fields (eight line MACs and the
+                        block MAC)
+``fill_alloc_*``        one MSHR for a MAC-line fill
+``walk_alloc_*``        the MSHRs of a whole walk, taken in one cycle
+``mshr_find_*``         lookup of a line among the MSHRs (three ports)
+``mshr_issue_*``        the next MSHR read for memory
+``mshr_fill_*``         fetched line, written into the MSHR line store
+``mshr_read_*``         read of a fetched line, result one cycle later
+``fwb_*``               failed-write-back buffer: push, two lookups, free
+======================  ==================================================
+
+Tree lines
+~~~~~~~~~~
+
+Every cached node or counter block has its parent cached, and a line's
+children count covers its children that are cached, being written back, or
+reserved by the walk that installs them. A line is evicted only when its
+count is zero. A clean line leaves at once. A dirty line moves to a
+write-back slot, which computes its MAC under its parent's counter and
+keeps the parent's count until memory has answered OKAY, so a parent is
+never written back before its children. An install that finds no way makes
+one leaf of the cache leave.
+
+A line whose write-back fails twice moves to the failed-write-back buffer. A
+fetch of that line is answered from the buffer, and the line is installed
+dirty again, with a fresh counter in its parent, because its content has
+already been on the bus under the old one. When the buffer is full the line
+is dropped.
+
+MAC lines
+~~~~~~~~~
+
+A store to a MAC line that is not cached allocates the line without a fetch,
+with only the stored field valid and dirty. A read of another field fills
+the line, and the fill replaces only fields that are not dirty, as does the
+refetch of a CtrRead with ``retry``. A write-back writes the dirty fields
+with a byte mask, so a stored MAC reaches memory when its line is written
+back, not at the store. A counter block's MAC goes the same way. A line
+with a fill outstanding is never evicted, a fill is never started while a
+write of its line is in flight, and two writes of one MAC line are never in
+flight together. A MAC line whose write-back fails twice goes back into the
+cache with its fields dirty, under any field that a store has written since.
+
+MSHRs
+~~~~~
+
+The 16 MSHRs hold the lines of verify walks and MAC-line fills, with their
+fetched data in a register file. Operations that miss on one counter block
+join that block's walk, and reads that miss on one MAC line join its fill. A
+walk is admitted only when MSHRs for all its lines are free and none of them
+has an MSHR or a write-back in flight. A read that gets an error response is
+issued once more.
+
+A walk fetches all its missing lines at once when the parent counter of its
+topmost line is not zero, and fetches nothing when it is zero. A lower line
+whose counter in its fetched parent turns out zero is taken as all zero, and
+its fetched data and any error response for it are ignored. Memory can
+therefore see reads of metadata lines that were never written. The lines are
+checked top down in the tag unit and installed one walk at a time, top down,
+only after all of them have passed. A walk whose check fails starts over once
+from its first lookup, and fails with fault 2 the second time.
 
 ang_crypto_share
 ----------------

@@ -44,5 +44,21 @@ rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_ops.sv
 rtl/tracker/ang_tracker_crypto.sv
 rtl/tracker/ang_tracker.sv
+rtl/tree/ang_tree_pkg.sv
+rtl/mcache/ang_mcache_bank.sv
+rtl/mcache/ang_mcache_tree_state.sv
+rtl/mcache/ang_mcache_mac_state.sv
+rtl/mcache/ang_mcache_mshr.sv
+rtl/mcache/ang_mcache_fwb.sv
+rtl/mcache/ang_mcache.sv
+rtl/tree/ang_tree_layout.sv
+rtl/tree/ang_tree_exec.sv
+rtl/tree/ang_tree_pipe.sv
+rtl/tree/ang_tree_park.sv
+rtl/tree/ang_tree_walk_fill.sv
+rtl/tree/ang_tree_walk.sv
+rtl/tree/ang_tree_wb.sv
+rtl/tree/ang_tree_crypto.sv
+rtl/tree/ang_tree.sv
 rtl/top/ang_crypto_share.sv
 rtl/top/ang_top.sv

@@ -67,6 +67,7 @@ module ang_regs
   input  logic           [   CountWidth-1:0] log_overflow_i,
   input  logic           [   CountWidth-1:0] failfast_count_i,
   input  logic           [   CountWidth-1:0] retry_count_i,
+  input  logic           [   MajorWidth-1:0] ctr_source_i,
 
   output logic irq_o
 );
@@ -369,7 +370,9 @@ module ang_regs
       all: cmd_all_q
     };
 
-  ang_regs_cmd u_cmd (
+  ang_regs_cmd #(
+    .EnableTree(EnableTree)
+  ) u_cmd (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .push_i(write && sel_cmd_push),
@@ -483,8 +486,8 @@ module ang_regs
       RegTbaseLo: prdata_o = {tbase_q[31:PageOffsetWidth], {PageOffsetWidth{1'b0}}};
       RegTbaseHi: prdata_o = 32'(tbase_q[47:32]);
       RegMdcap: prdata_o = 32'(mdcap_q);
-      RegCtrsrcLo: prdata_o = 32'h1;
-      RegCtrsrcHi: prdata_o = '0;
+      RegCtrsrcLo: prdata_o = ctr_source_i[ApbDataWidth-1:0];
+      RegCtrsrcHi: prdata_o = ctr_source_i[MajorWidth-1:ApbDataWidth];
       RegKeyK1, RegKeyK1 + 10'd1, RegKeyK1 + 10'd2, RegKeyK1 + 10'd3,
       RegKeyK1 + 10'd4, RegKeyK1 + 10'd5, RegKeyK1 + 10'd6, RegKeyK1 + 10'd7:
       prdata_o = '0;

@@ -288,6 +288,7 @@ module ang_top
   mem_wr_req_t trk_meta_wr_req;
   logic trk_err_valid, trk_err_ready;
   err_event_t trk_err;
+  logic [MajorWidth-1:0] ctr_source;
 
   ang_front u_front (
     .clk_i(clk_i),
@@ -657,6 +658,7 @@ module ang_top
     .log_overflow_i(log_overflow),
     .failfast_count_i(failfast_count),
     .retry_count_i(retry_count),
+    .ctr_source_i(ctr_source),
     .irq_o(irq_o)
   );
 
@@ -671,6 +673,7 @@ module ang_top
     logic sweep_start_valid, sweep_start_ready, sweep_done_valid;
     sweep_start_t sweep_start;
     logic [SweepCtxWidth-1:0] sweep_done_ctx;
+    sweep_swept_t sweep_swept;
     logic tree_err_valid, tree_err_ready, tree_idle;
     err_event_t tree_err;
     logic [1:0] err_grant;
@@ -749,6 +752,8 @@ module ang_top
       .err_event_valid_o(tree_err_valid),
       .err_event_ready_i(tree_err_ready),
       .err_event_o(tree_err),
+      .sweep_swept_o(sweep_swept),
+      .ctr_source_o(ctr_source),
       .idle_o(tree_idle)
     );
 
@@ -784,7 +789,7 @@ module ang_top
     assign tree_err_ready = err_grant[1] && err_event_ready;
 
     logic unused_tree;
-    assign unused_tree = ^{sweep_start_valid, sweep_start, sweep_req_ready, sweep_rsp_valid,
+    assign unused_tree = ^{sweep_start_valid, sweep_start, sweep_swept, sweep_req_ready, sweep_rsp_valid,
                            sweep_rsp, tree_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
                            trk_meta_rd_rsp_ready, trk_meta_wr_req_valid, trk_meta_wr_req,
                            trk_meta_wr_rsp_ready};
@@ -816,6 +821,7 @@ module ang_top
     assign trk_err_ready = err_event_ready;
 
     // counter operations and sweeps exist only with the tree
+    assign ctr_source = MajorWidth'(1);
     assign ctr_req_ready = 1'b0;
     assign ctr_rsp_valid = 1'b0;
     assign ctr_rsp = '0;

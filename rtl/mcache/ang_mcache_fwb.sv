@@ -1,0 +1,90 @@
+`include "ang_assert.svh"
+
+module ang_mcache_fwb
+  import ang_pkg::*;
+  import ang_tree_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // lines whose write-back failed twice; a line that finds the buffer full is dropped
+  input  logic                     push_i,
+  input  meta_id_t                 push_line_i,
+  input  logic     [DataWidth-1:0] push_data_i,
+  output logic                     dropped_o,
+
+  // lookups by line
+  input  meta_id_t [            1:0]                  find_line_i,
+  output logic     [            1:0]                  find_hit_o,
+  output logic     [            1:0][FwbIdxWidth-1:0] find_idx_o,
+  input  logic     [FwbIdxWidth-1:0]                  read_idx_i,
+  output logic     [  DataWidth-1:0]                  read_data_o,
+
+  input logic                   free_i,
+  input logic [FwbIdxWidth-1:0] free_idx_i,
+
+  output logic busy_o
+);
+
+  logic [NumFwb-1:0] valid_q;
+  meta_id_t [NumFwb-1:0] line_q;
+  logic [NumFwb-1:0][DataWidth-1:0] data_q;
+
+  logic room;
+  logic [FwbIdxWidth-1:0] room_idx;
+  always_comb begin
+    room_idx = '0;
+    for (int e = NumFwb - 1; e >= 0; e--) begin
+      if (!valid_q[e]) room_idx = FwbIdxWidth'(e);
+    end
+  end
+  assign room = (valid_q != '1);
+  assign dropped_o = push_i && !room;
+
+  for (genvar p = 0; p < 2; p++) begin : gen_find
+    always_comb begin
+      find_hit_o[p] = 1'b0;
+      find_idx_o[p] = '0;
+      for (int unsigned e = 0; e < NumFwb; e++) begin
+        if (valid_q[e] && (line_q[e] == find_line_i[p])) begin
+          find_hit_o[p] = 1'b1;
+          find_idx_o[p] = FwbIdxWidth'(e);
+        end
+      end
+    end
+  end
+  assign read_data_o = data_q[read_idx_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      line_q  <= '0;
+    end else begin
+      if (free_i) valid_q[free_idx_i] <= 1'b0;
+      if (push_i && room) begin
+        valid_q[room_idx] <= 1'b1;
+        line_q[room_idx]  <= push_line_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i && room) data_q[room_idx] <= push_data_i;
+  end
+
+  assign busy_o = (valid_q != '0);
+
+  // a pushed line is never held already
+  logic push_held;
+  always_comb begin
+    push_held = 1'b0;
+    for (int unsigned e = 0; e < NumFwb; e++) begin
+      if (valid_q[e] && (line_q[e] == push_line_i)) push_held = 1'b1;
+    end
+  end
+
+  `ANG_ASSERT(fwb_free_valid, free_i |-> valid_q[free_idx_i])
+  `ANG_ASSERT(fwb_no_duplicate, push_i |-> !push_held)
+  `ANG_ASSERT(fwb_tree_lines_only, push_i |-> !push_line_i.is_mac)
+
+endmodule

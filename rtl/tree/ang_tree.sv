@@ -1,0 +1,794 @@
+`include "ang_assert.svh"
+
+module ang_tree
+  import ang_pkg::*;
+  import ang_tree_pkg::*;
+#(
+  parameter int unsigned McacheKiB = 32,
+  localparam int unsigned Sets = McacheKiB,
+  localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input cfg_t cfg_i,
+
+  input  logic     ctr_req_valid_i,
+  output logic     ctr_req_ready_o,
+  input  ctr_req_t ctr_req_i,
+  output logic     ctr_rsp_valid_o,
+  output ctr_rsp_t ctr_rsp_o,
+
+  input  logic       mac_store_valid_i,
+  output logic       mac_store_ready_o,
+  input  mac_store_t mac_store_i,
+
+  output logic                             sweep_start_valid_o,
+  input  logic                             sweep_start_ready_i,
+  output sweep_start_t                     sweep_start_o,
+  input  logic                             sweep_done_valid_i,
+  input  logic         [SweepCtxWidth-1:0] sweep_done_ctx_i,
+  output sweep_swept_t                     sweep_swept_o,
+
+  output logic     pad_req_valid_o,
+  input  logic     pad_req_ready_i,
+  output pad_req_t pad_req_o,
+  input  logic     pad_rsp_valid_i,
+  input  pad_rsp_t pad_rsp_i,
+  output logic     mac_req_valid_o,
+  input  logic     mac_req_ready_i,
+  output mac_req_t mac_req_o,
+  input  logic     mac_rsp_valid_i,
+  input  mac_rsp_t mac_rsp_i,
+
+  output logic        meta_rd_req_valid_o,
+  input  logic        meta_rd_req_ready_i,
+  output mem_rd_req_t meta_rd_req_o,
+  input  logic        meta_rd_rsp_valid_i,
+  output logic        meta_rd_rsp_ready_o,
+  input  mem_rd_rsp_t meta_rd_rsp_i,
+  output logic        meta_wr_req_valid_o,
+  input  logic        meta_wr_req_ready_i,
+  output mem_wr_req_t meta_wr_req_o,
+  input  logic        meta_wr_rsp_valid_i,
+  output logic        meta_wr_rsp_ready_o,
+  input  mem_wr_rsp_t meta_wr_rsp_i,
+
+  output logic       err_event_valid_o,
+  input  logic       err_event_ready_i,
+  output err_event_t err_event_o,
+
+  output logic [MajorWidth-1:0] ctr_source_o,
+  output logic retry_pass_o,
+
+  output logic idle_o
+);
+
+  // layout
+  level_bases_t bases;
+  logic [LevelWidth-1:0] top_level;
+  logic [PageRelWidth-1:0] page_mask;
+
+  ang_tree_layout u_layout (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i(cfg_i),
+    .bases_o(bases),
+    .top_level_o(top_level),
+    .page_mask_o(page_mask)
+  );
+
+  // operations are taken from the second cycle after reset, once the layout
+  // registers hold the configuration
+  logic started_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  // cache wiring
+  logic fetch_retry_pass, verify_retry_pass;
+  logic tree_tag_read, tree_tag_write, tree_data_read, tree_data_write;
+  logic [SetWidth-1:0]
+      tree_tag_read_set, tree_tag_write_set, tree_data_read_set, tree_data_write_set;
+  logic [Ways-1:0][MetaIdWidth-1:0] tree_tags, tree_tag_write_row;
+  logic [WayWidth-1:0] tree_data_read_way, tree_data_write_way;
+  logic [DataWidth-1:0] tree_data, tree_data_write_data;
+  tree_state_t [Sets-1:0][Ways-1:0] tree_state;
+  logic [Sets-1:0][WayWidth-1:0] tree_victim_ptr;
+  logic tree_line_write, tree_line_children, tree_line_install;
+  logic [SetWidth-1:0] tree_line_set;
+  logic [WayWidth-1:0] tree_line_way;
+  tree_state_t tree_line_state;
+  logic tree_child_inc, tree_child_dec, tree_release;
+  logic [SetWidth-1:0] tree_child_inc_set, tree_child_dec_set, tree_release_set;
+  logic [WayWidth-1:0] tree_child_inc_way, tree_child_dec_way, tree_release_way;
+
+  logic mac_tag_read, mac_tag_write, mac_data_read, mac_data_write;
+  logic [SetWidth-1:0] mac_tag_read_set, mac_tag_write_set, mac_data_read_set, mac_data_write_set;
+  logic [Ways-1:0][MetaIdWidth-1:0] mac_tags, mac_tag_write_row;
+  logic [WayWidth-1:0] mac_data_read_way, mac_data_write_way;
+  logic [DataWidth-1:0] mac_data, mac_data_write_data;
+  mac_state_t [Sets-1:0][Ways-1:0] mac_state;
+  logic [Sets-1:0][WayWidth-1:0] mac_victim_ptr;
+  logic mac_line_write, mac_line_install;
+  logic [SetWidth-1:0] mac_line_set;
+  logic [WayWidth-1:0] mac_line_way;
+  mac_state_t mac_line_state;
+
+  logic fill_alloc, fill_alloc_ready;
+  meta_id_t fill_alloc_line;
+  logic [MshrIdxWidth-1:0] fill_alloc_idx;
+  logic walk_alloc, walk_alloc_ready;
+  logic [WalkIdxWidth-1:0] walk_alloc_walk;
+  logic [WalkLines-1:0] walk_alloc_need, walk_alloc_zero;
+  meta_id_t [WalkLines-1:0] walk_alloc_line;
+  logic [WalkLines-1:0][MshrIdxWidth-1:0] walk_alloc_idx;
+  logic [MshrIdxWidth:0] mshr_free_count;
+  meta_id_t [NumFindPorts-1:0] mshr_find_line;
+  logic [NumFindPorts-1:0] mshr_find_hit;
+  logic [NumFindPorts-1:0][MshrIdxWidth-1:0] mshr_find_idx;
+  logic mshr_issue_valid, mshr_issue_ready;
+  meta_id_t mshr_issue_line;
+  logic [MshrIdxWidth-1:0] mshr_issue_idx;
+  logic [NumMshrs-1:0] mshr_valid, mshr_done, mshr_failed, mshr_walk_owned;
+  logic [NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk;
+  meta_id_t [NumMshrs-1:0] mshr_line;
+  logic mshr_refetch, mshr_free_walk, mshr_free_one;
+  logic [WalkIdxWidth-1:0] mshr_refetch_walk, mshr_free_walk_idx;
+  logic [MshrIdxWidth-1:0] mshr_free_one_idx;
+  logic pipe_mshr_read, walk_mshr_read, pipe_mshr_busy;
+  logic [MshrIdxWidth-1:0] pipe_mshr_read_idx, walk_mshr_read_idx;
+  logic [DataWidth-1:0] mshr_read_data;
+  logic fill_valid, fill_err;
+  logic [MshrIdxWidth-1:0] fill_idx;
+  logic [DataWidth-1:0] fill_data;
+
+  // failed-write-back buffer
+  logic fwb_push, fwb_dropped, fwb_free, fwb_busy;
+  meta_id_t fwb_push_line;
+  logic [DataWidth-1:0] fwb_push_data, fwb_read_data;
+  meta_id_t [1:0] fwb_find_line;
+  logic [1:0] fwb_find_hit;
+  logic [1:0][FwbIdxWidth-1:0] fwb_find_idx;
+  logic [FwbIdxWidth-1:0] fwb_free_idx;
+
+  // a fetch of a line held in the buffer is answered from it, in a cycle
+  // without a memory answer
+  logic fwb_fill_q;
+  logic [MshrIdxWidth-1:0] fwb_fill_idx_q;
+  logic [DataWidth-1:0] fwb_fill_data_q;
+  logic fwb_fill_take;
+
+  assign fwb_fill_take = fwb_fill_q && !meta_rd_rsp_valid_i;
+  assign fill_valid = meta_rd_rsp_valid_i || fwb_fill_take;
+  assign fill_idx = meta_rd_rsp_valid_i ? MshrIdxWidth'(meta_rd_rsp_i.tag) : fwb_fill_idx_q;
+  assign fill_data = meta_rd_rsp_valid_i ? meta_rd_rsp_i.data : fwb_fill_data_q;
+  assign fill_err = meta_rd_rsp_valid_i && meta_rd_rsp_i.err;
+
+  ang_mcache #(
+    .McacheKiB(McacheKiB)
+  ) u_mcache (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .tree_tag_read_i(tree_tag_read),
+    .tree_tag_read_set_i(tree_tag_read_set),
+    .tree_tags_o(tree_tags),
+    .tree_tag_write_i(tree_tag_write),
+    .tree_tag_write_set_i(tree_tag_write_set),
+    .tree_tag_write_row_i(tree_tag_write_row),
+    .tree_data_read_i(tree_data_read),
+    .tree_data_read_set_i(tree_data_read_set),
+    .tree_data_read_way_i(tree_data_read_way),
+    .tree_data_o(tree_data),
+    .tree_data_write_i(tree_data_write),
+    .tree_data_write_set_i(tree_data_write_set),
+    .tree_data_write_way_i(tree_data_write_way),
+    .tree_data_write_data_i(tree_data_write_data),
+    .tree_state_o(tree_state),
+    .tree_victim_ptr_o(tree_victim_ptr),
+    .tree_line_write_i(tree_line_write),
+    .tree_line_set_i(tree_line_set),
+    .tree_line_way_i(tree_line_way),
+    .tree_line_state_i(tree_line_state),
+    .tree_line_children_i(tree_line_children),
+    .tree_line_install_i(tree_line_install),
+    .tree_child_inc_i(tree_child_inc),
+    .tree_child_inc_set_i(tree_child_inc_set),
+    .tree_child_inc_way_i(tree_child_inc_way),
+    .tree_child_dec_i(tree_child_dec),
+    .tree_child_dec_set_i(tree_child_dec_set),
+    .tree_child_dec_way_i(tree_child_dec_way),
+    .tree_release_i(tree_release),
+    .tree_release_set_i(tree_release_set),
+    .tree_release_way_i(tree_release_way),
+    .mac_tag_read_i(mac_tag_read),
+    .mac_tag_read_set_i(mac_tag_read_set),
+    .mac_tags_o(mac_tags),
+    .mac_tag_write_i(mac_tag_write),
+    .mac_tag_write_set_i(mac_tag_write_set),
+    .mac_tag_write_row_i(mac_tag_write_row),
+    .mac_data_read_i(mac_data_read),
+    .mac_data_read_set_i(mac_data_read_set),
+    .mac_data_read_way_i(mac_data_read_way),
+    .mac_data_o(mac_data),
+    .mac_data_write_i(mac_data_write),
+    .mac_data_write_set_i(mac_data_write_set),
+    .mac_data_write_way_i(mac_data_write_way),
+    .mac_data_write_data_i(mac_data_write_data),
+    .mac_state_o(mac_state),
+    .mac_victim_ptr_o(mac_victim_ptr),
+    .mac_line_write_i(mac_line_write),
+    .mac_line_set_i(mac_line_set),
+    .mac_line_way_i(mac_line_way),
+    .mac_line_state_i(mac_line_state),
+    .mac_line_install_i(mac_line_install),
+    .fill_alloc_i(fill_alloc),
+    .fill_alloc_line_i(fill_alloc_line),
+    .fill_alloc_ready_o(fill_alloc_ready),
+    .fill_alloc_idx_o(fill_alloc_idx),
+    .walk_alloc_i(walk_alloc),
+    .walk_alloc_walk_i(walk_alloc_walk),
+    .walk_alloc_need_i(walk_alloc_need),
+    .walk_alloc_zero_i(walk_alloc_zero),
+    .walk_alloc_line_i(walk_alloc_line),
+    .walk_alloc_ready_o(walk_alloc_ready),
+    .walk_alloc_idx_o(walk_alloc_idx),
+    .mshr_free_count_o(mshr_free_count),
+    .mshr_find_line_i(mshr_find_line),
+    .mshr_find_hit_o(mshr_find_hit),
+    .mshr_find_idx_o(mshr_find_idx),
+    .mshr_issue_valid_o(mshr_issue_valid),
+    .mshr_issue_ready_i(mshr_issue_ready),
+    .mshr_issue_line_o(mshr_issue_line),
+    .mshr_issue_idx_o(mshr_issue_idx),
+    .mshr_fill_valid_i(fill_valid),
+    .mshr_fill_idx_i(fill_idx),
+    .mshr_fill_data_i(fill_data),
+    .mshr_fill_err_i(fill_err),
+    .mshr_valid_o(mshr_valid),
+    .mshr_done_o(mshr_done),
+    .mshr_failed_o(mshr_failed),
+    .mshr_walk_owned_o(mshr_walk_owned),
+    .mshr_walk_o(mshr_walk),
+    .mshr_line_o(mshr_line),
+    .mshr_refetch_i(mshr_refetch),
+    .mshr_refetch_walk_i(mshr_refetch_walk),
+    .mshr_free_walk_i(mshr_free_walk),
+    .mshr_free_walk_idx_i(mshr_free_walk_idx),
+    .mshr_free_one_i(mshr_free_one),
+    .mshr_free_one_idx_i(mshr_free_one_idx),
+    .mshr_read_i(pipe_mshr_read || walk_mshr_read),
+    .mshr_read_idx_i(pipe_mshr_read ? pipe_mshr_read_idx : walk_mshr_read_idx),
+    .mshr_read_data_o(mshr_read_data),
+    .fwb_push_i(fwb_push),
+    .fwb_push_line_i(fwb_push_line),
+    .fwb_push_data_i(fwb_push_data),
+    .fwb_dropped_o(fwb_dropped),
+    .fwb_find_line_i(fwb_find_line),
+    .fwb_find_hit_o(fwb_find_hit),
+    .fwb_find_idx_o(fwb_find_idx),
+    .fwb_read_idx_i(fwb_find_idx[0]),
+    .fwb_read_data_o(fwb_read_data),
+    .fwb_free_i(fwb_free),
+    .fwb_free_idx_i(fwb_free_idx),
+    .fwb_busy_o(fwb_busy),
+    .mshr_retry_pass_o(fetch_retry_pass)
+  );
+
+  // metadata reads leave from a register, each with its fill room already held
+  logic rd_valid_q;
+  mem_rd_req_t rd_q;
+  assign mshr_issue_ready = (!rd_valid_q || meta_rd_req_ready_i) && !fwb_fill_q;
+  assign fwb_find_line[0] = mshr_issue_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_q <= '0;
+      fwb_fill_q <= 1'b0;
+      fwb_fill_idx_q <= '0;
+    end else begin
+      if (fwb_fill_take) fwb_fill_q <= 1'b0;
+      if (mshr_issue_ready) begin
+        rd_valid_q <= mshr_issue_valid && !fwb_find_hit[0];
+        rd_q.tag   <= EngineTagWidth'(mshr_issue_idx);
+        rd_q.line  <= meta_line(mshr_issue_line, bases);
+        if (mshr_issue_valid && fwb_find_hit[0]) begin
+          fwb_fill_q <= 1'b1;
+          fwb_fill_idx_q <= mshr_issue_idx;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mshr_issue_ready && mshr_issue_valid && fwb_find_hit[0]) fwb_fill_data_q <= fwb_read_data;
+  end
+
+  assign meta_rd_req_valid_o = rd_valid_q;
+  assign meta_rd_req_o = rd_q;
+  // every response has its room when its request leaves
+  assign meta_rd_rsp_ready_o = rst_ni;
+  assign meta_wr_rsp_ready_o = rst_ni;
+
+  // counters and sweep contexts
+  logic [MajorWidth-1:0] source_q;
+  logic [NumRoot-1:0][NodeCounterWidth-1:0] root_q;
+  sweep_ctx_t [NumSweepCtx-1:0] ctx_q;
+  logic source_take, root_write, ctx_alloc, ctx_mark;
+  logic [SlotWidth-1:0] root_idx;
+  logic [SweepCtxWidth-1:0] ctx_idx;
+  sweep_ctx_t ctx_new;
+  logic [LinesPerPageWidth-1:0] ctx_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= MajorWidth'(1);
+      root_q <= '0;
+      ctx_q <= '0;
+    end else begin
+      if (source_take) source_q <= source_q + 1'b1;
+      if (root_write) root_q[root_idx] <= source_q[NodeCounterWidth-1:0];
+      if (sweep_done_valid_i) ctx_q[sweep_done_ctx_i].valid <= 1'b0;
+      if (ctx_alloc) ctx_q[ctx_idx] <= ctx_new;
+      if (ctx_mark) ctx_q[ctx_idx].swept[ctx_line] <= 1'b1;
+    end
+  end
+
+  // swept bits leave from a register of their own
+  sweep_swept_t swept_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumSweepCtx; c++) swept_q[c] <= ctx_q[c].swept;
+    end
+  end
+  assign sweep_swept_o = swept_q;
+
+  assign ctr_source_o  = source_q;
+
+  // fetches and checks that passed on their retry, one pulse each
+  logic [1:0] retry_pending_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pending_q <= '0;
+    end else begin
+      retry_pending_q <= retry_pending_q + 2'(fetch_retry_pass) + 2'(verify_retry_pass)
+          - 2'(retry_pending_q != '0);
+    end
+  end
+  assign retry_pass_o = (retry_pending_q != '0);
+
+  logic sweep_push, sweep_room;
+  logic [SweepCtxWidth:0] sweep_count;
+  sweep_start_t sweep_entry;
+  assign sweep_push = ctx_alloc;
+  assign sweep_entry.ctx = ctx_idx;
+  assign sweep_entry.page = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
+      | PageIdxWidth'(ctx_new.page);
+
+  ang_fifo #(
+    .Width($bits(sweep_start_t)),
+    .Depth(NumSweepCtx)
+  ) u_sweep_start (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .clear_i(1'b0),
+    .push_valid_i(sweep_push),
+    .push_ready_o(sweep_room),
+    .push_data_i(sweep_entry),
+    .pop_valid_o(sweep_start_valid_o),
+    .pop_ready_i(sweep_start_ready_i),
+    .pop_data_o(sweep_start_o),
+    .count_o(sweep_count)
+  );
+
+  // the pipeline and its clients
+  logic park_free, park_take, park_busy;
+  logic [ParkIdxWidth-1:0] park_free_idx;
+  park_update_t park_update;
+  logic replay_valid, replay_ready;
+  pipe_op_t replay_op;
+  logic walk_op_valid, walk_op_ready, wb_op_valid, wb_op_ready, evict_valid, evict_ready;
+  pipe_op_t walk_op, wb_op, evict_op;
+  pipe_result_t result;
+  logic parent_result;
+  wb_alloc_t wb_alloc;
+  logic [DataWidth-1:0] wb_data;
+  logic walk_start, pressure, pipe_busy;
+  walk_kind_e walk_kind;
+  logic [PageRelWidth-1:0] walk_page;
+  logic [NumWalkSlots-1:0] walk_active, walk_done, walk_init_first, walk_init_drop;
+  logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_pages;
+  err_type_e [NumWalkSlots-1:0] walk_fault;
+  logic walk_free, walk_busy;
+  logic [WalkIdxWidth-1:0] walk_free_idx;
+  logic [NumWb-1:0] wb_active;
+  meta_id_t [NumWb-1:0] wb_line;
+  logic tree_wb_free, mac_wb_free, wb_busy;
+  logic fill_done;
+  logic [MshrIdxWidth-1:0] fill_done_idx;
+  err_type_e fill_fault;
+  logic [1:0] job_valid, job_ready, job_result_valid;
+  logic [1:0][DataWidth-1:0] job_data;
+  logic [1:0][BlockWidth-1:0] job_block;
+  logic [1:0][OwnerWidth-1:0] job_owner;
+  logic [1:0][LevelWidth-1:0] job_level;
+  logic [OwnerWidth-1:0] job_result_owner;
+  logic [LevelWidth-1:0] job_result_level;
+  logic [MacWidth-1:0] job_result_tag;
+  logic crypto_busy, any_event, block_changed, walk_stale;
+  logic [WalkIdxWidth-1:0] walk_stale_idx;
+  logic [OwnerWidth-1:0] restore_owner;
+  logic [DataWidth-1:0] restore_data;
+  pipe_op_t pipe_take_op;
+
+  ang_tree_park u_park (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .free_o(park_free),
+    .free_idx_o(park_free_idx),
+    .take_i(park_take),
+    .take_op_i(pipe_take_op),
+    .update_i(park_update),
+    .walk_active_i(walk_active),
+    .walk_done_i(walk_done),
+    .walk_fault_i(walk_fault),
+    .mshr_valid_i(mshr_valid),
+    .fill_done_i(fill_done),
+    .fill_done_idx_i(fill_done_idx),
+    .fill_fault_i(fill_fault),
+    .ctx_free_i(sweep_done_valid_i || block_changed),
+    .any_i(any_event),
+    .replay_valid_o(replay_valid),
+    .replay_ready_i(replay_ready),
+    .replay_o(replay_op),
+    .busy_o(park_busy)
+  );
+
+  ang_tree_pipe #(
+    .Sets(Sets)
+  ) u_pipe (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .top_level_i(top_level),
+    .page_mask_i(page_mask),
+    .ctr_req_valid_i(ctr_req_valid_i && started_q),
+    .ctr_req_ready_o(ctr_req_ready_o),
+    .ctr_req_i(ctr_req_i),
+    .park_free_i(park_free),
+    .park_free_idx_i(park_free_idx),
+    .park_take_o(park_take),
+    .park_take_op_o(pipe_take_op),
+    .mac_store_valid_i(mac_store_valid_i && started_q),
+    .mac_store_ready_o(mac_store_ready_o),
+    .mac_store_i(mac_store_i),
+    .replay_valid_i(replay_valid),
+    .replay_ready_o(replay_ready),
+    .replay_i(replay_op),
+    .walk_op_valid_i(walk_op_valid),
+    .walk_op_ready_o(walk_op_ready),
+    .walk_op_i(walk_op),
+    .wb_op_valid_i(wb_op_valid),
+    .wb_op_ready_o(wb_op_ready),
+    .wb_op_i(wb_op),
+    .evict_valid_i(evict_valid),
+    .evict_ready_o(evict_ready),
+    .evict_i(evict_op),
+    .ctr_rsp_valid_o(ctr_rsp_valid_o),
+    .ctr_rsp_o(ctr_rsp_o),
+    .park_o(park_update),
+    .result_o(result),
+    .parent_result_o(parent_result),
+    .wb_alloc_o(wb_alloc),
+    .wb_data_o(wb_data),
+    .walk_alloc_o(walk_start),
+    .walk_kind_o(walk_kind),
+    .walk_page_o(walk_page),
+    .pressure_o(pressure),
+    .block_changed_o(block_changed),
+    .stale_o(walk_stale),
+    .restore_owner_o(restore_owner),
+    .restore_data_i(restore_data),
+    .fwb_find_line_o(fwb_find_line[1]),
+    .fwb_find_hit_i(fwb_find_hit[1]),
+    .fwb_find_idx_i(fwb_find_idx[1]),
+    .fwb_free_o(fwb_free),
+    .fwb_free_idx_o(fwb_free_idx),
+    .stale_walk_o(walk_stale_idx),
+    .mshr_read_busy_o(pipe_mshr_busy),
+    .busy_o(pipe_busy),
+    .walk_active_i(walk_active),
+    .walk_init_first_i(walk_init_first),
+    .walk_init_drop_i(walk_init_drop),
+    .walk_page_i(walk_pages),
+    .walk_free_i(walk_free),
+    .walk_free_idx_i(walk_free_idx),
+    .wb_active_i(wb_active),
+    .wb_line_i(wb_line),
+    .tree_wb_free_i(tree_wb_free),
+    .mac_wb_free_i(mac_wb_free),
+    .ctx_i(ctx_q),
+    .source_i(source_q),
+    .root_i(root_q),
+    .source_take_o(source_take),
+    .root_write_o(root_write),
+    .root_idx_o(root_idx),
+    .ctx_alloc_o(ctx_alloc),
+    .ctx_mark_o(ctx_mark),
+    .ctx_idx_o(ctx_idx),
+    .ctx_new_o(ctx_new),
+    .ctx_line_o(ctx_line),
+    .tree_tag_read_o(tree_tag_read),
+    .tree_tag_read_set_o(tree_tag_read_set),
+    .tree_tags_i(tree_tags),
+    .tree_tag_write_o(tree_tag_write),
+    .tree_tag_write_set_o(tree_tag_write_set),
+    .tree_tag_write_row_o(tree_tag_write_row),
+    .tree_data_read_o(tree_data_read),
+    .tree_data_read_set_o(tree_data_read_set),
+    .tree_data_read_way_o(tree_data_read_way),
+    .tree_data_i(tree_data),
+    .tree_data_write_o(tree_data_write),
+    .tree_data_write_set_o(tree_data_write_set),
+    .tree_data_write_way_o(tree_data_write_way),
+    .tree_data_write_data_o(tree_data_write_data),
+    .tree_state_i(tree_state),
+    .tree_victim_ptr_i(tree_victim_ptr),
+    .tree_line_write_o(tree_line_write),
+    .tree_line_set_o(tree_line_set),
+    .tree_line_way_o(tree_line_way),
+    .tree_line_state_o(tree_line_state),
+    .tree_line_children_o(tree_line_children),
+    .tree_line_install_o(tree_line_install),
+    .tree_child_inc_o(tree_child_inc),
+    .tree_child_inc_set_o(tree_child_inc_set),
+    .tree_child_inc_way_o(tree_child_inc_way),
+    .tree_child_dec_o(tree_child_dec),
+    .tree_child_dec_set_o(tree_child_dec_set),
+    .tree_child_dec_way_o(tree_child_dec_way),
+    .mac_tag_read_o(mac_tag_read),
+    .mac_tag_read_set_o(mac_tag_read_set),
+    .mac_tags_i(mac_tags),
+    .mac_tag_write_o(mac_tag_write),
+    .mac_tag_write_set_o(mac_tag_write_set),
+    .mac_tag_write_row_o(mac_tag_write_row),
+    .mac_data_read_o(mac_data_read),
+    .mac_data_read_set_o(mac_data_read_set),
+    .mac_data_read_way_o(mac_data_read_way),
+    .mac_data_i(mac_data),
+    .mac_data_write_o(mac_data_write),
+    .mac_data_write_set_o(mac_data_write_set),
+    .mac_data_write_way_o(mac_data_write_way),
+    .mac_data_write_data_o(mac_data_write_data),
+    .mac_state_i(mac_state),
+    .mac_victim_ptr_i(mac_victim_ptr),
+    .mac_line_write_o(mac_line_write),
+    .mac_line_set_o(mac_line_set),
+    .mac_line_way_o(mac_line_way),
+    .mac_line_state_o(mac_line_state),
+    .mac_line_install_o(mac_line_install),
+    .fill_alloc_o(fill_alloc),
+    .fill_alloc_line_o(fill_alloc_line),
+    .fill_alloc_ready_i(fill_alloc_ready),
+    .fill_alloc_idx_i(fill_alloc_idx),
+    .mshr_find_line_o(mshr_find_line),
+    .mshr_find_hit_i(mshr_find_hit),
+    .mshr_find_idx_i(mshr_find_idx),
+    .mshr_walk_owned_i(mshr_walk_owned),
+    .mshr_walk_i(mshr_walk),
+    .mshr_read_o(pipe_mshr_read),
+    .mshr_read_idx_o(pipe_mshr_read_idx),
+    .mshr_read_data_i(mshr_read_data)
+  );
+
+  ang_tree_walk u_walk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .top_level_i(top_level),
+    .bases_i(bases),
+    .root_i(root_q),
+    .start_i(walk_start),
+    .start_kind_i(walk_kind),
+    .start_page_i(walk_page),
+    .stale_i(walk_stale),
+    .stale_walk_i(walk_stale_idx),
+    .active_o(walk_active),
+    .init_first_o(walk_init_first),
+    .init_drop_o(walk_init_drop),
+    .page_o(walk_pages),
+    .free_o(walk_free),
+    .free_idx_o(walk_free_idx),
+    .done_o(walk_done),
+    .fault_o(walk_fault),
+    .op_valid_o(walk_op_valid),
+    .op_ready_i(walk_op_ready),
+    .op_o(walk_op),
+    .result_i(result),
+    .mshr_free_count_i(mshr_free_count),
+    .mshr_alloc_o(walk_alloc),
+    .mshr_alloc_walk_o(walk_alloc_walk),
+    .mshr_alloc_need_o(walk_alloc_need),
+    .mshr_alloc_zero_o(walk_alloc_zero),
+    .mshr_alloc_line_o(walk_alloc_line),
+    .mshr_alloc_ready_i(walk_alloc_ready),
+    .mshr_alloc_idx_i(walk_alloc_idx),
+    .mshr_valid_i(mshr_valid),
+    .mshr_done_i(mshr_done),
+    .mshr_failed_i(mshr_failed),
+    .mshr_walk_owned_i(mshr_walk_owned),
+    .mshr_line_i(mshr_line),
+    .fill_valid_i(fill_valid),
+    .fill_idx_i(fill_idx),
+    .fill_data_i(fill_data),
+    .fill_err_i(fill_err),
+    .mshr_refetch_o(mshr_refetch),
+    .mshr_refetch_walk_o(mshr_refetch_walk),
+    .mshr_free_walk_o(mshr_free_walk),
+    .mshr_free_walk_idx_o(mshr_free_walk_idx),
+    .mshr_free_one_o(mshr_free_one),
+    .mshr_free_one_idx_o(mshr_free_one_idx),
+    .mshr_read_busy_i(pipe_mshr_busy),
+    .mshr_read_o(walk_mshr_read),
+    .mshr_read_idx_o(walk_mshr_read_idx),
+    .mshr_read_data_i(mshr_read_data),
+    .fill_done_o(fill_done),
+    .fill_done_idx_o(fill_done_idx),
+    .fill_fault_o(fill_fault),
+    .wb_active_i(wb_active),
+    .wb_line_i(wb_line),
+    .job_valid_o(job_valid[0]),
+    .job_ready_i(job_ready[0]),
+    .job_data_o(job_data[0]),
+    .job_block_o(job_block[0]),
+    .job_owner_o(job_owner[0]),
+    .job_level_o(job_level[0]),
+    .job_result_valid_i(job_result_valid[0]),
+    .job_result_owner_i(job_result_owner),
+    .job_result_level_i(job_result_level),
+    .job_result_tag_i(job_result_tag),
+    .retry_pass_o(verify_retry_pass),
+    .busy_o(walk_busy)
+  );
+
+  assign job_level[1] = '0;
+
+  ang_tree_wb #(
+    .Sets(Sets)
+  ) u_wb (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .top_level_i(top_level),
+    .bases_i(bases),
+    .alloc_i(wb_alloc),
+    .alloc_data_i(wb_data),
+    .tree_free_o(tree_wb_free),
+    .mac_free_o(mac_wb_free),
+    .active_o(wb_active),
+    .line_o(wb_line),
+    .op_valid_o(wb_op_valid),
+    .op_ready_i(wb_op_ready),
+    .op_o(wb_op),
+    .result_i(result),
+    .parent_result_i(parent_result),
+    .job_valid_o(job_valid[1]),
+    .job_ready_i(job_ready[1]),
+    .job_data_o(job_data[1]),
+    .job_block_o(job_block[1]),
+    .job_owner_o(job_owner[1]),
+    .job_result_valid_i(job_result_valid[1]),
+    .job_result_owner_i(job_result_owner),
+    .job_result_tag_i(job_result_tag),
+    .meta_wr_req_valid_o(meta_wr_req_valid_o),
+    .meta_wr_req_ready_i(meta_wr_req_ready_i),
+    .meta_wr_req_o(meta_wr_req_o),
+    .meta_wr_rsp_valid_i(meta_wr_rsp_valid_i),
+    .meta_wr_rsp_i(meta_wr_rsp_i),
+    .release_o(tree_release),
+    .release_set_o(tree_release_set),
+    .release_way_o(tree_release_way),
+    .restore_owner_i(restore_owner),
+    .restore_data_o(restore_data),
+    .fwb_push_o(fwb_push),
+    .fwb_line_o(fwb_push_line),
+    .fwb_data_o(fwb_push_data),
+    .err_event_valid_o(err_event_valid_o),
+    .err_event_ready_i(err_event_ready_i),
+    .err_event_o(err_event_o),
+    .busy_o(wb_busy)
+  );
+
+  ang_tree_crypto u_crypto (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_valid_i(job_valid),
+    .req_ready_o(job_ready),
+    .req_data_i(job_data),
+    .req_block_i(job_block),
+    .req_owner_i(job_owner),
+    .req_level_i(job_level),
+    .result_valid_o(job_result_valid),
+    .result_owner_o(job_result_owner),
+    .result_level_o(job_result_level),
+    .result_tag_o(job_result_tag),
+    .pad_req_valid_o(pad_req_valid_o),
+    .pad_req_ready_i(pad_req_ready_i),
+    .pad_req_o(pad_req_o),
+    .pad_rsp_valid_i(pad_rsp_valid_i),
+    .pad_rsp_i(pad_rsp_i),
+    .mac_req_valid_o(mac_req_valid_o),
+    .mac_req_ready_i(mac_req_ready_i),
+    .mac_req_o(mac_req_o),
+    .mac_rsp_valid_i(mac_rsp_valid_i),
+    .mac_rsp_i(mac_rsp_i),
+    .busy_o(crypto_busy)
+  );
+
+  // a parked operation retries after any walk, fill or write-back ends
+  logic [NumWb-1:0] wb_active_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wb_active_q <= '0;
+    else wb_active_q <= wb_active;
+  end
+
+  assign any_event = (walk_done != '0) || fill_done || ((wb_active_q & ~wb_active) != '0)
+      || sweep_done_valid_i;
+
+  // an install that found no way in its set makes one leaf leave the cache
+  logic [SetWidth-1:0] clean_set_q;
+  logic [3:0] clean_credit_q;
+  logic evict_valid_q;
+  pipe_op_t evict_q;
+  logic [Ways-1:0] leaf;
+  logic [WayWidth-1:0] leaf_way;
+  always_comb begin
+    leaf_way = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0);
+      if (leaf[way]) leaf_way = WayWidth'(way);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_set_q <= '0;
+      clean_credit_q <= '0;
+      evict_valid_q <= 1'b0;
+      evict_q <= '0;
+    end else begin
+      if (evict_valid_q && evict_ready) evict_valid_q <= 1'b0;
+      if (pressure && (clean_credit_q != '1)) clean_credit_q <= clean_credit_q + 1'b1;
+      if (!evict_valid_q && (clean_credit_q != '0)) begin
+        clean_set_q <= (Sets > 1) ? clean_set_q + 1'b1 : '0;
+        if (leaf != '0) begin
+          evict_valid_q <= 1'b1;
+          evict_q <= '0;
+          evict_q.kind <= PipeEvict;
+          evict_q.fault <= ErrNone;
+          evict_q.tree_id <= '{level: '0, index: PageRelWidth'(clean_set_q)};
+          evict_q.way <= leaf_way;
+          clean_credit_q <= clean_credit_q - 1'b1 + (pressure && (clean_credit_q != '1));
+        end
+      end
+    end
+  end
+
+  assign evict_valid = evict_valid_q;
+  assign evict_op = evict_q;
+
+  assign idle_o = !pipe_busy && !park_busy && !walk_busy && !wb_busy && !crypto_busy
+      && !rd_valid_q && (mshr_valid == '0) && !sweep_start_valid_o
+      && (ctx_q[0].valid == 1'b0) && (ctx_q[1].valid == 1'b0);
+
+  logic unused;
+  assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_busy};
+
+  `ANG_ASSERT_HANDSHAKE(tree_meta_rd, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
+  `ANG_ASSERT(tree_sweep_room, sweep_push |-> sweep_room)
+  `ANG_ASSERT(tree_retry_count_room, retry_pending_q != 2'd3)
+  `ANG_ASSERT(tree_sweep_bound, sweep_count <= (SweepCtxWidth + 1)'(NumSweepCtx))
+  `ANG_ASSERT(tree_sweep_done_busy, sweep_done_valid_i |-> ctx_q[sweep_done_ctx_i].valid)
+  `ANG_ASSERT_KNOWN(tree_rsp_valid_known, ctr_rsp_valid_o)
+
+endmodule

@@ -1,0 +1,217 @@
+`include "ang_assert.svh"
+
+module ang_tree_park
+  import ang_pkg::*;
+  import ang_tree_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  output logic                        free_o,
+  output logic     [ParkIdxWidth-1:0] free_idx_o,
+  input  logic                        take_i,
+  // a new operation keeps its user fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pipe_op_t                    take_op_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input park_update_t update_i,
+
+  input logic      [NumWalkSlots-1:0] walk_active_i,
+  input logic      [NumWalkSlots-1:0] walk_done_i,
+  input err_type_e [NumWalkSlots-1:0] walk_fault_i,
+  input logic      [    NumMshrs-1:0] mshr_valid_i,
+  input logic                         fill_done_i,
+  input logic      [MshrIdxWidth-1:0] fill_done_idx_i,
+  input err_type_e                    fill_fault_i,
+  input logic                         ctx_free_i,
+  input logic                         any_i,
+
+  output logic     replay_valid_o,
+  input  logic     replay_ready_i,
+  output pipe_op_t replay_o,
+
+  output logic busy_o
+);
+
+  // the part of an operation that never changes while it is parked
+  typedef struct packed {
+    ctr_op_e ctr_op;
+    logic [TrackerTagWidth-1:0] tag;
+    logic [PageRelWidth-1:0] page;
+    logic [LinesPerPageWidth-1:0] line;
+  } stored_t;
+
+  localparam int unsigned StoredWidth = $bits(stored_t);
+
+  logic [ParkDepth-1:0] valid_q, ready_q, retry_q, second_q;
+  wait_e [ParkDepth-1:0] wait_q;
+  logic [ParkDepth-1:0][MshrIdxWidth-1:0] wait_id_q;
+  err_type_e [ParkDepth-1:0] fault_q;
+
+  // lowest free entry
+  always_comb begin
+    free_idx_o = '0;
+    for (int i = ParkDepth - 1; i >= 0; i--) begin
+      if (!valid_q[i]) free_idx_o = ParkIdxWidth'(i);
+    end
+  end
+  assign free_o = (valid_q != '1);
+
+  // replay selection, round robin over the ready entries
+  logic [ParkDepth-1:0] select_grant;
+  logic [ParkIdxWidth-1:0] select_idx;
+  logic select_valid, select;
+  logic unused_grant;
+  assign unused_grant = ^select_grant;
+  logic out_valid_q;
+  logic [ParkIdxWidth-1:0] out_idx_q;
+  logic out_retry_q, out_second_q;
+  err_type_e out_fault_q;
+  stored_t   out_stored;
+
+  assign select = select_valid && (!out_valid_q || replay_ready_i);
+
+  ang_rr_arb #(
+    .Num(ParkDepth)
+  ) u_select (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(ready_q),
+    .accept_i(select),
+    .grant_o(select_grant),
+    .grant_idx_o(select_idx),
+    .grant_valid_o(select_valid)
+  );
+
+  ang_ram_1r1w #(
+    .Depth(ParkDepth),
+    .Width(StoredWidth)
+  ) u_ops (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .read_en_i(select),
+    .read_addr_i(select_idx),
+    .read_data_o(out_stored),
+    .write_en_i(take_i),
+    .write_addr_i(free_idx_o),
+    .write_data_i({take_op_i.ctr_op, take_op_i.tag, take_op_i.page, take_op_i.line}),
+    .write_mask_i('1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_idx_q <= '0;
+      out_retry_q <= 1'b0;
+      out_second_q <= 1'b0;
+      out_fault_q <= ErrNone;
+    end else if (!out_valid_q || replay_ready_i) begin
+      out_valid_q <= select_valid;
+      out_idx_q <= select_idx;
+      out_retry_q <= retry_q[select_idx];
+      out_second_q <= second_q[select_idx];
+      out_fault_q <= fault_q[select_idx];
+    end
+  end
+
+  always_comb begin
+    replay_o = '0;
+    replay_o.kind = PipeUser;
+    replay_o.ctr_op = out_stored.ctr_op;
+    replay_o.retry = out_retry_q;
+    replay_o.second = out_second_q;
+    replay_o.tag = out_stored.tag;
+    replay_o.park = out_idx_q;
+    replay_o.fault = out_fault_q;
+    replay_o.page = out_stored.page;
+    replay_o.line = out_stored.line;
+    replay_o.tree_id = path_id(out_stored.page, '0);
+    replay_o.mac_id = MacIdWidth'({out_stored.page, out_stored.line} >> MacGroupShift);
+  end
+  assign replay_valid_o = out_valid_q;
+
+  // wake-ups, including the ones that land in the cycle an operation parks; a
+  // walk or fill started by that operation shows as active only a cycle later
+  function automatic logic woken(input wait_e kind, input logic [MshrIdxWidth-1:0] id,
+                                 input logic fresh);
+    logic wake;
+    wake = any_i;
+    unique case (kind)
+      WaitWalk: begin
+        wake = walk_done_i[id[WalkIdxWidth-1:0]] || (!fresh && !walk_active_i[id[WalkIdxWidth-1:0]]);
+      end
+      WaitMshr: wake = (fill_done_i && (fill_done_idx_i == id)) || (!fresh && !mshr_valid_i[id]);
+      WaitContext: wake = ctx_free_i;
+      default: begin
+      end
+    endcase
+    return wake;
+  endfunction
+
+  function automatic err_type_e wake_fault(input wait_e kind, input logic [MshrIdxWidth-1:0] id);
+    err_type_e fault;
+    fault = ErrNone;
+    if ((kind == WaitWalk) && walk_done_i[id[WalkIdxWidth-1:0]]) begin
+      fault = walk_fault_i[id[WalkIdxWidth-1:0]];
+    end
+    if ((kind == WaitMshr) && fill_done_i && (fill_done_idx_i == id)) fault = fill_fault_i;
+    return fault;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      ready_q <= '0;
+      retry_q <= '0;
+      second_q <= '0;
+      wait_q <= '0;
+      wait_id_q <= '0;
+      fault_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ParkDepth; i++) begin
+        if (ready_q[i] && select && (select_idx == ParkIdxWidth'(i))) ready_q[i] <= 1'b0;
+        if ((wait_q[i] != WaitNone) && woken(wait_q[i], wait_id_q[i], 1'b0)) begin
+          ready_q[i] <= 1'b1;
+          wait_q[i]  <= WaitNone;
+          if (wake_fault(wait_q[i], wait_id_q[i]) != ErrNone) begin
+            fault_q[i] <= wake_fault(wait_q[i], wait_id_q[i]);
+          end
+        end
+        if (update_i.valid && (update_i.park == ParkIdxWidth'(i))) begin
+          if (update_i.done) begin
+            valid_q[i] <= 1'b0;
+            wait_q[i]  <= WaitNone;
+          end else if (woken(update_i.wait_kind, update_i.wait_id, update_i.fresh)) begin
+            ready_q[i] <= 1'b1;
+            wait_q[i]  <= WaitNone;
+            fault_q[i] <= wake_fault(update_i.wait_kind, update_i.wait_id);
+          end else begin
+            wait_q[i] <= update_i.wait_kind;
+            wait_id_q[i] <= update_i.wait_id;
+          end
+          if (update_i.clear_retry) retry_q[i] <= 1'b0;
+          if (update_i.set_second) second_q[i] <= 1'b1;
+        end
+        if (take_i && (free_idx_o == ParkIdxWidth'(i))) begin
+          valid_q[i]  <= 1'b1;
+          ready_q[i]  <= 1'b0;
+          wait_q[i]   <= WaitNone;
+          fault_q[i]  <= ErrNone;
+          retry_q[i]  <= take_op_i.retry;
+          second_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy_o = (valid_q != '0);
+
+  `ANG_ASSERT_HANDSHAKE(park_replay, replay_valid_o, replay_ready_i, replay_o)
+  `ANG_ASSERT(park_take_free, take_i |-> free_o)
+  `ANG_ASSERT(park_update_valid_entry, update_i.valid |-> valid_q[update_i.park])
+  `ANG_ASSERT(park_ready_only_valid, (ready_q & ~valid_q) == '0)
+  `ANG_ASSERT(park_wait_kind_set,
+              update_i.valid && !update_i.done |-> update_i.wait_kind != WaitNone)
+
+endmodule

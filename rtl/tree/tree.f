@@ -1,0 +1,10 @@
+-f rtl/mcache/mcache.f
+rtl/tree/ang_tree_layout.sv
+rtl/tree/ang_tree_exec.sv
+rtl/tree/ang_tree_pipe.sv
+rtl/tree/ang_tree_park.sv
+rtl/tree/ang_tree_walk_fill.sv
+rtl/tree/ang_tree_walk.sv
+rtl/tree/ang_tree_wb.sv
+rtl/tree/ang_tree_crypto.sv
+rtl/tree/ang_tree.sv
