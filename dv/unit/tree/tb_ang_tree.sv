@@ -1,0 +1,2109 @@
+module tb_ang_tree #(
+  parameter int unsigned McacheKiB = 32,
+  parameter int unsigned RangeLog2 = 24
+);
+
+  import ang_pkg::*;
+  import ang_crypto_pkg::*;
+  import ang_tree_tb_pkg::*;
+  import ang_tree_tb_check_pkg::*;
+
+  localparam addr_t RangeBase = 48'h0010_0000_0000;
+  localparam addr_t MetaBase = 48'h0020_0000_0000;
+  localparam int unsigned MaxErrors = 40;
+  localparam int unsigned MaxReports = 25;
+  localparam int unsigned NumTags = 1 << TrackerTagWidth;
+  localparam int unsigned TreePadLatency = Aes128Rounds + 2;
+  localparam longint OpLimit = 40000;
+  localparam longint QuietLimit = 200000;
+  localparam int unsigned FailedWriteBackEntries = 4;
+  localparam longint TamperWindow = 3000;
+
+  // dut ports
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  cfg_t cfg;
+  logic ctr_req_valid;
+  logic ctr_req_ready;
+  ctr_req_t ctr_req;
+  logic ctr_rsp_valid;
+  ctr_rsp_t ctr_rsp;
+  logic mac_store_valid;
+  logic mac_store_ready;
+  mac_store_t mac_store;
+  logic sweep_start_valid;
+  logic sweep_start_ready;
+  sweep_start_t sweep_start;
+  logic sweep_done_valid;
+  logic [SweepCtxWidth-1:0] sweep_done_ctx;
+  logic pad_req_valid;
+  logic pad_req_ready;
+  pad_req_t pad_req;
+  logic pad_rsp_valid;
+  pad_rsp_t pad_rsp;
+  logic mac_req_valid;
+  logic mac_req_ready;
+  mac_req_t mac_req;
+  logic mac_rsp_valid;
+  mac_rsp_t mac_rsp;
+  logic meta_rd_req_valid;
+  logic meta_rd_req_ready;
+  mem_rd_req_t meta_rd_req;
+  logic meta_rd_rsp_valid;
+  logic meta_rd_rsp_ready;
+  mem_rd_rsp_t meta_rd_rsp;
+  logic meta_wr_req_valid;
+  logic meta_wr_req_ready;
+  mem_wr_req_t meta_wr_req;
+  logic meta_wr_rsp_valid;
+  logic meta_wr_rsp_ready;
+  mem_wr_rsp_t meta_wr_rsp;
+  logic err_event_valid;
+  logic err_event_ready;
+  err_event_t err_event;
+  sweep_swept_t sweep_swept;
+  logic [MajorWidth-1:0] ctr_source;
+  logic retry_pass;
+  logic idle;
+
+  ang_tree #(
+    .McacheKiB(McacheKiB)
+  ) dut (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i(cfg),
+    .ctr_req_valid_i(ctr_req_valid),
+    .ctr_req_ready_o(ctr_req_ready),
+    .ctr_req_i(ctr_req),
+    .ctr_rsp_valid_o(ctr_rsp_valid),
+    .ctr_rsp_o(ctr_rsp),
+    .mac_store_valid_i(mac_store_valid),
+    .mac_store_ready_o(mac_store_ready),
+    .mac_store_i(mac_store),
+    .sweep_start_valid_o(sweep_start_valid),
+    .sweep_start_ready_i(sweep_start_ready),
+    .sweep_start_o(sweep_start),
+    .sweep_done_valid_i(sweep_done_valid),
+    .sweep_done_ctx_i(sweep_done_ctx),
+    .pad_req_valid_o(pad_req_valid),
+    .pad_req_ready_i(pad_req_ready),
+    .pad_req_o(pad_req),
+    .pad_rsp_valid_i(pad_rsp_valid),
+    .pad_rsp_i(pad_rsp),
+    .mac_req_valid_o(mac_req_valid),
+    .mac_req_ready_i(mac_req_ready),
+    .mac_req_o(mac_req),
+    .mac_rsp_valid_i(mac_rsp_valid),
+    .mac_rsp_i(mac_rsp),
+    .meta_rd_req_valid_o(meta_rd_req_valid),
+    .meta_rd_req_ready_i(meta_rd_req_ready),
+    .meta_rd_req_o(meta_rd_req),
+    .meta_rd_rsp_valid_i(meta_rd_rsp_valid),
+    .meta_rd_rsp_ready_o(meta_rd_rsp_ready),
+    .meta_rd_rsp_i(meta_rd_rsp),
+    .meta_wr_req_valid_o(meta_wr_req_valid),
+    .meta_wr_req_ready_i(meta_wr_req_ready),
+    .meta_wr_req_o(meta_wr_req),
+    .meta_wr_rsp_valid_i(meta_wr_rsp_valid),
+    .meta_wr_rsp_ready_o(meta_wr_rsp_ready),
+    .meta_wr_rsp_i(meta_wr_rsp),
+    .err_event_valid_o(err_event_valid),
+    .err_event_ready_i(err_event_ready),
+    .err_event_o(err_event),
+    .sweep_swept_o(sweep_swept),
+    .ctr_source_o(ctr_source),
+    .retry_pass_o(retry_pass),
+    .idle_o(idle)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  longint cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // configuration as the register block derives it
+  tree_layout layout = new(RangeLog2, RangeBase, MetaBase);
+
+  initial begin
+    addr_t table_size;
+    table_size = (layout.size() >> PageOffsetWidth) + (addr_t'(1) << PageOffsetWidth);
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.range_base = RangeBase;
+    cfg.range_mask = layout.size() - 1'b1;
+    cfg.range_log2 = 6'(RangeLog2);
+    cfg.meta_base = MetaBase;
+    cfg.meta_limit = MetaBase + layout.meta_size();
+    cfg.table_base = RangeBase + layout.size() - table_size;
+    cfg.table_limit = RangeBase + layout.size();
+    cfg.meta_cap = 4'd8;
+    cfg.epoch = 1'b0;
+  end
+
+  // model state
+  mem_image memory = new(layout);
+  mem_image honest = new(layout);
+  tree_ref model = new(layout, honest);
+  image_check image = new(layout, model);
+
+  bit [BlockWidth-1:0] integrity_key;
+  bit [BlockWidth-1:0] hash_key;
+
+  string test_name;
+  bit verbose;
+  int unsigned errors;
+  string first_error;
+  longint watchdog_cycles = 3_000_000;
+  int generation;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    if (errors <= MaxReports) $display("ERROR %s", message);
+  endfunction
+
+  // stimulus knobs, in percent or cycles
+  int req_rate = 80;
+  int store_rate = 80;
+  int pad_ready_rate = 80;
+  int mac_ready_rate = 80;
+  int rd_ready_rate = 70;
+  int wr_ready_rate = 70;
+  int rd_rsp_rate = 70;
+  int wr_rsp_rate = 70;
+  int err_ready_rate = 50;
+  int sweep_ready_rate = 60;
+  int latency_min = 4;
+  int latency_max = 80;
+  bit reorder = 1'b1;
+  int sweep_hold;
+  longint hold_end;
+
+  // statistics and cover points
+  longint ops_issued;
+  longint ops_answered;
+  longint op_latency_max;
+  longint reads_issued;
+  longint writes_issued;
+  longint masked_writes;
+  longint reads_outstanding_max;
+  longint tampered_reads;
+  longint block_mac_tampered_reads;
+  longint dropped_reads;
+  longint read_failures;
+  longint read_errors_injected;
+  longint write_errors_injected;
+  longint write_double_failures;
+  longint err_events_seen;
+  longint fault_tree_seen;
+  longint fault_meta_read_seen;
+  longint fault_write_once_seen;
+  longint fault_uninitialized_seen;
+  longint probes_exercised;
+  longint sweeps_started;
+  longint sweeps_done;
+  longint node_writes_under_update;
+  longint increments_behind_miss;
+  longint first_cycle_accepts;
+  bit stale_block_mac_possible;
+
+  // counter operations in flight
+  pending_op outstanding[int];
+  bit rsp_got[NumTags];
+  ctr_rsp_t rsp_store[NumTags];
+  int free_tags[$];
+  ctr_req_t ctr_queue[$];
+  mac_store_t store_queue[$];
+  longint stores_pushed;
+  longint stores_done;
+  bit locked[line_idx_t];
+  int readers[line_idx_t];
+  int sweep_done_queue[$];
+
+  // memory transactions in flight
+  typedef struct {
+    logic [EngineTagWidth-1:0] tag;
+    line_idx_t line;
+    line_t data;
+    strb_t strb;
+    longint due;
+  } mem_txn_t;
+
+  mem_txn_t rd_pending[$];
+  mem_txn_t wr_pending[$];
+  int rd_fail_plan[line_idx_t];
+  int wr_fail_plan[line_idx_t];
+  bit rd_failed_last[line_idx_t];
+  bit wr_failed_last[line_idx_t];
+  line_idx_t expected_events[$];
+  bit stale_lines[line_idx_t];
+  bit written_lines[line_idx_t];
+  line_t history[line_idx_t][$];
+  longint reads_of_line[line_idx_t];
+  longint writes_of_line[line_idx_t];
+
+  // crypto results by cycle
+  pad_rsp_t pad_due[longint];
+  mac_rsp_t mac_due[longint];
+
+  function automatic void drain_model_errors();
+    while (model.errors.size() != 0) fail(model.errors.pop_front());
+    while (image.errors.size() != 0) fail(image.errors.pop_front());
+  endfunction
+
+  // interface assertions
+  bit checks_armed;
+
+  assert_quiet_in_reset :
+  assert property (@(posedge clk_i) disable iff (!checks_armed) !rst_ni |-> !(ctr_req_ready || ctr_rsp_valid || mac_store_ready ||
+                   sweep_start_valid || pad_req_valid || mac_req_valid || meta_rd_req_valid ||
+                   meta_wr_req_valid || err_event_valid))
+  else fail($sformatf("cycle %0d: output valid or ready while reset is asserted (ctr ready %b rsp %b, store ready %b, sweep %b, pad %b, mac %b, rd %b, wr %b, err %b)",
+                      cycle, $sampled(ctr_req_ready), $sampled(ctr_rsp_valid), $sampled(mac_store_ready),
+                      $sampled(sweep_start_valid), $sampled(pad_req_valid), $sampled(mac_req_valid),
+                      $sampled(meta_rd_req_valid), $sampled(meta_wr_req_valid), $sampled(err_event_valid)));
+
+  assert_known_controls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   !$isunknown({ctr_req_ready, ctr_rsp_valid, mac_store_ready, sweep_start_valid,
+                                pad_req_valid, mac_req_valid, meta_rd_req_valid, meta_rd_rsp_ready,
+                                meta_wr_req_valid, meta_wr_rsp_ready, err_event_valid, idle}))
+  else fail($sformatf("cycle %0d: unknown control output", cycle));
+
+  assert_rsp_ready_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed) meta_rd_rsp_ready && meta_wr_rsp_ready)
+  else fail($sformatf("cycle %0d: a metadata response ready is low", cycle));
+
+  assert_ctr_rsp_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed) ctr_rsp_valid |-> !$isunknown(ctr_rsp))
+  else fail($sformatf("cycle %0d: unknown bits in a counter response", cycle));
+
+  assert_pad_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   pad_req_valid && !pad_req_ready |=> pad_req_valid && $stable(pad_req))
+  else fail($sformatf("cycle %0d: pad request dropped or changed before its handshake", cycle));
+
+  assert_mac_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   mac_req_valid && !mac_req_ready |=> mac_req_valid && $stable(mac_req))
+  else fail($sformatf("cycle %0d: MAC request dropped or changed before its handshake", cycle));
+
+  assert_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   meta_rd_req_valid && !meta_rd_req_ready |=> meta_rd_req_valid && $stable(meta_rd_req))
+  else fail($sformatf("cycle %0d: metadata read dropped or changed before its handshake", cycle));
+
+  assert_wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   meta_wr_req_valid && !meta_wr_req_ready |=> meta_wr_req_valid && $stable(meta_wr_req))
+  else fail($sformatf("cycle %0d: metadata write dropped or changed before its handshake", cycle));
+
+  assert_err_event_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   err_event_valid && !err_event_ready |=> err_event_valid && $stable(err_event))
+  else fail($sformatf("cycle %0d: error event dropped or changed before its handshake", cycle));
+
+  assert_sweep_start_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_armed)
+                   sweep_start_valid && !sweep_start_ready |=> sweep_start_valid && $stable(sweep_start))
+  else fail($sformatf("cycle %0d: sweep_start dropped or changed before its handshake", cycle));
+
+  // idle means nothing of the unit is in flight; one cycle of slack covers
+  // the response cycle
+  bit idle_before;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && checks_armed && idle === 1'b1 && idle_before &&
+        (outstanding.num() != 0 || rd_pending.size() != 0 || wr_pending.size() != 0 ||
+         model.ctx_busy[0] || model.ctx_busy[1])) begin
+      fail($sformatf("cycle %0d: idle_o with %0d operations, %0d reads, %0d writes and sweep contexts %b%b in flight",
+                     cycle, outstanding.num(), rd_pending.size(), wr_pending.size(), model.ctx_busy[1],
+                     model.ctx_busy[0]));
+    end
+    idle_before = rst_ni && idle === 1'b1;
+  end
+
+  // corner cases reached
+  cover_request_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctr_req_valid && !ctr_req_ready);
+
+  cover_store_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mac_store_valid && !mac_store_ready);
+
+  cover_read_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) meta_rd_req_valid && !meta_rd_req_ready);
+
+  cover_write_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) meta_wr_req_valid && !meta_wr_req_ready);
+
+  cover_masked_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  meta_wr_req_valid && meta_wr_req_ready && meta_wr_req.strb != '1);
+
+  cover_sweep_start_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_start_valid && !sweep_start_ready);
+
+  cover_old_counter_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctr_rsp_valid && ctr_rsp.unswept);
+
+  cover_fault_tree :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctr_rsp_valid && ctr_rsp.fault == ErrTree);
+
+  cover_fault_meta_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctr_rsp_valid && ctr_rsp.fault == ErrMetaRead);
+
+  cover_fault_write_once :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctr_rsp_valid && ctr_rsp.fault == ErrWriteOnce);
+
+  cover_write_back_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_event_valid && err_event_ready);
+
+  cover_read_and_write_in_one_cycle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  meta_rd_req_valid && meta_rd_req_ready && meta_wr_req_valid && meta_wr_req_ready);
+
+  // counter requests
+  function automatic void note_issue(ctr_req_t req);
+    pending_op op;
+    if (outstanding.exists(int'(req.tag))) fail($sformatf("testbench reused tag %0d", req.tag));
+    op = new();
+    op.req = req;
+    op.issue_cycle = cycle;
+    op.solo = outstanding.num() == 0;
+    foreach (outstanding[tag]) outstanding[tag].solo = 1'b0;
+    if (req.op == CtrIncrement) begin
+      line_idx_t block;
+      bit page_busy;
+      block = layout.block_line(layout.page_of(req.line));
+      page_busy = 1'b0;
+      foreach (outstanding[tag]) begin
+        if (outstanding[tag].req.op == CtrIncrement && layout.page_of(outstanding[tag].req.line) == layout.page_of(req.line)) begin
+          page_busy = 1'b1;
+        end
+      end
+      foreach (rd_pending[k]) if (rd_pending[k].line == block && page_busy) increments_behind_miss++;
+    end
+    op.tampered_reads_at_issue = tampered_reads;
+    op.read_failures_at_issue = read_failures;
+    model.snapshot(op);
+    outstanding[int'(req.tag)] = op;
+    ops_issued++;
+  endfunction
+
+  // a request leaves the queue when it is presented and stays on the port until taken
+  bit ctr_presenting;
+  bit ctr_first_cycle;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_first_cycle = 1'b1;
+      if (!ctr_presenting) begin
+        if (ctr_queue.size() != 0) begin
+          ctr_req <= ctr_queue.pop_front();
+          ctr_req_valid <= 1'b1;
+          ctr_presenting = 1'b1;
+        end else begin
+          ctr_req_valid <= 1'b0;
+        end
+      end
+    end else begin
+      if (ctr_req_valid && ctr_req_ready) begin
+        if (ctr_first_cycle) first_cycle_accepts++;
+        note_issue(ctr_req);
+        ctr_presenting = 1'b0;
+      end
+      ctr_first_cycle = 1'b0;
+      if (!ctr_presenting) begin
+        if (ctr_queue.size() != 0 && $urandom_range(99) < req_rate) begin
+          ctr_req <= ctr_queue.pop_front();
+          ctr_req_valid <= 1'b1;
+          ctr_presenting = 1'b1;
+        end else begin
+          ctr_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // An operation may join a walk that fetched a changed line before the
+  // operation was issued, so a changed line on its path counts for a while
+  // before the issue as well.
+  longint tamper_seen_at[line_idx_t];
+
+  function automatic bit path_tampered(pending_op op);
+    longint page;
+    line_idx_t path[$];
+    page = layout.page_of(op.req.line);
+    path.push_back(layout.block_line(page));
+    path.push_back(layout.first_mac_line(page));
+    for (int level = 1; level <= layout.node_levels; level++) path.push_back(layout.node_line(level, page >> (3 * level)));
+    foreach (path[k]) begin
+      if (tamper_seen_at.exists(path[k]) && tamper_seen_at[path[k]] + TamperWindow >= op.issue_cycle) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit tamper_live(pending_op op);
+    return tampered_reads > op.tampered_reads_at_issue || path_tampered(op) || stale_block_mac_possible;
+  endfunction
+
+  function automatic void handle_response(ctr_rsp_t rsp);
+    pending_op op;
+    longint latency;
+    if (!outstanding.exists(int'(rsp.tag))) begin
+      fail($sformatf("cycle %0d: counter response with tag %0d, which is not outstanding", cycle, rsp.tag));
+      return;
+    end
+    op = outstanding[int'(rsp.tag)];
+    outstanding.delete(int'(rsp.tag));
+    op.rsp = rsp;
+    ops_answered++;
+    if (verbose) begin
+      $display("cycle %0d: %s -> major %0h minor %0d unswept %b fault %0d", cycle, op.describe(), rsp.major,
+               rsp.minor, rsp.unswept, rsp.fault);
+    end
+    latency = cycle - op.issue_cycle;
+    if (latency > op_latency_max) op_latency_max = latency;
+
+    case (rsp.fault)
+      ErrNone: begin
+        if (op.solo && tampered_reads > op.tampered_reads_at_issue) begin
+          fail($sformatf("cycle %0d: %s read tampered metadata and succeeded", cycle, op.describe()));
+        end
+        if (model.fault_twelve_expected(op)) begin
+          fail($sformatf("cycle %0d: %s succeeded on a page with major 0", cycle, op.describe()));
+        end else if (model.fault_nine_expected(op)) begin
+          fail($sformatf("cycle %0d: %s succeeded on a line already written", cycle, op.describe()));
+        end else if (model.check_success(op, rsp)) begin
+          model.deferred.push_back(op);
+        end else begin
+          model.retry_deferred(layout.page_of(op.req.line));
+        end
+      end
+      ErrTree: begin
+        fault_tree_seen++;
+        $display("cycle %0d: %s failed with fault 2", cycle, op.describe());
+        if (!tamper_live(op)) begin
+          fail($sformatf("cycle %0d: %s failed with fault 2 on honest memory", cycle, op.describe()));
+        end
+      end
+      ErrMetaRead: begin
+        fault_meta_read_seen++;
+        if (read_failures == op.read_failures_at_issue) begin
+          fail($sformatf("cycle %0d: %s failed with fault 4 without two read errors", cycle, op.describe()));
+        end
+      end
+      ErrUninitialized: begin
+        fault_uninitialized_seen++;
+        if (!model.fault_twelve_expected(op)) begin
+          fail($sformatf("cycle %0d: %s failed with fault 12 under major %0h", cycle, op.describe(),
+                         model.page(layout.page_of(op.req.line)).major));
+        end
+      end
+      ErrWriteOnce: begin
+        fault_write_once_seen++;
+        if (!model.fault_nine_expected(op)) begin
+          fail($sformatf("cycle %0d: %s failed with fault 9 on a line with minor %0d", cycle, op.describe(),
+                         model.page(layout.page_of(op.req.line)).minor[layout.slot_of(op.req.line)]));
+        end
+      end
+      default: fail($sformatf("cycle %0d: %s returned fault %0d", cycle, op.describe(), rsp.fault));
+    endcase
+    rsp_store[rsp.tag] = rsp;
+    rsp_got[rsp.tag] = 1'b1;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && ctr_rsp_valid === 1'b1) handle_response(ctr_rsp);
+    drain_model_errors();
+  end
+
+  // stored MACs
+  bit store_presenting;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_store_valid <= 1'b0;
+      store_presenting = 1'b0;
+    end else begin
+      if (mac_store_valid && mac_store_ready) begin
+        if (locked.exists(mac_store.line) == 0) begin
+          fail($sformatf("testbench stored a MAC for line %0h without its lock", line_addr(mac_store.line)));
+        end
+        image.note_store(mac_store.line, model.expected_mac(mac_store.line));
+        model.store_mac(mac_store.line, mac_store.mac);
+        stores_done++;
+        store_presenting = 1'b0;
+      end
+      if (!store_presenting) begin
+        if (store_queue.size() != 0 && $urandom_range(99) < store_rate) begin
+          mac_store <= store_queue.pop_front();
+          mac_store_valid <= 1'b1;
+          store_presenting = 1'b1;
+        end else begin
+          mac_store_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // pad lane and hash unit
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_req_ready <= 1'b0;
+      pad_rsp_valid <= 1'b0;
+      mac_req_ready <= 1'b0;
+      mac_rsp_valid <= 1'b0;
+    end else begin
+      if (pad_req_valid && pad_req_ready) begin
+        pad_rsp_t result;
+        result.block = aes_encrypt(1'b0, KeyWidth'(integrity_key), pad_req.block);
+        result.tag = pad_req.tag;
+        image.pad_request(pad_req, result.block, cycle);
+        pad_due[cycle+TreePadLatency] = result;
+      end
+      if (mac_req_valid && mac_req_ready) begin
+        mac_rsp_t result;
+        result.value = ghash_line(hash_key, mac_req.line) ^ mac_req.mask;
+        result.tag56 = trunc56(result.value);
+        result.match = result.tag56 == mac_req.expected;
+        result.tag = mac_req.tag;
+        mac_due[cycle+MacLatency] = result;
+      end
+      pad_req_ready <= $urandom_range(99) < pad_ready_rate;
+      mac_req_ready <= $urandom_range(99) < mac_ready_rate;
+      if (pad_due.exists(cycle + 1)) begin
+        pad_rsp_valid <= 1'b1;
+        pad_rsp <= pad_due[cycle+1];
+        pad_due.delete(cycle + 1);
+      end else begin
+        pad_rsp_valid <= 1'b0;
+        pad_rsp <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      end
+      if (mac_due.exists(cycle + 1)) begin
+        mac_rsp_valid <= 1'b1;
+        mac_rsp <= mac_due[cycle+1];
+        mac_due.delete(cycle + 1);
+      end else begin
+        mac_rsp_valid <= 1'b0;
+        mac_rsp <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      end
+    end
+  end
+
+  // memory
+  longint reads_at_level[MaxNodeLevels+1];
+  longint writes_at_level[MaxNodeLevels+1];
+
+  // level 0 counts counter blocks
+  function automatic void count_level(ref longint counts[MaxNodeLevels+1], input line_idx_t line);
+    meta_place_t where;
+    where = layout.place(line);
+    if (where.kind == KindBlock || where.kind == KindNode) counts[where.level]++;
+  endfunction
+
+  function automatic longint latency_pick();
+    return longint'($urandom_range(latency_max, latency_min));
+  endfunction
+
+  function automatic int pick_due(ref mem_txn_t queue[$]);
+    int candidates[$];
+    foreach (queue[k]) if (queue[k].due <= cycle + 1) candidates.push_back(k);
+    if (candidates.size() == 0) return -1;
+    if (!reorder) return candidates[0];
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // a read of a line whose memory copy differs from the unit's last write
+  // A counter block or node whose write-back failed twice stays on chip if
+  // the four-entry buffer had room when it failed, so fetching its stale copy
+  // is an error then. A line that failed with the buffer full may have been
+  // dropped, and its fetch must fail.
+  function automatic void classify_read(line_idx_t line, line_t served);
+    meta_place_t where;
+    line_t expected;
+    if (stale_lines.exists(line)) begin
+      if (!stale_lines[line]) begin
+        fail($sformatf("cycle %0d: %s fetched, but its failed write-back should be held on chip", cycle,
+                       layout.describe(line)));
+      end
+      dropped_reads++;
+      tampered_reads++;
+      tamper_seen_at[line] = cycle;
+      return;
+    end
+    expected = honest.peek(line);
+    if (served == expected) return;
+    where = layout.place(line);
+    // a line never written since reset sits below a zero counter, and its data is ignored
+    if (where.kind != KindMac && !written_lines.exists(line)) return;
+    if (where.kind == KindMac) begin
+      for (int field = 0; field < 8; field++) begin
+        if (mac_field(served, field) != mac_field(expected, field)) begin
+          model.note_tampered_mac(line_idx_t'((RangeBase + (addr_t'(where.index) << 9) + (addr_t'(field) << 6)) >> 6),
+                                  mac_field(served, field));
+        end
+      end
+      // a changed block MAC only matters once its block is fetched, which may be much later
+      if ((where.index & 7) == 0 && mac_field(served, 8) != mac_field(expected, 8)) begin
+        block_mac_tampered_reads++;
+        stale_block_mac_possible = 1'b1;
+        tamper_seen_at[line] = cycle;
+      end
+    end else begin
+      tampered_reads++;
+      tamper_seen_at[line] = cycle;
+    end
+    if (verbose) $display("cycle %0d: %s served with a changed copy", cycle, layout.describe(line));
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_rd_req_ready <= 1'b0;
+      meta_rd_rsp_valid <= 1'b0;
+    end else begin
+      int pick;
+      if (meta_rd_req_valid && meta_rd_req_ready) begin
+        mem_txn_t txn;
+        txn.tag = meta_rd_req.tag;
+        txn.line = meta_rd_req.line;
+        txn.due = cycle + latency_pick();
+        foreach (rd_pending[k]) begin
+          if (rd_pending[k].tag == txn.tag) begin
+            fail($sformatf("cycle %0d: metadata read tag %0d reused while in flight", cycle, txn.tag));
+          end
+        end
+        image.read_request(txn.line, cycle);
+        count_level(reads_at_level, txn.line);
+        if (verbose) $display("cycle %0d: read of %s, tag %0d", cycle, layout.describe(txn.line), txn.tag);
+        rd_pending.push_back(txn);
+        reads_issued++;
+        reads_of_line[txn.line] = (reads_of_line.exists(txn.line) ? reads_of_line[txn.line] : 0) + 1;
+        if (rd_pending.size() > reads_outstanding_max) reads_outstanding_max = rd_pending.size();
+      end
+      meta_rd_req_ready <= $urandom_range(99) < rd_ready_rate;
+
+      pick = ($urandom_range(99) < rd_rsp_rate) ? pick_due(rd_pending) : -1;
+      if (pick >= 0) begin
+        mem_txn_t txn;
+        mem_rd_rsp_t rsp;
+        txn = rd_pending[pick];
+        rd_pending.delete(pick);
+        image.read_done(txn.line);
+        rsp.tag = txn.tag;
+        if (rd_fail_plan.exists(txn.line) && rd_fail_plan[txn.line] > 0) begin
+          rd_fail_plan[txn.line]--;
+          read_errors_injected++;
+          rsp.err = 1'b1;
+          rsp.data = random_line();
+          $display("cycle %0d: error response to the read of %s", cycle, layout.describe(txn.line));
+          if (rd_failed_last.exists(txn.line)) read_failures++;
+          rd_failed_last[txn.line] = 1'b1;
+        end else begin
+          rsp.err = 1'b0;
+          rsp.data = memory.peek(txn.line);
+          classify_read(txn.line, rsp.data);
+          if (rd_failed_last.exists(txn.line)) rd_failed_last.delete(txn.line);
+        end
+        meta_rd_rsp_valid <= 1'b1;
+        meta_rd_rsp <= rsp;
+      end else begin
+        meta_rd_rsp_valid <= 1'b0;
+        meta_rd_rsp <= {random_line(), $urandom()};
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_wr_req_ready <= 1'b0;
+      meta_wr_rsp_valid <= 1'b0;
+    end else begin
+      int pick;
+      if (meta_wr_req_valid && meta_wr_req_ready) begin
+        mem_txn_t txn;
+        txn.tag = meta_wr_req.tag;
+        txn.line = meta_wr_req.line;
+        txn.data = meta_wr_req.data;
+        txn.strb = meta_wr_req.strb;
+        txn.due = cycle + latency_pick();
+        foreach (wr_pending[k]) begin
+          if (wr_pending[k].tag == txn.tag) begin
+            fail($sformatf("cycle %0d: metadata write tag %0d reused while in flight", cycle, txn.tag));
+          end
+        end
+        if (txn.strb != '1) masked_writes++;
+        note_write_under_update(txn.line);
+        written_lines[txn.line] = 1'b1;
+        if (verbose) $display("cycle %0d: write of %s, tag %0d, strobes %h", cycle, layout.describe(txn.line), txn.tag, txn.strb);
+        image.write_request(txn.line, txn.data, txn.strb, cycle);
+        count_level(writes_at_level, txn.line);
+        wr_pending.push_back(txn);
+        writes_issued++;
+        writes_of_line[txn.line] = (writes_of_line.exists(txn.line) ? writes_of_line[txn.line] : 0) + 1;
+      end
+      meta_wr_req_ready <= $urandom_range(99) < wr_ready_rate;
+
+      pick = ($urandom_range(99) < wr_rsp_rate) ? pick_due(wr_pending) : -1;
+      if (pick >= 0) begin
+        mem_txn_t txn;
+        mem_wr_rsp_t rsp;
+        bit second;
+        txn = wr_pending[pick];
+        wr_pending.delete(pick);
+        rsp.tag = txn.tag;
+        second = 1'b0;
+        if (wr_fail_plan.exists(txn.line) && wr_fail_plan[txn.line] > 0) begin
+          wr_fail_plan[txn.line]--;
+          write_errors_injected++;
+          rsp.err = 1'b1;
+          $display("cycle %0d: error response to the write of %s", cycle, layout.describe(txn.line));
+          if (wr_failed_last.exists(txn.line)) begin
+            second = 1'b1;
+            write_double_failures++;
+            expected_events.push_back(txn.line);
+            wr_failed_last.delete(txn.line);
+            if (layout.place(txn.line).kind != KindMac) begin
+              stale_lines[txn.line] = stale_lines.num() >= FailedWriteBackEntries;
+            end
+          end else begin
+            wr_failed_last[txn.line] = 1'b1;
+          end
+        end else begin
+          rsp.err = 1'b0;
+          if (wr_failed_last.exists(txn.line)) wr_failed_last.delete(txn.line);
+          if (stale_lines.exists(txn.line)) stale_lines.delete(txn.line);
+          history[txn.line].push_back(honest.peek(txn.line));
+          if (history[txn.line].size() > 6) void'(history[txn.line].pop_front());
+          honest.write(txn.line, txn.data, txn.strb);
+          memory.write(txn.line, txn.data, txn.strb);
+        end
+        image.write_done(txn.line, !rsp.err, second);
+        meta_wr_rsp_valid <= 1'b1;
+        meta_wr_rsp <= rsp;
+      end else begin
+        meta_wr_rsp_valid <= 1'b0;
+        meta_wr_rsp <= {$urandom(), $urandom()};
+      end
+    end
+  end
+
+  // a node written back while an increment below its parent is in flight
+  function automatic void note_write_under_update(line_idx_t line);
+    meta_place_t where;
+    where = layout.place(line);
+    if (where.kind != KindNode || where.level >= layout.node_levels) return;
+    foreach (outstanding[tag]) begin
+      longint page;
+      page = layout.page_of(outstanding[tag].req.line);
+      if (outstanding[tag].req.op != CtrRead &&
+          (page >> (3 * (where.level + 1))) == (where.index >> 3)) begin
+        node_writes_under_update++;
+        return;
+      end
+    end
+  endfunction
+
+  // write-back failures
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_event_ready <= 1'b0;
+    end else begin
+      if (err_event_valid && err_event_ready) begin
+        int found;
+        err_events_seen++;
+        found = -1;
+        foreach (expected_events[k]) if (line_addr(expected_events[k]) == err_event.addr && found < 0) found = k;
+        if (err_event.err_type != ErrMetaWrite || err_event.key_valid || !err_event.write) begin
+          fail($sformatf("cycle %0d: error event of type %0d (write %b, key valid %b) at %0h, expected type 6, write, no key",
+                         cycle, err_event.err_type, err_event.write, err_event.key_valid, err_event.addr));
+        end
+        if (found < 0) begin
+          fail($sformatf("cycle %0d: error event for %s, which had no second write error", cycle,
+                         layout.describe(line_idx_t'(err_event.addr >> 6))));
+        end else begin
+          expected_events.delete(found);
+        end
+      end
+      err_event_ready <= $urandom_range(99) < err_ready_rate;
+    end
+  end
+
+  // sweeps
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_start_ready <= 1'b0;
+      sweep_done_valid <= 1'b0;
+      sweep_done_ctx <= '0;
+    end else begin
+      if (sweep_start_valid && sweep_start_ready) begin
+        sweeps_started++;
+        model.sweep_started(sweep_start, cycle);
+        fork
+          automatic int ctx = int'(sweep_start.ctx);
+          automatic longint page = longint'(sweep_start.page) - longint'(RangeBase >> PageOffsetWidth);
+          automatic int my_generation = generation;
+          sweeper(ctx, page, my_generation);
+        join_none
+      end
+      sweep_start_ready <= $urandom_range(99) < sweep_ready_rate;
+      if (sweep_done_valid) begin
+        sweeps_done++;
+        model.sweep_done(int'(sweep_done_ctx), cycle);
+      end
+      if (sweep_done_queue.size() != 0 && !sweep_done_valid) begin
+        sweep_done_valid <= 1'b1;
+        sweep_done_ctx <= SweepCtxWidth'(sweep_done_queue.pop_front());
+      end else begin
+        sweep_done_valid <= 1'b0;
+        sweep_done_ctx <= SweepCtxWidth'($urandom_range(1));
+      end
+    end
+  end
+
+  // swept bits shown to the sweep unit, compared once the line is quiet
+  int swept_mismatch[NumSweepCtx][LinesPerPage];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && checks_armed) begin
+      for (int ctx = 0; ctx < NumSweepCtx; ctx++) begin
+        page_state state;
+        bit busy_line[LinesPerPage];
+        if (!model.ctx_busy[ctx] || !model.pages.exists(model.ctx_page[ctx])) continue;
+        state = model.pages[model.ctx_page[ctx]];
+        if (!state.sweeping) continue;
+        foreach (outstanding[tag]) begin
+          if (layout.page_of(outstanding[tag].req.line) == model.ctx_page[ctx]) begin
+            busy_line[layout.slot_of(outstanding[tag].req.line)] = 1'b1;
+          end
+        end
+        for (int slot = 0; slot < LinesPerPage; slot++) begin
+          if (busy_line[slot] || sweep_swept[ctx][slot] === state.swept[slot]) begin
+            swept_mismatch[ctx][slot] = 0;
+          end else if (++swept_mismatch[ctx][slot] == 3) begin
+            fail($sformatf("cycle %0d: sweep_swept_o context %0d line %0d is %b, page %0d has it %s", cycle, ctx,
+                           slot, sweep_swept[ctx][slot], model.ctx_page[ctx],
+                           state.swept[slot] ? "swept" : "unswept"));
+          end
+        end
+      end
+    end
+  end
+
+  longint retry_passes;
+
+  always @(posedge clk_i) if (rst_ni && retry_pass === 1'b1) retry_passes++;
+
+  // counter source: 1 after reset, never going back, ahead of every value seen
+  major_t source_before;
+  major_t claimed_before;
+  bit source_fresh;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      source_fresh = 1'b1;
+      claimed_before = '0;
+    end else if (checks_armed) begin
+      if (source_fresh && ctr_source !== 64'd1) begin
+        fail($sformatf("cycle %0d: counter source %0h after reset, expected 1", cycle, ctr_source));
+      end
+      if (!source_fresh && ctr_source < source_before) begin
+        fail($sformatf("cycle %0d: counter source went back from %0h to %0h", cycle, source_before, ctr_source));
+      end
+      if (claimed_before >= ctr_source) begin
+        fail($sformatf("cycle %0d: value %0h was handed out, but the counter source is only at %0h", cycle,
+                       claimed_before, ctr_source));
+      end
+      source_fresh = 1'b0;
+      source_before = ctr_source;
+      claimed_before = model.max_claimed;
+    end
+  end
+
+  // clients
+  task automatic tick(input int cycles = 1);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  task automatic lock_line(input line_idx_t line, input int my_generation);
+    while ((locked.exists(line) || readers.exists(line)) && generation == my_generation) tick();
+    if (generation == my_generation) locked[line] = 1'b1;
+  endtask
+
+  // reads share a line, as they share its lock in the tracker
+  task automatic share_line(input line_idx_t line, input int my_generation);
+    while (locked.exists(line) && generation == my_generation) tick();
+    if (generation == my_generation) readers[line] = (readers.exists(line) ? readers[line] : 0) + 1;
+  endtask
+
+  function automatic void unshare_line(line_idx_t line, int my_generation);
+    if (generation != my_generation || !readers.exists(line)) return;
+    if (--readers[line] == 0) readers.delete(line);
+  endfunction
+
+  // a process from before a reset must not release a lock taken after it
+  function automatic void unlock_line(line_idx_t line, int my_generation);
+    if (generation == my_generation && locked.exists(line)) locked.delete(line);
+  endfunction
+
+  task automatic ctr_op(input ctr_op_e op, input line_idx_t line, input bit retry, output ctr_rsp_t rsp,
+                        input int my_generation);
+    int tag;
+    ctr_req_t req;
+    rsp = '0;
+    rsp.fault = ErrTree;
+    while (free_tags.size() == 0 && generation == my_generation) tick();
+    if (generation != my_generation) return;
+    tag = free_tags.pop_front();
+    rsp_got[tag] = 1'b0;
+    req.op = op;
+    req.line = line;
+    req.retry = retry;
+    req.tag = TrackerTagWidth'(tag);
+    ctr_queue.push_back(req);
+    while (!rsp_got[tag] && generation == my_generation) tick();
+    if (generation != my_generation) return;
+    rsp = rsp_store[tag];
+    free_tags.push_back(tag);
+  endtask
+
+  task automatic store(input line_idx_t line, input mac_t mac, input int my_generation);
+    longint ticket;
+    mac_store_t item;
+    item.line = line;
+    item.mac = mac;
+    ticket = stores_pushed++;
+    store_queue.push_back(item);
+    while (stores_done <= ticket && generation == my_generation) tick();
+  endtask
+
+  function automatic mac_t random_mac();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  task automatic user_write(input line_idx_t line, output ctr_rsp_t rsp);
+    int my_generation = generation;
+    lock_line(line, my_generation);
+    ctr_op(CtrIncrement, line, 1'b0, rsp, my_generation);
+    if (rsp.fault == ErrNone) store(line, random_mac(), my_generation);
+    unlock_line(line, my_generation);
+  endtask
+
+  task automatic user_set_written(input line_idx_t line, output ctr_rsp_t rsp);
+    int my_generation = generation;
+    lock_line(line, my_generation);
+    ctr_op(CtrSetWritten, line, 1'b0, rsp, my_generation);
+    if (rsp.fault == ErrNone) store(line, random_mac(), my_generation);
+    unlock_line(line, my_generation);
+  endtask
+
+  task automatic user_read(input line_idx_t line, input bit retry, output ctr_rsp_t rsp);
+    int my_generation = generation;
+    share_line(line, my_generation);
+    ctr_op(CtrRead, line, retry, rsp, my_generation);
+    unshare_line(line, my_generation);
+  endtask
+
+  task automatic write_line(input line_idx_t line);
+    ctr_rsp_t rsp;
+    user_write(line, rsp);
+  endtask
+
+  task automatic read_line(input line_idx_t line, input bit retry = 1'b0);
+    ctr_rsp_t rsp;
+    user_read(line, retry, rsp);
+  endtask
+
+  // page initialization holds every line of the page, and for the first
+  // tree of a node every line of the sibling pages, as the command engine does
+  task automatic init_page(input longint page, input bit first, output ctr_rsp_t rsp,
+                           input bit lock_siblings = 1'b1);
+    int my_generation = generation;
+    longint low;
+    longint high;
+    low = (first && lock_siblings) ? (page & ~longint'(7)) : page;
+    high = (first && lock_siblings) ? low + 7 : page;
+    rsp = '0;
+    forever begin
+      bit busy;
+      for (longint number = low; number <= high; number++) begin
+        for (int slot = 0; slot < LinesPerPage; slot++) lock_line(layout.data_line(number, slot), my_generation);
+      end
+      busy = 1'b0;
+      for (longint number = low; number <= high; number++) busy |= model.under_sweep(number);
+      if (!busy || generation != my_generation) break;
+      for (longint number = low; number <= high; number++) begin
+        for (int slot = 0; slot < LinesPerPage; slot++) unlock_line(layout.data_line(number, slot), my_generation);
+      end
+      tick(20);
+    end
+    if (generation == my_generation) begin
+      ctr_op(first ? CtrInitFirst : CtrInitNext, layout.data_line(page, $urandom_range(63)), 1'b0, rsp,
+             my_generation);
+      if (rsp.fault == ErrNone) begin
+        for (int slot = 0; slot < LinesPerPage; slot++) store(layout.data_line(page, slot), random_mac(), my_generation);
+      end
+    end
+    for (longint number = low; number <= high; number++) begin
+      for (int slot = 0; slot < LinesPerPage; slot++) unlock_line(layout.data_line(number, slot), my_generation);
+    end
+  endtask
+
+  task automatic init(input longint page, input bit first = 1'b0);
+    ctr_rsp_t rsp;
+    init_page(page, first, rsp);
+    if (rsp.fault != ErrNone) fail($sformatf("initialization of page %0d failed with fault %0d", page, rsp.fault));
+  endtask
+
+  // the sweep unit: every line is read first, and only unswept lines commit
+  task automatic sweeper(input int ctx, input longint page, input int my_generation);
+    ctr_rsp_t rsp;
+    while (sweep_hold > 0 && generation == my_generation) tick();
+    for (int slot = 0; slot < LinesPerPage && generation == my_generation; slot++) begin
+      line_idx_t line;
+      line = layout.data_line(page, slot);
+      if (sweep_swept[ctx][slot]) continue;
+      lock_line(line, my_generation);
+      ctr_op(CtrRead, line, 1'b0, rsp, my_generation);
+      if (rsp.fault == ErrNone && rsp.unswept) begin
+        ctr_op(CtrSweepCommit, line, 1'b0, rsp, my_generation);
+        if (rsp.fault == ErrNone) store(line, random_mac(), my_generation);
+      end
+      unlock_line(line, my_generation);
+    end
+    tick($urandom_range(2, 30));
+    if (generation == my_generation) sweep_done_queue.push_back(ctx);
+  endtask
+
+  // waits until nothing is in flight at the ports
+  task automatic wait_quiet(input string where);
+    longint waited = 0;
+    int idle_run = 0;
+    while (idle_run < 4) begin
+      tick();
+      if (outstanding.num() == 0 && ctr_queue.size() == 0 && store_queue.size() == 0 &&
+          rd_pending.size() == 0 && wr_pending.size() == 0 && idle === 1'b1) begin
+        idle_run++;
+      end else begin
+        idle_run = 0;
+      end
+      if (++waited > QuietLimit) begin
+        fail($sformatf("%s: the unit did not become idle within %0d cycles (%0d operations, %0d reads, %0d writes in flight, %0d requests and %0d stores queued, idle_o %b)",
+                       where, QuietLimit, outstanding.num(), rd_pending.size(), wr_pending.size(), ctr_queue.size(),
+                       store_queue.size(), idle));
+        finish_test("");
+      end
+    end
+  endtask
+
+  // random traffic
+  longint counter_pages[$];
+  longint write_once_pages[$];
+  int hot_rate = 0;
+  int first_tree_rate = 0;
+
+  task automatic random_op(input bit reads_only = 1'b0);
+    ctr_rsp_t rsp;
+    longint page;
+    int slot;
+    int choice;
+    bit write_once;
+    write_once = write_once_pages.size() != 0 && $urandom_range(99) < 20;
+    if (!write_once && counter_pages.size() == 0) return;
+    page = write_once ? write_once_pages[$urandom_range(write_once_pages.size() - 1)]
+                      : counter_pages[$urandom_range(counter_pages.size() - 1)];
+    slot = ($urandom_range(99) < hot_rate) ? 0 : $urandom_range(63);
+    choice = $urandom_range(99);
+    if (reads_only || choice < 40) begin
+      user_read(layout.data_line(page, slot), $urandom_range(99) < 10, rsp);
+    end else if (write_once) begin
+      user_set_written(layout.data_line(page, slot), rsp);
+    end else if (choice < 98 - first_tree_rate) begin
+      user_write(layout.data_line(page, slot), rsp);
+    end else if (choice < 98) begin
+      init_page(page, 1'b1, rsp);
+    end else begin
+      init_page(page, 1'b0, rsp);
+    end
+  endtask
+
+  task automatic traffic(input int clients, input int ops_each, input bit reads_only = 1'b0);
+    for (int client = 0; client < clients; client++) begin
+      fork
+        begin
+          int my_generation = generation;
+          for (int n = 0; n < ops_each && generation == my_generation; n++) begin
+            random_op(reads_only);
+            if ($urandom_range(3) == 0) tick($urandom_range(1, 6));
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // reads of pages outside the test's set, enough to evict every line of a small cache
+  longint thrash_base;
+
+  function automatic longint thrash_page(int n);
+    return (thrash_base + longint'(n) * 9) % (layout.pages() - (layout.pages() >> 12) - 2);
+  endfunction
+
+  // A third of the eviction traffic writes, because the cache may keep dirty
+  // lines while clean ones can be evicted. The written pages are set up once.
+  longint thrash_pool[$];
+
+  task automatic thrash(input int pages);
+    if (thrash_pool.size() == 0) begin
+      for (int k = 0; k < 16; k++) begin
+        thrash_pool.push_back(thrash_page(k) + 4);
+        init(thrash_page(k) + 4);
+      end
+    end
+    for (int client = 0; client < 4; client++) begin
+      fork
+        automatic int first = client;
+        begin
+          for (int n = first; n < pages; n += 4) begin
+            if (n % 3 == 2) write_line(layout.data_line(thrash_pool[$urandom_range(thrash_pool.size() - 1)], $urandom_range(63)));
+            else read_line(layout.data_line(thrash_page(n), $urandom_range(63)));
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic setup_pages(input longint pages[$], input int write_once_count = 0);
+    counter_pages.delete();
+    write_once_pages.delete();
+    thrash_pool.delete();
+    foreach (pages[k]) begin
+      init(pages[k], 1'b0);
+      if (k < write_once_count) write_once_pages.push_back(pages[k]);
+      else counter_pages.push_back(pages[k]);
+    end
+  endtask
+
+  // memory attacks
+  function automatic void restore_honest(line_idx_t line);
+    memory.poke(line, honest.peek(line));
+  endfunction
+
+  function automatic bit restore_old(line_idx_t line, int back = 1);
+    if (!history.exists(line) || history[line].size() < back) return 1'b0;
+    if (history[line][history[line].size()-back] == honest.peek(line)) return 1'b0;
+    memory.poke(line, history[line][history[line].size()-back]);
+    return 1'b1;
+  endfunction
+
+  function automatic void restore_all();
+    memory.copy_from(honest);
+  endfunction
+
+  // one operation alone after an attack: the tampered line, when fetched, must fail it
+  task automatic probe_attack(input string kind, input line_idx_t line, input bit write,
+                              ref longint detected);
+    ctr_rsp_t rsp;
+    longint earlier;
+    earlier = tampered_reads;
+    wait_quiet({kind, " probe"});
+    if (write) user_write(line, rsp);
+    else user_read(line, 1'b0, rsp);
+    if (tampered_reads > earlier) begin
+      probes_exercised++;
+      if (rsp.fault == ErrTree) detected++;
+      else fail($sformatf("%s: tampered metadata was fetched for line %0h and the operation returned fault %0d",
+                          kind, line_addr(line), rsp.fault));
+    end
+    wait_quiet({kind, " probe"});
+    restore_all();
+    stale_block_mac_possible = 1'b0;
+    wait_quiet({kind, " restore"});
+    if (write) user_write(line, rsp);
+    else user_read(line, 1'b0, rsp);
+    if (rsp.fault != ErrNone) begin
+      fail($sformatf("%s: line %0h still fails with fault %0d after memory was restored", kind, line_addr(line),
+                     rsp.fault));
+    end
+  endtask
+
+  // reset
+  task automatic apply_reset(input int cycles, input bit first_cycle_request);
+    generation++;
+    rst_ni <= 1'b0;
+    tick(1);
+    outstanding.delete();
+    ctr_queue.delete();
+    ctr_presenting = 1'b0;
+    store_presenting = 1'b0;
+    store_queue.delete();
+    stores_pushed = 0;
+    stores_done = 0;
+    locked.delete();
+    readers.delete();
+    sweep_done_queue.delete();
+    rd_pending.delete();
+    wr_pending.delete();
+    pad_due.delete();
+    mac_due.delete();
+    expected_events.delete();
+    stale_lines.delete();
+    written_lines.delete();
+    rd_failed_last.delete();
+    wr_failed_last.delete();
+    stale_block_mac_possible = 1'b0;
+    tamper_seen_at.delete();
+    free_tags.delete();
+    for (int tag = 0; tag < NumTags; tag++) free_tags.push_back(tag);
+    restore_all();
+    integrity_key = random_block();
+    hash_key = aes_encrypt(1'b0, KeyWidth'(integrity_key), '0);
+    model.reset();
+    image.reset(hash_key);
+    tick(cycles);
+    if (first_cycle_request) begin
+      ctr_req_t req;
+      int tag;
+      tag = free_tags.pop_front();
+      rsp_got[tag] = 1'b0;
+      req.op = CtrRead;
+      req.line = layout.data_line(3, $urandom_range(63));
+      req.retry = 1'b0;
+      req.tag = TrackerTagWidth'(tag);
+      ctr_queue.push_back(req);
+      fork
+        automatic int my_tag = tag;
+        automatic int my_generation = generation;
+        begin
+          while (!rsp_got[my_tag] && generation == my_generation) tick();
+          if (generation == my_generation) free_tags.push_back(my_tag);
+        end
+      join_none
+    end
+    @(negedge clk_i);
+    rst_ni <= 1'b1;
+  endtask
+
+  // end of test
+  event finish_event;
+  string finish_reason;
+
+  task automatic finish_test(input string reason);
+    finish_reason = reason;
+    ->finish_event;
+    wait (0);
+  endtask
+
+  task automatic final_checks();
+    wait_quiet("end of test");
+    tick(50);
+    drain_model_errors();
+    if (model.deferred.size() != 0) begin
+      foreach (model.deferred[k]) begin
+        fail($sformatf("%s: returned (major %0h, minor %0d), which no model state explains",
+                       model.deferred[k].describe(), model.deferred[k].rsp.major, model.deferred[k].rsp.minor));
+      end
+    end
+    if (image.open_block_macs() != 0) begin
+      fail($sformatf("%0d counter-block MACs written to memory match no image of their block", image.open_block_macs()));
+    end
+    if (model.sweeps_expected.size() != 0) fail($sformatf("%0d overflows raised no sweep_start", model.sweeps_expected.size()));
+    if (model.early_starts.size() != 0) fail($sformatf("%0d sweep_start without an overflow, first page %0d",
+                                                       model.early_starts.size(), model.early_starts[0]));
+    if (expected_events.size() != 0) begin
+      fail($sformatf("%0d second write-back errors gave no error event, first %s", expected_events.size(),
+                     layout.describe(expected_events[0])));
+    end
+  endtask
+
+  initial begin
+    @(finish_event);
+    if (finish_reason != "") fail(finish_reason);
+    drain_model_errors();
+    $display("operations %0d issued, %0d answered, longest %0d cycles", ops_issued, ops_answered, op_latency_max);
+    $display("model: %0d reads and %0d increments checked, %0d overflows, %0d sweep commits, %0d old-counter reads",
+             model.reads_checked, model.increments_checked, model.overflows, model.sweep_commits,
+             model.stale_old_counter_reads);
+    $display("memory: %0d reads (at most %0d outstanding), %0d writes (%0d masked)", reads_issued,
+             reads_outstanding_max, writes_issued, masked_writes);
+    $display("image: %0d nodes and %0d of %0d block MACs matched (%0d of an older image), %0d parent counters checked, %0d pads, %0d block MACs unmatched",
+             image.nodes_checked, image.blocks_checked, image.block_mac_writes, image.older_block_macs,
+             image.parents_checked, image.pads_seen, image.open_block_macs());
+    for (int level = 0; level <= layout.node_levels; level++) begin
+      $display("level %0d: %0d reads, %0d writes", level, reads_at_level[level], writes_at_level[level]);
+    end
+    $display("errors injected: %0d read (%0d double), %0d write (%0d double), %0d error events, %0d fetches of dropped lines, %0d retry passes",
+             read_errors_injected, read_failures, write_errors_injected, write_double_failures, err_events_seen,
+             dropped_reads, retry_passes);
+    $display("attack probes that fetched a changed line or hit two read errors: %0d", probes_exercised);
+    $display("faults: %0d tree, %0d metadata read, %0d write-once, %0d uninitialized; tampered reads %0d (%0d block MACs)",
+             fault_tree_seen, fault_meta_read_seen, fault_write_once_seen, fault_uninitialized_seen, tampered_reads,
+             block_mac_tampered_reads);
+    $display("sweeps %0d started, %0d done; node write-backs under an update %0d; sibling increments behind a block miss %0d; first-cycle accepts %0d",
+             sweeps_started, sweeps_done, node_writes_under_update, increments_behind_miss, first_cycle_accepts);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors, first: %s", test_name, errors, first_error);
+      $fatal(1, "%s failed", test_name);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (cycle > watchdog_cycles) begin
+      finish_reason = $sformatf("watchdog: %0d cycles", watchdog_cycles);
+      ->finish_event;
+    end else if (errors >= MaxErrors) begin
+      finish_reason = "too many errors";
+      ->finish_event;
+    end
+    // an overflow parked behind a sweep that the test holds back is not late
+    if (sweep_hold != 0) hold_end = cycle;
+    foreach (outstanding[tag]) begin
+      longint start;
+      start = outstanding[tag].issue_cycle > hold_end ? outstanding[tag].issue_cycle : hold_end;
+      if (cycle - start >= OpLimit && !outstanding[tag].overdue) begin
+        outstanding[tag].overdue = 1'b1;
+        fail($sformatf("watchdog: %s unanswered after %0d cycles", outstanding[tag].describe(),
+                       cycle - outstanding[tag].issue_cycle));
+        $display("state: %0d operations outstanding, %0d queued; %0d reads and %0d writes at memory; ready ctr %b store %b; valid rd %b wr %b pad %b mac %b sweep %b err %b; idle %b",
+                 outstanding.num(), ctr_queue.size(), rd_pending.size(), wr_pending.size(), ctr_req_ready,
+                 mac_store_ready, meta_rd_req_valid, meta_wr_req_valid, pad_req_valid, mac_req_valid,
+                 sweep_start_valid, err_event_valid, idle);
+        foreach (outstanding[other]) $display("  outstanding: %s", outstanding[other].describe());
+        finish_reason = "an operation was never answered";
+        ->finish_event;
+      end
+    end
+  end
+
+  // tests
+  longint pages_list[$];
+
+  function automatic void spread_pages(int count, longint stride, longint first);
+    pages_list.delete();
+    for (int k = 0; k < count; k++) pages_list.push_back((first + longint'(k) * stride) % layout.pages());
+  endfunction
+
+  task automatic test_smoke();
+    ctr_rsp_t rsp;
+    line_idx_t line;
+    mac_t mac;
+    int my_generation = generation;
+
+    // Operations are served while the engine is disabled, because page
+    // initialization runs at bring-up before the enable is set.
+    cfg.enable = 1'b0;
+    user_read(layout.data_line(17, 5), 1'b0, rsp);
+    init(16);
+    write_line(layout.data_line(16, 2));
+    cfg.enable = 1'b1;
+
+    // uninitialized pages read as zero
+    user_read(layout.data_line(17, 5), 1'b0, rsp);
+    if (rsp.fault != ErrNone || rsp.major != '0 || rsp.minor != '0) fail("fresh page did not read as major 0");
+    user_write(layout.data_line(17, 6), rsp);
+    if (rsp.fault != ErrUninitialized) fail($sformatf("increment on a page with major 0 gave fault %0d", rsp.fault));
+
+    init(17);
+    line = layout.data_line(17, 5);
+    user_read(line, 1'b0, rsp);
+    if (rsp.major == '0 || rsp.minor != '0) fail("initialized page did not read as (new major, 0)");
+    user_write(line, rsp);
+    user_write(line, rsp);
+    if (rsp.minor != 7'd2) fail($sformatf("two increments gave minor %0d", rsp.minor));
+
+    // stored MAC comes back
+    lock_line(line, my_generation);
+    ctr_op(CtrIncrement, line, 1'b0, rsp, my_generation);
+    mac = random_mac();
+    store(line, mac, my_generation);
+    unlock_line(line, my_generation);
+    user_read(line, 1'b0, rsp);
+    if (rsp.mac != mac) fail($sformatf("read back MAC %0h, stored %0h", rsp.mac, mac));
+    user_read(line, 1'b1, rsp);
+    if (rsp.mac != mac) fail($sformatf("retry read back MAC %0h, stored %0h", rsp.mac, mac));
+
+    // write-once lines
+    init(18);
+    user_set_written(layout.data_line(18, 9), rsp);
+    user_set_written(layout.data_line(18, 9), rsp);
+    if (rsp.fault != ErrWriteOnce) fail("second write-once write was not refused");
+
+    // first tree of a node clears the siblings
+    init(20);
+    write_line(layout.data_line(20, 1));
+    init(21, 1'b1);
+    user_read(layout.data_line(20, 1), 1'b0, rsp);
+    if (rsp.major != '0) fail($sformatf("sibling page kept major %0h after the first tree of its node", rsp.major));
+    user_set_written(layout.data_line(20, 2), rsp);
+    if (rsp.fault != ErrUninitialized) fail($sformatf("SetWritten on a cleared sibling page gave fault %0d", rsp.fault));
+    user_read(layout.data_line(17, 5), 1'b0, rsp);
+
+    wait_quiet("smoke");
+    spread_pages(6, 1, 16);
+    setup_pages(pages_list, 1);
+    traffic(3, 100);
+  endtask
+
+  task automatic test_random(input int ops, input bit evict = 1'b0);
+    spread_pages(12, 37, 40);
+    pages_list.push_back(41);
+    pages_list.push_back(42);
+    pages_list.push_back(40 + 64);
+    setup_pages(pages_list, 3);
+    hot_rate = 5;
+    fork
+      traffic(6, ops);
+      if (evict) thrash(ops);
+    join
+  endtask
+
+  task automatic test_mshr_full();
+    ctr_rsp_t rsp;
+    spread_pages(160, 25, 3);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) write_line(layout.data_line(pages_list[k], k % 64));
+    thrash(400);
+    wait_quiet("populate");
+    latency_min = 300;
+    latency_max = 400;
+    rd_rsp_rate = 30;
+    rd_ready_rate = 100;
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 0; k < 48; k++) begin
+        fork
+          automatic int index = k;
+          automatic int step = round;
+          begin
+            longint page;
+            page = pages_list[(index * 3 + step * 17) % pages_list.size()];
+            if (index % 2 == 0) read_line(layout.data_line(page, $urandom_range(63)));
+            else write_line(layout.data_line(page, $urandom_range(63)));
+          end
+        join_none
+      end
+      wait fork;
+      thrash(400);
+    end
+    if (reads_outstanding_max < 16) fail($sformatf("cover: at most %0d metadata reads were outstanding at once", reads_outstanding_max));
+  endtask
+
+  task automatic test_dirty_set();
+    spread_pages(40, 73, 5);
+    setup_pages(pages_list);
+    rd_ready_rate = 50;
+    wr_ready_rate = 30;
+    for (int round = 0; round < 4; round++) begin
+      for (int client = 0; client < 8; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = first; n < pages_list.size(); n += 8) write_line(layout.data_line(pages_list[n], $urandom_range(63)));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    traffic(4, 100, 1'b1);
+  endtask
+
+  task automatic test_sibling_miss();
+    spread_pages(24, 11, 2);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) write_line(layout.data_line(pages_list[k], 0));
+    for (int round = 0; round < 6; round++) begin
+      thrash(200);
+      wait_quiet("sibling eviction");
+      foreach (pages_list[k]) begin
+        fork
+          automatic longint page = pages_list[k];
+          automatic int count = (round % 2 == 0) ? 2 : 8;
+          begin
+            int first;
+            first = $urandom_range(62);
+            for (int j = 0; j < count; j++) begin
+              fork
+                automatic int slot = (first + j * 7) % 64;
+                write_line(layout.data_line(page, slot));
+              join_none
+            end
+            wait fork;
+          end
+        join_none
+        if (k % 4 == 3) wait fork;
+      end
+      wait fork;
+    end
+    if (increments_behind_miss == 0) fail("cover: no increment was issued while a sibling's counter-block miss was outstanding");
+  endtask
+
+  task automatic test_evict_parent();
+    // pages under one level-2 node but different level-1 nodes
+    pages_list.delete();
+    for (int group = 0; group < 8; group++) begin
+      pages_list.push_back(64 * 3 + 8 * group + group % 8);
+      pages_list.push_back(64 * 5 + 8 * group + (group + 3) % 8);
+    end
+    setup_pages(pages_list);
+    for (int round = 0; round < 6; round++) begin
+      fork
+        traffic(4, 60);
+        thrash(60);
+      join
+    end
+    if (node_writes_under_update == 0) fail("cover: no node was written back while an update below its parent was in flight");
+  endtask
+
+  task automatic test_write_errors();
+    spread_pages(24, 9, 7);
+    setup_pages(pages_list);
+    for (int round = 0; round < 4; round++) begin
+      // arm errors on lines that will be written back
+      foreach (pages_list[k]) begin
+        line_idx_t block;
+        block = layout.block_line(pages_list[k]);
+        if (k % 6 == round) wr_fail_plan[block] = (k < 6 && round < 2) ? 2 : 1;
+        if (k % 5 == round) wr_fail_plan[layout.node_line(1, pages_list[k] >> 3)] = 1;
+        if (k % 8 == round) wr_fail_plan[layout.node_line(2, pages_list[k] >> 6)] = 1;
+        if (k == 3 && round == 3) begin
+          wr_fail_plan[layout.node_line(layout.node_levels, pages_list[k] >> (3 * layout.node_levels))] = 2;
+        end
+        if (k % 7 == round) wr_fail_plan[layout.first_mac_line(pages_list[k])] = 1;
+      end
+      fork
+        traffic(4, 80);
+        thrash(80);
+      join
+    end
+
+    // a MAC line kept in the failed-write-back buffer is not replaced by a retry's refetch
+    begin
+      longint page;
+      line_idx_t mac_line;
+      page = pages_list[5];
+      mac_line = layout.mac_line_of(layout.data_line(page, 16));
+      wr_fail_plan[mac_line] = 2;
+      for (int slot = 16; slot < 24; slot++) write_line(layout.data_line(page, slot));
+      thrash(200);
+      wait_quiet("MAC line write errors");
+      for (int slot = 16; slot < 24; slot++) read_line(layout.data_line(page, slot), 1'b1);
+      thrash(100);
+      for (int slot = 16; slot < 24; slot++) read_line(layout.data_line(page, slot), 1'b1);
+    end
+    wait_quiet("write errors");
+    traffic(4, 60, 1'b1);
+    if (write_double_failures == 0) fail("cover: no write-back failed twice");
+    if (write_errors_injected == write_double_failures * 2) fail("cover: no write-back failed once only");
+  endtask
+
+  // six counter blocks fail their write-backs twice, so at least two are dropped
+  task automatic test_write_errors_full();
+    ctr_rsp_t rsp;
+    spread_pages(6, 8, 3);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) write_line(layout.data_line(pages_list[k], 1));
+    thrash(200);
+    wait_quiet("populate");
+    foreach (pages_list[k]) begin
+      wr_fail_plan[layout.block_line(pages_list[k])] = 2;
+      write_line(layout.data_line(pages_list[k], 2));
+    end
+    thrash(300);
+    wait_quiet("failed write-backs");
+    foreach (pages_list[k]) begin
+      user_read(layout.data_line(pages_list[k], 2), 1'b0, rsp);
+      $display("cycle %0d: page %0d read after its failed write-backs, fault %0d", cycle, pages_list[k], rsp.fault);
+    end
+    if (write_double_failures != 6) fail($sformatf("cover: %0d write-backs failed twice, expected 6", write_double_failures));
+    if (dropped_reads == 0) fail("cover: no dropped counter block was fetched");
+
+    // a dropped counter block is recovered by initializing its page again
+    foreach (pages_list[k]) begin
+      init(pages_list[k]);
+      user_read(layout.data_line(pages_list[k], 2), 1'b0, rsp);
+      if (rsp.fault != ErrNone) fail($sformatf("page %0d still fails with fault %0d after initialization", pages_list[k], rsp.fault));
+    end
+    thrash(300);
+    foreach (pages_list[k]) read_line(layout.data_line(pages_list[k], 9));
+  endtask
+
+  task automatic test_read_errors();
+    ctr_rsp_t rsp;
+    spread_pages(16, 13, 9);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) write_line(layout.data_line(pages_list[k], 3));
+    for (int round = 0; round < 12; round++) begin
+      longint page;
+      line_idx_t target;
+      longint earlier;
+      longint passes;
+      int failures;
+      page = pages_list[round % pages_list.size()];
+      case (round % 3)
+        0: target = layout.block_line(page);
+        1: target = layout.node_line(1, page >> 3);
+        default: target = layout.first_mac_line(page);
+      endcase
+      failures = (round % 2) + 1;
+      thrash(120);
+      wait_quiet("read error setup");
+      rd_fail_plan[target] = failures;
+      earlier = reads_of_line.exists(target) ? reads_of_line[target] : 0;
+      passes = retry_passes;
+      user_read(layout.data_line(page, 3), 1'b0, rsp);
+      tick(4);
+      $display("cycle %0d: %0d read errors on %s, %0d reads of it, fault %0d", cycle, failures,
+               layout.describe(target), (reads_of_line.exists(target) ? reads_of_line[target] : 0) - earlier,
+               rsp.fault);
+      if ((reads_of_line.exists(target) ? reads_of_line[target] : 0) > earlier) begin
+        if (failures == 1 && rsp.fault != ErrNone) fail($sformatf("one read error on %s gave fault %0d", layout.describe(target), rsp.fault));
+        if (failures == 2 && rsp.fault != ErrMetaRead) fail($sformatf("two read errors on %s gave fault %0d, expected 4", layout.describe(target), rsp.fault));
+        if (failures == 2 && rsp.fault == ErrMetaRead) probes_exercised++;
+        if (retry_passes - passes != 2 - failures) begin
+          fail($sformatf("%0d read errors on %s gave %0d retry_pass_o pulses, expected %0d", failures,
+                         layout.describe(target), retry_passes - passes, 2 - failures));
+        end
+      end
+      rd_fail_plan.delete(target);
+      wait_quiet("read error");
+      user_read(layout.data_line(page, 3), 1'b0, rsp);
+      if (rsp.fault != ErrNone) fail($sformatf("read after the read errors on %s failed with fault %0d", layout.describe(target), rsp.fault));
+      write_line(layout.data_line(page, 3));
+    end
+    if (fault_meta_read_seen == 0) fail("cover: no operation failed with fault 4");
+  endtask
+
+  // a page group is written, evicted, written again and evicted, so every line has an older version
+  task automatic two_versions(input longint page);
+    for (int version = 0; version < 2; version++) begin
+      for (int slot = 0; slot < 4; slot++) write_line(layout.data_line(page, slot * 9 + version));
+      thrash(150);
+      wait_quiet("versions");
+    end
+  endtask
+
+  task automatic test_replay_block();
+    longint detected = 0;
+    spread_pages(6, 40, 12);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      longint page;
+      page = pages_list[k];
+      two_versions(page);
+      if (!restore_old(layout.block_line(page))) begin
+        fail($sformatf("page %0d: no older counter block to replay", page));
+        continue;
+      end
+      void'(restore_old(layout.first_mac_line(page)));
+      probe_attack("block and MAC replay", layout.data_line(page, $urandom_range(63)), k % 2, detected);
+    end
+    if (detected == 0) fail("cover: no replayed counter block was fetched");
+  endtask
+
+  task automatic test_replay_node();
+    longint detected = 0;
+    spread_pages(6, 72, 30);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      longint page;
+      int level;
+      page = pages_list[k];
+      level = 1 + k % (layout.node_levels > 1 ? layout.node_levels - 1 : 1);
+      two_versions(page);
+      if (!restore_old(layout.node_line(level, page >> (3 * level)))) begin
+        fail($sformatf("page %0d: no older level-%0d node to replay", page, level));
+        continue;
+      end
+      probe_attack("node replay", layout.data_line(page, $urandom_range(63)), k % 2, detected);
+    end
+    if (detected == 0) fail("cover: no replayed node was fetched");
+  endtask
+
+  task automatic test_replay_subtree();
+    longint detected = 0;
+    spread_pages(4, 130, 64);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      longint page;
+      longint group;
+      line_t saved[line_idx_t];
+      page = pages_list[k];
+      group = page & ~longint'(7);
+      for (int member = 0; member < 8; member++) if (group + member != page) init(group + member);
+      for (int version = 0; version < 2; version++) begin
+        for (int member = 0; member < 8; member += 3) write_line(layout.data_line(group + member, version));
+        write_line(layout.data_line(page, 5 + version));
+        thrash(150);
+        wait_quiet("subtree versions");
+        if (version == 0) begin
+          saved[layout.node_line(1, group >> 3)] = honest.peek(layout.node_line(1, group >> 3));
+          for (int member = 0; member < 8; member++) begin
+            saved[layout.block_line(group + member)] = honest.peek(layout.block_line(group + member));
+            for (int mac_line = 0; mac_line < 8; mac_line++) begin
+              line_idx_t line;
+              line = layout.mac_line_of(layout.data_line(group + member, mac_line * 8));
+              saved[line] = honest.peek(line);
+            end
+          end
+        end
+      end
+      foreach (saved[line]) memory.poke(line, saved[line]);
+      probe_attack("subtree replay", layout.data_line(page, $urandom_range(63)), k % 2, detected);
+    end
+    if (detected == 0) fail("cover: no replayed subtree was fetched");
+  endtask
+
+  task automatic test_tamper();
+    longint detected = 0;
+    spread_pages(8, 51, 20);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      longint page;
+      line_idx_t target;
+      line_t value;
+      page = pages_list[k];
+      two_versions(page);
+      target = (k % 2 == 0) ? layout.block_line(page) : layout.node_line(1 + (k / 2) % layout.node_levels,
+                                                                         page >> (3 * (1 + (k / 2) % layout.node_levels)));
+      case (k % 4)
+        0, 1: begin
+          value = memory.peek(target);
+          value[$urandom_range(DataWidth - 1)] ^= 1'b1;
+          memory.poke(target, value);
+        end
+        2: begin
+          // a sibling's block or node at the same level
+          line_idx_t other;
+          meta_place_t where;
+          where = layout.place(target);
+          other = layout.tree_line(where.level, where.index ^ 1);
+          memory.poke(target, honest.peek(other));
+          memory.poke(other, honest.peek(target));
+        end
+        default: begin
+          // block MAC field of the first MAC line
+          value = memory.peek(layout.first_mac_line(page));
+          value[8*56+$urandom_range(55)] ^= 1'b1;
+          memory.poke(layout.first_mac_line(page), value);
+        end
+      endcase
+      if (memory.peek(target) == honest.peek(target) && k % 4 != 3) continue;
+      probe_attack("tamper", layout.data_line(page, $urandom_range(63)), k % 2, detected);
+    end
+    if (detected == 0) fail("cover: no tampered line was fetched");
+  endtask
+
+  task automatic test_mac_replay();
+    ctr_rsp_t rsp;
+    spread_pages(4, 33, 15);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      longint page;
+      line_idx_t mac_line;
+      page = pages_list[k];
+      for (int version = 0; version < 2; version++) begin
+        for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(page, slot));
+        thrash(150);
+        wait_quiet("mac versions");
+      end
+      mac_line = layout.mac_line_of(layout.data_line(page, 8));
+      if (!restore_old(mac_line)) begin
+        fail($sformatf("page %0d: no older MAC line to replay", page));
+        continue;
+      end
+      for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(page, slot));
+      restore_all();
+      for (int slot = 8; slot < 16; slot++) begin
+        user_read(layout.data_line(page, slot), 1'b1, rsp);
+        if (rsp.fault == ErrNone && rsp.mac != model.expected_mac(layout.data_line(page, slot))) begin
+          fail($sformatf("retry of line %0h returned MAC %0h after memory was restored, stored %0h",
+                         line_addr(layout.data_line(page, slot)), rsp.mac,
+                         model.expected_mac(layout.data_line(page, slot))));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_overflow();
+    ctr_rsp_t rsp;
+    longint hot[$];
+    hot = '{33, 34, 35};
+    setup_pages(hot);
+
+    // overflow with traffic on the page in flight
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(33, 0));
+    fork
+      write_line(layout.data_line(33, 0));
+      for (int j = 1; j < 12; j++) begin
+        fork
+          automatic int slot = j;
+          begin
+            if (slot % 2 == 0) write_line(layout.data_line(33, slot));
+            else read_line(layout.data_line(33, slot));
+          end
+        join_none
+      end
+    join
+    wait fork;
+    wait_quiet("first overflow");
+    if (model.overflows != 1) fail($sformatf("cover: %0d overflows after 128 increments", model.overflows));
+
+    // both contexts busy, then a third overflow and an overflow of a page
+    // under sweep both wait while other operations go on
+    sweep_hold = 1;
+    for (int n = 0; n < 126; n++) write_line(layout.data_line(33, 0));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(34, 5));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(35, 7));
+    write_line(layout.data_line(34, 5));
+    write_line(layout.data_line(35, 7));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(34, 6));
+    if (sweeps_started != 3 || model.overflows != 3) begin
+      fail($sformatf("cover: %0d sweeps started and %0d overflows with both contexts taken", sweeps_started,
+                     model.overflows));
+    end
+    fork
+      write_line(layout.data_line(33, 0));
+      write_line(layout.data_line(34, 6));
+      begin
+        for (int n = 0; n < 40; n++) read_line(layout.data_line(35, n));
+        for (int n = 0; n < 20; n++) write_line(layout.data_line(35, 40 + n));
+        thrash(150);
+        tick(300);
+        if (model.overflows != 3) fail("an overflow went ahead while both sweep contexts were busy");
+        sweep_hold = 0;
+      end
+    join
+    wait_quiet("contexts");
+    if (model.overflows != 5) fail($sformatf("cover: %0d overflows, expected 5", model.overflows));
+
+    // two writes of one page parked for a context: the first overflow clears
+    // the other line's minor, so that write goes ahead without a second overflow
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(34, 20));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(34, 21));
+    for (int n = 0; n < 126; n++) write_line(layout.data_line(35, 7));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(33, 40));
+    sweep_hold = 1;
+    write_line(layout.data_line(35, 7));
+    write_line(layout.data_line(33, 40));
+    fork
+      write_line(layout.data_line(34, 20));
+      write_line(layout.data_line(34, 21));
+      begin
+        tick(300);
+        if (model.overflows != 7) fail("an overflow went ahead while both sweep contexts were busy");
+        sweep_hold = 0;
+      end
+    join
+    wait_quiet("parked pair");
+    if (model.overflows != 8) fail($sformatf("cover: %0d overflows after the parked pair, expected 8", model.overflows));
+    counter_pages = hot;
+    hot_rate = 30;
+    fork
+      traffic(3, 80);
+      thrash(150);
+    join
+  endtask
+
+  // first tree of a node while zero-counter walks of its sibling pages run
+  task automatic test_init_first();
+    ctr_rsp_t rsp;
+    pages_list.delete();
+    for (int group = 0; group < 12; group++) pages_list.push_back(longint'(group) * 40 + 8 + group % 8);
+    for (int round = 0; round < 2; round++) begin
+      thrash(200);
+      wait_quiet("init first eviction");
+      foreach (pages_list[k]) begin
+        longint page;
+        longint group;
+        page = pages_list[k];
+        group = page & ~longint'(7);
+        fork
+          begin
+            ctr_rsp_t init_rsp;
+            init_page(page, 1'b1, init_rsp, 1'b0);
+            if (init_rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", page, init_rsp.fault));
+          end
+          for (int member = 0; member < 8; member++) begin
+            fork
+              automatic longint sibling = group + member;
+              if (sibling != page) begin
+                read_line(layout.data_line(sibling, $urandom_range(63)));
+                read_line(layout.data_line(sibling, $urandom_range(63)));
+              end
+            join_none
+          end
+        join
+        wait fork;
+        for (int slot = 0; slot < 4; slot++) write_line(layout.data_line(page, slot * 5));
+        user_read(layout.data_line(page, 0), 1'b0, rsp);
+        if (rsp.major == '0) fail($sformatf("page %0d reads major 0 after its first tree", page));
+      end
+    end
+    counter_pages = pages_list;
+    fork
+      traffic(4, 100);
+      thrash(150);
+    join
+  endtask
+
+  // everything at once on a small cache
+  task automatic test_random_evict();
+    spread_pages(20, 23, 50);
+    setup_pages(pages_list, 4);
+    hot_rate = 10;
+    first_tree_rate = 1;
+    fork
+      traffic(6, 300);
+      thrash(600);
+    join
+  endtask
+
+  // attacks at random moments under traffic; memory is put right after each
+  task automatic test_attack_random();
+    bit running;
+    spread_pages(10, 29, 6);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) two_versions(pages_list[k]);
+    running = 1'b1;
+    fork
+      begin
+        fork
+          traffic(4, 250);
+          thrash(500);
+        join
+        running = 1'b0;
+      end
+      while (running) begin
+        longint page;
+        line_idx_t target;
+        line_t value;
+        tick($urandom_range(200, 800));
+        page = pages_list[$urandom_range(pages_list.size() - 1)];
+        case ($urandom_range(4))
+          0: target = layout.block_line(page);
+          1: target = layout.first_mac_line(page);
+          default: begin
+            int level;
+            level = $urandom_range(1, layout.node_levels);
+            target = layout.node_line(level, page >> (3 * level));
+          end
+        endcase
+        if ($urandom_range(1) == 0 && restore_old(target)) begin
+          if (layout.place(target).kind == KindBlock) void'(restore_old(layout.first_mac_line(page)));
+          $display("cycle %0d: older copy of %s put back", cycle, layout.describe(target));
+        end else begin
+          value = memory.peek(target);
+          value[$urandom_range(DataWidth - 1)] ^= 1'b1;
+          memory.poke(target, value);
+          $display("cycle %0d: bit flipped in %s", cycle, layout.describe(target));
+        end
+        tick($urandom_range(100, 600));
+        restore_all();
+        $display("cycle %0d: memory restored", cycle);
+      end
+    join
+    if (fault_tree_seen == 0) fail("cover: no attack was caught under traffic");
+  endtask
+
+  task automatic test_range36();
+    pages_list.delete();
+    for (int k = 0; k < 10; k++) pages_list.push_back(longint'($urandom()) % (layout.pages() / 2));
+    pages_list.push_back(layout.pages() - (layout.pages() >> 12) - 3);
+    pages_list.push_back(0);
+    setup_pages(pages_list, 2);
+    traffic(4, 120);
+    thrash_base = layout.pages() / 2 + 5;
+    thrash(200);
+    traffic(4, 120);
+    fork
+      traffic(4, 100);
+      thrash(300);
+    join
+    for (int level = 0; level <= layout.node_levels; level++) begin
+      if (reads_at_level[level] == 0 || writes_at_level[level] == 0) begin
+        fail($sformatf("cover: level %0d of %0d was read %0d and written %0d times", level, layout.node_levels,
+                       reads_at_level[level], writes_at_level[level]));
+      end
+    end
+  endtask
+
+  task automatic test_reset();
+    spread_pages(10, 19, 4);
+    setup_pages(pages_list);
+    for (int round = 0; round < 4; round++) begin
+      // the last round resets while a sweep is held and write-backs fail
+      if (round == 3) begin
+        for (int n = 0; n < 127; n++) write_line(layout.data_line(pages_list[0], 0));
+        sweep_hold = 1;
+        write_line(layout.data_line(pages_list[0], 0));
+        foreach (pages_list[k]) wr_fail_plan[layout.block_line(pages_list[k])] = 1;
+      end
+      fork
+        traffic(5, 400);
+        begin
+          tick($urandom_range(300, 3000));
+          apply_reset($urandom_range(1, 5), 1'b1);
+        end
+      join
+      sweep_hold = 0;
+      wr_fail_plan.delete();
+      wait_quiet("after reset");
+      setup_pages(pages_list);
+      traffic(4, 150);
+    end
+    if (sweeps_started == 0) fail("cover: no sweep was running at the reset");
+  endtask
+
+  initial begin
+    string scenario;
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
+    verbose = $test$plusargs("verbose");
+    scenario = test_name.substr(5, test_name.len() - 1);
+    reference_check();
+    thrash_base = layout.pages() / 2 + 1;
+    ctr_req_valid = 1'b0;
+    mac_store_valid = 1'b0;
+    ctr_req = '0;
+    mac_store = '0;
+    fork
+      begin
+        tick(2);
+        checks_armed = 1'b1;
+      end
+    join_none
+    apply_reset(5, 1'b0);
+    tick(3);
+
+    case (scenario)
+      "smoke": test_smoke();
+      "random", "random-small": test_random(400);
+      "random-verilator": test_random(400, 1'b1);
+      "random-state": test_random(150);
+      "mshr-full": test_mshr_full();
+      "dirty-set": test_dirty_set();
+      "sibling-miss": test_sibling_miss();
+      "evict-parent", "evict-parent-seed6": test_evict_parent();
+      "write-errors": test_write_errors();
+      "read-errors": test_read_errors();
+      "write-errors-full": test_write_errors_full();
+      "replay-block": test_replay_block();
+      "replay-node": test_replay_node();
+      "replay-subtree": test_replay_subtree();
+      "tamper": test_tamper();
+      "mac-replay": test_mac_replay();
+      "overflow": test_overflow();
+      "range36", "range36-seed5": test_range36();
+      "attack-random": test_attack_random();
+      "init-first": test_init_first();
+      "random-evict": test_random_evict();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    final_checks();
+    finish_test("");
+  end
+
+endmodule
