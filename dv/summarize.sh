@@ -1,6 +1,7 @@
 #!/bin/sh
 # prints each failure and the closing count; a test without a result file failed.
-# tests listed in dv/known_failures.txt are counted apart and do not fail the run
+# tests listed in dv/known_failures.txt (name, then its reason) are counted
+# apart and do not fail the run
 results=$1
 shift
 passed=0
@@ -11,7 +12,7 @@ for name in "$@"; do
   [ -f "$results/$name.result" ] && outcome=$(cat "$results/$name.result")
   if [ "$outcome" = pass ]; then
     passed=$((passed + 1))
-  elif grep -qx "$name" dv/known_failures.txt 2>/dev/null; then
+  elif awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' dv/known_failures.txt 2>/dev/null; then
     known=$((known + 1))
     echo "known issue, failed: $name"
   else

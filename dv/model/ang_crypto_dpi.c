@@ -243,6 +243,51 @@ void ang_ghash_line(const svBitVecVal *hash_key, const svBitVecVal *line,
   bytes_to_vec(y, value, BLOCK_BYTES);
 }
 
+/* Finds the parent counter under which a metadata tag was made: tries
+   counters outward from a centre, both sides, up to span values each way.
+   base is the pad input with the counter bytes zero. Returns 1 and the
+   counter when a tag matches. */
+int ang_meta_counter_search(const svBitVecVal *integrity_key, const svBitVecVal *base,
+                            const svBitVecVal *hash, const svBitVecVal *tag,
+                            long long centre, int span, long long *found)
+{
+  uint8_t key[BLOCK_BYTES], block[BLOCK_BYTES], pad[BLOCK_BYTES];
+  uint8_t y[BLOCK_BYTES], mac[BLOCK_BYTES];
+  EVP_CIPHER_CTX *ctx = EVP_CIPHER_CTX_new();
+  int length = 0;
+  int hit = 0;
+
+  vec_to_bytes(integrity_key, key, BLOCK_BYTES);
+  vec_to_bytes(base, block, BLOCK_BYTES);
+  vec_to_bytes(hash, y, BLOCK_BYTES);
+  vec_to_bytes(tag, mac, 8);
+  if (ctx == NULL || EVP_EncryptInit_ex(ctx, EVP_aes_128_ecb(), NULL, key, NULL) != 1 ||
+      EVP_CIPHER_CTX_set_padding(ctx, 0) != 1) {
+    report_error("aes ecb");
+    EVP_CIPHER_CTX_free(ctx);
+    return 0;
+  }
+  for (long long step = 0; step <= 2 * (long long)span && !hit; step++) {
+    long long counter = (step & 1) ? centre - (step + 1) / 2 : centre + step / 2;
+    if (counter <= 0 || counter >= (1ll << 56))
+      continue;
+    for (int b = 0; b < 7; b++)
+      block[7 + b] = (uint8_t)(counter >> (8 * b));
+    if (EVP_EncryptUpdate(ctx, pad, &length, block, BLOCK_BYTES) != 1) {
+      report_error("aes ecb");
+      break;
+    }
+    hit = 1;
+    for (int b = 0; b < 7; b++)
+      if ((uint8_t)(pad[b] ^ y[b]) != mac[b])
+        hit = 0;
+    if (hit)
+      *found = counter;
+  }
+  EVP_CIPHER_CTX_free(ctx);
+  return hit;
+}
+
 /* load check */
 
 static uint64_t check_state = 0x243f6a8885a308d3ull;

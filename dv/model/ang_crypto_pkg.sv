@@ -63,6 +63,16 @@ package ang_crypto_pkg;
     output bit [BlockWidth-1:0] value
   );
 
+  import "DPI-C" function int ang_meta_counter_search(
+    input bit [BlockWidth-1:0] integrity_key,
+    input bit [BlockWidth-1:0] base,
+    input bit [BlockWidth-1:0] hash,
+    input bit [63:0] tag,
+    input longint centre,
+    input int span,
+    output longint found
+  );
+
   // checked wrappers
   function automatic void reference_check();
     int failures;

@@ -237,6 +237,7 @@ package ang_ref_pkg;
     bit read_error[line_idx_t];
     int read_error_budget[line_idx_t];
     bit write_error[line_idx_t];
+    int write_error_budget[line_idx_t];
 
     // read responses delivered with one bit flipped, for a number of reads;
     // a MAC line needs the bit in the slot of the line being read
@@ -250,8 +251,31 @@ package ang_ref_pkg;
     // lines whose next read may fail its check instead of returning the data
     bit either_read[line_idx_t];
 
-    // expected side effects
+    // default build: pages initialized since reset, and the error type that
+    // every access to a page gets while its metadata in memory is bad
+    bit page_ready[bit [PageIdxWidth-1:0]];
+    int meta_fail[bit [PageIdxWidth-1:0]];
+
+    // counter uses seen on m_axi writes, keyed by line or metadata line and
+    // counter, and the last data written to each line
+    line_t nonce_use[string];
+    line_t meta_use[string];
+    line_t stored_last[line_idx_t];
+    bit [MacWidth-1:0] write_tags[line_idx_t][$];
+    bit [MacWidth-1:0] mac_pending[line_idx_t];
+    longint counter_high;
+    int nonce_checked;
+    int meta_paired;
+    int meta_unpaired;
+    string monitor_errors[$];
+
+    // metadata lines whose memory reads and writes are printed
+    bit watched[line_idx_t];
+
+    // expected side effects, and every expected event whether or not the
+    // log had room for it
     log_entry_t log_expected[$];
+    log_entry_t log_all[$];
     int log_fill;
     int overflow_count;
     int failfast_count;
@@ -298,6 +322,14 @@ package ang_ref_pkg;
       retry_count = 0;
       either_read.delete();
       data_unchecked.delete();
+      page_ready.delete();
+      meta_fail.delete();
+      nonce_use.delete();
+      meta_use.delete();
+      stored_last.delete();
+      write_tags.delete();
+      mac_pending.delete();
+      counter_high = 0;
     endfunction
 
     // geometry
@@ -353,6 +385,7 @@ package ang_ref_pkg;
     function bit table_line_ok(addr_t addr);
       line_idx_t line;
       line = line_idx_t'(addr >> 6);
+      if (tree_build && !page_ready.exists(addr >> 12)) return 1'b0;
       return table_lines.exists(line) && !table_bad.exists(line);
     endfunction
 
@@ -440,13 +473,23 @@ package ang_ref_pkg;
       integrity_key_valid = 1'b1;
     endfunction
 
-    function void page_init(addr_t addr);
+    function void page_init(addr_t addr, bit first = 1'b0);
       addr_t page;
       int mode;
       key_id_t key_id;
       line_idx_t line;
+      bit [PageIdxWidth-1:0] index;
       page = addr & ~addr_t'(4095);
       page_entry(page, mode, key_id);
+      index = page >> 12;
+      if (tree_build && first) begin
+        for (int sibling = 0; sibling < 8; sibling++) begin
+          page_ready.delete((index & ~7) | sibling);
+          meta_fail.delete((index & ~7) | sibling);
+        end
+      end
+      page_ready[index] = 1'b1;
+      meta_fail.delete(index);
       for (int k = 0; k < 64; k++) begin
         line = line_idx_t'((page >> 6) + k);
         written.delete(line);
@@ -531,7 +574,10 @@ package ang_ref_pkg;
       stored = image.peek(line);
       case (region_of(addr))
         RegionTable: begin
-          if (table_tag(line, stored) == stored_mac(addr)) begin
+          if (tree_build) begin
+            if (table_lines.exists(line) && table_lines[line] == stored) table_bad.delete(line);
+            else table_bad[line] = 1'b1;
+          end else if (table_tag(line, stored) == stored_mac(addr)) begin
             table_bad.delete(line);
             table_lines[line] = stored;
           end else begin
@@ -540,6 +586,10 @@ package ang_ref_pkg;
         end
         RegionProtected: begin
           page_entry(addr, mode, key_id);
+          if (tree_build && mode inside {ModeCounter, ModeWriteOnce}) begin
+            resync_counted(line, mode, key_id, stored);
+            return;
+          end
           history.delete(line);
           if (mode == ModeWriteOnce) begin
             if (write_once_tag(line, stored) == stored_mac(addr)) begin
@@ -561,6 +611,26 @@ package ang_ref_pkg;
       endcase
     endfunction
 
+    // The default build keeps counters on chip, so a line is good exactly
+    // when memory holds what the engine last wrote there. Written state stays.
+    function void resync_counted(line_idx_t line, int mode, key_id_t key_id, line_t stored);
+      version_t last;
+      bit good;
+      last = latest(line);
+      if (mode == ModeWriteOnce) begin
+        good = last.known == '1 && key_valid[key_id] && xts_encrypt(key_id, line, last.data) == stored;
+      end else begin
+        good = stored_last.exists(line) && stored_last[line] == stored;
+      end
+      if (good) begin
+        line_bad.delete(line);
+      end else begin
+        line_bad[line] = 1'b1;
+        history.delete(line);
+        start_history(line, '0, '0);
+      end
+    endfunction
+
     function void expect_log(int err_type, bit cause_write, bit key_known, key_id_t key_id,
                              addr_t addr);
       log_entry_t entry;
@@ -569,6 +639,7 @@ package ang_ref_pkg;
       entry.key_valid = key_known;
       entry.key_id = key_known ? key_id : '0;
       entry.addr = addr & ~addr_t'(63);
+      log_all.push_back(entry);
       if (log_fill >= ErrLogDepth) begin
         overflow_count++;
         return;
@@ -580,6 +651,7 @@ package ang_ref_pkg;
     // the test has popped every entry
     function void log_emptied();
       log_expected.delete();
+      log_all.delete();
       log_fill = 0;
     endfunction
 
@@ -588,6 +660,15 @@ package ang_ref_pkg;
       if (read_error.exists(line)) return 1'b1;
       if (read_error_budget.exists(line) && read_error_budget[line] > 0) begin
         read_error_budget[line]--;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit take_write_error(line_idx_t line);
+      if (write_error.exists(line)) return 1'b1;
+      if (write_error_budget.exists(line) && write_error_budget[line] > 0) begin
+        write_error_budget[line]--;
         return 1'b1;
       end
       return 1'b0;
@@ -640,6 +721,10 @@ package ang_ref_pkg;
       if (contained[key_id]) return ErrContained;
       if (mode != ModeBypass && !key_valid[key_id]) return ErrKeyInvalid;
       if (mode != ModeBypass && flags[2] && !key256[key_id]) return ErrKeySize;
+      if (tree_build && mode inside {ModeCounter, ModeWriteOnce} &&
+          !page_ready.exists(addr >> 12)) begin
+        return ErrUninitialized;
+      end
       if (is_write && mode == ModeWriteOnce && written.exists(line_idx_t'(addr >> 6))) begin
         return ErrWriteOnce;
       end
@@ -700,6 +785,8 @@ package ang_ref_pkg;
       version_t next;
       ang_line_history lines;
       line_idx_t mac_line;
+      bit checked;
+      int corrupts;
 
       txn.accept_time = now;
       txn.predicted = 1'b1;
@@ -766,25 +853,28 @@ package ang_ref_pkg;
         if (err_type == 0 && !txn.write && read_errors_left(txn.ops[i].line) > 0) begin
           err_type = ErrDataRead;
         end
-        // a failed MAC-line fetch is retried once
-        if (err_type == 0 && !txn.write && mode == ModeWriteOnce) begin
+        checked = mode == ModeWriteOnce || (tree_build && mode == ModeCounter);
+        // a failed MAC-line fetch is retried once; the default build caches
+        // MAC lines, so there the test states the outcome itself
+        if (err_type == 0 && !txn.write && mode == ModeWriteOnce && !tree_build) begin
           mac_line = line_idx_t'(mac_line_addr(addr_t'(txn.ops[i].line) << 6) >> 6);
           if (read_errors_left(mac_line) >= 2) err_type = ErrMetaRead;
           else if (read_errors_left(mac_line) == 1) retry_count++;
         end
         // A corrupted data or MAC line fails the check once. The retry fetches
         // both again, so one corruption passes on the retry and two fail.
-        if (err_type == 0 && !txn.write && mode == ModeWriteOnce &&
-            !line_bad.exists(txn.ops[i].line)) begin
-          mac_line = line_idx_t'(mac_line_addr(addr_t'(txn.ops[i].line) << 6) >> 6);
-          if (read_corrupts_left(txn.ops[i].line) + read_corrupts_left(mac_line) >= 2) begin
-            err_type = ErrDataMac;
-          end else if (read_corrupts_left(txn.ops[i].line) + read_corrupts_left(mac_line) == 1)
-          begin
-            retry_count++;
-          end
+        if (err_type == 0 && tree_build && checked && meta_fail.exists(txn.ops[i].line >> 6))
+        begin
+          err_type = meta_fail[txn.ops[i].line >> 6];
         end
-        if (err_type == 0 && mode == ModeWriteOnce && line_bad.exists(txn.ops[i].line) &&
+        if (err_type == 0 && !txn.write && checked && !line_bad.exists(txn.ops[i].line)) begin
+          mac_line = line_idx_t'(mac_line_addr(addr_t'(txn.ops[i].line) << 6) >> 6);
+          corrupts = read_corrupts_left(txn.ops[i].line);
+          if (!tree_build) corrupts += read_corrupts_left(mac_line);
+          if (corrupts >= 2) err_type = ErrDataMac;
+          else if (corrupts == 1) retry_count++;
+        end
+        if (err_type == 0 && checked && line_bad.exists(txn.ops[i].line) &&
             !(txn.write && txn.ops[i].mask == '1)) begin
           err_type = ErrDataMac;
         end
@@ -919,6 +1009,313 @@ package ang_ref_pkg;
       return "";
     endfunction
 
+
+    // counter mode and Carter-Wegman tags
+    function bit [BlockWidth-1:0] counter_input(bit [7:0] domain, line_idx_t line,
+                                                bit [MajorWidth-1:0] major, bit [7:0] minor);
+      bit [BlockWidth-1:0] block;
+      block = '0;
+      block[7:0] = domain;
+      block[55:8] = 48'(line);
+      block[119:56] = major;
+      block[127:120] = minor;
+      return block;
+    endfunction
+
+    function line_t keystream(key_id_t key_id, line_idx_t line, bit [MajorWidth-1:0] major,
+                              bit [7:0] minor);
+      line_t stream;
+      for (int j = 0; j < BlocksPerLine; j++) begin
+        stream[BlockWidth*j+:BlockWidth] =
+            aes_encrypt(key256[key_id], data_key[key_id],
+                        counter_input(DomainKeystream + 8'(j), line, major, minor));
+      end
+      return stream;
+    endfunction
+
+    function bit [MacWidth-1:0] padded_tag(bit [BlockWidth-1:0] pad_input, line_t stored);
+      bit [BlockWidth-1:0] value;
+      value = ghash_line(hash_key, stored) ^
+              aes_encrypt(1'b0, KeyWidth'(integrity_key), pad_input);
+      return value[MacWidth-1:0];
+    endfunction
+
+    function bit [MacWidth-1:0] data_tag(line_idx_t line, line_t stored,
+                                         bit [MajorWidth-1:0] major, bit [7:0] minor);
+      return padded_tag(counter_input(DomainDataPad, line, major, minor), stored);
+    endfunction
+
+    function bit [MacWidth-1:0] table_pad_tag(line_idx_t line, line_t stored,
+                                              bit [MajorWidth-1:0] major, bit [7:0] minor);
+      return padded_tag(counter_input(DomainTablePad, line, major, minor), stored);
+    endfunction
+
+    function bit [BlockWidth-1:0] meta_input(line_idx_t meta_line, bit [NodeCounterWidth-1:0] parent);
+      bit [BlockWidth-1:0] block;
+      block = '0;
+      block[7:0] = DomainMetaPad;
+      block[55:8] = 48'(meta_line);
+      block[111:56] = parent;
+      return block;
+    endfunction
+
+    // metadata layout
+    function addr_t counter_block_addr(addr_t addr);
+      return mbase + addr_t'(range_size() >> 3) + ((offset(addr) >> 12) << 6);
+    endfunction
+
+    function int node_levels();
+      int levels;
+      levels = 1;
+      while ((range_size() >> (12 + 3 * levels)) > 8) levels++;
+      return levels;
+    endfunction
+
+    function addr_t level_base(int level);
+      addr_t base;
+      base = mbase + addr_t'(range_size() >> 3) + addr_t'(range_size() >> 6);
+      for (int k = 1; k < level; k++) base += addr_t'(range_size() >> (6 + 3 * k));
+      return base;
+    endfunction
+
+    function addr_t node_addr(addr_t addr, int level);
+      return level_base(level) + ((offset(addr) >> (12 + 3 * level)) << 6);
+    endfunction
+
+    // -1 for a MAC line, 0 for a counter block, k for a level-k node, and
+    // levels + 1 for the spare bytes at the end of the region
+    function int meta_level(addr_t addr);
+      if (addr < mbase + addr_t'(range_size() >> 3)) return -1;
+      if (addr < level_base(1)) return 0;
+      for (int k = 1; k <= node_levels(); k++) begin
+        if (addr < level_base(k + 1)) return k;
+      end
+      return node_levels() + 1;
+    endfunction
+
+    // first line of the protected range that a MAC line serves
+    function line_idx_t mac_group_line(addr_t mac_addr);
+      return line_idx_t'((pbase + (((mac_addr - mbase) >> 6) << 9)) >> 6);
+    endfunction
+
+    // Finds the major and minor of a counter-mode line from its ciphertext
+    // and one of the candidate plaintexts. Keystream block 0 decrypts to its
+    // own counter input, so the candidate is right exactly when all four
+    // blocks come out as keystream of one (major, minor).
+    function bit recover_counter(key_id_t key_id, line_idx_t line, line_t stored,
+                                 line_t candidates[$], output bit [MajorWidth-1:0] major,
+                                 output bit [7:0] minor);
+      line_t stream;
+      bit [BlockWidth-1:0] block;
+      foreach (candidates[n]) begin
+        stream = stored ^ candidates[n];
+        block = aes_decrypt(key256[key_id], data_key[key_id], stream[BlockWidth-1:0]);
+        if (block[7:0] != DomainKeystream || block[55:8] != 48'(line)) continue;
+        major = block[119:56];
+        minor = block[127:120];
+        if (keystream(key_id, line, major, minor) == stream) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void monitor_fail(string message);
+      monitor_errors.push_back(message);
+    endfunction
+
+    function void note_counter(longint value);
+      if (value > counter_high) counter_high = value;
+    endfunction
+
+    // one data line written at m_axi under tag 1 or 3, failed or not
+    function void observe_data_write(line_idx_t line, line_t stored, bit failed);
+      addr_t addr;
+      int mode;
+      key_id_t key_id;
+      line_t candidates[$];
+      ang_line_history lines;
+      bit [MajorWidth-1:0] major;
+      bit [7:0] minor;
+      string pair_key;
+      bit [MacWidth-1:0] tag;
+      addr = addr_t'(line) << 6;
+      if (!failed) stored_last[line] = stored;
+      if (!tree_build || region_of(addr) != RegionProtected) return;
+      page_entry(addr, mode, key_id);
+      if (mode != ModeCounter || !key_valid[key_id]) return;
+      candidates.push_back('0);
+      if (history.exists(line)) begin
+        lines = history[line];
+        for (int v = lines.versions.size() - 1; v >= 0 && v >= lines.versions.size() - 64; v--)
+        begin
+          if (lines.versions[v].known == '1) candidates.push_back(lines.versions[v].data);
+        end
+      end
+      if (!recover_counter(key_id, line, stored, candidates, major, minor)) begin
+        monitor_fail($sformatf("m_axi W: counter-mode line %0h is not the keystream encryption of any value written to it (block 0 under the newest value decrypts to %0h, stored %0h)",
+                               line, aes_decrypt(key256[key_id], data_key[key_id],
+                                                 stored[BlockWidth-1:0] ^
+                                                 candidates[candidates.size() > 1][BlockWidth-1:0]),
+                               stored));
+        return;
+      end
+      nonce_checked++;
+      note_counter(longint'(major));
+      if (minor > 127) begin
+        monitor_fail($sformatf("m_axi W: line %0h written under minor %0d", line, minor));
+      end
+      if (major == 0) begin
+        monitor_fail($sformatf("m_axi W: line %0h written under major 0", line));
+      end
+      pair_key = $sformatf("%0h/%0h/%0h", line, major, minor);
+      if (nonce_use.exists(pair_key) && nonce_use[pair_key] != stored) begin
+        monitor_fail($sformatf("m_axi W: line %0h major %0h minor %0d used for two contents",
+                               line, major, minor));
+      end
+      nonce_use[pair_key] = stored;
+      tag = data_tag(line, stored, major, minor);
+      write_tags[line].push_back(tag);
+      if (write_tags[line].size() > 16) void'(write_tags[line].pop_front());
+      if (mac_pending.exists(line) && mac_pending[line] == tag) mac_pending.delete(line);
+    endfunction
+
+    // a tag under its parent's counter; pairs found are kept per counter
+    function bit pair_meta(line_idx_t meta_line, line_t content, bit [MacWidth-1:0] mac);
+      bit [BlockWidth-1:0] hash;
+      longint parent;
+      string pair_key;
+      if (!integrity_key_valid) return 1'b0;
+      hash = ghash_line(hash_key, content);
+      if (ang_meta_counter_search(BlockWidth'(integrity_key), meta_input(meta_line, '0), hash,
+                                  64'(mac), counter_high, 1 << 16, parent) == 0) begin
+        return 1'b0;
+      end
+      note_counter(parent);
+      pair_key = $sformatf("%0h/%0h", meta_line, parent);
+      if (meta_use.exists(pair_key) && meta_use[pair_key] != content) begin
+        monitor_fail($sformatf("m_axi W: metadata line %0h and parent counter %0h used for two contents",
+                               meta_line, parent));
+      end
+      meta_use[pair_key] = content;
+      meta_paired++;
+      return 1'b1;
+    endfunction
+
+    // a counter block pairs with bytes 56 to 62 of its page's first MAC line
+    // once both have reached memory, so a failed pairing is not an error
+    function void pair_counter_block(addr_t block_addr);
+      addr_t page;
+      line_t content;
+      line_t mac_line;
+      page = pbase + (((block_addr - counter_block_addr(pbase)) >> 6) << 12);
+      content = image.peek(line_idx_t'(block_addr >> 6));
+      mac_line = image.peek(line_idx_t'(mac_line_addr(page) >> 6));
+      note_counter(longint'(content[63:0]));
+      void'(pair_meta(line_idx_t'(block_addr >> 6), content, mac_line[8*56+:MacWidth]));
+    endfunction
+
+    // a metadata write at m_axi, after memory took it
+    function void observe_meta_write(addr_t addr, lanes_t strb);
+      int level;
+      line_t content;
+      line_idx_t first;
+      addr_t page;
+      int mode;
+      key_id_t key_id;
+      bit [MacWidth-1:0] slot;
+      if (!tree_build) return;
+      level = meta_level(addr);
+      content = image.peek(line_idx_t'(addr >> 6));
+      if (level == -1) begin
+        first = mac_group_line(addr);
+        if (strb[62:56] == '1 && ((first >> 3) & 7) == 0) begin
+          pair_counter_block(counter_block_addr(addr_t'(first) << 6));
+        end
+        page = addr_t'(first) << 6;
+        if (region_of(page) != RegionProtected) return;
+        page_entry(page, mode, key_id);
+        if (mode != ModeCounter) return;
+        for (int k = 0; k < 8; k++) begin
+          if (strb[7*k+:7] != '1) continue;
+          slot = content[MacWidth*k+:MacWidth];
+          if (write_tags.exists(first + k) && slot inside {write_tags[first + k]}) begin
+            mac_pending.delete(first + k);
+          end else begin
+            mac_pending[first + k] = slot;
+          end
+        end
+      end else if (level == 0) begin
+        pair_counter_block(addr);
+      end else if (level <= node_levels()) begin
+        if (content[8*63+:8] != 0) begin
+          monitor_fail($sformatf("m_axi W: node %0h written with byte 63 %0h", addr,
+                                 content[8*63+:8]));
+        end
+        for (int i = 0; i < 8; i++) note_counter(longint'(content[56*i+:56]));
+        if (!pair_meta(line_idx_t'(addr >> 6), {content[511:504], 56'h0, content[447:0]},
+                       content[8*56+:MacWidth])) begin
+          meta_unpaired++;
+          monitor_fail($sformatf("m_axi W: level-%0d node %0h carries a MAC under no parent counter near %0h",
+                                 level, addr, counter_high));
+        end
+      end else begin
+        monitor_fail($sformatf("m_axi W: write to %0h beyond the last tree level", addr));
+      end
+    endfunction
+
+    // node levels and top-level widths for RANGE.LOG2 24 to 36, as tabulated
+    // in the specification, and every level inside the metadata region
+    function string layout_self_check();
+      int saved;
+      int levels[13] = '{3, 4, 4, 4, 5, 5, 5, 6, 6, 6, 7, 7, 7};
+      int top[13] = '{8, 2, 4, 8, 2, 4, 8, 2, 4, 8, 2, 4, 8};
+      string message;
+      saved = range_log2;
+      message = "";
+      for (int log2 = 24; log2 <= 36; log2++) begin
+        range_log2 = log2;
+        if (node_levels() != levels[log2-24] ||
+            (range_size() >> (12 + 3 * node_levels())) != top[log2-24]) begin
+          message = $sformatf("layout at RANGE.LOG2 %0d: %0d levels, %0d top nodes", log2,
+                              node_levels(), range_size() >> (12 + 3 * node_levels()));
+        end
+        if (level_base(node_levels() + 1) > mbase + addr_t'(meta_size())) begin
+          message = $sformatf("layout at RANGE.LOG2 %0d: tree ends past the metadata region",
+                              log2);
+        end
+      end
+      range_log2 = saved;
+      return message;
+    endfunction
+
+    // the counter recovery and the tag search find what they were given
+    function string counter_self_check(key_id_t key_id);
+      line_t plain;
+      line_t stored;
+      line_t candidates[$];
+      bit [MajorWidth-1:0] major;
+      bit [7:0] minor;
+      line_t node;
+      bit [MacWidth-1:0] tag;
+      longint found;
+      plain = random_line();
+      stored = plain ^ keystream(key_id, 42'h123_4567, 64'h77, 8'd5);
+      candidates = '{random_line(), plain};
+      if (!recover_counter(key_id, 42'h123_4567, stored, candidates, major, minor) ||
+          major != 64'h77 || minor != 5) begin
+        return "counter recovery missed a known line";
+      end
+      if (layout_self_check() != "") return layout_self_check();
+      node = random_line();
+      node[8*56+:64] = '0;
+      tag = padded_tag(meta_input(42'h89_abcd, 56'h1234), node);
+      if (ang_meta_counter_search(BlockWidth'(integrity_key), meta_input(42'h89_abcd, '0),
+                                  ghash_line(hash_key, node), 64'(tag), 64'h1200, 1 << 10,
+                                  found) == 0 || found != 64'h1234) begin
+        return "metadata tag search missed a known counter";
+      end
+      return "";
+    endfunction
+
     // memory must hold what the model predicts, checked while the engine is idle
     function int check_image(int report_limit);
       int errors;
@@ -928,6 +1325,9 @@ package ang_ref_pkg;
       version_t last;
       line_t stored;
       line_t expected;
+      line_t candidates[$];
+      bit [MajorWidth-1:0] major;
+      bit [7:0] minor;
       errors = 0;
       foreach (history[line]) begin
         addr = addr_t'(line) << 6;
@@ -946,6 +1346,18 @@ package ang_ref_pkg;
           RegionProtected: begin
             page_entry(addr, mode, key_id);
             if (last.known != '1 || !key_valid[key_id] || line_bad.exists(line)) continue;
+            if (tree_build && mode == ModeCounter) begin
+              candidates.delete();
+              candidates.push_back(last.data);
+              if (!recover_counter(key_id, line, stored, candidates, major, minor)) begin
+                errors++;
+                if (errors <= report_limit) begin
+                  $display("image: counter-mode line %0h holds %0h, not an encryption of %0h",
+                           line, stored, last.data);
+                end
+              end
+              continue;
+            end
             if (mode != ModeXts && mode != ModeWriteOnce) continue;
             expected = xts_encrypt(key_id, line, last.data);
             if (stored != expected) begin
@@ -954,7 +1366,7 @@ package ang_ref_pkg;
                 $display("image: line %0h holds %0h, expected ciphertext %0h", line, stored,
                          expected);
               end
-            end else if (mode == ModeWriteOnce) begin
+            end else if (mode == ModeWriteOnce && !tree_build) begin
               if (stored_mac(addr) != write_once_tag(line, stored)) begin
                 errors++;
                 if (errors <= report_limit) begin
@@ -978,12 +1390,20 @@ package ang_ref_pkg;
         addr = addr_t'(line) << 6;
         if (table_bad.exists(line)) continue;
         stored = image.peek(line);
-        if (stored != table_lines[line] || stored_mac(addr) != table_tag(line, stored)) begin
+        if (stored != table_lines[line] ||
+            (!tree_build && stored_mac(addr) != table_tag(line, stored))) begin
           errors++;
           if (errors <= report_limit) begin
             $display("image: table line %0h holds %0h mac %0h, expected %0h mac %0h", line, stored,
                      stored_mac(addr), table_lines[line], table_tag(line, table_lines[line]));
           end
+        end
+      end
+      foreach (mac_pending[line]) begin
+        errors++;
+        if (errors <= report_limit) begin
+          $display("image: MAC %0h written back for line %0h matches no data written to it",
+                   mac_pending[line], line);
         end
       end
       return errors;

@@ -237,6 +237,8 @@ package ang_top_tb_pkg;
     endfunction
 
     function void check_write_beats(ang_ddr_req req);
+      int mode;
+      key_id_t key_id;
       if (req.tag == 0 && req.origin != null) begin
         for (int beat = 0; beat < req.beats(); beat++) begin
           if (req.data[beat] != req.origin.wdata[beat] ||
@@ -247,7 +249,10 @@ package ang_top_tb_pkg;
           end
         end
       end else if (req.tag == 1 || req.tag == 3) begin
-        if (req.strb[0] != '1) begin
+        // a partial write to a bypass-mode page keeps its strobes
+        model.page_entry(req.addr, mode, key_id);
+        if (req.strb[0] != '1 && !(model.region_of(req.addr) == RegionProtected &&
+                                   mode == ModeBypass)) begin
           report.fail($sformatf("m_axi W: data line write to %0h with strobes %0h", req.addr,
                                 req.strb[0]));
         end
@@ -262,16 +267,26 @@ package ang_top_tb_pkg;
       failed = 1'b0;
       for (int beat = 0; beat < req.beats(); beat++) begin
         beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
-        if (model.write_error.exists(line_idx_t'(beat_addr >> 6))) failed = 1'b1;
+        if (model.take_write_error(line_idx_t'(beat_addr >> 6))) failed = 1'b1;
       end
       req.resp.delete();
       req.resp.push_back(failed ? RespSlvErr : (req.lock ? RespExOkay : RespOkay));
-      if (failed) return;
-      for (int beat = 0; beat < req.beats(); beat++) begin
-        beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
-        line = line_idx_t'(beat_addr >> 6);
-        image.write(line, req.data[beat], req.strb[beat] & beat_lanes(beat_addr, req.size));
+      if (req.tag == 1 || req.tag == 3) begin
+        model.observe_data_write(line_idx_t'(req.addr >> 6), req.data[0], failed);
       end
+      if (model.watched.exists(line_idx_t'(req.addr >> 6))) begin
+        $display("memory: write of watched line %0h at cycle %0d%s", req.addr, vif.cycle,
+                 failed ? ", answered with an error" : "");
+      end
+      if (!failed) begin
+        for (int beat = 0; beat < req.beats(); beat++) begin
+          beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
+          line = line_idx_t'(beat_addr >> 6);
+          image.write(line, req.data[beat], req.strb[beat] & beat_lanes(beat_addr, req.size));
+        end
+        if (req.tag == 2) model.observe_meta_write(req.addr, req.strb[0]);
+      end
+      while (model.monitor_errors.size() > 0) report.fail(model.monitor_errors.pop_front());
     endfunction
 
     function void sample_read(ang_ddr_req req);
@@ -283,6 +298,9 @@ package ang_top_tb_pkg;
       for (int beat = 0; beat < req.beats(); beat++) begin
         beat_addr = beat_address(req.addr, req.len, req.size, req.burst, beat);
         line = line_idx_t'(beat_addr >> 6);
+        if (model.watched.exists(line)) begin
+          $display("memory: read of watched line %0h at cycle %0d", beat_addr, vif.cycle);
+        end
         req.data.push_back(image.peek(line));
         corrupt_bit = model.take_read_corrupt(line);
         if (corrupt_bit >= 0) req.data[beat][corrupt_bit] ^= 1'b1;
@@ -895,6 +913,19 @@ package ang_top_tb_pkg;
   localparam int PageWoUninit = 21;
   localparam int PageWoFresh = 24;
 
+  // counter pages of the default build: 32 to 39 under key 40, 40 to 43
+  // under key 41, 44 under key 42 (contain), 45 and 46 under key 43, and 47
+  // under key 40, never initialized
+  localparam int PageCounter = 32;
+  localparam int PageCounter256 = 40;
+  localparam int PageCounterContain = 44;
+  localparam int PageCounterRetire = 45;
+  localparam int PageCounterUninit = 47;
+  localparam int KeyCounter = 40;
+  localparam int KeyCounter256 = 41;
+  localparam int KeyCounterContain = 42;
+  localparam int KeyCounterRetire = 43;
+
   class ang_top_env;
     ctl_vif_t ctl;
     axi_vif_t s_vif;
@@ -913,6 +944,12 @@ package ang_top_tb_pkg;
     ang_initiator_port port;
     ang_apb_driver apb;
     ang_attacker attacker;
+
+    addr_t prot_base = ProtBase;
+    int prot_log2 = ProtLog2;
+    addr_t meta_base = MetaBase;
+    addr_t table_base = TableBase;
+    bit thrash_ready;
 
     longint watchdog_cycles = 400000;
     longint stall_cycles = 20000;
@@ -954,7 +991,7 @@ package ang_top_tb_pkg;
     endfunction
 
     function addr_t page_addr(int page);
-      return ProtBase + addr_t'(page) * 4096;
+      return prot_base + addr_t'(page) * 4096;
     endfunction
 
     // reset and clock control
@@ -1190,6 +1227,28 @@ package ang_top_tb_pkg;
       wait_idle();
     endtask
 
+    // Every request accepted before KEY_RETIRE completes may fail with type 8,
+    // including those already in flight when the command is pushed.
+    function void mark_racing(ang_axi_txn txn, int key_id);
+      int mode;
+      key_id_t page_key;
+      if (txn.bypass || txn.decerr || txn.region != RegionProtected) return;
+      model.page_entry(txn.addr, mode, page_key);
+      if (page_key != key_id) return;
+      txn.either = 1'b1;
+      foreach (txn.ops[i]) txn.ops[i].either = 1'b1;
+    endfunction
+
+    task start_retire(int key_id);
+      model.retiring[key_id] = 1'b1;
+      foreach (port.reads[id]) begin
+        foreach (port.reads[id].items[n]) mark_racing(port.reads[id].items[n], key_id);
+      end
+      foreach (port.writes[id]) begin
+        foreach (port.writes[id].items[n]) mark_racing(port.writes[id].items[n], key_id);
+      end
+    endtask
+
     // register helpers
     task read_reg(bit [11:0] addr, output bit [31:0] data);
       apb.read(addr, data);
@@ -1240,7 +1299,7 @@ package ang_top_tb_pkg;
     task page_init(addr_t addr, bit first);
       bit [63:0] unused;
       command(first ? CmdPageInitFirst : CmdPageInitNext, addr, '0, '0, 0, 1'b0, CodeOk, unused);
-      model.page_init(addr);
+      model.page_init(addr, first);
     endtask
 
     task invalidate_pages();
@@ -1251,7 +1310,7 @@ package ang_top_tb_pkg;
     task set_page_entry(int page, int mode, int key_id);
       addr_t entry;
       bit [63:0] data;
-      entry = TableBase + addr_t'(page);
+      entry = table_base + addr_t'(page);
       data = '0;
       data[8*(page%8)+:8] = {2'(mode), 6'(key_id)};
       table_write(entry & ~addr_t'(7), data, 8'(1 << (page % 8)));
@@ -1262,7 +1321,7 @@ package ang_top_tb_pkg;
       data = '0;
       data[2:0] = {key256, contain, enable};
       data[11:8] = modes;
-      table_write(TableBase + (addr_t'(1) << (ProtLog2 - 12)) + addr_t'(key_id) * 8, data,
+      table_write(table_base + (addr_t'(1) << (prot_log2 - 12)) + addr_t'(key_id) * 8, data,
                   8'h03);
     endtask
 
@@ -1283,17 +1342,17 @@ package ang_top_tb_pkg;
     endtask
 
     task configure_range(bit lock);
-      apb.write(RegPbaseLo, ProtBase[31:0]);
-      apb.write(RegPbaseHi, 32'(ProtBase[47:32]));
-      apb.write(RegRange, ProtLog2);
-      apb.write(RegMbaseLo, MetaBase[31:0]);
-      apb.write(RegMbaseHi, 32'(MetaBase[47:32]));
-      apb.write(RegTbaseLo, TableBase[31:0]);
-      apb.write(RegTbaseHi, 32'(TableBase[47:32]));
-      model.pbase = ProtBase;
-      model.range_log2 = ProtLog2;
-      model.mbase = MetaBase;
-      model.tbase = TableBase;
+      apb.write(RegPbaseLo, prot_base[31:0]);
+      apb.write(RegPbaseHi, 32'(prot_base[47:32]));
+      apb.write(RegRange, prot_log2);
+      apb.write(RegMbaseLo, meta_base[31:0]);
+      apb.write(RegMbaseHi, 32'(meta_base[47:32]));
+      apb.write(RegTbaseLo, table_base[31:0]);
+      apb.write(RegTbaseHi, 32'(table_base[47:32]));
+      model.pbase = prot_base;
+      model.range_log2 = prot_log2;
+      model.mbase = meta_base;
+      model.tbase = table_base;
       if (lock) begin
         apb.write(RegCtrl, 32'h2);
         apb.expect_read(RegStatus, 32'h0, 32'h2, "STATUS.CFG_ERROR after lock");
@@ -1305,6 +1364,7 @@ package ang_top_tb_pkg;
     task bring_up();
       bit [BlockWidth-1:0] ki;
       bit key256;
+      string message;
       poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
       configure_range(1'b1);
 
@@ -1327,10 +1387,16 @@ package ang_top_tb_pkg;
       load_key(8, 1'b0);
       load_key(9, key256);
       load_key(10, 1'b0);
+      if (tree_build) begin
+        load_key(KeyCounter, 1'b0);
+        load_key(KeyCounter256, key256);
+        load_key(KeyCounterContain, 1'b0);
+        load_key(KeyCounterRetire, 1'b0);
+      end
 
       // table pages, one 32 KiB group here
-      for (int page = 0; page <= (1 << (ProtLog2 - 24)); page++) begin
-        page_init(TableBase + addr_t'(page) * 4096, page == 0);
+      for (int page = 0; page <= (1 << (prot_log2 - 24)); page++) begin
+        page_init(table_base + addr_t'(page) * 4096, page == 0);
       end
 
       set_policy(1, 1'b1, 1'b0, 1'b0, 4'b0010);
@@ -1344,14 +1410,30 @@ package ang_top_tb_pkg;
       set_policy(9, 1'b1, 1'b1, 1'b0, 4'b1000);
       set_policy(10, 1'b1, 1'b0, 1'b0, 4'b0010);
       set_page_table();
+      if (tree_build) begin
+        set_policy(KeyCounter, 1'b1, 1'b0, 1'b0, 4'b0100);
+        set_policy(KeyCounter256, 1'b1, 1'b0, key256, 4'b0100);
+        set_policy(KeyCounterContain, 1'b1, 1'b1, 1'b0, 4'b0100);
+        set_policy(KeyCounterRetire, 1'b1, 1'b0, 1'b0, 4'b0100);
+        set_counter_pages();
+      end
 
       page_init(page_addr(PageWriteOnce), 1'b0);
       page_init(page_addr(PageWriteOnce + 1), 1'b0);
       page_init(page_addr(PageContain), 1'b0);
+      if (tree_build) begin
+        for (int page = PageCounter; page < PageCounterUninit; page++) begin
+          page_init(page_addr(page), page % 8 == 0);
+        end
+      end
 
       apb.write(RegCtrl, 32'h3);
       apb.expect_read(RegCtrl, 32'h3, 32'h3, "CTRL after enable");
       model.enable = 1'b1;
+      if (tree_build) begin
+        message = model.counter_self_check(KeyCounter);
+        if (message != "") report.fail({"model: ", message});
+      end
     endtask
 
     task set_page_table();
@@ -1372,7 +1454,22 @@ package ang_top_tb_pkg;
       entry[PageRetire + 1] = {2'd1, 6'd10};
       for (int dword = 0; dword < 3; dword++) begin
         for (int b = 0; b < 8; b++) data[8*b+:8] = entry[8*dword+b];
-        table_write(TableBase + addr_t'(dword) * 8, data, 8'hff);
+        table_write(table_base + addr_t'(dword) * 8, data, 8'hff);
+      end
+    endtask
+
+    function int counter_key(int page);
+      if (page < PageCounter256 || page == PageCounterUninit) return KeyCounter;
+      if (page < PageCounterContain) return KeyCounter256;
+      if (page == PageCounterContain) return KeyCounterContain;
+      return KeyCounterRetire;
+    endfunction
+
+    task set_counter_pages();
+      bit [63:0] data;
+      for (int page = PageCounter; page < PageCounter + 16; page++) begin
+        data[8*(page%8)+:8] = {2'd2, 6'(counter_key(page))};
+        if (page % 8 == 7) table_write(table_base + addr_t'(page & ~7), data, 8'hff);
       end
     endtask
 
@@ -1413,6 +1510,51 @@ package ang_top_tb_pkg;
       model.log_emptied();
       apb.expect_read(RegErrStatus, 32'h0, 32'h1f, {what, ": ERR_STATUS after popping"});
       apb.expect_read(RegErrInfo, 32'h0, 32'hffff_ffff, {what, ": ERR_INFO of an empty log"});
+    endtask
+
+    // Under concurrent traffic the engine logs events in the order it finds
+    // them, and a full log keeps whichever came first, so entries are matched
+    // to the expected events in any order and only the total is exact.
+    task check_log_any(string what);
+      bit [31:0] info;
+      bit [31:0] addr_lo;
+      bit [31:0] addr_hi;
+      bit [31:0] count;
+      bit [31:0] overflow;
+      addr_t addr;
+      bit found;
+      log_entry_t entry;
+      apb.read(RegErrStatus, count);
+      apb.read(RegErrOverflow, overflow);
+      apb.write(RegErrOverflow, 32'h0);
+      model.overflow_count = 0;
+      if (int'(count[4:0]) + int'(overflow[15:0]) != model.log_all.size()) begin
+        report.fail($sformatf("%s: %0d log entries and %0d lost, expected %0d events", what,
+                              count[4:0], overflow[15:0], model.log_all.size()));
+      end
+      for (int n = 0; n < int'(count[4:0]); n++) begin
+        apb.read(RegErrInfo, info);
+        apb.read(RegErrAddrLo, addr_lo);
+        apb.read(RegErrAddrHi, addr_hi);
+        addr = {addr_hi[15:0], addr_lo};
+        found = 1'b0;
+        foreach (model.log_all[k]) begin
+          entry = model.log_all[k];
+          if (info[3:0] == entry.err_type && info[4] == entry.cause_write &&
+              info[15] == entry.key_valid && (!entry.key_valid || info[13:8] == entry.key_id) &&
+              addr == entry.addr) begin
+            model.log_all.delete(k);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) begin
+          report.fail($sformatf("%s: log entry type %0d cause %0d key %0d/%0d addr %0h matches no expected event",
+                                what, info[3:0], info[4], info[15], info[13:8], addr));
+        end
+        apb.write(RegErrPop, 32'h1);
+      end
+      model.log_emptied();
     endtask
 
     task check_image(string what);
@@ -1461,6 +1603,26 @@ package ang_top_tb_pkg;
         "key_retire_reload": test_key_retire_reload();
         "write_once_perf": test_write_once_perf();
         "table_race": test_table_race();
+        "counter_smoke": test_counter_smoke();
+        "counter_random": test_counter_random();
+        "large_range": test_large_range();
+        "mcache_thrash": test_mcache_thrash();
+        "counter_tamper": test_counter_tamper();
+        "counter_splice": test_counter_splice();
+        "counter_replay_data": test_counter_replay_data();
+        "counter_replay_block": test_counter_replay_block();
+        "counter_replay_subtree": test_counter_replay_subtree();
+        "sibling_miss": test_sibling_miss();
+        "dirty_evict": test_dirty_evict();
+        "writeback_error": test_writeback_error();
+        "meta_read_error": test_meta_read_error();
+        "write_verify_fail": test_write_verify_fail();
+        "key_retire_counter": test_key_retire_counter();
+        "page_init_counter": test_page_init_counter();
+        "mdcap_share": test_mdcap_share();
+        "counter_perf": test_counter_perf();
+        "counter_reset": test_counter_reset();
+        "minor_overflow": test_minor_overflow();
         default: report.fail($sformatf("unknown test '%s'", name));
       endcase
       finish_test();
@@ -1737,10 +1899,10 @@ package ang_top_tb_pkg;
       apb.write(RegIrqEnable, 32'h1);
 
       // table and metadata regions, broken AXI rules
-      access_line(1'b0, TableBase + 12'h040);
-      access_line(1'b1, TableBase + 12'h040);
-      access_line(1'b0, MetaBase + 12'h200);
-      access_line(1'b1, MetaBase + 12'h200);
+      access_line(1'b0, table_base + 12'h040);
+      access_line(1'b1, table_base + 12'h040);
+      access_line(1'b0, meta_base + 12'h200);
+      access_line(1'b1, meta_base + 12'h200);
       for (int n = 0; n < 5; n++) begin
         send_and_wait(refused_txn(1, n % 2, page_addr(PageXts128)));
         send_and_wait(refused_txn(1, n % 2, BypassBase));
@@ -1841,7 +2003,7 @@ package ang_top_tb_pkg;
       check_log("containment");
 
       // table line tampering is caught on the next walk
-      table_line = TableBase;
+      table_line = table_base;
       old_data = attacker.snapshot(table_line);
       attacker.flip_bit(table_line + 12'h010, 200);
       invalidate_pages();
@@ -1896,7 +2058,7 @@ package ang_top_tb_pkg;
         generate_traffic(1, 60, pages, 100, 0);
       join_none
       cycles(300);
-      model.retiring[10] = 1'b1;
+      start_retire(10);
       command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
       model.retire_key(10);
       model.retiring[10] = 1'b0;
@@ -2049,9 +2211,9 @@ package ang_top_tb_pkg;
       bit [63:0] unused_rdata;
       bring_up();
       for (int range = 1; range <= 5; range++) begin
-        range_base[range] = ProtBase + addr_t'(range) * 48'h4_0000;
+        range_base[range] = prot_base + addr_t'(range) * 48'h4_0000;
         for (int dword = 0; dword < 8; dword++) begin
-          table_write(TableBase + addr_t'(range) * 64 + addr_t'(dword) * 8,
+          table_write(table_base + addr_t'(range) * 64 + addr_t'(dword) * 8,
                       {8{2'd1, 6'(range % 2 ? 1 : 2)}}, 8'hff);
         end
       end
@@ -2205,6 +2367,13 @@ package ang_top_tb_pkg;
       model.read_error.delete();
       access_line(1'b0, base + 12'h040);
       check_log("write-once data read error");
+
+      // MAC-line errors, where the MAC line is fetched for every read; the
+      // default build caches it, and its test covers metadata fetch errors
+      if (tree_build) begin
+        check_image("read errors");
+        return;
+      end
 
       // MAC line failing once passes on the retry
       apb.write(RegRetryCount, 32'h0);
@@ -2432,10 +2601,10 @@ package ang_top_tb_pkg;
       strobe_write(RegCmdAddrLo, 32'h0000_0000, 4'b0101, 32'hffff_ffff, value, "CMD_ADDR_LO");
 
       // a command takes CMD_ADDR as left by a byte write
-      line = TableBase + 48'h8;
+      line = table_base + 48'h8;
       apb.write(RegCmdAddrLo, line[31:0]);
       apb.write(RegCmdAddrHi, 32'(line[47:32]));
-      line = TableBase + 48'h10;
+      line = table_base + 48'h10;
       apb.write(RegCmdAddrLo, {24'hff_ffff, line[7:0]}, 4'b0001);
       apb.write(RegCmdPush, 32'(CmdTableRead));
       poll(RegCmdStatus, 32'h200, 32'h200, 2000, "table read after a byte write");
@@ -2520,7 +2689,7 @@ package ang_top_tb_pkg;
       access_line(1'b0, page_addr(PageUnset) + 12'h140);
       set_policy(12, 1'b1, 1'b0, 1'b0, 4'b0010);
       command(CmdInvalidatePolicies, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
-      model.retiring[12] = 1'b1;
+      start_retire(12);
       command(CmdKeyRetire, '0, '0, '0, 12, 1'b0, CodeOk, rdata);
       model.retire_key(12);
       model.retiring[12] = 1'b0;
@@ -2563,7 +2732,7 @@ package ang_top_tb_pkg;
     // write-once pages 24 to 31 (key 3, initialized), 21 (key 3, never
     // initialized) and 18 (XTS, key 1)
     task add_write_once_pages();
-      table_write(TableBase + addr_t'(PageWoFresh), {8{2'd3, 6'd3}}, 8'hff);
+      table_write(table_base + addr_t'(PageWoFresh), {8{2'd3, 6'd3}}, 8'hff);
       set_page_entry(PageWoUninit, 3, 3);
       set_page_entry(PageTableReplay, 1, 1);
       invalidate_pages();
@@ -2709,12 +2878,16 @@ package ang_top_tb_pkg;
       expect_retry_count("corrupted data line");
       model.read_corrupt_budget[line_idx_t'((page + 12'h300) >> 6)] = 1;
       access_line(1'b0, page + 12'h300);
-      mac_line = model.mac_line_addr(page + 12'h040);
-      model.read_corrupt_budget[line_idx_t'(mac_line >> 6)] = 1;
-      model.read_corrupt_bit[line_idx_t'(mac_line >> 6)] =
-          MacWidth * model.mac_slot(page + 12'h040) + 5;
-      access_line(1'b0, page + 12'h040);
-      expect_retry_count("corrupted MAC line");
+      // the default build caches MAC lines, so only the minimal build fetches
+      // one for this read
+      if (!tree_build) begin
+        mac_line = model.mac_line_addr(page + 12'h040);
+        model.read_corrupt_budget[line_idx_t'(mac_line >> 6)] = 1;
+        model.read_corrupt_bit[line_idx_t'(mac_line >> 6)] =
+            MacWidth * model.mac_slot(page + 12'h040) + 5;
+        access_line(1'b0, page + 12'h040);
+        expect_retry_count("corrupted MAC line");
+      end
       check_log("single corruptions");
 
       // corrupted twice, the error stands and memory is still good
@@ -2827,7 +3000,7 @@ package ang_top_tb_pkg;
       check_log("full write over a tampered line");
 
       // page-table line
-      table_line = TableBase + 12'h040;
+      table_line = table_base + 12'h040;
       attacker.flip_bit(table_line, 77);
       tampered = attacker.snapshot(table_line);
       mac = attacker.snapshot(model.mac_line_addr(table_line));
@@ -2838,11 +3011,11 @@ package ang_top_tb_pkg;
       command(CmdTableRead, table_line + 12'h008, '0, '0, 0, 1'b0, CodeIntegrity, rdata);
       model.expect_log(ErrTableWalk, 1'b0, 1'b0, 0, table_line);
       invalidate_pages();
-      access_line(1'b0, ProtBase + addr_t'(64) * 4096 + 12'h040);
+      access_line(1'b0, prot_base + addr_t'(64) * 4096 + 12'h040);
       check_log("tampered page-table line");
 
       // policy line of key IDs 56 to 63, none in use
-      table_line = TableBase + (addr_t'(1) << (ProtLog2 - 12)) + 12'h1c0;
+      table_line = table_base + (addr_t'(1) << (prot_log2 - 12)) + 12'h1c0;
       attacker.flip_bit(table_line, 9);
       tampered = attacker.snapshot(table_line);
       mac = attacker.snapshot(model.mac_line_addr(table_line));
@@ -2864,6 +3037,8 @@ package ang_top_tb_pkg;
       line_t old_mac;
       line_t old_value;
       line_t written_value;
+      line_t set_data;
+      line_t set_mac;
       ang_axi_txn reader;
       bring_up();
       add_write_once_pages();
@@ -2880,7 +3055,7 @@ package ang_top_tb_pkg;
       attacker.resync_group(line);
       reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
       send_and_wait(reader);
-      expect_line(reader, '0, "replayed initialization");
+      if (!tree_build) expect_line(reader, '0, "replayed initialization");
       access_line(1'b1, line, 1);
       access_line(1'b0, line);
       check_log("write-once replay");
@@ -2898,7 +3073,7 @@ package ang_top_tb_pkg;
       attacker.resync_group(line);
       reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
       send_and_wait(reader);
-      expect_line(reader, old_value, "replayed older value");
+      if (!tree_build) expect_line(reader, old_value, "replayed older value");
       access_line(1'b1, line, 3);
       check_log("older value replay");
 
@@ -2907,11 +3082,14 @@ package ang_top_tb_pkg;
       old_data = attacker.snapshot(table_line);
       old_mac = attacker.snapshot(model.mac_line_addr(table_line));
       line = page_addr(PageTableReplay) + 12'h080;
+      set_mac = '0;
       access_line(1'b1, line);
       set_page_entry(PageTableReplay, 1, 10);
       invalidate_pages();
       access_line(1'b1, line, 1);
       written_value = model.latest(line_idx_t'(line >> 6)).data;
+      set_data = attacker.snapshot(table_line);
+      set_mac = attacker.snapshot(model.mac_line_addr(table_line));
       attacker.restore(table_line, old_data);
       attacker.restore(model.mac_line_addr(table_line), old_mac);
       attacker.resync_group(table_line);
@@ -2919,12 +3097,23 @@ package ang_top_tb_pkg;
       model.resync_line(line_idx_t'(line >> 6));
       reader = make_txn(2, 1'b0, line, 0, 6, BurstIncr);
       send_and_wait(reader);
-      expect_line(reader, model.xts_decrypt(1, line_idx_t'(line >> 6),
-                                            attacker.snapshot(line)), "replayed table line");
-      if (reader.rdata[0] == written_value) begin
-        report.fail("replayed table line: the read decrypted under the new key");
+      if (!tree_build) begin
+        expect_line(reader, model.xts_decrypt(1, line_idx_t'(line >> 6),
+                                              attacker.snapshot(line)), "replayed table line");
+        if (reader.rdata[0] == written_value) begin
+          report.fail("replayed table line: the read decrypted under the new key");
+        end
       end
       check_log("table replay");
+
+      // the default build catches the replay, so the table line goes back
+      if (tree_build) begin
+        attacker.restore(table_line, set_data);
+        attacker.restore(model.mac_line_addr(table_line), set_mac);
+        attacker.resync_group(table_line);
+        invalidate_pages();
+        model.resync_line(line_idx_t'(line >> 6));
+      end
 
       // splicing and relocation are caught on the next read
       page = page_addr(PageWoFresh + 4);
@@ -3020,6 +3209,10 @@ package ang_top_tb_pkg;
       int seen_new;
       int late_writes;
       string label;
+      int init_opcode;
+      // The default build keeps the sibling pages initialized with NEXT, as
+      // software would after the group's first page.
+      init_opcode = tree_build ? CmdPageInitNext : CmdPageInitFirst;
       label = write_once ? "write-once page" : "XTS page";
       page = page_addr(target);
 
@@ -3063,17 +3256,17 @@ package ang_top_tb_pkg;
       apb.write(RegCmdAddrLo, page[31:0]);
       apb.write(RegCmdAddrHi, 32'(page[47:32]));
       apb.write(RegCmdArg, 32'h0);
-      apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+      apb.write(RegCmdPush, 32'(init_opcode));
       push_time = ctl.cycle;
-      $display("page init: %s, PAGE_INIT_FIRST pushed at cycle %0d", label, push_time);
+      $display("page init: %s, opcode %0d pushed at cycle %0d", label, init_opcode, push_time);
       while (init_rise < 0 && ctl.cycle - push_time < 20000) @(posedge ctl.clk);
       rise = init_rise;
-      if (rise < 0) report.fail($sformatf("%s: PAGE_INIT_FIRST did not complete", label));
+      if (rise < 0) report.fail($sformatf("%s: PAGE_INIT did not complete", label));
       cycles(200);
       init_stop = 1'b1;
       apb.read(RegCmdResult, value);
-      if (value[3:0] != CmdPageInitFirst || value[11:8] != CodeOk) begin
-        report.fail($sformatf("%s: PAGE_INIT_FIRST result opcode %0d code %0d", label,
+      if (value[3:0] != init_opcode || value[11:8] != CodeOk) begin
+        report.fail($sformatf("%s: PAGE_INIT result opcode %0d code %0d", label,
                               value[3:0], value[11:8]));
       end
       apb.write(RegCmdPop, 32'h1);
@@ -3193,7 +3386,7 @@ package ang_top_tb_pkg;
         apb.write(RegCmdAddrLo, page[31:0]);
         apb.write(RegCmdAddrHi, 32'(page[47:32]));
         apb.write(RegCmdArg, 32'h0);
-        apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+        apb.write(RegCmdPush, 32'(tree_build ? CmdPageInitNext : CmdPageInitFirst));
         $display("page init: W order round %0d, pushed at cycle %0d with %0d of %0d W beats of the burst ahead taken",
                  round, ctl.cycle, ahead.beats_done, ahead.beats());
         poll(RegCmdStatus, 32'h200, 32'h200, 3000,
@@ -3249,7 +3442,7 @@ package ang_top_tb_pkg;
         generate_traffic(3, 70, other_pages, 50, 0);
       join_none
       cycles(400);
-      model.retiring[10] = 1'b1;
+      start_retire(10);
       command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
       model.retire_key(10);
       model.retiring[10] = 1'b0;
@@ -3434,14 +3627,14 @@ package ang_top_tb_pkg;
       for (int round = 0; round < Rounds; round++) begin
         index = round % pages.size();
         page = pages[index];
-        page_number = int'((page - ProtBase) >> 12);
+        page_number = int'((page - prot_base) >> 12);
         old_key = page_key[index];
         new_key = old_key == race_key[0] ? race_key[1] : race_key[0];
         variant = round % 3;
         delay = $urandom_range(92, 0);
         invalidate_pages();
 
-        entry_addr = (TableBase + addr_t'(page_number)) & ~addr_t'(7);
+        entry_addr = (table_base + addr_t'(page_number)) & ~addr_t'(7);
         entry_data = '0;
         entry_data[8*(page_number%8)+:8] = {2'(ModeXts), 6'(new_key)};
         entry_mask = 8'(1 << (page_number % 8));
@@ -3509,6 +3702,834 @@ package ang_top_tb_pkg;
       check_image("table race");
       $display("measure: table race, %0d rounds, first read in flight at the push in %0d, old entry seen by %0d, %0d racing reads",
                Rounds, in_flight, saw_old, racer_count);
+    endtask
+
+    // default build: counter pages, metadata and the tree
+
+    function addr_t counter_line(int page, int line);
+      return page_addr(page) + addr_t'(line) * 64;
+    endfunction
+
+    // every counter seen in memory came from the source before its current value
+    task monitor_summary(string what);
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [31:0] again;
+      $display("%s: %0d counter-mode writes checked, %0d metadata write-backs paired, %0d unpaired, counters seen up to %0h",
+               what, model.nonce_checked, model.meta_paired, model.meta_unpaired,
+               model.counter_high);
+      do begin
+        apb.read(RegCtrsrcLo + 4, high);
+        apb.read(RegCtrsrcLo, low);
+        apb.read(RegCtrsrcLo + 4, again);
+      end while (high != again);
+      if (model.counter_high >= longint'({high, low})) begin
+        report.fail($sformatf("%s: counter %0h seen in memory, CTRSRC is only %0h", what,
+                              model.counter_high, {high, low}));
+      end
+    endtask
+
+    task require_tree();
+      if (!tree_build) begin
+        report.fail($sformatf("test %s needs the default build", test_name));
+        finish_test();
+      end
+    endtask
+
+    // 128 more counter pages under key 40 (pages 64 to 191), whose reads push
+    // earlier metadata out of the cache
+    localparam int ThrashFirst = 64;
+    localparam int ThrashPages = 128;
+
+    task prepare_thrash();
+      bit [63:0] data;
+      if (thrash_ready) return;
+      for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) begin
+        data[8*(page%8)+:8] = {2'd2, 6'(KeyCounter)};
+        if (page % 8 == 7) table_write(table_base + addr_t'(page & ~7), data, 8'hff);
+      end
+      invalidate_pages();
+      for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) begin
+        page_init(page_addr(page), page % 8 == 0);
+      end
+      thrash_ready = 1'b1;
+    endtask
+
+    // The cache may prefer clean victims, so a pass of writes leaves no clean
+    // way for earlier dirty lines to hide behind, and a pass of reads follows.
+    task thrash(int rounds = 1, bit write = 1'b1);
+      int saved;
+      saved = max_outstanding;
+      max_outstanding = 48;
+      for (int round = 0; round < rounds; round++) begin
+        if (write) begin
+          for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) begin
+            send(full_write(page % 4, counter_line(page, (page + round) % 64), 1));
+          end
+        end
+        for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) begin
+          send(make_txn(page % 4, 1'b0, counter_line(page, (page * 9 + round) % 64), 0, 6,
+                        BurstIncr));
+        end
+      end
+      wait_idle();
+      max_outstanding = saved;
+    endtask
+
+    task expect_contained(bit [63:0] keys, string what);
+      bit [31:0] low;
+      bit [31:0] high;
+      apb.read(RegContainedLo, low);
+      apb.read(RegContainedLo + 4, high);
+      if ({high, low} != keys) begin
+        report.fail($sformatf("%s: CONTAINED reads %08h_%08h, expected %016h", what, high, low,
+                              keys));
+      end
+    endtask
+
+    task test_counter_smoke();
+      ang_axi_txn txn;
+      addr_t page;
+      require_tree();
+      bring_up();
+      check_log("bring-up");
+      page = page_addr(PageCounter);
+
+      // initialized lines read as zero, then full, partial and narrow writes
+      send_and_wait(make_txn(0, 1'b0, page, 7, 6, BurstIncr));
+      access_line(1'b1, page);
+      access_line(1'b0, page);
+      txn = make_txn(1, 1'b1, page + 12'h040, 0, 6, BurstIncr);
+      txn.wstrb[0] = 64'h00ff_0000_ffff_0f0f;
+      send_and_wait(txn);
+      access_line(1'b0, page + 12'h040);
+      send_and_wait(lane_write(2, page + 12'h090, 3, 2, BurstIncr));
+      send_and_wait(lane_write(3, page + 12'h0a3, 0, 0, BurstIncr));
+      send_and_wait(lane_write(1, page + 12'h330, 7, 4, BurstWrap));
+      send_and_wait(full_write(2, page + 12'h400, 16));
+      send_and_wait(make_txn(0, 1'b0, page, 63, 6, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, page + 12'h080, 15, 2, BurstIncr));
+      send_and_wait(make_txn(0, 1'b0, page + 12'h300, 3, 3, BurstFixed));
+
+      // the same line many times, so its minor climbs
+      for (int n = 0; n < 20; n++) access_line(1'b1, page + 12'h500, n % 4);
+      access_line(1'b0, page + 12'h500);
+
+      // AES-256 pages, a page never initialized, an empty write
+      send_and_wait(full_write(0, page_addr(PageCounter256), 8));
+      send_and_wait(make_txn(1, 1'b0, page_addr(PageCounter256), 7, 6, BurstIncr));
+      access_line(1'b0, page_addr(PageCounterUninit));
+      access_line(1'b1, page_addr(PageCounterUninit) + 12'h040);
+      txn = make_txn(1, 1'b1, page + 12'h600, 0, 6, BurstIncr);
+      txn.wstrb[0] = '0;
+      send_and_wait(txn);
+      wait_idle();
+      check_log("counter pages");
+      check_image("counter smoke");
+      monitor_summary("counter smoke");
+    endtask
+
+    // mixed traffic on every page kind
+    task test_counter_random();
+      addr_t pages[$];
+      require_tree();
+      bring_up();
+      add_write_once_pages();
+      check_log("set-up");
+      ddr.set_stress();
+      port.set_stress();
+      for (int page = 0; page < 2; page++) pages.push_back(BypassBase + addr_t'(page) * 4096);
+      pages.push_back(page_addr(PageXts128));
+      pages.push_back(page_addr(PageXts256));
+      pages.push_back(page_addr(PageWoFresh + 1));
+      pages.push_back(page_addr(PageWoFresh + 2));
+      pages.push_back(page_addr(PageBypassMode));
+      for (int page = 0; page < 4; page++) pages.push_back(page_addr(PageCounter + page));
+      pages.push_back(page_addr(PageCounter256));
+      pages.push_back(page_addr(PageCounter256 + 1));
+      max_outstanding = 40;
+      run_traffic(4, 150, pages, 50, 2);
+      check_image("counter random");
+      check_log_any("counter random");
+      monitor_summary("counter random");
+      $display("counter random: %0d bursts completed, m_axi AR by class %0d/%0d/%0d/%0d, AW %0d/%0d/%0d/%0d",
+               port.completed, ddr.ar_count[0], ddr.ar_count[1], ddr.ar_count[2],
+               ddr.ar_count[3], ddr.aw_count[0], ddr.aw_count[1], ddr.aw_count[2],
+               ddr.aw_count[3]);
+    endtask
+
+    // 64 GiB range, eight in-memory levels, pages spread 8 GiB apart. Only the
+    // table pages that hold their entries and the policy page are initialized,
+    // to keep the run short.
+    task test_large_range();
+      addr_t pages[$];
+      addr_t page;
+      addr_t entry;
+      bit [63:0] data;
+      bit [BlockWidth-1:0] ki;
+      require_tree();
+      prot_base = 48'h10_0000_0000;
+      prot_log2 = 36;
+      meta_base = 48'h20_0000_0000;
+      table_base = prot_base + 48'h1_0000_0000;
+      poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+      configure_range(1'b1);
+      if (model.node_levels() != 7) report.fail($sformatf("model gives %0d node levels at 64 GiB",
+                                                         model.node_levels()));
+      ki = random_block();
+      for (int w = 0; w < 4; w++) apb.write(RegIkey + 4 * w, ki[32*w+:32]);
+      apb.write(RegIkeyCtrl, 32'h8000_0000);
+      poll(RegKeyStatus, 32'h100, 32'h100, 200, "KEY_STATUS.IKEY_VALID");
+      model.load_integrity_key(ki);
+      load_key(KeyCounter, 1'b0);
+      load_key(KeyCounter256, aes256_build);
+
+      for (int k = 0; k < 8; k++) begin
+        page = prot_base + (addr_t'(k) << 33) + addr_t'(k) * 48'h3_5000 + 48'h1000;
+        pages.push_back(page);
+      end
+      page_init(table_base + (addr_t'(1) << (prot_log2 - 12)), 1'b1);
+      foreach (pages[k]) begin
+        entry = model.page_entry_addr(pages[k]);
+        page_init(entry & ~addr_t'(4095), 1'b1);
+      end
+      set_policy(KeyCounter, 1'b1, 1'b0, 1'b0, 4'b0100);
+      set_policy(KeyCounter256, 1'b1, 1'b0, aes256_build, 4'b0100);
+      foreach (pages[k]) begin
+        entry = model.page_entry_addr(pages[k]);
+        data = '0;
+        data[8*(entry%8)+:8] = {2'd2, 6'(k % 2 ? KeyCounter256 : KeyCounter)};
+        table_write(entry & ~addr_t'(7), data, 8'(1 << (entry % 8)));
+      end
+      foreach (pages[k]) page_init(pages[k], 1'b1);
+      apb.write(RegCtrl, 32'h3);
+      model.enable = 1'b1;
+      check_log("bring-up at 64 GiB");
+
+      ddr.set_stress();
+      port.set_stress();
+      run_traffic(4, 80, pages, 50, 0);
+      foreach (pages[k]) send_and_wait(make_txn(k % 4, 1'b0, pages[k], 63, 6, BurstIncr));
+      check_image("large range");
+      check_log("large range");
+      monitor_summary("large range");
+    endtask
+
+    // a cache of 8 KiB under traffic over 128 pages, with 16 misses at once
+    task test_mcache_thrash();
+      addr_t pages[$];
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      ddr.set_stress();
+      port.set_stress();
+      for (int page = 0; page < 24; page++) pages.push_back(page_addr(ThrashFirst + page * 5));
+      for (int page = 0; page < 4; page++) pages.push_back(page_addr(PageCounter + page));
+      max_outstanding = 64;
+      run_traffic(4, 120, pages, 40, 0);
+      thrash(2, 1'b1);
+      thrash(1, 1'b0);
+      foreach (pages[n]) send(make_txn(n % 4, 1'b0, pages[n], 15, 6, BurstIncr));
+      wait_idle();
+      check_image("metadata cache thrash");
+      check_log("metadata cache thrash");
+      monitor_summary("metadata cache thrash");
+    endtask
+
+    // bit flips in data, MAC line, counter block and node, each read after
+    // the metadata left the cache
+    task test_counter_tamper();
+      addr_t line;
+      addr_t target;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter + 1, k));
+      for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter + 2, k));
+      for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter256 + 1, k));
+      thrash(2);
+      check_log("set-up");
+
+      // data line
+      line = counter_line(PageCounter + 1, 0);
+      attacker.flip_bit(line, 141);
+      access_line(1'b0, line);
+      access_line(1'b1, line + 12'h010);
+      check_log("data bit flip");
+
+      // MAC slot of a line in a MAC group that the first read did not fetch
+      line = counter_line(PageCounter + 1, 10);
+      target = model.mac_line_addr(line);
+      attacker.flip_bit(target, MacWidth * model.mac_slot(line) + 9);
+      model.line_bad[line_idx_t'(line >> 6)] = 1'b1;
+      access_line(1'b0, line);
+      check_log("MAC bit flip");
+
+      // counter block
+      target = model.counter_block_addr(page_addr(PageCounter + 2));
+      model.watched[line_idx_t'(target >> 6)] = 1'b1;
+      attacker.flip_bit(target, 64 + 7 * 3 + 1);
+      model.meta_fail[page_addr(PageCounter + 2) >> 12] = ErrTree;
+      access_line(1'b0, counter_line(PageCounter + 2, 3));
+      access_line(1'b0, counter_line(PageCounter + 2, 9));
+      check_log("counter block bit flip");
+
+      // level-1 node over pages 40 to 47
+      thrash(1);
+      target = model.node_addr(page_addr(PageCounter256 + 1), 1);
+      model.watched[line_idx_t'(target >> 6)] = 1'b1;
+      attacker.flip_bit(target, 56 * 1 + 5);
+      for (int page = PageCounter256; page < PageCounter256 + 8; page++) begin
+        if (page != PageCounterUninit) model.meta_fail[page_addr(page) >> 12] = ErrTree;
+      end
+      access_line(1'b0, counter_line(PageCounter256 + 1, 4));
+      check_log("node bit flip");
+      apb.expect_read(RegContainedLo + 4, 32'h0, 32'hffff_ffff, "CONTAINED_HI under continue");
+
+      // initialization recovers the counter block, and PAGE_INIT_FIRST the node
+      page_init(page_addr(PageCounter + 2), 1'b0);
+      access_line(1'b1, counter_line(PageCounter + 2, 3));
+      access_line(1'b0, counter_line(PageCounter + 2, 3));
+      for (int page = PageCounter256; page < PageCounterUninit; page++) begin
+        page_init(page_addr(page), page == PageCounter256);
+      end
+      access_line(1'b0, counter_line(PageCounter256 + 1, 4));
+      check_log("after initialization");
+      check_image("counter tamper");
+      monitor_summary("counter tamper");
+    endtask
+
+    // lines swapped or moved with and without their MACs
+    task test_counter_splice();
+      addr_t page;
+      addr_t other;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      page = page_addr(PageCounter + 3);
+      other = page_addr(PageCounter + 4);
+      for (int k = 0; k < 16; k++) access_line(1'b1, page + addr_t'(k) * 64, k % 4);
+      for (int k = 0; k < 8; k++) access_line(1'b1, other + addr_t'(k) * 64, k % 4);
+      thrash(2);
+      check_log("set-up");
+      attacker.swap_lines(page + 12'h040, page + 12'h080);
+      access_line(1'b0, page + 12'h040);
+      access_line(1'b0, page + 12'h080);
+      attacker.swap_with_macs(page + 12'h0c0, page + 12'h100);
+      access_line(1'b0, page + 12'h0c0);
+      access_line(1'b0, page + 12'h100);
+      attacker.swap_with_macs(page + 12'h140, other + 12'h140);
+      access_line(1'b0, other + 12'h140);
+      access_line(1'b0, page + 12'h140);
+      attacker.relocate(page + 12'h180, page + 12'h3c0);
+      access_line(1'b0, page + 12'h3c0);
+      access_line(1'b0, page + 12'h180);
+      attacker.relocate(page + 12'h1c0, other + 12'h1c0);
+      access_line(1'b0, other + 12'h1c0);
+      check_log("splicing and relocation");
+
+      // a full-line write needs no read, so it repairs a spliced line
+      access_line(1'b1, page + 12'h040, 1);
+      access_line(1'b0, page + 12'h040);
+      check_log("repaired line");
+      check_image("counter splice");
+      monitor_summary("counter splice");
+    endtask
+
+    // old data with its old MAC line, after the line was written again
+    task test_counter_replay_data();
+      addr_t line;
+      line_t old_data;
+      line_t old_mac;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      line = counter_line(PageCounter + 5, 7);
+      access_line(1'b1, line);
+      thrash(2);
+      old_data = attacker.snapshot(line);
+      old_mac = attacker.snapshot(model.mac_line_addr(line));
+      access_line(1'b1, line, 1);
+      thrash(2);
+      attacker.restore(line, old_data);
+      attacker.restore(model.mac_line_addr(line), old_mac);
+      attacker.resync_group(line);
+      access_line(1'b0, line);
+      access_line(1'b0, line + 12'h040);
+      check_log("data replay");
+      access_line(1'b1, line, 2);
+      access_line(1'b0, line);
+      check_log("after the replay");
+      check_image("data replay");
+      monitor_summary("data replay");
+    endtask
+
+    // a counter block with its MAC line and the data and MAC of one of its
+    // lines, all as they were before a write; only the parent's counter differs
+    task test_counter_replay_block();
+      addr_t page;
+      addr_t line;
+      addr_t block;
+      addr_t addresses[$];
+      line_t old_lines[$];
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      page = page_addr(PageCounter + 6);
+      line = counter_line(PageCounter + 6, 12);
+      block = model.counter_block_addr(page);
+      access_line(1'b1, line);
+      thrash(2);
+      addresses = '{line, model.mac_line_addr(line), block, model.mac_line_addr(page)};
+      foreach (addresses[n]) model.watched[line_idx_t'(addresses[n] >> 6)] = 1'b1;
+      foreach (addresses[n]) old_lines.push_back(attacker.snapshot(addresses[n]));
+      access_line(1'b1, line, 1);
+      thrash(2);
+      foreach (addresses[n]) attacker.restore(addresses[n], old_lines[n]);
+      model.meta_fail[page >> 12] = ErrTree;
+      access_line(1'b0, line);
+      access_line(1'b0, page);
+      access_line(1'b1, page + 12'h080);
+      check_log("counter block replay");
+      expect_contained(64'h1 << KeyCounter, "after a failed counter update");
+      monitor_summary("counter block replay");
+    endtask
+
+    // every metadata line on one path, from the data line up to the top level
+    task test_counter_replay_subtree();
+      addr_t page;
+      addr_t line;
+      addr_t addresses[$];
+      line_t old_lines[$];
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      page = page_addr(PageCounter256 + 2);
+      line = counter_line(PageCounter256 + 2, 30);
+      access_line(1'b1, line);
+      thrash(2);
+      addresses = '{line, model.mac_line_addr(line), model.counter_block_addr(page),
+                    model.mac_line_addr(page)};
+      for (int level = 1; level <= model.node_levels(); level++) begin
+        addresses.push_back(model.node_addr(page, level));
+      end
+      foreach (addresses[n]) model.watched[line_idx_t'(addresses[n] >> 6)] = 1'b1;
+      foreach (addresses[n]) old_lines.push_back(attacker.snapshot(addresses[n]));
+      access_line(1'b1, line, 1);
+      thrash(2);
+      foreach (addresses[n]) attacker.restore(addresses[n], old_lines[n]);
+      model.meta_fail[page >> 12] = ErrTree;
+      access_line(1'b0, line);
+      access_line(1'b0, page + 12'h100);
+      check_log("subtree replay");
+      expect_contained(64'h0, "after read failures under continue");
+      monitor_summary("subtree replay");
+    endtask
+
+    // two writes to sibling lines while their counter block misses
+    task test_sibling_miss();
+      ang_axi_txn first;
+      ang_axi_txn second;
+      ang_axi_txn third;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      for (int round = 0; round < 6; round++) begin
+        thrash(1);
+        first = full_write(0, counter_line(PageCounter + round % 6, round), 1);
+        second = full_write(1, counter_line(PageCounter + round % 6, round + 1), 1);
+        third = make_txn(2, 1'b1, counter_line(PageCounter + round % 6, round + 8), 0, 6,
+                         BurstIncr);
+        port.push(first);
+        port.push(second);
+        port.push(third);
+        while (first.done_time < 0 || second.done_time < 0 || third.done_time < 0) begin
+          @(posedge ctl.clk);
+        end
+        send_and_wait(make_txn(3, 1'b0, counter_line(PageCounter + round % 6, round), 8, 6,
+                               BurstIncr));
+      end
+      thrash(1);
+      for (int page = 0; page < 6; page++) begin
+        send_and_wait(make_txn(3, 1'b0, page_addr(PageCounter + page), 15, 6, BurstIncr));
+      end
+      check_log("sibling writes");
+      check_image("sibling writes");
+      monitor_summary("sibling writes");
+    endtask
+
+    // writes that dirty counter blocks under one level-1 node while the
+    // cache evicts, so dirty nodes leave while their parents change
+    task test_dirty_evict();
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      max_outstanding = 48;
+      active_generators = 2;
+      fork
+        thrash(3, 1'b1);
+        begin
+          for (int n = 0; n < 200; n++) begin
+            send(full_write(n % 4, counter_line(PageCounter + n % 8, n % 64), 1));
+          end
+          active_generators--;
+        end
+        begin
+          for (int n = 0; n < 200; n++) begin
+            send(full_write(n % 4, counter_line(ThrashFirst + (n * 8) % ThrashPages, n % 64), 1));
+          end
+          active_generators--;
+        end
+      join
+      wait_idle();
+      thrash(1);
+      for (int page = 0; page < 8; page++) begin
+        send(make_txn(page % 4, 1'b0, page_addr(PageCounter + page), 63, 6, BurstIncr));
+      end
+      wait_idle();
+      check_log("dirty evictions");
+      check_image("dirty evictions");
+      monitor_summary("dirty evictions");
+    endtask
+
+    // a counter block whose write-back fails once, then one that fails twice
+    task test_writeback_error();
+      addr_t block;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      block = model.counter_block_addr(page_addr(PageCounter + 1));
+      model.write_error_budget[line_idx_t'(block >> 6)] = 1;
+      access_line(1'b1, counter_line(PageCounter + 1, 5));
+      thrash(2);
+      if (model.write_error_budget[line_idx_t'(block >> 6)] != 0) begin
+        report.fail("write-back error once: the counter block was never written back");
+      end
+      access_line(1'b0, counter_line(PageCounter + 1, 5));
+      check_log("write-back error once");
+
+      block = model.counter_block_addr(page_addr(PageCounter + 2));
+      model.write_error_budget[line_idx_t'(block >> 6)] = 2;
+      access_line(1'b1, counter_line(PageCounter + 2, 6));
+      thrash(2);
+      if (model.write_error_budget[line_idx_t'(block >> 6)] != 0) begin
+        report.fail("write-back error twice: the counter block was not written back twice");
+      end
+      // the line stays on chip, so data under it stays readable
+      model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, block);
+      access_line(1'b0, counter_line(PageCounter + 2, 6));
+      access_line(1'b1, counter_line(PageCounter + 2, 7));
+      access_line(1'b0, counter_line(PageCounter + 2, 7));
+      check_log("write-back error twice");
+      check_image("write-back errors");
+      monitor_summary("write-back errors");
+    endtask
+
+    // a counter-block fetch that gets an error response once, then twice
+    task test_meta_read_error();
+      addr_t block;
+      addr_t line;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      apb.write(RegRetryCount, 32'h0);
+      line = counter_line(PageCounter + 3, 2);
+      access_line(1'b1, line);
+      thrash(2);
+      block = model.counter_block_addr(page_addr(PageCounter + 3));
+      model.read_error_budget[line_idx_t'(block >> 6)] = 1;
+      model.watched[line_idx_t'(block >> 6)] = 1'b1;
+      access_line(1'b0, line);
+      if (model.read_error_budget[line_idx_t'(block >> 6)] != 0) begin
+        report.fail("metadata read error once: the counter block was not fetched");
+      end
+      apb.expect_read(RegRetryCount, 32'h1, 32'hffff, "RETRY_COUNT after one fetch error");
+      check_log("metadata read error once");
+
+      thrash(2);
+      model.read_error_budget[line_idx_t'(block >> 6)] = 2;
+      model.meta_fail[page_addr(PageCounter + 3) >> 12] = ErrMetaRead;
+      access_line(1'b0, line);
+      model.meta_fail.delete();
+      if (model.read_error_budget[line_idx_t'(block >> 6)] != 0) begin
+        report.fail("metadata read error twice: the counter block was not fetched twice");
+      end
+      access_line(1'b0, line);
+      expect_contained(64'h0, "after a metadata read error under continue");
+      check_log("metadata read error twice");
+      check_image("metadata read errors");
+    endtask
+
+    // a write whose counter-block verify fails is dropped and contains its key
+    task test_write_verify_fail();
+      addr_t page;
+      addr_t block;
+      line_t old_data;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      page = page_addr(PageCounterContain);
+      access_line(1'b1, page + 12'h100);
+      thrash(2);
+      block = model.counter_block_addr(page);
+      attacker.flip_bit(block, 3);
+      old_data = attacker.snapshot(page + 12'h140);
+      model.meta_fail[page >> 12] = ErrTree;
+      access_line(1'b1, page + 12'h140);
+      if (attacker.snapshot(page + 12'h140) != old_data) begin
+        report.fail("failed verify during a write: the data line was written");
+      end
+      expect_contained(64'h1 << KeyCounterContain, "after a failed verify during a write");
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      access_line(1'b0, page + 12'h100);
+      access_line(1'b1, page + 12'h180);
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("failed verify during a write");
+    endtask
+
+    // counter-mode traffic on key 43 while it is retired
+    task test_key_retire_counter();
+      addr_t pages[$];
+      bit [63:0] unused;
+      require_tree();
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      pages = '{page_addr(PageCounterRetire), page_addr(PageCounterRetire + 1),
+                page_addr(PageCounter)};
+      active_generators = 3;
+      fork
+        generate_traffic(0, 60, pages, 0, 0);
+        generate_traffic(1, 60, pages, 100, 0);
+        generate_traffic(2, 60, pages, 50, 0);
+      join_none
+      cycles(400);
+      start_retire(KeyCounterRetire);
+      command(CmdKeyRetire, '0, '0, '0, KeyCounterRetire, 1'b0, CodeOk, unused);
+      model.retire_key(KeyCounterRetire);
+      model.retiring[KeyCounterRetire] = 1'b0;
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      apb.expect_read(RegRetiredLo + 4, 32'h1 << (KeyCounterRetire - 32), 32'hffff_ffff,
+                      "RETIRED_HI after retirement");
+      drain_log_type(ErrKeyInvalid, KeyCounterRetire);
+      apb.write(RegFailfastCount, 32'h0);
+      model.failfast_count = 0;
+      access_line(1'b0, page_addr(PageCounterRetire) + 12'h100);
+      access_line(1'b1, page_addr(PageCounterRetire) + 12'h140);
+      access_line(1'b0, page_addr(PageCounter) + 12'h100);
+      apb.expect_read(RegFailfastCount, 32'(model.failfast_count), 32'hffff, "FAILFAST_COUNT");
+      check_log("after retirement");
+      check_image("key retire under counter traffic");
+      monitor_summary("key retire under counter traffic");
+    endtask
+
+    task test_page_init_counter();
+      addr_t neighbours[$];
+      int lines[$];
+      require_tree();
+      bring_up();
+      ddr.set_stress();
+      ddr.latency = 40;
+      ddr.jitter = 30;
+      port.set_stress();
+      neighbours = '{page_addr(PageCounter + 4), page_addr(PageCounter + 6)};
+      lines = '{3, 9, 17, 22, 30, 36, 41, 47, 55, 60};
+      init_under_traffic(PageCounter + 5, neighbours, 1'b0, lines);
+      monitor_summary("page init under counter traffic");
+    endtask
+
+    // Metadata share at m_axi AR. The memory holds AR low for a while, so both
+    // classes queue inside the engine, and the first 16 requests after each
+    // release are counted. A window that holds user requests had both classes
+    // waiting, and then takes at most SHARE metadata requests.
+    task test_mdcap_share();
+      int window_meta;
+      int window_user;
+      int windows;
+      int worst;
+      int meta_total;
+      int user_total;
+      int share;
+      addr_t pages[$];
+      bit done;
+      require_tree();
+      bring_up();
+      prepare_thrash();
+      share = 4;
+      apb.write(RegMdcap, share);
+      ddr.set_ideal();
+      port.set_ideal();
+      max_outstanding = 96;
+      for (int page = 0; page < ThrashPages; page += 3) begin
+        pages.push_back(page_addr(ThrashFirst + page));
+      end
+      worst = 0;
+      windows = 0;
+      meta_total = 0;
+      user_total = 0;
+      done = 1'b0;
+      fork
+        begin
+          for (int n = 0; n < 800; n++) begin
+            if (n % 2 == 0) begin
+              send(make_txn(2 + n % 4 / 2, 1'b0,
+                            pages[(n * 7) % pages.size()] + addr_t'(n % 16) * 256, 3, 6,
+                            BurstIncr));
+            end else begin
+              send(make_txn(n % 4 / 2, 1'b0, BypassBase + addr_t'(n % 64) * 256, 3, 6,
+                            BurstIncr));
+            end
+          end
+          wait_idle();
+          done = 1'b1;
+        end
+        begin
+          cycles(300);
+          while (!done) begin
+            ddr.ar_ready_percent = 0;
+            cycles(120);
+            ddr.ar_ready_percent = 100;
+            window_meta = 0;
+            window_user = 0;
+            while (window_meta + window_user < 16 && !done) begin
+              @(posedge ctl.clk);
+              if (m_vif.arvalid && m_vif.arready) begin
+                if (((m_vif.arid >> sid_width) & 3) == 2) window_meta++;
+                else window_user++;
+              end
+            end
+            meta_total += window_meta;
+            user_total += window_user;
+            if (window_user > 0 && window_meta + window_user == 16) begin
+              windows++;
+              if (window_meta > worst) worst = window_meta;
+            end
+            cycles(80);
+          end
+        end
+      join
+      ddr.ar_ready_percent = 100;
+      $display("measure: metadata share at m_axi AR after a stall, %0d of %0d requests, at most %0d in 16 over %0d windows with both classes (MDCAP.SHARE %0d)",
+               meta_total, meta_total + user_total, worst, windows, share);
+      if (meta_total == 0 || user_total == 0) begin
+        report.fail($sformatf("metadata share: a class starved (%0d metadata, %0d user requests)",
+                              meta_total, user_total));
+      end
+      if (worst > share) begin
+        report.fail($sformatf("metadata share: %0d metadata requests in 16 with user requests waiting, SHARE %0d",
+                              worst, share));
+      end
+      check_log("metadata share");
+      monitor_summary("metadata share");
+    endtask
+
+    // first beat with counter and MAC hits, and page streams two reads per write
+    task test_counter_perf();
+      real rate;
+      int beats;
+      require_tree();
+      bring_up();
+      ddr.set_ideal();
+      port.set_ideal();
+      max_outstanding = 64;
+      for (int page = 0; page < 6; page++) begin
+        send(make_txn(0, 1'b0, page_addr(PageCounter + page), 63, 6, BurstIncr));
+      end
+      wait_idle();
+      first_beat(PageCounter, "counter read with hits", 8);
+
+      // two read streams over pages 32 to 35 and one write stream over 36 and 37
+      port.clear_measurements();
+      for (int round = 0; round < 6; round++) begin
+        send(make_txn(0, 1'b0, page_addr(PageCounter + (2 * round) % 4), 63, 6, BurstIncr));
+        send(make_txn(1, 1'b0, page_addr(PageCounter + (2 * round + 1) % 4), 63, 6, BurstIncr));
+        send(full_write(2, page_addr(PageCounter + 4 + round % 2), 64));
+      end
+      wait_idle();
+      beats = port.r_beats + port.w_beats;
+      rate = real'(beats) / real'((port.last_r > port.last_w ? port.last_r : port.last_w) -
+                                  (port.first_r < port.first_w ? port.first_r : port.first_w) + 1);
+      $display("measure: counter page streams %0.3f user beats per cycle over %0d beats, two reads per write (target at least 0.60)",
+               rate, beats);
+      if (rate < 0.60) report.fail($sformatf("counter streams: %0.3f beats per cycle, target 0.60",
+                                             rate));
+      check_image("counter perf");
+      check_log("counter perf");
+      monitor_summary("counter perf");
+    endtask
+
+    // one line written past minor 127 while the rest of its page has traffic
+    task test_minor_overflow();
+      addr_t page;
+      addr_t pages[$];
+      require_tree();
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      page = page_addr(PageCounter + 7);
+      send_and_wait(full_write(0, page, 64));
+      pages = '{page};
+      active_generators = 3;
+      fork
+        begin
+          for (int n = 0; n < 300; n++) begin
+            send(full_write(0, page + 12'h140, 1));
+            if (n % 50 == 0) $display("minor overflow: %0d writes to line 5 sent", n);
+          end
+          active_generators--;
+        end
+        generate_traffic(1, 120, pages, 50, 0);
+        generate_traffic(2, 120, pages, 30, 0);
+      join_none
+      while (active_generators > 0) @(posedge ctl.clk);
+      wait_idle();
+      send_and_wait(make_txn(3, 1'b0, page, 63, 6, BurstIncr));
+      check_log("minor overflow");
+      check_image("minor overflow");
+      monitor_summary("minor overflow");
+    endtask
+
+    // reset in mid counter traffic, then a second bring-up
+    task test_counter_reset();
+      addr_t pages[$];
+      require_tree();
+      bring_up();
+      ddr.set_stress();
+      port.set_stress();
+      pages = '{page_addr(PageCounter), page_addr(PageCounter + 1), BypassBase};
+      active_generators = 2;
+      fork
+        generate_traffic(0, 400, pages, 50, 0);
+        generate_traffic(1, 400, pages, 50, 0);
+      join_none
+      cycles(1500);
+      $display("counter reset: asserted at cycle %0d with %0d requests pending", ctl.cycle,
+               port.pending());
+      ctl.rst_n <= 1'b0;
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      cycles(1);
+      for (int n = 0; n < 6; n++) begin
+        @(posedge ctl.clk);
+        check_quiet_in_reset();
+      end
+      stop_generators = 1'b1;
+      while (active_generators > 0) @(posedge ctl.clk);
+      stop_generators = 1'b0;
+      model.reset();
+      bypass_writes.delete();
+      ctl.rst_n <= 1'b1;
+      @(posedge ctl.clk);
+      apb.expect_read(RegCtrsrcLo, 32'h1, 32'hffff_ffff, "CTRSRC_LO after reset");
+
+      // the tree reads as zero, so every counter page is uninitialized
+      bring_up();
+      run_traffic(2, 60, pages, 50, 0);
+      check_image("after reset");
+      check_log("after reset");
+      monitor_summary("counter reset");
     endtask
   endclass
 

@@ -10,23 +10,84 @@ TOP_DPI := $(TOP_BUILD)/dpi/libangtop
 TOP_FILELIST := dv/top/tb.f
 TOP_SVDPI_INCLUDE ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
+top_default := -GEnableTree=1 -GEnableAes256=1
 top_minimal := -GEnableTree=0 -GEnableAes256=0
-top_aes256 := -GEnableTree=0 -GEnableAes256=1
+top_notree := -GEnableTree=0 -GEnableAes256=1
+top_small_cache := -GEnableTree=1 -GEnableAes256=1 -GMcacheKiB=8
 
-TOP_SIM_TESTS := top-bypass-smoke top-bypass-random top-xts-random top-xts-random-aes256 \
-  top-long-bursts top-perf top-perf-aes256 top-reset top-random-state top-errors \
-  top-attacker top-key-retire top-bypass-interleave top-read-after-write top-walk-lock-sets \
-  top-write-error top-read-errors top-first-cycle top-error-log top-write-once \
-  top-write-once-retry top-tamper-write top-replay top-page-init-xts \
-  top-page-init-write-once top-page-init-w-order top-key-retire-reload top-write-once-perf \
-  top-register-rules top-table-race
+# $(call top_test,TARGET,CASE,SEED,PARAMETERS,LIST)
+define top_test
+$(5) += $(1)
+test-$(1): TOP_CASE = $(2)
+test-$(1): TOP_SEED = $(3)
+test-$(1): TOP_PARAMS = $(4)
+endef
+
+# tests that existed before the tree, as case and seed; each runs in the
+# default build under its own name and in the minimal build with -minimal
+TOP_BASE := bypass-smoke:bypass_smoke:1 bypass-random:bypass_random:1 \
+  xts-random:xts_random:1 xts-random-aes256:xts_random:2 long-bursts:long_bursts:1 \
+  perf:perf:1 reset:reset:1 random-state:random_state:3 errors:errors:1 \
+  attacker:attacker:1 bypass-interleave:bypass_interleave:1 \
+  read-after-write:read_after_write:1 walk-lock-sets:walk_lock_sets:1 \
+  write-error:write_error:1 read-errors:read_errors:1 first-cycle:first_cycle:1 \
+  error-log:error_log:1 write-once:write_once:1 write-once-retry:write_once_retry:1 \
+  tamper-write:tamper_write:1 replay:replay:1 write-once-perf:write_once_perf:1 \
+  register-rules:register_rules:1 table-race:table_race:1
+
+# page initialization and key retirement run at three seeds
+TOP_SEEDED := page-init-xts:page_init_xts page-init-write-once:page_init_write_once \
+  page-init-w-order:page_init_w_order key-retire:key_retire key-retire-reload:key_retire_reload
+
+# tests of the default build alone; those that need metadata to leave the
+# cache before the attacker acts run with an 8 KiB cache
+TOP_TREE := counter-smoke:counter_smoke:1 counter-random:counter_random:1 \
+  large-range:large_range:1 counter-perf:counter_perf:1 counter-reset:counter_reset:1 \
+  minor-overflow:minor_overflow:1
+TOP_TREE_SMALL := mcache-thrash:mcache_thrash:1 mdcap-share:mdcap_share:1 \
+  counter-tamper:counter_tamper:1 counter-splice:counter_splice:1 \
+  counter-replay-data:counter_replay_data:1 counter-replay-block:counter_replay_block:1 \
+  counter-replay-subtree:counter_replay_subtree:1 sibling-miss:sibling_miss:1 \
+  dirty-evict:dirty_evict:1 writeback-error:writeback_error:1 \
+  meta-read-error:meta_read_error:1 write-verify-fail:write_verify_fail:1
+TOP_TREE_SEEDED := page-init-counter:page_init_counter key-retire-counter:key_retire_counter
+
+# random tests of the seeded regression, outside the per-landing run
+TOP_RANDOM := xts-random:xts_random:default bypass-random:bypass_random:default \
+  counter-random:counter_random:default mcache-thrash:mcache_thrash:small_cache
+REGRESS_SEEDS ?= $(shell seq 1 20)
+
+top_name = $(word 1,$(subst :, ,$(1)))
+top_case = $(word 2,$(subst :, ,$(1)))
+top_seed = $(word 3,$(subst :, ,$(1)))
+
+TOP_DEFAULT_TESTS :=
+TOP_MINIMAL_TESTS :=
+TOP_REGRESS_TESTS :=
+
+$(foreach t,$(TOP_TREE),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_default),TOP_DEFAULT_TESTS)))
+$(foreach t,$(TOP_TREE_SMALL),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_small_cache),TOP_DEFAULT_TESTS)))
+$(foreach t,$(TOP_TREE_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),TOP_DEFAULT_TESTS))))
+$(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_default),TOP_DEFAULT_TESTS)))
+$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),TOP_DEFAULT_TESTS))))
+
+# the minimal build; three runs keep the tree off with AES-256 on, as before
+$(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
+$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))-minimal$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_minimal),TOP_MINIMAL_TESTS))))
+$(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),TOP_MINIMAL_TESTS))
+$(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
+$(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
+
+$(foreach t,$(TOP_RANDOM),$(foreach seed,$(REGRESS_SEEDS),$(eval $(call top_test,regress-$(call top_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(word 3,$(subst :, ,$(t)))),TOP_REGRESS_TESTS))))
+
+TOP_SIM_TESTS := $(TOP_DEFAULT_TESTS) $(TOP_MINIMAL_TESTS)
 TOP_VERILATOR_TESTS := top-xts-random-verilator
 TOP_TESTS += $(TOP_SIM_TESTS)
 # the Verilator build of the whole testbench takes over 20 minutes, so it runs
 # with coverage, outside the per-landing tests
 COVERAGE_TESTS += $(TOP_VERILATOR_TESTS)
 
-.PHONY: top-tests $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS))
+.PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS) $(TOP_REGRESS_TESTS))
 top-tests: $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS))
 
 $(TOP_DPI).so: dv/model/ang_crypto_dpi.c
@@ -47,44 +108,12 @@ top_verdict = status=$$?; \
 
 top_start = mkdir -p $(TOP_RESULTS) $(TOP_BUILD); rm -f $(TOP_RESULTS)/$(1).result
 
-# test, build and seed of each target
-test-top-bypass-smoke: TOP_CASE = bypass_smoke
-test-top-bypass-random: TOP_CASE = bypass_random
-test-top-xts-random test-top-xts-random-aes256 test-top-xts-random-verilator: TOP_CASE = xts_random
-test-top-long-bursts: TOP_CASE = long_bursts
-test-top-perf test-top-perf-aes256: TOP_CASE = perf
-test-top-reset: TOP_CASE = reset
-test-top-random-state: TOP_CASE = random_state
-test-top-errors: TOP_CASE = errors
-test-top-attacker: TOP_CASE = attacker
-test-top-key-retire: TOP_CASE = key_retire
-test-top-bypass-interleave: TOP_CASE = bypass_interleave
-test-top-read-after-write: TOP_CASE = read_after_write
-test-top-walk-lock-sets: TOP_CASE = walk_lock_sets
-test-top-write-error: TOP_CASE = write_error
-test-top-read-errors: TOP_CASE = read_errors
-test-top-first-cycle: TOP_CASE = first_cycle
-test-top-error-log: TOP_CASE = error_log
-test-top-write-once: TOP_CASE = write_once
-test-top-write-once-retry: TOP_CASE = write_once_retry
-test-top-tamper-write: TOP_CASE = tamper_write
-test-top-replay: TOP_CASE = replay
-test-top-page-init-xts: TOP_CASE = page_init_xts
-test-top-page-init-write-once: TOP_CASE = page_init_write_once
-test-top-page-init-w-order: TOP_CASE = page_init_w_order
-test-top-key-retire-reload: TOP_CASE = key_retire_reload
-test-top-write-once-perf: TOP_CASE = write_once_perf
-test-top-register-rules: TOP_CASE = register_rules
-test-top-table-race: TOP_CASE = table_race
+test-top-xts-random-verilator: TOP_CASE = xts_random
+test-top-xts-random-verilator: TOP_SEED = 1
+test-top-xts-random-verilator: TOP_PARAMS = $(top_minimal)
+test-top-random-state test-top-random-state-minimal: TOP_EXTRA = $(call sim_random_state,3,ang_top)
 
-$(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS)): TOP_PARAMS = $(top_minimal)
-test-top-xts-random-aes256 test-top-perf-aes256 test-top-long-bursts: TOP_PARAMS = $(top_aes256)
-$(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS)): TOP_SEED = 1
-test-top-xts-random-aes256: TOP_SEED = 2
-test-top-random-state: TOP_SEED = 3
-test-top-random-state: TOP_EXTRA = $(call sim_random_state,3,ang_top)
-
-$(addprefix test-,$(TOP_SIM_TESTS)): test-%: $(TOP_DPI).so
+$(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 	@$(call top_start,$*)
 	@echo "top test $* (simulator, $(TOP_CASE), seed $(TOP_SEED))"
 	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA)) \
@@ -104,3 +133,10 @@ $(addprefix test-,$(TOP_VERILATOR_TESTS)): test-%: $(TOP_DPI).so
 	    --Mdir $(TOP_BUILD)/$*.obj -o tb_top -LDFLAGS "$(abspath $(TOP_DPI).so) -lcrypto" && \
 	  $(TOP_BUILD)/$*.obj/tb_top +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
 	    +test=$(TOP_CASE) +name=$*; } > $(TOP_BUILD)/$*.log 2>&1; $(call top_verdict,$*)
+
+# seeded random regression of the default build
+regress:
+	@mkdir -p $(TOP_RESULTS)
+	@rm -f $(addprefix $(TOP_RESULTS)/,$(addsuffix .result,$(TOP_REGRESS_TESTS)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TOP_REGRESS_TESTS))
+	@sh dv/summarize.sh $(TOP_RESULTS) $(TOP_REGRESS_TESTS)
