@@ -28,7 +28,7 @@ module ang_err
   // saturating values that software clears
   output logic [CountWidth-1:0] log_overflow_o,
   output logic [CountWidth-1:0] failfast_count_o,
-  input  logic                  retry_pass_i,
+  input  logic [           1:0] retry_pass_i,
   output logic [CountWidth-1:0] retry_count_o
 );
 
@@ -134,7 +134,7 @@ module ang_err
     end else begin
       if (log_drop) overflow_q <= overflow_q + 1'b1;
       if (valid_q && failfast) failfast_q <= failfast_q + 1'b1;
-      if (retry_pass_i) retry_q <= retry_q + 1'b1;
+      retry_q <= retry_q + CountWidth'(retry_pass_i[0]) + CountWidth'(retry_pass_i[1]);
     end
   end
 

@@ -64,7 +64,7 @@ module ang_reenc
   logic [PageIdxWidth-1:0] table_base_page, table_limit_page;
   logic start_table;
 
-  assign sweep_start_ready_o = rst_ni && !busy_q[sweep_start_i.ctx];
+  assign sweep_start_ready_o = rst_ni && (!sweep_start_valid_i || !busy_q[sweep_start_i.ctx]);
   assign start = sweep_start_valid_i && sweep_start_ready_o;
 
   assign table_base_page = cfg_i.table_base[AddrWidth-1:PageOffsetWidth];

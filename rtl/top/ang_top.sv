@@ -273,7 +273,7 @@ module ang_top
   logic [$clog2(ErrLogDepth+1)-1:0] log_count;
   err_log_entry_t log_head;
   logic [15:0] log_overflow, failfast_count, retry_count;
-  logic retry_pass;
+  logic trk_retry_pass, tree_retry_pass;
   logic contain_clear_valid;
   logic [KeyIdWidth-1:0] contain_clear_id;
 
@@ -439,7 +439,7 @@ module ang_top
     .err_event_valid_o(trk_err_valid),
     .err_event_ready_i(trk_err_ready),
     .err_event_o(trk_err),
-    .retry_pass_o(retry_pass)
+    .retry_pass_o(trk_retry_pass)
   );
 
   ang_aes #(
@@ -600,7 +600,7 @@ module ang_top
     .log_pop_i(log_pop),
     .log_overflow_o(log_overflow),
     .failfast_count_o(failfast_count),
-    .retry_pass_i(retry_pass),
+    .retry_pass_i({tree_retry_pass, trk_retry_pass}),
     .retry_count_o(retry_count)
   );
 
@@ -753,16 +753,30 @@ module ang_top
       .err_event_ready_i(tree_err_ready),
       .err_event_o(tree_err),
       .sweep_swept_o(sweep_swept),
+      .retry_pass_o(tree_retry_pass),
       .ctr_source_o(ctr_source),
       .idle_o(tree_idle)
     );
 
-    // sweeps wait for the tracker's sweep line operations
-    assign sweep_start_ready = 1'b0;
-    assign sweep_done_valid = 1'b0;
-    assign sweep_done_ctx = '0;
-    assign sweep_req_valid = 1'b0;
-    assign sweep_req = '0;
+    logic reenc_idle;
+
+    ang_reenc u_reenc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_i(cfg),
+      .sweep_start_valid_i(sweep_start_valid),
+      .sweep_start_ready_o(sweep_start_ready),
+      .sweep_start_i(sweep_start),
+      .sweep_swept_i(sweep_swept),
+      .sweep_done_valid_o(sweep_done_valid),
+      .sweep_done_ctx_o(sweep_done_ctx),
+      .sweep_req_valid_o(sweep_req_valid),
+      .sweep_req_ready_i(sweep_req_ready),
+      .sweep_req_o(sweep_req),
+      .sweep_rsp_valid_i(sweep_rsp_valid),
+      .sweep_rsp_i(sweep_rsp),
+      .idle_o(reenc_idle)
+    );
 
     // the tracker keeps its mac-line ports idle in this build
     assign trk_meta_rd_req_ready = 1'b0;
@@ -789,8 +803,7 @@ module ang_top
     assign tree_err_ready = err_grant[1] && err_event_ready;
 
     logic unused_tree;
-    assign unused_tree = ^{sweep_start_valid, sweep_start, sweep_swept, sweep_req_ready, sweep_rsp_valid,
-                           sweep_rsp, tree_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
+    assign unused_tree = ^{tree_idle, reenc_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
                            trk_meta_rd_rsp_ready, trk_meta_wr_req_valid, trk_meta_wr_req,
                            trk_meta_wr_rsp_ready};
 
@@ -821,6 +834,7 @@ module ang_top
     assign trk_err_ready = err_event_ready;
 
     // counter operations and sweeps exist only with the tree
+    assign tree_retry_pass = 1'b0;
     assign ctr_source = MajorWidth'(1);
     assign ctr_req_ready = 1'b0;
     assign ctr_rsp_valid = 1'b0;
