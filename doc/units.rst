@@ -243,9 +243,11 @@ Requests are taken from the second cycle after reset, once the unit has
 registered ``cfg_i``. A CtrRead or CtrIncrement whose counter block (and, for
 a CtrRead, MAC line) is cached answers in cycle c+4 for a handshake in cycle
 c. The unit takes one operation a cycle on hits. An operation that writes a
-bank (CtrIncrement, CtrSetWritten, ``mac_store``) keeps that bank's port for
-a second cycle, so an operation that reads the same bank three cycles later
-waits one cycle.
+bank (CtrIncrement, CtrSetWritten, ``mac_store``) uses that bank's single port
+twice, once to read and once to write, so each bank does at most one such
+operation for every two port cycles of other reads. A stream of two
+CtrReads, one CtrIncrement and its ``mac_store`` on a cached page is taken at
+three lines in four cycles.
 
 An operation that misses is parked and offered again when the walk, fill or
 context it waits for is done. Parked operations are answered in any order.
@@ -275,9 +277,12 @@ bookkeeping bits are flops, so reset empties the cache in one cycle.
 
 ``ang_tree`` drives the cache through a five-stage pipeline. Stage 0 reads the
 tags of the set, stage 1 compares them and reads the line, stage 2 receives
-the line, stage 3 decides and updates the bits, and stage 4 writes the line
-and, for an install, the set's tag word. A line written in stage 4 is
-forwarded to the two operations behind it that read it before the write.
+the line, stage 3 decides and updates the bits, and stage 4 writes the set's
+tag word for an install and puts a changed line into a one-line write buffer
+in front of its bank. The buffer writes the array in the next cycle in which
+stage 1 does not read that bank, and an operation is held back only when a
+second write would find the buffer still full. Reads take a line from stage
+4 or from the buffer when it is newer than the array.
 
 ======================  ==================================================
 group                   use
@@ -350,7 +355,10 @@ its fetched data and any error response for it are ignored. Memory can
 therefore see reads of metadata lines that were never written. The lines are
 checked top down in the tag unit and installed one walk at a time, top down,
 only after all of them have passed. A walk whose check fails starts over once
-from its first lookup, and fails with fault 2 the second time.
+from its first lookup, and fails with fault 2 the second time. A walk also
+starts over when another walk's install pushes out a line it has fetched, or
+when its topmost line's parent has left the cache before the install. A walk
+that has started over keeps the install turn from its admission to its end.
 
 ang_crypto_share
 ----------------

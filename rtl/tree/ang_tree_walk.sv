@@ -125,6 +125,7 @@ module ang_tree_walk
     logic [MacWidth-1:0] block_mac;
     logic refetched;
     logic stale;
+    logic restarted;
     err_type_e fault;
     logic [NumLevels-1:0] issued;
     logic [NumLevels-1:0] checked;
@@ -133,6 +134,8 @@ module ang_tree_walk
   } slot_t;
 
   slot_t [NumWalkSlots-1:0] slot_d, slot_q;
+  logic token_valid_q;
+  logic [WalkIdxWidth-1:0] token_slot_q;
   logic [NumWalkSlots-1:0][WalkLines-1:0][MshrIdxWidth-1:0] mshr_q;
   logic [NumWalkSlots-1:0][NumLevels-1:0][NodeCounterWidth-1:0] counter_q;
   logic [NumWalkSlots-1:0][NumLevels-1:0][MacWidth-1:0] stored_mac_q;
@@ -245,6 +248,7 @@ module ang_tree_walk
         end
       end
       admit_ok[w] = (slot_q[w].phase == PhaseAdmit) && (slot_q[w].delay == '0) && !conflict
+          && (!slot_q[w].restarted || !token_valid_q)
           && ((MshrIdxWidth + 1)'(need) <= mshr_free_count_i);
       if (admit_ok[w]) begin
         admit = 1'b1;
@@ -260,8 +264,6 @@ module ang_tree_walk
   assign mshr_alloc_line_o = want_line[admit_idx];
 
   // one walk installs at a time, so that reservations never hold every way
-  logic token_valid_q;
-  logic [WalkIdxWidth-1:0] token_slot_q;
   logic token_take;
   logic [WalkIdxWidth-1:0] token_take_slot;
   logic token_drop;
@@ -273,6 +275,12 @@ module ang_tree_walk
         token_take = !token_valid_q;
         token_take_slot = WalkIdxWidth'(w);
       end
+    end
+    // a walk that had to start over takes the token when it is admitted and
+    // keeps it to the end, so that no other install can push its lines out
+    if (mshr_alloc_o && slot_q[admit_idx].restarted) begin
+      token_take = 1'b1;
+      token_take_slot = admit_idx;
     end
   end
 
@@ -748,6 +756,7 @@ module ang_tree_walk
             slot_d[w].mac_need = 1'b0;
             slot_d[w].reserved = 1'b0;
             slot_d[w].stale = 1'b0;
+            slot_d[w].restarted = 1'b1;
             slot_d[w].delay = 4'(RetryDelay);
           end
         end

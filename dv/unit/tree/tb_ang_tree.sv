@@ -177,6 +177,7 @@ module tb_ang_tree #(
   int latency_max = 80;
   bit reorder = 1'b1;
   int sweep_hold;
+  int sweep_fail_rate = 5;
   longint hold_end;
 
   // statistics and cover points
@@ -202,6 +203,7 @@ module tb_ang_tree #(
   longint probes_exercised;
   longint sweeps_started;
   longint sweeps_done;
+  longint sweep_lines_failed;
   longint node_writes_under_update;
   longint increments_behind_miss;
   longint first_cycle_accepts;
@@ -258,7 +260,8 @@ module tb_ang_tree #(
   assert property (@(posedge clk_i) disable iff (!checks_armed) !rst_ni |-> !(ctr_req_ready || ctr_rsp_valid || mac_store_ready ||
                    sweep_start_valid || pad_req_valid || mac_req_valid || meta_rd_req_valid ||
                    meta_wr_req_valid || err_event_valid))
-  else fail($sformatf("cycle %0d: output valid or ready while reset is asserted (ctr ready %b rsp %b, store ready %b, sweep %b, pad %b, mac %b, rd %b, wr %b, err %b)",
+  else fail($sformatf({"cycle %0d: output valid or ready while reset is asserted (ctr ready %b rsp %b, ",
+                       "store ready %b, sweep %b, pad %b, mac %b, rd %b, wr %b, err %b)"},
                       cycle, $sampled(ctr_req_ready), $sampled(ctr_rsp_valid), $sampled(mac_store_ready),
                       $sampled(sweep_start_valid), $sampled(pad_req_valid), $sampled(mac_req_valid),
                       $sampled(meta_rd_req_valid), $sampled(meta_wr_req_valid), $sampled(err_event_valid)));
@@ -444,7 +447,7 @@ module tb_ang_tree #(
   endfunction
 
   function automatic bit tamper_live(pending_op op);
-    return tampered_reads > op.tampered_reads_at_issue || path_tampered(op) || stale_block_mac_possible;
+    return path_tampered(op) || stale_block_mac_possible;
   endfunction
 
   function automatic void handle_response(ctr_rsp_t rsp);
@@ -1014,6 +1017,11 @@ module tb_ang_tree #(
     user_read(line, retry, rsp);
   endtask
 
+  function automatic void forget_block(line_idx_t block);
+    if (stale_lines.exists(block)) stale_lines.delete(block);
+    if (written_lines.exists(block)) written_lines.delete(block);
+  endfunction
+
   // page initialization holds every line of the page, and for the first
   // tree of a node every line of the sibling pages, as the command engine does
   task automatic init_page(input longint page, input bit first, output ctr_rsp_t rsp,
@@ -1041,6 +1049,11 @@ module tb_ang_tree #(
       ctr_op(first ? CtrInitFirst : CtrInitNext, layout.data_line(page, $urandom_range(63)), 1'b0, rsp,
              my_generation);
       if (rsp.fault == ErrNone) begin
+        if (first) begin
+          for (longint sibling = page & ~longint'(7); sibling < (page & ~longint'(7)) + 8; sibling++) begin
+            if (sibling != page) forget_block(layout.block_line(sibling));
+          end
+        end
         for (int slot = 0; slot < LinesPerPage; slot++) store(layout.data_line(page, slot), random_mac(), my_generation);
       end
     end
@@ -1065,7 +1078,10 @@ module tb_ang_tree #(
       if (sweep_swept[ctx][slot]) continue;
       lock_line(line, my_generation);
       ctr_op(CtrRead, line, 1'b0, rsp, my_generation);
-      if (rsp.fault == ErrNone && rsp.unswept) begin
+      // a line whose data fails its check is left unswept
+      if (rsp.fault == ErrNone && rsp.unswept && $urandom_range(99) < sweep_fail_rate) begin
+        sweep_lines_failed++;
+      end else if (rsp.fault == ErrNone && rsp.unswept) begin
         ctr_op(CtrSweepCommit, line, 1'b0, rsp, my_generation);
         if (rsp.fault == ErrNone) store(line, random_mac(), my_generation);
       end
@@ -1088,7 +1104,8 @@ module tb_ang_tree #(
         idle_run = 0;
       end
       if (++waited > QuietLimit) begin
-        fail($sformatf("%s: the unit did not become idle within %0d cycles (%0d operations, %0d reads, %0d writes in flight, %0d requests and %0d stores queued, idle_o %b)",
+        fail($sformatf({"%s: the unit did not become idle within %0d cycles (%0d operations, %0d reads, ",
+                        "%0d writes in flight, %0d requests and %0d stores queued, idle_o %b)"},
                        where, QuietLimit, outstanding.num(), rd_pending.size(), wr_pending.size(), ctr_queue.size(),
                        store_queue.size(), idle));
         finish_test("");
@@ -1327,21 +1344,25 @@ module tb_ang_tree #(
              model.stale_old_counter_reads);
     $display("memory: %0d reads (at most %0d outstanding), %0d writes (%0d masked)", reads_issued,
              reads_outstanding_max, writes_issued, masked_writes);
-    $display("image: %0d nodes and %0d of %0d block MACs matched (%0d of an older image), %0d parent counters checked, %0d pads, %0d block MACs unmatched",
+    $display("%s", $sformatf({"image: %0d nodes and %0d of %0d block MACs matched (%0d of an older image), ",
+              "%0d parent counters checked, %0d pads, %0d block MACs unmatched"},
              image.nodes_checked, image.blocks_checked, image.block_mac_writes, image.older_block_macs,
-             image.parents_checked, image.pads_seen, image.open_block_macs());
+             image.parents_checked, image.pads_seen, image.open_block_macs()));
     for (int level = 0; level <= layout.node_levels; level++) begin
       $display("level %0d: %0d reads, %0d writes", level, reads_at_level[level], writes_at_level[level]);
     end
-    $display("errors injected: %0d read (%0d double), %0d write (%0d double), %0d error events, %0d fetches of dropped lines, %0d retry passes",
+    $display("%s", $sformatf({"errors injected: %0d read (%0d double), %0d write (%0d double), %0d error events, ",
+              "%0d fetches of dropped lines, %0d retry passes"},
              read_errors_injected, read_failures, write_errors_injected, write_double_failures, err_events_seen,
-             dropped_reads, retry_passes);
+             dropped_reads, retry_passes));
     $display("attack probes that fetched a changed line or hit two read errors: %0d", probes_exercised);
     $display("faults: %0d tree, %0d metadata read, %0d write-once, %0d uninitialized; tampered reads %0d (%0d block MACs)",
              fault_tree_seen, fault_meta_read_seen, fault_write_once_seen, fault_uninitialized_seen, tampered_reads,
              block_mac_tampered_reads);
-    $display("sweeps %0d started, %0d done; node write-backs under an update %0d; sibling increments behind a block miss %0d; first-cycle accepts %0d",
-             sweeps_started, sweeps_done, node_writes_under_update, increments_behind_miss, first_cycle_accepts);
+    $display("sweep lines left unswept after a failed check: %0d", sweep_lines_failed);
+    $display("%s", $sformatf({"sweeps %0d started, %0d done; node write-backs under an update %0d; ",
+              "sibling increments behind a block miss %0d; first-cycle accepts %0d"},
+             sweeps_started, sweeps_done, node_writes_under_update, increments_behind_miss, first_cycle_accepts));
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
@@ -1368,10 +1389,11 @@ module tb_ang_tree #(
         outstanding[tag].overdue = 1'b1;
         fail($sformatf("watchdog: %s unanswered after %0d cycles", outstanding[tag].describe(),
                        cycle - outstanding[tag].issue_cycle));
-        $display("state: %0d operations outstanding, %0d queued; %0d reads and %0d writes at memory; ready ctr %b store %b; valid rd %b wr %b pad %b mac %b sweep %b err %b; idle %b",
+        $display("%s", $sformatf({"state: %0d operations outstanding, %0d queued; %0d reads and %0d writes at memory; ",
+                  "ready ctr %b store %b; valid rd %b wr %b pad %b mac %b sweep %b err %b; idle %b"},
                  outstanding.num(), ctr_queue.size(), rd_pending.size(), wr_pending.size(), ctr_req_ready,
                  mac_store_ready, meta_rd_req_valid, meta_wr_req_valid, pad_req_valid, mac_req_valid,
-                 sweep_start_valid, err_event_valid, idle);
+                 sweep_start_valid, err_event_valid, idle));
         foreach (outstanding[other]) $display("  outstanding: %s", outstanding[other].describe());
         finish_reason = "an operation was never answered";
         ->finish_event;
@@ -1425,6 +1447,14 @@ module tb_ang_tree #(
     if (rsp.mac != mac) fail($sformatf("read back MAC %0h, stored %0h", rsp.mac, mac));
     user_read(line, 1'b1, rsp);
     if (rsp.mac != mac) fail($sformatf("retry read back MAC %0h, stored %0h", rsp.mac, mac));
+
+    // reads of one line at once, a retry among them
+    fork
+      read_line(line);
+      read_line(line, 1'b1);
+      read_line(line);
+      read_line(line, 1'b1);
+    join
 
     // write-once lines
     init(18);
@@ -1899,6 +1929,22 @@ module tb_ang_tree #(
     join
     wait_quiet("parked pair");
     if (model.overflows != 8) fail($sformatf("cover: %0d overflows after the parked pair, expected 8", model.overflows));
+
+    // a second overflow of a page under sweep waits even with a context free
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(33, 50));
+    sweep_hold = 1;
+    write_line(layout.data_line(33, 50));
+    for (int n = 0; n < 127; n++) write_line(layout.data_line(33, 51));
+    fork
+      write_line(layout.data_line(33, 51));
+      begin
+        tick(300);
+        if (model.overflows != 9) fail("a page under sweep overflowed again before its sweep finished");
+        sweep_hold = 0;
+      end
+    join
+    wait_quiet("second overflow of one page");
+    if (model.overflows != 10) fail($sformatf("cover: %0d overflows after the second one of a page, expected 10", model.overflows));
     counter_pages = hot;
     hot_rate = 30;
     fork
@@ -1942,6 +1988,31 @@ module tb_ang_tree #(
         if (rsp.major == '0) fail($sformatf("page %0d reads major 0 after its first tree", page));
       end
     end
+    // a sibling whose write-back failed twice is dropped by the first tree of its node
+    begin
+      longint page;
+      longint sibling;
+      page = 8 * 77 + 2;
+      sibling = page + 3;
+      init(page);
+      init(sibling);
+      write_line(layout.data_line(sibling, 4));
+      wr_fail_plan[layout.block_line(sibling)] = 2;
+      thrash(200);
+      wait_quiet("sibling write-back failure");
+      init(page, 1'b1);
+      user_read(layout.data_line(sibling, 4), 1'b0, rsp);
+      if (rsp.fault != ErrNone || rsp.major != '0) begin
+        fail($sformatf("sibling page %0d reads (major %0h, fault %0d) after the first tree of page %0d", sibling,
+                       rsp.major, rsp.fault, page));
+      end
+      thrash(200);
+      user_read(layout.data_line(sibling, 4), 1'b0, rsp);
+      if (rsp.fault != ErrNone || rsp.major != '0) begin
+        fail($sformatf("sibling page %0d reads (major %0h, fault %0d) after eviction", sibling, rsp.major, rsp.fault));
+      end
+    end
+
     counter_pages = pages_list;
     fork
       traffic(4, 100);
@@ -2008,7 +2079,7 @@ module tb_ang_tree #(
     if (fault_tree_seen == 0) fail("cover: no attack was caught under traffic");
   endtask
 
-  task automatic test_range36();
+  task automatic test_range();
     pages_list.delete();
     for (int k = 0; k < 10; k++) pages_list.push_back(longint'($urandom()) % (layout.pages() / 2));
     pages_list.push_back(layout.pages() - (layout.pages() >> 12) - 3);
@@ -2095,7 +2166,7 @@ module tb_ang_tree #(
       "tamper": test_tamper();
       "mac-replay": test_mac_replay();
       "overflow": test_overflow();
-      "range36", "range36-seed5": test_range36();
+      "range36", "range36-seed5", "range25": test_range();
       "attack-random": test_attack_random();
       "init-first": test_init_first();
       "random-evict": test_random_evict();

@@ -5,7 +5,7 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-mshr-full tree-dirty-set tree-sibling-miss tree-evict-parent tree-evict-parent-seed6 \
   tree-init-first tree-write-errors tree-write-errors-full tree-read-errors tree-replay-block \
   tree-replay-node tree-replay-subtree tree-tamper tree-mac-replay tree-attack-random \
-  tree-overflow tree-range36 tree-range36-seed5 tree-reset
+  tree-overflow tree-range25 tree-range36 tree-range36-seed5 tree-reset
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -13,6 +13,8 @@ tree-tests: $(addprefix test-,$(TREE_TESTS))
 
 # Seeds, cache sizes and ranges. The attack and error tests use a 4 KiB cache,
 # so that a few hundred operations on other pages evict every line of a path.
+# A 32 MiB range has two nodes in its top level, and 64 GiB has eight levels in
+# memory.
 TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
@@ -26,6 +28,7 @@ test-tree-evict-parent-seed6: TREE_SEED = 6
 $(addprefix test-,$(TREE_SMALL)): TREE_PARAMS = -GMcacheKiB=1
 $(addprefix test-,$(TREE_4K)): TREE_PARAMS = -GMcacheKiB=4
 test-tree-range36 test-tree-range36-seed5: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
+test-tree-range25: TREE_PARAMS = -GRangeLog2=25 -GMcacheKiB=4
 test-tree-random-state: TREE_EXTRA = $(call sim_random_state,3,ang_tree)
 
 $(addprefix test-,$(TREE_TESTS)): test-%: $(UNIT_DPI).so
