@@ -200,9 +200,36 @@ module ang_tracker_ctr
   assign queue_pop = queue_valid && fire;
   assign queue_push = start_valid_q && (queue_valid || !candidate_direct || !fire);
 
+  // the two lines and the rest wait in separate queues side by side, each
+  // small enough to stay in flops
+  typedef struct packed {
+    logic [BlockWidth-1:0] pad;
+    logic [MacWidth-1:0] expected;
+    logic commit;
+    slot_t slot;
+  } candidate_info_t;
+
+  candidate_info_t candidate_info, queue_info;
+  logic [DataWidth-1:0] queue_mac_line, queue_data;
+
+  assign candidate_info = '{
+          pad: candidate.pad,
+          expected: candidate.expected,
+          commit: candidate.commit,
+          slot: candidate.slot
+      };
+  assign queue_head = '{
+          mac_line: queue_mac_line,
+          pad: queue_info.pad,
+          expected: queue_info.expected,
+          data: queue_data,
+          commit: queue_info.commit,
+          slot: queue_info.slot
+      };
+
   /* verilator lint_off PINCONNECTEMPTY */
   ang_fifo #(
-      .Width($bits(candidate_t)),
+      .Width($bits(candidate_info_t)),
       .Depth(CtrQueueDepth)
   ) u_queue (
       .clk_i(clk_i),
@@ -210,11 +237,43 @@ module ang_tracker_ctr
       .clear_i(1'b0),
       .push_valid_i(queue_push),
       .push_ready_o(),
-      .push_data_i(candidate),
+      .push_data_i(candidate_info),
       .pop_valid_o(queue_valid),
       .pop_ready_i(queue_pop),
-      .pop_data_o(queue_head),
+      .pop_data_o(queue_info),
       .count_o(queue_count)
+  );
+
+  ang_fifo #(
+      .Width(DataWidth),
+      .Depth(CtrQueueDepth)
+  ) u_queue_mac_line (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(queue_push),
+      .push_ready_o(),
+      .push_data_i(candidate.mac_line),
+      .pop_valid_o(),
+      .pop_ready_i(queue_pop),
+      .pop_data_o(queue_mac_line),
+      .count_o()
+  );
+
+  ang_fifo #(
+      .Width(DataWidth),
+      .Depth(CtrQueueDepth)
+  ) u_queue_data (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(queue_push),
+      .push_ready_o(),
+      .push_data_i(candidate.data),
+      .pop_valid_o(),
+      .pop_ready_i(queue_pop),
+      .pop_data_o(queue_data),
+      .count_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -155,7 +155,7 @@ module ang_tracker_entry
   logic beats_done_q, merge_busy_q, merged_q, group_held_q;
   logic [GroupIdxWidth-1:0] group_q;
   logic [StrbWidth-1:0] strb;
-  logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q;
+  logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q, read_retry_q;
   logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
@@ -235,10 +235,15 @@ module ang_tracker_entry
                          && (!IsWrite || (rmw && !merged_q && !merge_busy_q));
 
   // next step
+  //
+  // a due keystream goes first, also on a line that has failed meanwhile,
+  // because a chosen step must still be due in the cycle it launches
   always_comb begin
     act_kind_o = ActNone;
     if (live_q) begin
-      if (fail_q) begin
+      if (is_keyed_cw && ctr_done_q && !keystream_done_q && !keystream_busy_q) begin
+        act_kind_o = ActKeystream;
+      end else if (fail_q) begin
         if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
       end else if (counter_only || sweep_skip_q) begin
         // the answer leaves as a drop without a fault
@@ -274,11 +279,6 @@ module ang_tracker_entry
             act_kind_o = ActCommitLane;
           end
         end
-      end
-      // the keystream runs while the line is read
-      if (act_kind_o == ActNone && !fail_q && is_keyed_cw && ctr_done_q && !keystream_done_q
-          && !keystream_busy_q) begin
-        act_kind_o = ActKeystream;
       end
     end
   end
@@ -439,6 +439,7 @@ module ang_tracker_entry
       ctr_retry_q <= 1'b0;
       ctr_failed_q <= 1'b0;
       sweep_skip_q <= 1'b0;
+      read_retry_q <= 1'b0;
       pad_out_q <= 1'b0;
       pad_done_q <= 1'b0;
       keystream_busy_q <= 1'b0;
@@ -489,6 +490,7 @@ module ang_tracker_entry
         ctr_retry_q <= 1'b0;
         ctr_failed_q <= 1'b0;
         sweep_skip_q <= 1'b0;
+        read_retry_q <= 1'b0;
         pad_out_q <= 1'b0;
         pad_done_q <= 1'b0;
         keystream_busy_q <= 1'b0;
@@ -526,7 +528,11 @@ module ang_tracker_entry
           discard_q <= 1'b0;
           if (!port_drop) begin
             rd_need_q <= 1'b0;
-            if (port_err) begin
+            if (port_err && sweep && !read_retry_q) begin
+              // a sweep reads its line once more before it gives up on it
+              read_retry_q <= 1'b1;
+              rd_need_q <= 1'b1;
+            end else if (port_err) begin
               if (!fail_q) begin
                 fail_q  <= 1'b1;
                 fault_q <= ErrDataRead;
@@ -680,9 +686,20 @@ module ang_tracker_entry
     end
     if (EnableTree && ctr_rsp && ctr_rsp_i.fault == ErrNone) begin
       mac_expected_q <= ctr_rsp_i.mac;
-      major_q <= ctr_rsp_i.major;
-      minor_q <= ctr_rsp_i.minor;
     end
+  end
+
+  // counters of the line, only with the tree
+  if (EnableTree) begin : gen_counters
+    always_ff @(posedge clk_i) begin
+      if (ctr_rsp && ctr_rsp_i.fault == ErrNone) begin
+        major_q <= ctr_rsp_i.major;
+        minor_q <= ctr_rsp_i.minor;
+      end
+    end
+  end else begin : gen_no_counters
+    assign major_q = '0;
+    assign minor_q = '0;
   end
 
   // write data arrives in beats, in the order of acceptance
