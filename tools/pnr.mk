@@ -15,7 +15,12 @@ pnr_files_ang_tracker := rtl/tracker/tracker.f
 pnr_files_ang_regs := rtl/common.f -f rtl/regs/regs.f
 pnr_files_ang_policy := rtl/common.f -f rtl/policy/policy.f
 pnr_files_ang_err := rtl/common.f -f rtl/err/err.f
+pnr_files_ang_reenc := rtl/reenc/reenc.f
+pnr_files_ang_mcache := rtl/common.f -f rtl/mcache/mcache.f
+pnr_files_ang_tree := rtl/common.f -f rtl/tree/tree.f
 pnr_params_ang_regs := -GMcacheKiB=8
+pnr_params_ang_mcache := -GMcacheKiB=8
+pnr_params_ang_tree := -GMcacheKiB=8
 
 pnr_work = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
