@@ -12,24 +12,24 @@ Running the flow
 ----------------
 
 ``make pnr-<unit>`` runs one unit and ``make pnr`` runs every unit that has a
-configuration, one after another. Each run takes four threads. Outputs go to
-``$(BUILD_DIR)/pnr/<unit>``, which holds the synthesized netlist and its
-statistics, the flow's ``logs``, ``reports`` and ``results`` folders, the slack
-file and a one-line summary. The target fails when any check below fails or
-any figure is missing.
+configuration, one after another. Each run takes four threads unless
+``PNR_THREADS`` says otherwise. Outputs go to ``$(BUILD_DIR)/pnr/<unit>``,
+which holds the synthesized netlist and its statistics, the flow's ``logs``,
+``reports`` and ``results`` folders, the slack file and a one-line summary.
+The target fails when any check below fails or any figure is missing.
 
 ``make eq-<unit>`` proves the routed netlist of a unit equal to its RTL, and
 ``make eq`` does so for every unit. Each needs the results of
 ``make pnr-<unit>`` in the same build folder, including the stages that
 synthesis writes beside the netlist to guide the proof, and fails without
-them. The job runs in ``$(BUILD_DIR)/pnr/<unit>/eq`` on four threads with a
-budget of one hour, and writes its status and run time to ``result.txt``
-there.
+them. The job runs in ``$(BUILD_DIR)/pnr/<unit>/eq`` on four threads (or
+``EQ_THREADS``) with a budget of one hour, and writes its status and run
+time to ``result.txt`` there.
 
 Synthesis reads the unit's file list with ``ANG_SYNTHESIS`` and
 ``ANG_ASAP7_MACROS`` defined and the default parameters of the unit, so the
-default build is laid out. ``ang_regs`` is built with ``McacheKiB`` set to 8,
-the metadata cache size used for layout.
+default build is laid out. ``ang_regs``, ``ang_mcache`` and ``ang_tree`` are
+built with ``McacheKiB`` set to 8, the metadata cache size used for layout.
 
 Configuration
 -------------
@@ -49,13 +49,16 @@ macros                      ``fakeregfile_64x64``, ``fakeregfile_128x64``,
                             (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``, added to
                             both corners' libraries)
 macro halo                  2 um by 2 um
-core utilization            45 %, aspect ratio 1
+core utilization            45 %, aspect ratio 1, but 40 % for
+                            ``ang_mcache`` and ``ang_tree``
 placement density           0.60
 pin placement               every track of M4 and M5
 hold margin                 10 ps
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
 macro placement             automatic, but ``ang_policy`` is placed by
-                            ``syn/pnr/ang_policy/macros.tcl``
+                            ``syn/pnr/ang_policy/macros.tcl``, and
+                            ``ang_mcache`` and ``ang_tree`` by
+                            ``syn/pnr/ang_mcache/macros.tcl``
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
@@ -85,6 +88,30 @@ via on it, and the via's M4 pad comes within spacing of the power bars. The
 automatic placement ignores the M5 tracks: it left a track across the pins of
 two of the four macros, and the 690 M4 spacing faults of that layout lay
 exactly along the pin edges of those two.
+
+Macro placement of ang_mcache and ang_tree
+------------------------------------------
+
+At a cache size of 8 KiB the line array of each bank maps to two
+``fakeram7_64x256`` macros and the MSHR line store to eight
+``fakeregfile_64x64`` macros. The tag rows of 8 sets stay in flops. Every
+signal pin of these macros lies on the left edge of the macro, and those of
+``fakeram7_64x256`` take every M4 track of it (521 pins over 46.8 um).
+
+The line RAMs are placed in two columns, one bank in each, 18 um inside the
+left and right core edges, with the left column mirrored so that both pin
+edges face the middle. The register files are placed in two stacks of four,
+back to back at the centre of the core, with their pin edges facing out.
+Each pin edge of a RAM column thus faces that of a stack across a channel
+of about 30 um in ``ang_mcache`` and 80 um in ``ang_tree``. Columns and
+stacks are centred vertically, with 2 um between macros, and every macro
+gets the same track alignment as in ``ang_policy``. ``ang_tree`` contains
+the cache and uses the same script. Both units have a core utilization of
+40 %.
+
+The automatic placement put a RAM of the MAC bank 4 um from the left core
+edge. Global routing then had to carry 1,078 port nets through that strip,
+which holds 658 tracks, and stopped with congestion.
 
 Constraints
 -----------
@@ -152,12 +179,17 @@ ang_mem     25,526   43,521   0       5,255   137.8  18.8  478.5    8.9   0    a
 ang_policy  24,000   30,865   4       5,215   494.6  19.9  1,178.1  9.3   0    all
 ang_regs    14,111   21,005   0       2,777   168.4  24.2  565.4    9.6   0    all
 ang_err     4,259    6,130    0       791     928.5  50.7  1,275.5  9.9   0    all
+ang_tree    158,499  226,330  12      37,418  261.3  23.2  496.0    5.3   0    all
+ang_mcache  36,878   73,110   12      16,599  100.2  28.9  444.7    8.7   0    all
+ang_reenc   1,930    2,489    0       236     456.8  49.5  775.1    9.3   0    all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
 violation. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
 7,866 um² (``ang_front``), 8,819 um² (``ang_mem``), 10,593 um²
-(``ang_policy``), 5,176 um² (``ang_regs``) and 1,535 um² (``ang_err``).
+(``ang_policy``), 5,176 um² (``ang_regs``), 1,535 um² (``ang_err``),
+79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 545 um²
+(``ang_reenc``).
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
 three worst setup paths at the slow corner run from the direction flag of
 stage 3 (``inverse_q``) through a full round into the state of stage 4. The
@@ -167,6 +199,16 @@ worst setup paths of ``ang_mac`` at the slow corner run from
 address channel inputs into the skid buffers and from the write router to
 ``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
 request line.
+
+The worst setup paths of ``ang_mcache`` at the slow corner run from
+``walk_alloc_need_i`` through the MSHR allocation to ``walk_alloc_idx_o``.
+Such a path runs from input to output and has only 40 % of the period left
+after the two port delays. In ``ang_tree`` that path is internal, and the
+worst paths run from the MSHR lines (``u_mcache.u_mshr.line_q``) into the
+walk's copy of them (``u_walk.mshr_q``). Those of ``ang_reenc`` run from
+``sweep_swept_i`` into the next-line pointer (``next_q``). Hold buffers make
+up a third of the cells of ``ang_mcache`` after layout (24,285), because
+nearly every port bit of the cache ends at a register or a macro pin.
 
 Equivalence
 -----------
@@ -184,7 +226,8 @@ in every unit, no clock crossing is involved. The checker rechecks each
 certificate before it reports a pass, and only exit status 0 counts as one.
 
 Every figure in the table below was measured by ``make eq-<unit>`` for the
-unit of its row, on the routed netlist of the run above.
+unit of its row, on the routed netlist of the run above. ``ang_tree``,
+``ang_mcache`` and ``ang_reenc`` were laid out and proved on three threads.
 
 ==========  ===========  ==========
 unit        exit status  run time
@@ -197,16 +240,20 @@ ang_mem     0            12
 ang_policy  0            16
 ang_regs    0            10
 ang_err     0            4
+ang_tree    0            324
+ang_mcache  0            33
+ang_reenc   0            4
 ==========  ===========  ==========
 
 Not run
 -------
 
-``ang_tracker`` has a configuration but has not been run through the flow,
-and ``ang_tree``, ``ang_mcache`` and ``ang_reenc`` have no configuration
-yet. ``make pnr`` and ``make eq`` over every unit have not been run as one
-command. The gate-level test of the synthesized netlist, and its start from
-unknown values, have not been run.
+``ang_tracker`` has a configuration but has not been run through the flow.
+``make pnr`` and ``make eq`` over every unit have not been run as one
+command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
+of 8 KiB only, not at the default of 32 KiB, where the tag rows map to
+macros as well. The gate-level test of the synthesized netlist, and its
+start from unknown values, have not been run.
 
 Macro models
 ------------
