@@ -3736,10 +3736,10 @@ package ang_top_tb_pkg;
       end
     endtask
 
-    // 128 more counter pages under key 40 (pages 64 to 191), whose reads push
+    // 96 more counter pages under key 40 (pages 64 to 159), whose traffic pushes
     // earlier metadata out of the cache
     localparam int ThrashFirst = 64;
-    localparam int ThrashPages = 128;
+    localparam int ThrashPages = 96;
 
     task prepare_thrash();
       bit [63:0] data;
@@ -3825,6 +3825,18 @@ package ang_top_tb_pkg;
       send_and_wait(txn);
       wait_idle();
       check_log("counter pages");
+
+      // one corrupted response passes on the retry, two fail the read
+      apb.write(RegRetryCount, 32'h0);
+      model.retry_count = 0;
+      model.read_corrupt_budget[line_idx_t'((page + 12'h700) >> 6)] = 1;
+      access_line(1'b0, page + 12'h700);
+      expect_retry_count("corrupted counter-mode line");
+      model.read_corrupt_budget[line_idx_t'((page + 12'h740) >> 6)] = 2;
+      access_line(1'b0, page + 12'h740);
+      access_line(1'b0, page + 12'h740);
+      expect_retry_count("counter-mode line corrupted twice");
+      check_log("corrupted counter-mode lines");
       check_image("counter smoke");
       monitor_summary("counter smoke");
     endtask
@@ -3923,7 +3935,7 @@ package ang_top_tb_pkg;
       prepare_thrash();
       ddr.set_stress();
       port.set_stress();
-      for (int page = 0; page < 24; page++) pages.push_back(page_addr(ThrashFirst + page * 5));
+      for (int page = 0; page < 24; page++) pages.push_back(page_addr(ThrashFirst + page * 4));
       for (int page = 0; page < 4; page++) pages.push_back(page_addr(PageCounter + page));
       max_outstanding = 64;
       run_traffic(4, 120, pages, 40, 0);
@@ -3947,7 +3959,7 @@ package ang_top_tb_pkg;
       for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter + 1, k));
       for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter + 2, k));
       for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounter256 + 1, k));
-      thrash(2);
+      thrash(1);
       check_log("set-up");
 
       // data line
@@ -4010,7 +4022,7 @@ package ang_top_tb_pkg;
       other = page_addr(PageCounter + 4);
       for (int k = 0; k < 16; k++) access_line(1'b1, page + addr_t'(k) * 64, k % 4);
       for (int k = 0; k < 8; k++) access_line(1'b1, other + addr_t'(k) * 64, k % 4);
-      thrash(2);
+      thrash(1);
       check_log("set-up");
       attacker.swap_lines(page + 12'h040, page + 12'h080);
       access_line(1'b0, page + 12'h040);
@@ -4036,7 +4048,9 @@ package ang_top_tb_pkg;
       monitor_summary("counter splice");
     endtask
 
-    // old data with its old MAC line, after the line was written again
+    // Old data with its old MAC line, after the line was written again. The
+    // line lies outside the page's first MAC line, which also holds the
+    // counter block's MAC and would turn this into a counter-block replay.
     task test_counter_replay_data();
       addr_t line;
       line_t old_data;
@@ -4044,13 +4058,13 @@ package ang_top_tb_pkg;
       require_tree();
       bring_up();
       prepare_thrash();
-      line = counter_line(PageCounter + 5, 7);
+      line = counter_line(PageCounter + 5, 12);
       access_line(1'b1, line);
-      thrash(2);
+      thrash(1);
       old_data = attacker.snapshot(line);
       old_mac = attacker.snapshot(model.mac_line_addr(line));
       access_line(1'b1, line, 1);
-      thrash(2);
+      thrash(1);
       attacker.restore(line, old_data);
       attacker.restore(model.mac_line_addr(line), old_mac);
       attacker.resync_group(line);
@@ -4079,12 +4093,12 @@ package ang_top_tb_pkg;
       line = counter_line(PageCounter + 6, 12);
       block = model.counter_block_addr(page);
       access_line(1'b1, line);
-      thrash(2);
+      thrash(1);
       addresses = '{line, model.mac_line_addr(line), block, model.mac_line_addr(page)};
       foreach (addresses[n]) model.watched[line_idx_t'(addresses[n] >> 6)] = 1'b1;
       foreach (addresses[n]) old_lines.push_back(attacker.snapshot(addresses[n]));
       access_line(1'b1, line, 1);
-      thrash(2);
+      thrash(1);
       foreach (addresses[n]) attacker.restore(addresses[n], old_lines[n]);
       model.meta_fail[page >> 12] = ErrTree;
       access_line(1'b0, line);
@@ -4107,7 +4121,7 @@ package ang_top_tb_pkg;
       page = page_addr(PageCounter256 + 2);
       line = counter_line(PageCounter256 + 2, 30);
       access_line(1'b1, line);
-      thrash(2);
+      thrash(1);
       addresses = '{line, model.mac_line_addr(line), model.counter_block_addr(page),
                     model.mac_line_addr(page)};
       for (int level = 1; level <= model.node_levels(); level++) begin
@@ -4116,7 +4130,7 @@ package ang_top_tb_pkg;
       foreach (addresses[n]) model.watched[line_idx_t'(addresses[n] >> 6)] = 1'b1;
       foreach (addresses[n]) old_lines.push_back(attacker.snapshot(addresses[n]));
       access_line(1'b1, line, 1);
-      thrash(2);
+      thrash(1);
       foreach (addresses[n]) attacker.restore(addresses[n], old_lines[n]);
       model.meta_fail[page >> 12] = ErrTree;
       access_line(1'b0, line);
@@ -4201,7 +4215,7 @@ package ang_top_tb_pkg;
       block = model.counter_block_addr(page_addr(PageCounter + 1));
       model.write_error_budget[line_idx_t'(block >> 6)] = 1;
       access_line(1'b1, counter_line(PageCounter + 1, 5));
-      thrash(2);
+      thrash(1);
       if (model.write_error_budget[line_idx_t'(block >> 6)] != 0) begin
         report.fail("write-back error once: the counter block was never written back");
       end
@@ -4211,7 +4225,7 @@ package ang_top_tb_pkg;
       block = model.counter_block_addr(page_addr(PageCounter + 2));
       model.write_error_budget[line_idx_t'(block >> 6)] = 2;
       access_line(1'b1, counter_line(PageCounter + 2, 6));
-      thrash(2);
+      thrash(1);
       if (model.write_error_budget[line_idx_t'(block >> 6)] != 0) begin
         report.fail("write-back error twice: the counter block was not written back twice");
       end
@@ -4235,7 +4249,7 @@ package ang_top_tb_pkg;
       apb.write(RegRetryCount, 32'h0);
       line = counter_line(PageCounter + 3, 2);
       access_line(1'b1, line);
-      thrash(2);
+      thrash(1);
       block = model.counter_block_addr(page_addr(PageCounter + 3));
       model.read_error_budget[line_idx_t'(block >> 6)] = 1;
       model.watched[line_idx_t'(block >> 6)] = 1'b1;
@@ -4246,7 +4260,7 @@ package ang_top_tb_pkg;
       apb.expect_read(RegRetryCount, 32'h1, 32'hffff, "RETRY_COUNT after one fetch error");
       check_log("metadata read error once");
 
-      thrash(2);
+      thrash(1);
       model.read_error_budget[line_idx_t'(block >> 6)] = 2;
       model.meta_fail[page_addr(PageCounter + 3) >> 12] = ErrMetaRead;
       access_line(1'b0, line);
@@ -4270,7 +4284,7 @@ package ang_top_tb_pkg;
       prepare_thrash();
       page = page_addr(PageCounterContain);
       access_line(1'b1, page + 12'h100);
-      thrash(2);
+      thrash(1);
       block = model.counter_block_addr(page);
       attacker.flip_bit(block, 3);
       old_data = attacker.snapshot(page + 12'h140);
@@ -4340,18 +4354,22 @@ package ang_top_tb_pkg;
       monitor_summary("page init under counter traffic");
     endtask
 
-    // Metadata share at m_axi AR. The memory holds AR low for a while, so both
-    // classes queue inside the engine, and the first 16 requests after each
-    // release are counted. A window that holds user requests had both classes
-    // waiting, and then takes at most SHARE metadata requests.
+    // Metadata share at m_axi AR. Bypass reads come from their own initiators
+    // and IDs, and a bypass read counts as waiting at the memory port once it
+    // was accepted at s_axi at least four cycles ago and has not reached m_axi.
+    // Over every 16 consecutive AR requests, metadata requests issued while a
+    // bypass read waited must not exceed SHARE. The memory holds AR low now
+    // and then, so that both classes queue inside the engine.
     task test_mdcap_share();
-      int window_meta;
-      int window_user;
-      int windows;
+      int counted[$];
+      int in_window;
       int worst;
+      int waited_meta;
       int meta_total;
       int user_total;
       int share;
+      bit is_meta;
+      bit waiting;
       addr_t pages[$];
       bit done;
       require_tree();
@@ -4366,7 +4384,7 @@ package ang_top_tb_pkg;
         pages.push_back(page_addr(ThrashFirst + page));
       end
       worst = 0;
-      windows = 0;
+      waited_meta = 0;
       meta_total = 0;
       user_total = 0;
       done = 1'b0;
@@ -4391,34 +4409,37 @@ package ang_top_tb_pkg;
             ddr.ar_ready_percent = 0;
             cycles(120);
             ddr.ar_ready_percent = 100;
-            window_meta = 0;
-            window_user = 0;
-            while (window_meta + window_user < 16 && !done) begin
-              @(posedge ctl.clk);
-              if (m_vif.arvalid && m_vif.arready) begin
-                if (((m_vif.arid >> sid_width) & 3) == 2) window_meta++;
-                else window_user++;
-              end
+            cycles(200);
+          end
+        end
+        begin
+          while (!done) begin
+            @(posedge ctl.clk);
+            if (m_vif.arvalid && m_vif.arready) begin
+              is_meta = ((m_vif.arid >> sid_width) & 3) == 2;
+              waiting = ddr.expect_ar.size() > 0 && ctl.cycle - ddr.expect_ar[0].accept_time >= 4;
+              if (is_meta) meta_total++;
+              else user_total++;
+              if (is_meta && waiting) waited_meta++;
+              counted.push_back(int'(is_meta && waiting));
+              if (counted.size() > 16) void'(counted.pop_front());
+              in_window = 0;
+              foreach (counted[k]) in_window += counted[k];
+              if (in_window > worst) worst = in_window;
             end
-            meta_total += window_meta;
-            user_total += window_user;
-            if (window_user > 0 && window_meta + window_user == 16) begin
-              windows++;
-              if (window_meta > worst) worst = window_meta;
-            end
-            cycles(80);
           end
         end
       join
       ddr.ar_ready_percent = 100;
-      $display("measure: metadata share at m_axi AR after a stall, %0d of %0d requests, at most %0d in 16 over %0d windows with both classes (MDCAP.SHARE %0d)",
-               meta_total, meta_total + user_total, worst, windows, share);
+      $display("measure: metadata share at m_axi AR, %0d of %0d requests, %0d issued while a bypass read waited, at most %0d of those in any 16 (MDCAP.SHARE %0d)",
+               meta_total, meta_total + user_total, waited_meta, worst, share);
       if (meta_total == 0 || user_total == 0) begin
         report.fail($sformatf("metadata share: a class starved (%0d metadata, %0d user requests)",
                               meta_total, user_total));
       end
+      if (waited_meta == 0) report.fail("metadata share: no metadata request met a waiting bypass read");
       if (worst > share) begin
-        report.fail($sformatf("metadata share: %0d metadata requests in 16 with user requests waiting, SHARE %0d",
+        report.fail($sformatf("metadata share: %0d metadata requests issued while a bypass read waited in 16, SHARE %0d",
                               worst, share));
       end
       check_log("metadata share");

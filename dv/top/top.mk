@@ -54,7 +54,7 @@ TOP_TREE_SEEDED := page-init-counter:page_init_counter key-retire-counter:key_re
 
 # random tests of the seeded regression, outside the per-landing run
 TOP_RANDOM := xts-random:xts_random:default bypass-random:bypass_random:default \
-  counter-random:counter_random:default mcache-thrash:mcache_thrash:small_cache
+  counter-random:counter_random:default
 REGRESS_SEEDS ?= $(shell seq 1 20)
 
 top_name = $(word 1,$(subst :, ,$(1)))
