@@ -245,7 +245,10 @@ a CtrRead, MAC line) is cached answers in cycle c+4 for a handshake in cycle
 c. The unit takes one operation a cycle on hits. An operation that writes a
 bank (CtrIncrement, CtrSetWritten, ``mac_store``) uses that bank's single port
 twice, once to read and once to write, so each bank does at most one such
-operation for every two port cycles of other reads. A stream of two
+operation for every two port cycles of other reads. An operation on the line
+that the bank has just written (the next CtrIncrement of a page, or the next
+``mac_store`` to a MAC line) takes the line from the write buffer and uses the
+port only to write. A stream of two
 CtrReads, one CtrIncrement and its ``mac_store`` on a cached page is taken at
 three lines in four cycles.
 
@@ -281,8 +284,11 @@ the line, stage 3 decides and updates the bits, and stage 4 writes the set's
 tag word for an install and puts a changed line into a one-line write buffer
 in front of its bank. The buffer writes the array in the next cycle in which
 stage 1 does not read that bank, and an operation is held back only when a
-second write would find the buffer still full. Reads take a line from stage
-4 or from the buffer when it is newer than the array.
+second write would find the buffer still full and the operation is not a hit
+on the line being written. Reads take a line from stage 4 or from the buffer
+when it is newer than the array. A stage-1 hit on the line that the buffer
+holds after that cycle does not read the array at all, so the buffer can
+drain in the same cycle.
 
 ======================  ==================================================
 group                   use

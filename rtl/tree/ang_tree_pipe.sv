@@ -347,15 +347,32 @@ module ang_tree_pipe
   logic [WayWidth-1:0] tree_buffer_way_q, mac_buffer_way_q;
   logic [DataWidth-1:0] tree_buffer_data_q, mac_buffer_data_q;
   logic tree_buffer_busy, mac_buffer_busy;
+  logic tree_held_q, mac_held_q;
 
+  // an operation on the line that the stage-3 operation writes hits the way
+  // that the buffer holds next, so it takes the line from the buffer and does
+  // not need the bank
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic blocked(input usage_t need);
+  function automatic logic follows_tree_write(input pipe_op_t op);
+    return (op.kind == PipeUser) && (op_q[3].kind == PipeUser)
+        && (op.tree_id == op_q[3].tree_id);
+  endfunction
+
+  function automatic logic follows_mac_write(input pipe_op_t op);
+    return (op.kind inside {PipeUser, PipeStore}) && (op_q[3].kind == PipeStore)
+        && (op.mac_id == op_q[3].mac_id);
+  endfunction
+
+  function automatic logic blocked(input usage_t need, input logic tree_follows,
+                                   input logic mac_follows);
     logic stop;
     stop = 1'b0;
     if (need.tree_tag && (tree_busy_q != '0)) stop = 1'b1;
     if ((need.mac_tag || need.mac_write) && (mac_busy_q != '0)) stop = 1'b1;
-    if (need.tree_read && valid_q[3] && use_q[3].tree_write && tree_buffer_busy) stop = 1'b1;
-    if (need.mac_tag && valid_q[3] && use_q[3].mac_write && mac_buffer_busy) stop = 1'b1;
+    if (need.tree_read && valid_q[3] && use_q[3].tree_write && tree_buffer_busy
+        && !tree_follows) stop = 1'b1;
+    if (need.mac_tag && valid_q[3] && use_q[3].mac_write && mac_buffer_busy
+        && !mac_follows) stop = 1'b1;
     if (need.victim && advance_pending) stop = 1'b1;
     if (need.advance && (advance_count >= AdvanceCountWidth'(AdvanceDepth - 4))) stop = 1'b1;
     return stop;
@@ -364,16 +381,19 @@ module ang_tree_pipe
 
   always_comb begin
     for (int unsigned s = 0; s < NumSources - 1; s++) begin
-      source_eligible[s] = source_valid[s] && !blocked(usage_of(source_op[s]));
+      source_eligible[s] = source_valid[s] && !blocked(usage_of(source_op[s]), 1'b0, 1'b0);
     end
     // user writes hold back while an install or eviction waits for advances to drain
     victim_waiting = (walk_op_valid_i && usage_of(walk_op_i).victim) ||
         (evict_valid_i && usage_of(evict_i).victim);
-    user_request[0] = replay_valid_i && !blocked(usage_of(replay_i)) &&
-        !(victim_waiting && usage_of(replay_i).advance);
-    user_request[1] = mac_store_valid_i && store_room && !blocked(usage_of(store_op));
-    user_request[2] = ctr_req_valid_i && park_free_i && !blocked(usage_of(new_op)) &&
-        !(victim_waiting && usage_of(new_op).advance);
+    user_request[0] = replay_valid_i
+        && !blocked(usage_of(replay_i), follows_tree_write(replay_i), follows_mac_write(replay_i))
+        && !(victim_waiting && usage_of(replay_i).advance);
+    user_request[1] = mac_store_valid_i && store_room
+        && !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
+    user_request[2] = ctr_req_valid_i && park_free_i
+        && !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op))
+        && !(victim_waiting && usage_of(new_op).advance);
     source_eligible[NumSources-1] = user_grant_valid;
   end
 
@@ -522,6 +542,7 @@ module ang_tree_pipe
   end
 
   // the line each stage-1 operation reads
+  logic tree_skip1, mac_skip1;
   logic tree_read1, mac_read1;
   logic [WayWidth-1:0] tree_read_way1, mac_read_way1;
   always_comb begin
@@ -531,7 +552,7 @@ module ang_tree_pipe
     mac_read_way1 = mac_way1;
     if (valid_q[1]) begin
       unique case (op_q[1].kind)
-        PipeUser, PipeProbe: tree_read1 = tree_hit1;
+        PipeUser, PipeProbe: tree_read1 = tree_hit1 && !tree_skip1;
         PipeInstall: begin
           tree_read1 = !tree_hit1;
           tree_read_way1 = tree_victim1;
@@ -548,7 +569,7 @@ module ang_tree_pipe
         end
       endcase
       if (use_q[1].mac_tag) begin
-        mac_read1 = 1'b1;
+        mac_read1 = !mac_skip1;
         if (!mac_hit1) mac_read_way1 = mac_victim1;
       end
     end
@@ -575,6 +596,22 @@ module ang_tree_pipe
   logic [DataWidth-1:0] tree_write_data4_q, mac_write_data4_q;
   logic [Ways-1:0][MetaIdWidth-1:0] tree_tag_row4_q, mac_tag_row4_q;
 
+  // a stage-1 hit on the line that the write buffer holds after this edge
+  // takes the line from the buffer in stage 2, which leaves the bank free to
+  // drain it
+  always_comb begin
+    logic [SetWidth-1:0] tree_next_set, mac_next_set;
+    logic [WayWidth-1:0] tree_next_way, mac_next_way;
+    tree_next_set = tree_write4_q ? tree_write_set4_q : tree_buffer_set_q;
+    tree_next_way = tree_write4_q ? tree_write_way4_q : tree_buffer_way_q;
+    mac_next_set = mac_write4_q ? mac_write_set4_q : mac_buffer_set_q;
+    mac_next_way = mac_write4_q ? mac_write_way4_q : mac_buffer_way_q;
+    tree_skip1 = (tree_write4_q || tree_held_q) && (tree_next_set == tree_set1)
+        && tree_match[tree_next_way];
+    mac_skip1 = (mac_write4_q || mac_held_q) && (mac_next_set == mac_set1)
+        && mac_match[mac_next_way];
+  end
+
   logic [DataWidth-1:0] tree_data2, mac_data2, tree_data3, mac_data3;
   logic [SetWidth-1:0] tree_set2, mac_set2, tree_set3, mac_set3;
 
@@ -586,11 +623,11 @@ module ang_tree_pipe
   always_comb begin
     tree_data2 = tree_data_i;
     mac_data2  = mac_data_i;
-    if (tree_buffer_q && (tree_buffer_set_q == tree_set2)
+    if (tree_held_q && (tree_buffer_set_q == tree_set2)
         && (tree_buffer_way_q == tree_read_way_q[2])) begin
       tree_data2 = tree_buffer_data_q;
     end
-    if (mac_buffer_q && (mac_buffer_set_q == mac_set2) && (mac_buffer_way_q == mac_read_way_q[2])) begin
+    if (mac_held_q && (mac_buffer_set_q == mac_set2) && (mac_buffer_way_q == mac_read_way_q[2])) begin
       mac_data2 = mac_buffer_data_q;
     end
     if (tree_write4_q && (tree_write_set4_q == tree_set2)
@@ -909,6 +946,8 @@ module ang_tree_pipe
     if (!rst_ni) begin
       tree_buffer_q <= 1'b0;
       mac_buffer_q <= 1'b0;
+      tree_held_q <= 1'b0;
+      mac_held_q <= 1'b0;
       tree_buffer_set_q <= '0;
       mac_buffer_set_q <= '0;
       tree_buffer_way_q <= '0;
@@ -916,6 +955,7 @@ module ang_tree_pipe
     end else begin
       if (tree_write4_q) begin
         tree_buffer_q <= 1'b1;
+        tree_held_q <= 1'b1;
         tree_buffer_set_q <= tree_write_set4_q;
         tree_buffer_way_q <= tree_write_way4_q;
       end else if (tree_drain) begin
@@ -923,6 +963,7 @@ module ang_tree_pipe
       end
       if (mac_write4_q) begin
         mac_buffer_q <= 1'b1;
+        mac_held_q <= 1'b1;
         mac_buffer_set_q <= mac_write_set4_q;
         mac_buffer_way_q <= mac_write_way4_q;
       end else if (mac_drain) begin
