@@ -481,8 +481,9 @@ narrow beat are ignored. The beats of one write operation are merged in beat
 order, so a later beat overwrites an earlier one under its strobes. A write
 operation whose merged strobes cover all 64 bytes is a full-line write, any
 other is a partial write. A write operation with no strobe set is checked
-against the page's policy like any write but changes neither memory nor
-counters.
+against the page's policy like any write (types 13, 11, 10, 7, 8 and 14) but
+changes neither memory nor counters. It reads no line or counter block, so it
+never gets type 12 or 9, and it does not count as a write-once line's write.
 
 Every R beat of a protected read carries the whole 64-byte line that holds its
 address, and the initiator uses the active lanes. Exclusive accesses in the

@@ -264,6 +264,8 @@ package ang_ref_pkg;
     bit [MacWidth-1:0] write_tags[line_idx_t][$];
     bit [MacWidth-1:0] mac_pending[line_idx_t];
     longint counter_high;
+    bit [MajorWidth-1:0] written_major[line_idx_t];
+    bit [7:0] written_minor[line_idx_t];
     int nonce_checked;
     int meta_paired;
     int meta_unpaired;
@@ -329,6 +331,8 @@ package ang_ref_pkg;
       stored_last.delete();
       write_tags.delete();
       mac_pending.delete();
+      written_major.delete();
+      written_minor.delete();
       counter_high = 0;
     endfunction
 
@@ -786,6 +790,7 @@ package ang_ref_pkg;
       ang_line_history lines;
       line_idx_t mac_line;
       bit checked;
+      bit no_strobe;
       int corrupts;
 
       txn.accept_time = now;
@@ -853,7 +858,11 @@ package ang_ref_pkg;
         if (err_type == 0 && !txn.write && read_errors_left(txn.ops[i].line) > 0) begin
           err_type = ErrDataRead;
         end
-        checked = mode == ModeWriteOnce || (tree_build && mode == ModeCounter);
+        // A write without strobes is held to the policy alone. It reads no line
+        // and changes no counter, so types 12 and 9 and the line checks pass it.
+        no_strobe = txn.write && txn.ops[i].mask == '0;
+        if (no_strobe && err_type inside {ErrUninitialized, ErrWriteOnce}) err_type = 0;
+        checked = !no_strobe && (mode == ModeWriteOnce || (tree_build && mode == ModeCounter));
         // a failed MAC-line fetch is retried once; the default build caches
         // MAC lines, so there the test states the outcome itself
         if (err_type == 0 && !txn.write && mode == ModeWriteOnce && !tree_build) begin
@@ -1160,6 +1169,8 @@ package ang_ref_pkg;
       end
       nonce_checked++;
       note_counter(longint'(major));
+      written_major[line] = major;
+      written_minor[line] = minor;
       if (minor > 127) begin
         monitor_fail($sformatf("m_axi W: line %0h written under minor %0d", line, minor));
       end
