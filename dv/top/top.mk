@@ -43,7 +43,11 @@ TOP_SEEDED := page-init-xts:page_init_xts page-init-write-once:page_init_write_o
 # cache before the attacker acts run with an 8 KiB cache
 TOP_TREE := counter-smoke:counter_smoke:1 counter-random:counter_random:1 \
   large-range:large_range:1 counter-perf:counter_perf:1 counter-reset:counter_reset:1 \
-  minor-overflow:minor_overflow:1
+  minor-overflow:minor_overflow:1 sweep-traffic:sweep_traffic:1 \
+  sweep-two-pages:sweep_two_pages:1 sweep-tamper:sweep_tamper:1 sweep-retire:sweep_retire:1 \
+  sweep-time:sweep_time:1 sweep-overflow-again:sweep_overflow_again:1 \
+  sweep-random:sweep_random:1 sweep-tamper-contain:sweep_tamper_contain:1 \
+  sweep-page-init:sweep_page_init:1
 TOP_TREE_SMALL := mcache-thrash:mcache_thrash:1 mdcap-share:mdcap_share:1 \
   counter-tamper:counter_tamper:1 counter-splice:counter_splice:1 \
   counter-replay-data:counter_replay_data:1 counter-replay-block:counter_replay_block:1 \
