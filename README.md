@@ -118,10 +118,14 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_policy | 30,865 | 494.6 / 1,178.1 | 19.9 / 9.3 |
 | ang_regs | 21,005 | 168.4 / 565.4 | 24.2 / 9.6 |
 | ang_err | 6,130 | 928.5 / 1,275.5 | 50.7 / 9.9 |
+| ang_tree | 226,330 | 261.3 / 496.0 | 23.2 / 5.3 |
+| ang_mcache | 73,110 | 100.2 / 444.7 | 28.9 / 8.7 |
+| ang_reenc | 2,489 | 456.8 / 775.1 | 49.5 / 9.3 |
 
-`ang_tracker` has not been laid out. The whole top, synthesized against the
-slow corner and timed before layout, meets 425 MHz in both shipped
-parameter sets: +41 ps setup and +13 ps hold with the default parameters
+`ang_tree` and `ang_mcache` are laid out with an 8 KiB metadata cache
+(`McacheKiB` 8), not the default 32 KiB. `ang_tracker` has not been laid
+out. The whole top, synthesized against the slow corner and timed before
+layout, meets 425 MHz in both shipped parameter sets: +41 ps setup and +13 ps hold with the default parameters
 (`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`) and +301 ps setup and
 +3 ps hold in the minimal build (the same with
 `PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Units whose RTL changed after
