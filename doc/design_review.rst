@@ -130,7 +130,7 @@ or says that none does yet.
      - medium, throughput
      - The specification states half a line per cycle for write-once and
        table lines. No target depends on them.
-     - ``test-top-write-once-perf`` (failing: see the known issues)
+     - ``test-top-write-once-perf``
    * - 14
      - Four table walks are busy. Eight reads whose lines share the lock set
        of a fifth walk's table line take all eight ways while they wait for

@@ -521,9 +521,10 @@ Every protected data line has a 56-bit MAC. The MAC line for offset ``o`` is at
        hold the MAC of the page's counter block and byte 63 is zero. In the
        other MAC lines bytes 56 to 63 are zero and are not checked
    * - minimal
-     - Byte 56 holds the written flags of a write-once page, bit ``k`` for
-       line ``k`` of the group (1 = written). Bytes 57 to 63 are zero and are
-       not checked
+     - On a write-once page, byte ``56 + k`` holds the written flag of line
+       ``k`` of the group in its bit 0 (1 = written). Bits 1 to 7 of these
+       bytes are written as zero and are not checked. Each line's write
+       updates only its own MAC and flag byte
 
 MAC lines are not covered by the tree. A counter block's MAC is bound to its
 parent's counter, so a replayed counter block and MAC are caught by the

@@ -410,7 +410,7 @@ package ang_ref_pkg;
     function bit stored_written(addr_t addr);
       line_t mac_line;
       mac_line = image.peek(line_idx_t'(mac_line_addr(addr) >> 6));
-      return mac_line[8*56+mac_slot(addr)];
+      return mac_line[8*(56+mac_slot(addr))];
     endfunction
 
     // software actions

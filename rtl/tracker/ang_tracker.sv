@@ -449,8 +449,6 @@ module ang_tracker
   logic tweak_valid, tweak_ready, check_valid, check_room, commit_room, commit_launch;
   pad_req_t tweak;
   mac_req_t check;
-  logic group_release_valid;
-  logic [GroupIdxWidth-1:0] group_release_idx;
   logic ops_err_valid, ops_err_room;
   err_event_t ops_err;
   logic [1:0] ops_epoch_busy, crypto_epoch_busy, rob_epoch_busy, border_epoch_busy;
@@ -466,6 +464,7 @@ module ang_tracker
       .claim_idx_i(claim_idx),
       .claim_user_write_i(source_grant[SrcWrite]),
       .claim_int_write_i(claim_int_write),
+      .claim_line_i(wr_line_i.line),
       .claim_data_i(claim_int.op == IntInitWrite ? '0 : claim_int.data),
       .claim_strb_i(claim_int.op == IntInitWrite ? '1 : claim_int.strb),
       .init_valid_i(hold_leave != '0),
@@ -526,8 +525,6 @@ module ang_tracker
       .lock_release_way_i(lock_release_way),
       .free_valid_o(free_valid),
       .free_idx_o(free_idx),
-      .group_release_valid_i(group_release_valid),
-      .group_release_idx_i(group_release_idx),
       .slot_o(slot),
       .slot_data_o(slot_data),
       .slot_internal_o(slot_internal),
@@ -592,8 +589,6 @@ module ang_tracker
       .release_valid_o(crypto_release_valid),
       .release_set_o(crypto_release_set),
       .release_way_o(crypto_release_way),
-      .group_release_valid_o(group_release_valid),
-      .group_release_idx_o(group_release_idx),
       .burst_done_valid_o(burst_done_valid),
       .burst_done_idx_o(burst_done_idx),
       .burst_done_err_o(burst_done_err),

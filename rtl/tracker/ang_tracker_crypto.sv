@@ -62,8 +62,6 @@ module ang_tracker_crypto
     output logic                          release_valid_o,
     output logic      [ LockSetWidth-1:0] release_set_o,
     output logic      [ LockWayWidth-1:0] release_way_o,
-    output logic                          group_release_valid_o,
-    output logic      [GroupIdxWidth-1:0] group_release_idx_o,
     output logic                          burst_done_valid_o,
     output logic      [BurstIdxWidth-1:0] burst_done_idx_o,
     output logic                          burst_done_err_o,
@@ -216,11 +214,14 @@ module ang_tracker_crypto
 
   // mac requests, checks first
 
-  logic skid_in_valid, skid_in_ready, mac_fire;
-  mac_req_t skid_in, commit_mac;
-  logic [1:0] skid_count_q;
-  logic [PadCountWidth:0] pad_used_q;
-  logic [MetaCountWidth:0] meta_used_q;
+  localparam int unsigned MacQueueDepth = 3;
+  localparam int unsigned MacCountWidth = $clog2(MacQueueDepth + 1);
+
+  logic mac_in_valid, mac_in_ready;
+  mac_req_t mac_in, commit_mac;
+  logic [MacCountWidth-1:0] mac_count;
+  logic [  PadCountWidth:0] pad_used_q;
+  logic [ MetaCountWidth:0] meta_used_q;
   logic pad_fifo_push, pad_fifo_valid, pad_fifo_pop;
   pad_entry_t pad_fifo_in, pad_fifo_head;
   logic meta_fifo_push, meta_fifo_valid, meta_fifo_pop;
@@ -234,43 +235,44 @@ module ang_tracker_crypto
       };
 
   assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac && !head_mac_done_q && !check_valid_i
-                           && skid_in_ready
+                           && mac_in_ready
                            && (32'(pad_used_q) + 1 <= PadFifoDepth)
                            && (32'(meta_used_q) < MetaFifoDepth);
-  assign skid_in_valid = check_valid_i || commit_mac_push;
-  assign skid_in = check_valid_i ? check_i : commit_mac;
-  assign mac_fire = mac_req_valid_o && mac_req_ready_i;
+  assign mac_in_valid = check_valid_i || commit_mac_push;
+  assign mac_in = check_valid_i ? check_i : commit_mac;
 
-  ang_skid #(
-      .Width($bits(mac_req_t))
-  ) u_mac_skid (
+  ang_fifo #(
+      .Width($bits(mac_req_t)),
+      .Depth(MacQueueDepth)
+  ) u_mac_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(skid_in_valid),
-      .in_ready_o(skid_in_ready),
-      .in_data_i(skid_in),
-      .out_valid_o(mac_req_valid_o),
-      .out_ready_i(mac_req_ready_i),
-      .out_data_o(mac_req_o)
+      .clear_i(1'b0),
+      .push_valid_i(mac_in_valid),
+      .push_ready_o(mac_in_ready),
+      .push_data_i(mac_in),
+      .pop_valid_o(mac_req_valid_o),
+      .pop_ready_i(mac_req_ready_i),
+      .pop_data_o(mac_req_o),
+      .count_o(mac_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_count_q <= '0;
-      pad_used_q   <= '0;
-      meta_used_q  <= '0;
+      pad_used_q  <= '0;
+      meta_used_q <= '0;
     end else begin
-      skid_count_q <= skid_count_q + 2'(skid_in_valid) - 2'(mac_fire);
-      pad_used_q <= pad_used_q + (PadCountWidth + 1)'(skid_in_valid)
+      pad_used_q <= pad_used_q + (PadCountWidth + 1)'(mac_in_valid)
                     - (PadCountWidth + 1)'(pad_fifo_pop);
       meta_used_q <= meta_used_q + (MetaCountWidth + 1)'(commit_mac_push)
                      - (MetaCountWidth + 1)'(meta_fifo_pop);
     end
   end
 
-  // a check launched now reaches the skid next cycle and must find room there.
-  // the room is judged from registers alone to keep the launch choice short
-  assign check_room_o = (skid_count_q == '0) && !check_valid_i
+  // a check launched now reaches the queue next cycle and must find room there,
+  // after at most one other push. the room is judged from registers alone to
+  // keep the launch choice short
+  assign check_room_o = (mac_count <= MacCountWidth'(MacQueueDepth - 2))
                         && (32'(pad_used_q) + 2 <= PadFifoDepth);
 
   // pad lane, mac values before tweaks
@@ -373,9 +375,7 @@ module ang_tracker_crypto
   logic [IntTagWidth-1:0] int_tag_q[NumLocks];
   logic [BurstIdxWidth-1:0] burst_q[NumLocks];
   logic [KeyIdWidth-1:0] key_q[NumLocks];
-  logic [NumLocks-1:0] epoch_q, flags_valid_q, group_valid_q, key_valid_q;
-  logic [7:0] flags_q[NumLocks];
-  logic [GroupIdxWidth-1:0] group_q[NumLocks];
+  logic [NumLocks-1:0] epoch_q, flags_valid_q, key_valid_q, written_q;
 
   logic [2:0] meta_k;
 
@@ -389,8 +389,8 @@ module ang_tracker_crypto
     meta_wr_req_o.data[MacWidth*meta_k+:MacWidth] = meta_fifo_head.tag56;
     meta_wr_req_o.strb[7*meta_k+:7] = '1;
     if (flags_valid_q[meta_fifo_head.lock]) begin
-      meta_wr_req_o.data[8*FlagByte+:8] = flags_q[meta_fifo_head.lock];
-      meta_wr_req_o.strb[FlagByte] = 1'b1;
+      meta_wr_req_o.data[8*(FlagByte+32'(meta_k))] = written_q[meta_fifo_head.lock];
+      meta_wr_req_o.strb[FlagByte+32'(meta_k)] = 1'b1;
     end
   end
 
@@ -425,8 +425,6 @@ module ang_tracker_crypto
   assign release_valid_o = rsp_last;
   assign release_set_o = rsp_lock[LockIdxWidth-1:LockWayWidth];
   assign release_way_o = rsp_lock[LockWayWidth-1:0];
-  assign group_release_valid_o = rsp_last && group_valid_q[rsp_lock];
-  assign group_release_idx_o = group_q[rsp_lock];
   assign burst_done_valid_o = rsp_last && (client_q[rsp_lock] == ClientUser);
   assign burst_done_idx_o = burst_q[rsp_lock];
   assign burst_done_err_o = (rsp_fault != ErrNone);
@@ -478,7 +476,6 @@ module ang_tracker_crypto
         client_q[lock] <= ClientUser;
         epoch_q[lock] <= 1'b0;
         flags_valid_q[lock] <= 1'b0;
-        group_valid_q[lock] <= 1'b0;
       end else if (open) begin
         active_q[lock] <= 1'b1;
         pending_q[lock] <= slot_i.mac ? 2'd2 : 2'd1;
@@ -486,7 +483,6 @@ module ang_tracker_crypto
         client_q[lock] <= slot_i.client;
         epoch_q[lock] <= slot_i.epoch;
         flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
-        group_valid_q[lock] <= slot_i.group_valid;
       end else if (respond) begin
         pending_q[lock] <= pending_q[lock] - 2'd1;
         fault_q[lock]   <= rsp_fault;
@@ -500,8 +496,7 @@ module ang_tracker_crypto
         burst_q[lock] <= slot_i.burst;
         key_q[lock] <= slot_i.key_id;
         key_valid_q[lock] <= slot_i.key_valid;
-        flags_q[lock] <= slot_i.flags;
-        group_q[lock] <= slot_i.group;
+        written_q[lock] <= slot_i.written;
       end
     end
 
@@ -522,7 +517,7 @@ module ang_tracker_crypto
               pad_fifo_push |-> pad_used_q <= (PadCountWidth + 1)'(PadFifoDepth))
   `ANG_ASSERT(crypto_meta_no_overflow,
               meta_fifo_push |-> meta_used_q <= (MetaCountWidth + 1)'(MetaFifoDepth))
-  `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> skid_in_ready)
+  `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> mac_in_ready)
   `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_meta_wr_req, meta_wr_req_valid_o, meta_wr_req_ready_i, meta_wr_req_o)

@@ -34,6 +34,7 @@ module ang_tracker_entry
     input logic    [       LockWays-1:0] init_wait_i,
     input logic                          init_pol_sent_i,
     input logic                          init_rd_sent_i,
+    input logic                          init_ml_sent_i,
 
     // requests taken and responses returned, by tracker index
     input logic                                             pol_sent_i,
@@ -57,9 +58,6 @@ module ang_tracker_entry
     input logic                                             pad_check_rsp_i,
     input logic     [TrackerIdxWidth-1:0]                   pad_idx_i,
     input logic                                             pad_check_match_i,
-    input logic                                             group_take_i,
-    input logic     [TrackerIdxWidth-1:0]                   group_idx_i,
-    input logic     [  GroupIdxWidth-1:0]                   group_slot_i,
     input logic                                             ml_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   ml_idx_i,
     input logic                                             ml_stuck_i,
@@ -68,7 +66,6 @@ module ang_tracker_entry
     input logic     [TrackerIdxWidth-1:0]                   meta_idx_i,
     input logic                                             meta_err_i,
     input logic     [       MacWidth-1:0]                   meta_mac_i,
-    input logic     [                7:0]                   meta_flags_i,
     input logic                                             meta_own_flag_i,
     input logic                                             act_go_i,
     input logic     [TrackerIdxWidth-1:0]                   act_idx_i,
@@ -108,7 +105,6 @@ module ang_tracker_entry
     output logic                       rd_request_o,
     output logic                       ml_request_o,
     output logic                       tweak_request_o,
-    output logic                       group_request_o,
     output logic                       port_lane_ok_o,
     output logic                       port_plain_ok_o,
     output action_e                    act_kind_o,
@@ -139,12 +135,11 @@ module ang_tracker_entry
   err_type_e fault_q;
   logic rd_need_q, rd_out_q, discard_q, here_q;
   logic tweak_out_q, tweak_done_q;
-  logic ml_out_q, ml_done_q, ml_retry_q;
+  logic ml_out_q, ml_done_q, ml_retry_q, ml_stale_q;
   logic [MacWidth-1:0] mac_expected_q;
-  logic [7:0] flags_q;
+  logic written_seen_q;
   logic check_busy_q, check_done_q, check_retry_q;
-  logic beats_done_q, merge_busy_q, merged_q, group_held_q;
-  logic [GroupIdxWidth-1:0] group_q;
+  logic beats_done_q, merge_busy_q, merged_q;
   logic [StrbWidth-1:0] strb;
 
   logic is_write_once, is_xts, is_mac, wait_clear, key_known, rmw, none, full, need_ml, quiet;
@@ -173,10 +168,7 @@ module ang_tracker_entry
   assign pol_request_o = live_q && pol_pend_q && !fail_q;
   assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q
                         && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
-  assign group_request_o = live_q && IsWrite && is_write_once && need_ml && !group_held_q
-                           && !fail_q && wait_clear;
-  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear
-                        && (!IsWrite || !is_write_once || group_held_q);
+  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear;
   // a write without strobes finishes without its tweak, and must not leave one
   // in flight when it does
   assign tweak_request_o = live_q && is_xts && !tweak_out_q && !tweak_done_q && !fail_q
@@ -238,8 +230,6 @@ module ang_tracker_entry
 
   // completion record, kind and source set at launch
   always_comb begin
-    logic [2:0] k;
-    k = line_q[2:0];
     slot_o.kind = EvNone;
     slot_o.source = SrcZero;
     slot_o.tracker = Self;
@@ -256,9 +246,7 @@ module ang_tracker_entry
     slot_o.mac = is_mac;
     slot_o.table_line = table_q;
     slot_o.flags_valid = is_write_once;
-    slot_o.flags = zero_fill_q ? (flags_q & ~(8'd1 << k)) : (flags_q | (8'd1 << k));
-    slot_o.group_valid = group_held_q;
-    slot_o.group = group_q;
+    slot_o.written = !zero_fill_q;
     slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
   end
 
@@ -282,6 +270,7 @@ module ang_tracker_entry
   logic port_drop, port_err;
   logic [LockWays-1:0] wait_release;
   err_type_e pol_fault;
+  logic written_early;
 
   assign claim = claim_valid_i && claim_idx_i == Self;
   assign init = init_valid_i && init_idx_i == Self;
@@ -294,6 +283,10 @@ module ang_tracker_entry
   assign merged_now = merge_done_i && merge_idx_i == Self;
   assign port_drop = discard_q || fail_q;
   assign port_err = port_err_i && !port_drop;
+
+  // the flag of a mac line read ahead of the policy is judged when the policy returns
+  assign written_early = (ml_done_q && written_seen_q)
+                         || (meta_rsp && !ml_stale_q && !meta_err_i && meta_own_flag_i);
 
   always_comb begin
     wait_release = '0;
@@ -346,13 +339,12 @@ module ang_tracker_entry
       ml_out_q <= 1'b0;
       ml_done_q <= 1'b0;
       ml_retry_q <= 1'b0;
+      ml_stale_q <= 1'b0;
       check_busy_q <= 1'b0;
       check_done_q <= 1'b0;
       check_retry_q <= 1'b0;
       merge_busy_q <= 1'b0;
       merged_q <= 1'b0;
-      group_held_q <= 1'b0;
-      group_q <= '0;
     end else begin
       wait_q <= wait_q & ~wait_release;
 
@@ -384,15 +376,15 @@ module ang_tracker_entry
         here_q <= 1'b0;
         tweak_out_q <= 1'b0;
         tweak_done_q <= 1'b0;
-        ml_out_q <= 1'b0;
+        ml_out_q <= init_ml_sent_i;
         ml_done_q <= 1'b0;
         ml_retry_q <= 1'b0;
+        ml_stale_q <= init_ml_sent_i && (init_wait_i != '0);
         check_busy_q <= 1'b0;
         check_done_q <= 1'b0;
         check_retry_q <= 1'b0;
         merge_busy_q <= 1'b0;
         merged_q <= 1'b0;
-        group_held_q <= 1'b0;
       end else if (live_q) begin
         // policy
         if (pol_sent_i && pol_idx_i == Self) begin
@@ -413,6 +405,10 @@ module ang_tracker_entry
           if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
             fail_q  <= 1'b1;
             fault_q <= pol_fault;
+          end else if (IsWrite && !zero_fill_q && pol_rsp_i.mode == ModeWriteOnce && written_early
+                       && !fail_q) begin
+            fail_q  <= 1'b1;
+            fault_q <= ErrWriteOnce;
           end
         end
 
@@ -444,15 +440,14 @@ module ang_tracker_entry
           tweak_done_q <= 1'b1;
         end
 
-        // written-flag group and mac line
-        if (group_take_i && group_idx_i == Self) begin
-          group_held_q <= 1'b1;
-          group_q <= group_slot_i;
-        end
+        // mac line
         if (ml_sent_i && ml_idx_i == Self) ml_out_q <= 1'b1;
         if (meta_rsp) begin
           ml_out_q <= 1'b0;
-          if (meta_err_i) begin
+          // a read that left ahead of an older write of the line is dropped
+          if (ml_stale_q) begin
+            ml_stale_q <= 1'b0;
+          end else if (meta_err_i) begin
             ml_retry_q <= 1'b1;
             if (ml_retry_q && !fail_q) begin
               fail_q  <= 1'b1;
@@ -492,7 +487,6 @@ module ang_tracker_entry
           here_q <= 1'b0;
         end
 
-        if (launch && act_i == ActFail) group_held_q <= 1'b0;
         if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
                                     ActCommitPlain}))
             || (port_rsp && port_done_i)) begin
@@ -512,9 +506,9 @@ module ang_tracker_entry
       lock_set_q <= init_lock_set_i;
       lock_way_q <= init_lock_way_i;
     end
-    if (meta_rsp && !meta_err_i) begin
+    if (meta_rsp && !ml_stale_q && !meta_err_i) begin
       mac_expected_q <= meta_mac_i;
-      flags_q <= meta_flags_i;
+      written_seen_q <= meta_own_flag_i;
     end
   end
 

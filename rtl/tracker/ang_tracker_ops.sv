@@ -16,6 +16,7 @@ module ang_tracker_ops
     input logic [TrackerIdxWidth-1:0] claim_idx_i,
     input logic                       claim_user_write_i,
     input logic                       claim_int_write_i,
+    input logic [   LineIdxWidth-1:0] claim_line_i,
     input logic [      DataWidth-1:0] claim_data_i,
     input logic [      StrbWidth-1:0] claim_strb_i,
 
@@ -88,9 +89,6 @@ module ang_tracker_ops
     output logic [1:0]                      free_valid_o,
     output logic [1:0][TrackerIdxWidth-1:0] free_idx_o,
 
-    input logic                     group_release_valid_i,
-    input logic [GroupIdxWidth-1:0] group_release_idx_i,
-
     output slot_t                   slot_o,
     output logic  [  DataWidth-1:0] slot_data_o,
     output logic                    slot_internal_o,
@@ -113,7 +111,7 @@ module ang_tracker_ops
   logic [LineIdxWidth-1:0] line[Num];
   logic [KeyIdWidth-1:0] key[Num];
   logic [MacWidth-1:0] mac_expected[Num];
-  logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request, group_request;
+  logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, act_request;
   action_e act_kind[Num];
   slot_t entry_slot[Num];
@@ -127,22 +125,13 @@ module ang_tracker_ops
   logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
   logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
   logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
-  logic ml_valid, ml_fire, ml_stuck;
+  logic ml_valid, ml_fire, ml_stuck, ml_early_sent;
   logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
   logic tweak_grant_valid;
   logic [TrackerIdxWidth-1:0] tweak_idx;
-  logic group_grant_valid, group_take;
-  logic [TrackerIdxWidth-1:0] group_idx;
   logic act_grant_valid, act_go;
   logic [TrackerIdxWidth-1:0] act_idx;
   action_e act;
-
-  // write-once flag groups
-  logic [NumGroups-1:0] group_valid_q;
-  logic [LineIdxWidth-1:0] group_line_q[NumGroups];
-  logic [LineIdxWidth-1:0] group_want_line;
-  logic group_conflict, group_free_found;
-  logic [  GroupIdxWidth-1:0] group_free_idx;
 
   // port
   logic [TrackerIdxWidth-1:0] port_idx;
@@ -166,10 +155,8 @@ module ang_tracker_ops
   // trackers
 
   logic [2:0] meta_k;
-  logic [7:0] meta_flags;
 
   assign meta_k = line[meta_idx][2:0];
-  assign meta_flags = meta_rd_rsp_i.data[8*FlagByte+:8];
 
   for (genvar i = 0; i < Num; i++) begin : gen_entry
     ang_tracker_entry #(
@@ -198,6 +185,7 @@ module ang_tracker_ops
         .init_wait_i(init_wait_i),
         .init_pol_sent_i(pol_fire && pol_from_hold),
         .init_rd_sent_i(rd_fire && rd_from_hold),
+        .init_ml_sent_i(ml_early_sent),
         .pol_sent_i(pol_fire && !pol_from_hold),
         .pol_idx_i(pol_idx),
         .pol_stuck_i(pol_stuck),
@@ -219,9 +207,6 @@ module ang_tracker_ops
         .pad_check_rsp_i(pad_check_rsp),
         .pad_idx_i(pad_idx),
         .pad_check_match_i(pad_check_match),
-        .group_take_i(group_take),
-        .group_idx_i(group_idx),
-        .group_slot_i(group_free_idx),
         .ml_sent_i(ml_fire),
         .ml_idx_i(ml_idx),
         .ml_stuck_i(ml_stuck),
@@ -230,8 +215,7 @@ module ang_tracker_ops
         .meta_idx_i(meta_idx),
         .meta_err_i(meta_rd_rsp_i.err),
         .meta_mac_i(meta_rd_rsp_i.data[MacWidth*meta_k+:MacWidth]),
-        .meta_flags_i(meta_flags),
-        .meta_own_flag_i(meta_flags[meta_k]),
+        .meta_own_flag_i(meta_rd_rsp_i.data[8*(FlagByte+32'(meta_k))]),
         .act_go_i(act_go),
         .act_idx_i(act_idx),
         .act_i(act),
@@ -264,7 +248,6 @@ module ang_tracker_ops
         .rd_request_o(rd_request[i]),
         .ml_request_o(ml_request[i]),
         .tweak_request_o(tweak_request[i]),
-        .group_request_o(group_request[i]),
         .port_lane_ok_o(port_lane_ok[i]),
         .port_plain_ok_o(port_plain_ok[i]),
         .act_kind_o(act_kind[i]),
@@ -345,9 +328,42 @@ module ang_tracker_ops
   /* verilator lint_off PINCONNECTEMPTY */
   // mac-line reads are chosen a cycle ahead with their address, so the request
   // leaves from registers
-  logic ml_grant_valid, ml_load;
-  logic [TrackerIdxWidth-1:0] ml_grant_idx;
+  logic ml_grant_valid, ml_load, ml_early, ml_pending_q, ml_leave;
+  logic [TrackerIdxWidth-1:0] ml_grant_idx, pol_rsp_idx;
   logic [LineIdxWidth-1:0] ml_line_q;
+  logic hint_valid_q;
+  logic [PageIdxWidth-1:0] hint_page_q, hint_next_q;
+  logic [PageIdxWidth-1:0] claim_page, pol_rsp_page;
+
+  // a user write to the page whose last write policy was write-once, or to the
+  // page after it, has its mac-line read staged at acceptance, and the read leaves with the line
+  // lock, before the policy returns. the 32 write trackers could not keep half
+  // a line per cycle if each waited out the policy lookup as well as the
+  // mac-line read. a wrong guess costs one read that the tracker waits for and
+  // ignores. the staged read goes ahead of the arbiter, or writes that lose to
+  // it would keep the arbiter busy in turn. a staged read whose write does not
+  // take its lock in the next cycle is dropped, because reads that hold the
+  // lock set may be waiting for the mac-line channel
+  assign pol_rsp_idx = TrackerIdxWidth'(pol_rsp_i.tag);
+  assign claim_page = claim_line_i[LineIdxWidth-1:LinesPerPageWidth];
+  assign pol_rsp_page = line[pol_rsp_idx][LineIdxWidth-1:LinesPerPageWidth];
+  assign ml_early = claim_valid_i && claim_user_write_i && hint_valid_q
+                    && (claim_page == hint_page_q || claim_page == hint_next_q);
+  assign ml_leave = !ml_pending_q || (init_valid_i && init_idx_i == ml_idx);
+  assign ml_early_sent = ml_valid && ml_pending_q && (init_valid_i && init_idx_i == ml_idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= 1'b0;
+      hint_page_q  <= '0;
+      hint_next_q  <= '0;
+    end else if (pol_rsp_valid_i && pol_rsp_idx >= TrackerIdxWidth'(FirstWrite)
+                 && pol_rsp_idx < TrackerIdxWidth'(FirstIntWrite)) begin
+      hint_valid_q <= (pol_rsp_i.mode == ModeWriteOnce);
+      hint_page_q  <= pol_rsp_page;
+      hint_next_q  <= pol_rsp_page + 1'b1;
+    end
+  end
 
   ang_tracker_arb #(
       .Num(Num)
@@ -355,29 +371,33 @@ module ang_tracker_ops
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(ml_request),
-      .accept_i(ml_load && ml_grant_valid),
+      .accept_i(ml_load && ml_grant_valid && !ml_early),
       .grant_idx_o(ml_grant_idx),
       .grant_valid_o(ml_grant_valid)
   );
 
-  assign ml_load = !ml_valid || ml_fire;
-  assign ml_fire = ml_valid && meta_rd_req_ready_i;
+  assign ml_load = !ml_valid || ml_fire || !ml_leave;
+  assign ml_fire = ml_valid && ml_leave && meta_rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ml_valid <= 1'b0;
+      ml_pending_q <= 1'b0;
       ml_idx <= '0;
       ml_line_q <= '0;
     end else if (ml_load) begin
-      ml_valid <= ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx);
-      ml_idx <= ml_grant_idx;
-      ml_line_q <= mac_line(cfg_i, line[ml_grant_idx]);
+      ml_valid <= ml_early || (ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx));
+      ml_pending_q <= ml_early;
+      ml_idx <= ml_early ? claim_idx_i : ml_grant_idx;
+      ml_line_q <= mac_line(cfg_i, ml_early ? claim_line_i : line[ml_grant_idx]);
+    end else if (ml_leave) begin
+      ml_pending_q <= 1'b0;
     end
   end
 
   assign ml_stuck = ml_valid;
   assign ml_stuck_idx = ml_idx;
-  assign meta_rd_req_valid_o = ml_valid;
+  assign meta_rd_req_valid_o = ml_valid && ml_leave;
   assign meta_rd_req_o = '{tag: EngineTagWidth'(ml_idx), line: ml_line_q};
   assign meta_rd_rsp_ready_o = 1'b1;
   assign meta_idx = TrackerIdxWidth'(meta_rd_rsp_i.tag);
@@ -405,53 +425,6 @@ module ang_tracker_ops
   assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
   assign pad_check_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCheck);
   assign pad_check_match = (trunc56(pad_rsp_i.block) == mac_expected[pad_idx]);
-
-  // written-flag groups of write-once writes
-
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_group_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(group_request),
-      .accept_i(group_grant_valid),
-      .grant_idx_o(group_idx),
-      .grant_valid_o(group_grant_valid)
-  );
-
-  assign group_want_line = mac_line(cfg_i, line[group_idx]);
-
-  always_comb begin
-    group_conflict   = 1'b0;
-    group_free_found = 1'b0;
-    group_free_idx   = '0;
-    for (int g = NumGroups - 1; g >= 0; g--) begin
-      if (group_valid_q[g] && group_line_q[g] == group_want_line) group_conflict = 1'b1;
-      if (!group_valid_q[g]) begin
-        group_free_found = 1'b1;
-        group_free_idx   = GroupIdxWidth'(g);
-      end
-    end
-  end
-
-  assign group_take = group_grant_valid && !group_conflict && group_free_found;
-
-  logic act_group_release;
-  assign act_group_release = act_go && (act == ActFail) && entry_slot[act_idx].group_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_valid_q <= '0;
-    end else begin
-      if (group_release_valid_i) group_valid_q[group_release_idx_i] <= 1'b0;
-      if (act_group_release) group_valid_q[entry_slot[act_idx].group] <= 1'b0;
-      if (group_take) group_valid_q[group_free_idx] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (group_take) group_line_q[group_free_idx] <= group_want_line;
-  end
 
   // one launch per cycle into the lanes, the timeline or the mac
 

@@ -18,9 +18,7 @@ package ang_tracker_pkg;
 
   localparam int unsigned BurstIdxWidth = $clog2(BOrderDepth);
 
-  // write-once lines share the written-flag byte of their mac line
-  localparam int unsigned NumGroups = 8;
-  localparam int unsigned GroupIdxWidth = $clog2(NumGroups);
+  // line k of a mac line keeps its written flag in bit 0 of byte FlagByte + k
   localparam int unsigned FlagByte = 56;
 
   // completion timeline, long enough for an aes-256 lane result
@@ -102,9 +100,7 @@ package ang_tracker_pkg;
     logic mac;
     logic table_line;
     logic flags_valid;
-    logic [7:0] flags;
-    logic group_valid;
-    logic [GroupIdxWidth-1:0] group;
+    logic written;
     logic [StrbWidth-1:0] strb;
   } slot_t;
 
