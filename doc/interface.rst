@@ -2049,6 +2049,9 @@ policy caches are warm.
    * - XTS reads, ``s_axi`` R beats per cycle
      - at least 0.95
      - Read-only stream
+   * - XTS reads of one line, ``s_axi`` R beats per cycle
+     - at least 0.95
+     - One-beat full-line reads of a single line from several initiators
    * - XTS writes, ``s_axi`` W beats per cycle
      - at least 0.95
      - Write-only stream

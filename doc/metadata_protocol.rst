@@ -85,7 +85,10 @@ Line locks and the metadata pipeline
 14. A read looks up the lock table in the cycle it is accepted and issues in
     the next. A hit on a write-class holder still issues the read, drops its
     data, and looks up again after the holder's B. Without a hit the read
-    takes a shared lock and holds it until its check has passed.
+    takes a shared lock and holds it until its check has passed. User reads
+    of one line share one entry and count its readers, and a write of the
+    line closes the entry to later reads, which take a new entry behind the
+    write. The model has one reader, so it does not check the shared entry.
 15. A counter operation enters the metadata pipeline only after its line lock
     is held and its policy is known.
 16. The metadata pipeline takes one operation a cycle. It reads the counter

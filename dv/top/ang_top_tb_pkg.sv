@@ -1460,6 +1460,7 @@ package ang_top_tb_pkg;
         "page_init_w_order": test_page_init_w_order();
         "key_retire_reload": test_key_retire_reload();
         "write_once_perf": test_write_once_perf();
+        "hot_read": test_hot_read();
         "table_race": test_table_race();
         default: report.fail($sformatf("unknown test '%s'", name));
       endcase
@@ -3333,6 +3334,37 @@ package ang_top_tb_pkg;
       end
       check_image("write-once throughput");
       check_log("write-once throughput");
+    endtask
+
+    // one XTS line read again and again by four initiators, one line per burst
+    task hot_line(int page, string label);
+      real rate;
+      addr_t line;
+      line = page_addr(page) + 12'h240;
+      send_and_wait(make_txn(0, 1'b0, line, 0, 6, BurstIncr));
+      port.clear_measurements();
+      for (int n = 0; n < 512; n++) send(make_txn(n % 4, 1'b0, line, 0, 6, BurstIncr));
+      wait_idle();
+      rate = real'(port.r_beats) / real'(port.last_r - port.first_r + 1);
+      $display("measure: %s %0.3f beats per cycle over %0d beats of one line (target at least 0.95)",
+               label, rate, port.r_beats);
+      if (rate < 0.95) report.fail($sformatf("%s: %0.3f beats per cycle, target 0.95", label, rate));
+    endtask
+
+    task test_hot_read();
+      bring_up();
+      ddr.set_ideal();
+      port.set_ideal();
+      max_outstanding = 128;
+      hot_line(PageXts128, "hot line read AES-128");
+      if (aes256_build) hot_line(PageXts256, "hot line read AES-256");
+      // writes among the readers, each read checked against the model
+      for (int n = 0; n < 512; n++) begin
+        send(make_txn(n % 4, n % 16 == 5, page_addr(PageXts128) + 12'h240, 0, 6, BurstIncr));
+      end
+      wait_idle();
+      check_image("hot line");
+      check_log("hot line");
     endtask
     // command staged ahead of its push, so that the push lands on a chosen cycle
     task stage_command(addr_t addr, bit [63:0] data, bit [7:0] mask, bit all);

@@ -20,6 +20,7 @@ TOP_SIM_TESTS := top-bypass-smoke top-bypass-random top-xts-random top-xts-rando
   top-write-once-retry top-tamper-write top-replay top-page-init-xts \
   top-page-init-write-once top-page-init-w-order top-key-retire-reload top-write-once-perf \
   top-register-rules top-table-race
+TOP_SIM_TESTS += top-hot-read top-hot-read-aes256
 TOP_VERILATOR_TESTS := top-xts-random-verilator
 TOP_TESTS += $(TOP_SIM_TESTS)
 # the Verilator build of the whole testbench takes over 20 minutes, so it runs
@@ -76,9 +77,11 @@ test-top-key-retire-reload: TOP_CASE = key_retire_reload
 test-top-write-once-perf: TOP_CASE = write_once_perf
 test-top-register-rules: TOP_CASE = register_rules
 test-top-table-race: TOP_CASE = table_race
+test-top-hot-read test-top-hot-read-aes256: TOP_CASE = hot_read
 
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS)): TOP_PARAMS = $(top_minimal)
 test-top-xts-random-aes256 test-top-perf-aes256 test-top-long-bursts: TOP_PARAMS = $(top_aes256)
+test-top-hot-read-aes256: TOP_PARAMS = $(top_aes256)
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS)): TOP_SEED = 1
 test-top-xts-random-aes256: TOP_SEED = 2
 test-top-random-state: TOP_SEED = 3

@@ -401,11 +401,20 @@ module ang_tracker
   assign hold_out_port = hold_can_leave[HoldInt];
   assign hold_out = hold_q[hold_out_port];
 
+  // the user register's next read, whose shared lock is looked up a cycle ahead
+  logic stage_read;
+  logic [LineIdxWidth-1:0] stage_line;
+
+  assign stage_read = hold_free[HoldUser] ? source_grant[SrcRead]
+                                          : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
+  assign stage_line = hold_free[HoldUser] ? rd_line_i.line : hold_q[HoldUser].line;
+
   // line locks
 
   logic [NumLockRelease-1:0] lock_release_valid;
   logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set;
   logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way;
+  logic [NumLockRelease-1:0] lock_freed;
   logic [1:0] ops_release_valid;
   logic [1:0][LockSetWidth-1:0] ops_release_set;
   logic [1:0][LockWayWidth-1:0] ops_release_way;
@@ -428,6 +437,9 @@ module ang_tracker
       .lookup_class_i(lookup_class),
       .way_available_o(way_available),
       .way_o(lock_way),
+      .stage_read_i(stage_read),
+      .stage_set_i(stage_line[LockSetWidth-1:0]),
+      .stage_tag_i(stage_line[LineIdxWidth-1:LockSetWidth]),
       .insert_i(hold_leave != '0),
       .insert_port_i(hold_out_port),
       .insert_tag_i(hold_out.line[LineIdxWidth-1:LockSetWidth]),
@@ -436,6 +448,7 @@ module ang_tracker
       .release_valid_i(lock_release_valid),
       .release_set_i(lock_release_set),
       .release_way_i(lock_release_way),
+      .freed_o(lock_freed),
       .info_entry_i(info_entry),
       .info_line_o(info_line)
   );
@@ -520,7 +533,7 @@ module ang_tracker
       .release_valid_o(ops_release_valid),
       .release_set_o(ops_release_set),
       .release_way_o(ops_release_way),
-      .lock_release_valid_i(lock_release_valid),
+      .lock_release_valid_i(lock_freed),
       .lock_release_set_i(lock_release_set),
       .lock_release_way_i(lock_release_way),
       .free_valid_o(free_valid),

@@ -71,8 +71,9 @@ tree (`EnableTree = 0`, with `EnableAes256` 1 and 0):
   default build, and write-once pages with address-bound MACs and written
   flags;
 - read-modify-write of partial and narrow writes, the line-lock table with
-  reserved ways for walks, sweeps and commands, a 96-line reorder buffer and
-  B only after every line's memory B;
+  reserved ways for walks, sweeps and commands and one shared entry for the
+  reads of a line, a 96-line reorder buffer and B only after every line's
+  memory B;
 - page and policy caches with a four-walk table walker, table lines under an
   address-bound MAC;
 - the register block with write-only key slots, the integrity key, the
@@ -98,6 +99,7 @@ without the tree).
 | XTS reads, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-perf`, `make test-top-perf-aes256` |
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
+| XTS reads of one line from four initiators, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read`, `make test-top-hot-read-aes256` |
 | write-once lines, lines per cycle, write / read | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf` |
 | counter regions, user data share; first beat with hits | at least 60 %; at most 8 cycles | not measured: counter mode is not built | |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
@@ -143,6 +145,5 @@ changes) have not been laid out again.
   `make coverage-runs`, outside continuous integration. Line and branch
   coverage, formal proofs and the gate-level test of the synthesized netlist
   are not set up yet.
-- Hot reads of one line are limited to the five user ways of its lock set.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level.
