@@ -122,15 +122,15 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_err | 6,130 | 928.5 / 1,275.5 | 50.7 / 9.9 |
 
 `ang_tracker` has not been laid out. The whole top, synthesized against the
-slow corner and timed before layout, meets 425 MHz in the minimal build,
-with a worst slack of +91 ps setup and +9 ps hold (`make synth-unit
-UNIT=ang_top FILES=rtl/ang_top.f PARAMS='-GEnableTree=0 -GEnableAes256=0'`).
-Its worst path runs from the `m_axi` read ID through a line-lock release to
-the trackers. The default parameters gave +41 ps setup and +13 ps hold (the same
-target without `PARAMS`) before the shared read locks and the per-line
-written flags were added, and have not been synthesized since. Units whose
-RTL changed after their layout run (`ang_aes`, `ang_policy`, `ang_regs`,
-`ang_tracker`, small changes) have not been laid out again.
+slow corner and timed before layout, meets 425 MHz in both shipped
+parameter sets: +12 ps setup and +5 ps hold with the default parameters
+(`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`) and +91 ps setup and
++9 ps hold in the minimal build (the same with
+`PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Both worst paths start at the
+`m_axi` read ID, which reaches the data lanes and the line-lock releases in
+the same cycle. Units whose RTL changed after their layout run (`ang_aes`,
+`ang_policy`, `ang_regs`, `ang_tracker`, small changes) have not been laid
+out again.
 
 ## Known issues
 
@@ -150,5 +150,4 @@ RTL changed after their layout run (`ang_aes`, `ang_policy`, `ang_regs`,
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level.
 - The pipeline model has one reader, so the shared read entries of the
-  line-lock table are checked only in simulation. The default build has not
-  been synthesized since they were added.
+  line-lock table are checked only in simulation.
