@@ -33,7 +33,7 @@ TOP_BASE := bypass-smoke:bypass_smoke:1 bypass-random:bypass_random:1 \
   write-error:write_error:1 read-errors:read_errors:1 first-cycle:first_cycle:1 \
   error-log:error_log:1 write-once:write_once:1 write-once-retry:write_once_retry:1 \
   tamper-write:tamper_write:1 replay:replay:1 write-once-perf:write_once_perf:1 \
-  register-rules:register_rules:1 table-race:table_race:1
+  register-rules:register_rules:1 table-race:table_race:1 hot-read:hot_read:1
 
 # page initialization and key retirement run at three seeds
 TOP_SEEDED := page-init-xts:page_init_xts page-init-write-once:page_init_write_once \
@@ -71,11 +71,12 @@ $(foreach t,$(TOP_TREE_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$
 $(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_default),TOP_DEFAULT_TESTS)))
 $(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),TOP_DEFAULT_TESTS))))
 
-# the minimal build; three runs keep the tree off with AES-256 on, as before
+# the minimal build; the notree runs keep the tree off with AES-256 on
 $(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 $(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))-minimal$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_minimal),TOP_MINIMAL_TESTS))))
 $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
+$(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
 
 $(foreach t,$(TOP_RANDOM),$(foreach seed,$(REGRESS_SEEDS),$(eval $(call top_test,regress-$(call top_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(word 3,$(subst :, ,$(t)))),TOP_REGRESS_TESTS))))

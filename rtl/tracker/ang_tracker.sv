@@ -390,6 +390,14 @@ module ang_tracker
   assign hold_out_port = hold_can_leave[HoldInt];
   assign hold_out = hold_q[hold_out_port];
 
+  // the user register's next read, whose shared lock is looked up a cycle ahead
+  logic stage_read;
+  logic [LineIdxWidth-1:0] stage_line;
+
+  assign stage_read = hold_free[HoldUser] ? source_grant[SrcRead]
+                                          : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
+  assign stage_line = hold_free[HoldUser] ? rd_line_i.line : hold_q[HoldUser].line;
+
   // line locks
 
   logic [NumLockRelease-1:0] lock_release_valid;
@@ -398,6 +406,7 @@ module ang_tracker
   logic [2:0] ops_release_valid;
   logic [2:0][LockSetWidth-1:0] ops_release_set;
   logic [2:0][LockWayWidth-1:0] ops_release_way;
+  logic [NumLockRelease-1:0] lock_freed;
   logic crypto_release_valid;
   logic [LockSetWidth-1:0] crypto_release_set;
   logic [LockWayWidth-1:0] crypto_release_way;
@@ -417,6 +426,9 @@ module ang_tracker
       .lookup_class_i(lookup_class),
       .way_available_o(way_available),
       .way_o(lock_way),
+      .stage_read_i(stage_read),
+      .stage_set_i(stage_line[LockSetWidth-1:0]),
+      .stage_tag_i(stage_line[LineIdxWidth-1:LockSetWidth]),
       .insert_i(hold_leave != '0),
       .insert_port_i(hold_out_port),
       .insert_tag_i(hold_out.line[LineIdxWidth-1:LockSetWidth]),
@@ -425,6 +437,7 @@ module ang_tracker
       .release_valid_i(lock_release_valid),
       .release_set_i(lock_release_set),
       .release_way_i(lock_release_way),
+      .freed_o(lock_freed),
       .info_entry_i(info_entry),
       .info_line_o(info_line)
   );
@@ -443,6 +456,7 @@ module ang_tracker
           idx: claim_idx,
           user_write: source_grant[SrcWrite],
           int_write: claim_int_write,
+          line: hold_in.line,
           data: claim_no_data ? '0 : claim_int.data,
           strb: (claim_int.op == IntSweepLine) ? '0 : (claim_no_data ? '1 : claim_int.strb)
       };
@@ -469,8 +483,6 @@ module ang_tracker
   logic tweak_valid, tweak_ready, check_valid, check_room, commit_room, commit_launch;
   pad_req_t tweak;
   mac_req_t check;
-  logic group_release_valid;
-  logic [GroupIdxWidth-1:0] group_release_idx;
   logic ops_err_valid, ops_err_room;
   err_event_t ops_err;
   logic [1:0] ops_epoch_busy, crypto_epoch_busy, rob_epoch_busy, border_epoch_busy;
@@ -545,13 +557,11 @@ module ang_tracker
       .release_valid_o(ops_release_valid),
       .release_set_o(ops_release_set),
       .release_way_o(ops_release_way),
-      .lock_release_valid_i(lock_release_valid),
+      .lock_release_valid_i(lock_freed),
       .lock_release_set_i(lock_release_set),
       .lock_release_way_i(lock_release_way),
       .free_valid_o(free_valid),
       .free_idx_o(free_idx),
-      .group_release_valid_i(group_release_valid),
-      .group_release_idx_i(group_release_idx),
       .slot_o(slot),
       .slot_data_o(slot_data),
       .slot_internal_o(slot_internal),
@@ -629,8 +639,6 @@ module ang_tracker
       .release_valid_o(crypto_release_valid),
       .release_set_o(crypto_release_set),
       .release_way_o(crypto_release_way),
-      .group_release_valid_o(group_release_valid),
-      .group_release_idx_o(group_release_idx),
       .burst_done_valid_o(burst_done_valid),
       .burst_done_idx_o(burst_done_idx),
       .burst_done_err_o(burst_done_err),

@@ -20,6 +20,7 @@ module ang_tracker_entry
     input start_t init_i,
     input logic   init_pol_sent_i,
     input logic   init_rd_sent_i,
+    input logic   init_ml_sent_i,
 
     // requests taken and responses returned, by tracker index
     input logic                                             pol_sent_i,
@@ -56,9 +57,6 @@ module ang_tracker_entry
     input logic                                             result_valid_i,
     input logic     [TrackerIdxWidth-1:0]                   result_idx_i,
     input logic                                             result_match_i,
-    input logic                                             group_take_i,
-    input logic     [TrackerIdxWidth-1:0]                   group_idx_i,
-    input logic     [  GroupIdxWidth-1:0]                   group_slot_i,
     input logic                                             ml_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   ml_idx_i,
     input logic                                             ml_stuck_i,
@@ -67,7 +65,6 @@ module ang_tracker_entry
     input logic     [TrackerIdxWidth-1:0]                   meta_idx_i,
     input logic                                             meta_err_i,
     input logic     [       MacWidth-1:0]                   meta_mac_i,
-    input logic     [                7:0]                   meta_flags_i,
     input logic                                             meta_own_flag_i,
     input logic                                             act_go_i,
     input logic     [TrackerIdxWidth-1:0]                   act_idx_i,
@@ -115,7 +112,6 @@ module ang_tracker_entry
     output logic    [  MajorWidth-1:0] major_o,
     output logic    [  MinorWidth-1:0] minor_o,
     output logic                       plain_o,
-    output logic                       group_request_o,
     output logic                       port_lane_ok_o,
     output logic                       port_plain_ok_o,
     output logic                       port_ctr_ok_o,
@@ -148,12 +144,11 @@ module ang_tracker_entry
   err_type_e fault_q;
   logic rd_need_q, rd_out_q, discard_q, here_q;
   logic tweak_out_q, tweak_done_q;
-  logic ml_out_q, ml_done_q, ml_retry_q;
+  logic ml_out_q, ml_done_q, ml_retry_q, ml_stale_q;
   logic [MacWidth-1:0] mac_expected_q;
-  logic [7:0] flags_q;
+  logic written_seen_q;
   logic check_busy_q, check_done_q, check_retry_q;
-  logic beats_done_q, merge_busy_q, merged_q, group_held_q;
-  logic [GroupIdxWidth-1:0] group_q;
+  logic beats_done_q, merge_busy_q, merged_q;
   logic [StrbWidth-1:0] strb;
   logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q, read_retry_q;
   logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
@@ -202,10 +197,7 @@ module ang_tracker_entry
   assign pol_request_o = live_q && pol_pend_q && !fail_q;
   assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q
                         && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
-  assign group_request_o = !EnableTree && live_q && IsWrite && is_write_once && need_ml
-                           && !group_held_q && !fail_q && wait_clear;
-  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear
-                        && (!IsWrite || !is_write_once || group_held_q);
+  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear;
   assign ctr_request_o = live_q && pol_done_q && uses_ctr && !ctr_out_q && !ctr_done_q && !fail_q
                          && wait_clear && !sweep_skip_q
                          && (!IsWrite || (beats_done_q && (!none || sweep) && !merge_busy_q));
@@ -304,8 +296,6 @@ module ang_tracker_entry
 
   // completion record, kind and source set at launch
   always_comb begin
-    logic [2:0] k;
-    k = line_q[2:0];
     slot_o.kind = EvNone;
     slot_o.source = SrcZero;
     slot_o.tracker = Self;
@@ -324,12 +314,7 @@ module ang_tracker_entry
     slot_o.major = (uses_ctr && ctr_done_q) ? major_q : '0;
     slot_o.minor = (uses_ctr && ctr_done_q) ? minor_q : '0;
     slot_o.flags_valid = !EnableTree && is_write_once;
-    slot_o.flags = '0;
-    if (!EnableTree && is_write_once) begin
-      slot_o.flags = zero_fill_q ? (flags_q & ~(8'd1 << k)) : (flags_q | (8'd1 << k));
-    end
-    slot_o.group_valid = group_held_q;
-    slot_o.group = group_q;
+    slot_o.written = !zero_fill_q;
     slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
   end
 
@@ -358,6 +343,7 @@ module ang_tracker_entry
   logic port_drop, port_err;
   logic [LockWays-1:0] wait_release;
   err_type_e pol_fault;
+  logic written_early;
 
   assign claim = claim_valid_i && claim_i.idx == Self;
   assign init = init_valid_i && init_i.idx == Self;
@@ -374,6 +360,10 @@ module ang_tracker_entry
   assign merged_now = merge_done_i && merge_idx_i == Self;
   assign port_drop = discard_q || fail_q;
   assign port_err = port_err_i && !port_drop;
+
+  // the flag of a mac line read ahead of the policy is judged when the policy returns
+  assign written_early = (ml_done_q && written_seen_q)
+                         || (meta_rsp && !ml_stale_q && !meta_err_i && meta_own_flag_i);
 
   always_comb begin
     wait_release = '0;
@@ -427,13 +417,12 @@ module ang_tracker_entry
       ml_out_q <= 1'b0;
       ml_done_q <= 1'b0;
       ml_retry_q <= 1'b0;
+      ml_stale_q <= 1'b0;
       check_busy_q <= 1'b0;
       check_done_q <= 1'b0;
       check_retry_q <= 1'b0;
       merge_busy_q <= 1'b0;
       merged_q <= 1'b0;
-      group_held_q <= 1'b0;
-      group_q <= '0;
       ctr_out_q <= 1'b0;
       ctr_done_q <= 1'b0;
       ctr_retry_q <= 1'b0;
@@ -476,15 +465,15 @@ module ang_tracker_entry
         here_q <= 1'b0;
         tweak_out_q <= 1'b0;
         tweak_done_q <= 1'b0;
-        ml_out_q <= 1'b0;
+        ml_out_q <= init_ml_sent_i;
         ml_done_q <= 1'b0;
         ml_retry_q <= 1'b0;
+        ml_stale_q <= init_ml_sent_i && (init_i.wait_ways != '0);
         check_busy_q <= 1'b0;
         check_done_q <= 1'b0;
         check_retry_q <= 1'b0;
         merge_busy_q <= 1'b0;
         merged_q <= 1'b0;
-        group_held_q <= 1'b0;
         ctr_out_q <= 1'b0;
         ctr_done_q <= 1'b0;
         ctr_retry_q <= 1'b0;
@@ -515,6 +504,10 @@ module ang_tracker_entry
           if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
             fail_q  <= 1'b1;
             fault_q <= pol_fault;
+          end else if (IsWrite && !zero_fill_q && pol_rsp_i.mode == ModeWriteOnce && written_early
+                       && !fail_q) begin
+            fail_q  <= 1'b1;
+            fault_q <= ErrWriteOnce;
           end
         end
 
@@ -596,15 +589,14 @@ module ang_tracker_entry
           keystream_done_q <= 1'b1;
         end
 
-        // written-flag group and mac line
-        if (group_take_i && group_idx_i == Self) begin
-          group_held_q <= 1'b1;
-          group_q <= group_slot_i;
-        end
+        // mac line
         if (ml_sent_i && ml_idx_i == Self) ml_out_q <= 1'b1;
         if (meta_rsp) begin
           ml_out_q <= 1'b0;
-          if (meta_err_i) begin
+          // a read that left ahead of an older write of the line is dropped
+          if (ml_stale_q) begin
+            ml_stale_q <= 1'b0;
+          end else if (meta_err_i) begin
             ml_retry_q <= 1'b1;
             if (ml_retry_q && !fail_q) begin
               fail_q  <= 1'b1;
@@ -660,7 +652,6 @@ module ang_tracker_entry
           keystream_done_q <= 1'b0;
         end
 
-        if (launch && act_i == ActFail) group_held_q <= 1'b0;
         if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
                                     ActCommitPlain, ActCommitCtr}))
             || (port_rsp && port_done_i)) begin
@@ -680,9 +671,9 @@ module ang_tracker_entry
       lock_set_q <= init_i.lock_set;
       lock_way_q <= init_i.lock_way;
     end
-    if (meta_rsp && !meta_err_i) begin
+    if (meta_rsp && !ml_stale_q && !meta_err_i) begin
       mac_expected_q <= meta_mac_i;
-      flags_q <= meta_flags_i;
+      written_seen_q <= meta_own_flag_i;
     end
     if (EnableTree && ctr_rsp && ctr_rsp_i.fault == ErrNone) begin
       mac_expected_q <= ctr_rsp_i.mac;

@@ -60,7 +60,9 @@ module ang_tracker_lanes
 
     // write data into the line buffers
     input  logic                          claim_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  claim_t                        claim_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          wr_beat_valid_i,
     output logic                          wr_beat_ready_o,
     input  wr_beat_t                      wr_beat_i,

@@ -71,8 +71,9 @@ tree (`EnableTree = 0`, with `EnableAes256` 1 and 0):
   default build, and write-once pages with address-bound MACs and written
   flags;
 - read-modify-write of partial and narrow writes, the line-lock table with
-  reserved ways for walks, sweeps and commands, a 96-line reorder buffer and
-  B only after every line's memory B;
+  reserved ways for walks, sweeps and commands and one shared entry for the
+  reads of a line, a 96-line reorder buffer and B only after every line's
+  memory B;
 - page and policy caches with a four-walk table walker, table lines under an
   address-bound MAC;
 - the register block with write-only key slots, the integrity key, the
@@ -98,7 +99,8 @@ without the tree).
 | XTS reads, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-perf`, `make test-top-perf-aes256` |
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
-| write-once lines, lines per cycle, write / read | half a line per cycle (stated by the specification) | 0.051 / 0.241 | `make test-top-write-once-perf` (known issue) |
+| XTS reads of one line from four initiators, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read`, `make test-top-hot-read-aes256-notree` |
+| write-once lines, lines per cycle, write / read | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf` |
 | counter regions, user data share; first beat with hits | at least 60 %; at most 8 cycles | not measured: counter mode is not built | |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
@@ -121,22 +123,20 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 
 `ang_tracker` has not been laid out. The whole top, synthesized against the
 slow corner and timed before layout, meets 425 MHz in both shipped
-parameter sets: +41 ps setup and +13 ps hold with the default parameters
-(`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`) and +301 ps setup and
-+3 ps hold in the minimal build (the same with
-`PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Units whose RTL changed after
-their layout run (`ang_aes`, `ang_policy`, `ang_regs`, `ang_tracker`, small
-changes) have not been laid out again.
+parameter sets: +12 ps setup and +5 ps hold with the default parameters
+(`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`) and +91 ps setup and
++9 ps hold in the minimal build (the same with
+`PARAMS='-GEnableTree=0 -GEnableAes256=0'`). Both worst paths start at the
+`m_axi` read ID, which reaches the data lanes and the line-lock releases in
+the same cycle. Units whose RTL changed after their layout run (`ang_aes`,
+`ang_policy`, `ang_regs`, `ang_tracker`, small changes) have not been laid
+out again.
 
 ## Known issues
 
 - The counter tree, the metadata cache and re-encryption are not built, so
   counter-mode pages are refused in both builds and the counter-region
   targets are not measured.
-- `test-top-write-once-perf` fails: write-once lines run at 0.051 lines per
-  cycle for writes and 0.241 for reads against the half line per cycle that
-  the specification states, because writes within one MAC line are
-  serialized on its shared written-flag byte.
 - `test-top-page-init-xts` fails: `PAGE_INIT_FIRST` of an XTS page under
   read and write traffic on that page can hang the engine.
   `test-top-page-init-write-once` passes at its seed but hangs at seed 2 for
@@ -147,6 +147,7 @@ changes) have not been laid out again.
   `make coverage-runs`, outside continuous integration. Line and branch
   coverage, formal proofs and the gate-level test of the synthesized netlist
   are not set up yet.
-- Hot reads of one line are limited to the five user ways of its lock set.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level.
+- The pipeline model has one reader, so the shared read entries of the
+  line-lock table are checked only in simulation.
