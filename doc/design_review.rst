@@ -132,7 +132,7 @@ or says that none does yet.
      - medium, throughput
      - The specification states half a line per cycle for write-once and
        table lines. No target depends on them.
-     - ``test-top-write-once-perf``
+     - ``test-top-write-once-perf-minimal``
    * - 14
      - Four table walks are busy. Eight reads whose lines share the lock set
        of a fifth walk's table line take all eight ways while they wait for

@@ -99,8 +99,8 @@ without the tree).
 | XTS reads, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-perf`, `make test-top-perf-aes256` |
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
-| XTS reads of one line from four initiators, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read`, `make test-top-hot-read-aes256-notree` |
-| write-once lines, lines per cycle, write / read | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf` |
+| XTS reads of one line from four initiators, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read-minimal`, `make test-top-hot-read-aes256-notree` |
+| write-once lines, lines per cycle, write / read | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
 | counter regions, user data share; first beat with hits | at least 60 %; at most 8 cycles | not measured: counter mode is not built | |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
@@ -137,6 +137,10 @@ out again.
 - The counter tree, the metadata cache and re-encryption are not built, so
   counter-mode pages are refused in both builds and the counter-region
   targets are not measured.
+- `test-top-write-once-perf` fails: in the default build, where the written
+  flags of write-once lines are kept in the counter tree, write-once writes
+  run at 0.056 lines per cycle against the half line per cycle that the
+  specification states. The minimal build reaches 0.504.
 - `test-top-page-init-xts` fails: `PAGE_INIT_FIRST` of an XTS page under
   read and write traffic on that page can hang the engine.
   `test-top-page-init-write-once` passes at its seed but hangs at seed 2 for
