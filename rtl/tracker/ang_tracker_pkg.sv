@@ -19,9 +19,7 @@ package ang_tracker_pkg;
 
   localparam int unsigned BurstIdxWidth = $clog2(BOrderDepth);
 
-  // write-once lines share the written-flag byte of their mac line
-  localparam int unsigned NumGroups = 8;
-  localparam int unsigned GroupIdxWidth = $clog2(NumGroups);
+  // line k of a mac line keeps its written flag in bit 0 of byte FlagByte + k
   localparam int unsigned FlagByte = 56;
 
   // completion timeline, long enough for an aes-256 lane result
@@ -60,6 +58,7 @@ package ang_tracker_pkg;
     logic [TrackerIdxWidth-1:0] idx;
     logic user_write;
     logic int_write;
+    logic [LineIdxWidth-1:0] line;
     logic [DataWidth-1:0] data;
     logic [StrbWidth-1:0] strb;
   } claim_t;
@@ -136,9 +135,7 @@ package ang_tracker_pkg;
     logic [MajorWidth-1:0] major;
     logic [MinorWidth-1:0] minor;
     logic flags_valid;
-    logic [7:0] flags;
-    logic group_valid;
-    logic [GroupIdxWidth-1:0] group;
+    logic written;
     logic [StrbWidth-1:0] strb;
   } slot_t;
 
