@@ -30,7 +30,7 @@ or says that none does yet.
      - high, deadlock
      - A verify walk is admitted only when MSHRs for its whole missing path
        are free, and it keeps them until it completes.
-     - protocol model (``make model``); top-level test not yet written, because the tree is not built
+     - protocol model (``make model``); ``test-tree-mshr-full`` (16 metadata reads outstanding); top level: ``test-top-mcache-thrash``
    * - 2
      - The only victim in a set is a dirty counter block whose parent and
        grandparent were evicted. Its write-back needs a walk over several
@@ -40,7 +40,7 @@ or says that none does yet.
        up to the first dirty ancestor. A parent with dirty children stays
        cached until their write-backs return OKAY, so a write-back never needs
        a fill.
-     - protocol model (``make model``); metadata cache test not yet written, because the cache is not built
+     - protocol model (``make model``); ``test-tree-dirty-set`` and ``test-tree-evict-parent`` (1 KiB cache); top level: ``test-top-dirty-evict``
    * - 3
      - Protected write bursts from one initiator and a bypass write from
        another. The bypass AW reaches memory first, and its W beats sit on
@@ -58,7 +58,7 @@ or says that none does yet.
      - Each sweep line is one write-class operation that holds the line lock
        from its read to its commit, and it marks the line swept in the same
        metadata operation as its counter write.
-     - pipeline model (``make model``); top-level test not yet written, because re-encryption is not built
+     - pipeline model (``make model``); ``test-top-sweep-traffic``; ``test-top-sweep-random`` (failing, see the README's known issues)
    * - 5
      - A counter-mode read fails its MAC check after its tracker is released,
        a waiting write to the line commits, and the retry checks the new data
@@ -66,7 +66,7 @@ or says that none does yet.
      - medium, false error and containment
      - A read keeps its line lock until its check passes, and a retry runs
        the counter and MAC lookups again on a reserved retry tracker.
-     - minimal build: ``test-top-write-once-retry``. Counter mode: not yet covered, because the tree is not built
+     - minimal build: ``test-top-write-once-retry-minimal``. Counter mode: not yet covered by a test with a concurrent write to the retried line
    * - 6
      - The read of a partial write fails its check twice, the write merges
        into the returned zeros and commits a fresh MAC, so the tampered line
@@ -74,7 +74,7 @@ or says that none does yet.
      - high, tamper accepted
      - A failed read inside a read-modify-write drops the write with SLVERR.
        A sweep leaves a failing line unwritten, marks it swept and logs it.
-     - write-once and table lines: ``test-top-tamper-write``. Sweeps: not yet covered, because re-encryption is not built
+     - write-once and table lines: ``test-top-tamper-write``. Sweeps: ``test-top-sweep-tamper``
    * - 7
      - On a write-once page the attacker restores the ciphertext and tag of
        initialization and clears the written flag, and the read returns
@@ -85,7 +85,7 @@ or says that none does yet.
        by the tree and bound into its tag. Minimal build: bypass pages are
        refused inside the protected range, and the specification states that
        this build does not catch replay.
-     - minimal build: ``test-top-replay`` and ``test-top-attacker``. Default build: not yet covered, because the tree is not built
+     - minimal build: ``test-top-replay-minimal`` and ``test-top-attacker-minimal``. Default build: ``test-top-replay``, ``test-top-attacker`` and ``test-top-counter-replay-data``, ``-block`` and ``-subtree``
    * - 8
      - A top-level node's write-back gets an error B, the root's update
        commits anyway, and every later walk through that node fails as
@@ -93,7 +93,7 @@ or says that none does yet.
      - high, requirement unmet
      - A write-back entry and its parent's pin are held until an OKAY B. An
        error B is retried once, and a second failure is handled as in row 17.
-     - protocol model (``make model``); top-level test not yet written, because the tree is not built
+     - protocol model (``make model``); ``test-tree-write-errors`` (a counter block and a level-3 node); top level: ``test-top-writeback-error`` (a counter block only)
    * - 9
      - XTS writes at 0.95 lines per cycle need a read and a write in the same
        cycle on single-port write-buffer and key macros.
@@ -101,14 +101,14 @@ or says that none does yet.
      - Arrays with a read and a write per cycle use one-read one-write
        register-file tiles. The keys are split into a data-lane RAM and a
        pad-lane RAM.
-     - ``test-top-perf`` (XTS write throughput, failing: see the known issues)
+     - ``test-top-perf`` (XTS write throughput)
    * - 10
      - AES-256 XTS writes hold a tracker for about 35 cycles from allocation
        to issue, so 0.95 lines per cycle needs 33 trackers against 32.
      - high, target unmet
      - A write commits, and releases its tracker, when it enters the data
        lanes. Its line lock is held until the ``m_axi`` B.
-     - ``test-top-perf-aes256`` (failing: see the known issues)
+     - ``test-top-perf`` and ``test-top-perf-aes256-notree``
    * - 11
      - The XTS response path as first planned takes 14 cycles (key read,
        whitening, tracker and front registers), so the first beat comes 16
@@ -117,7 +117,7 @@ or says that none does yet.
      - The key RAM is addressed from RID in the port cycle, whitening has its
        own stage, and the last round drives the ``s_axi`` R register with
        selects computed a cycle earlier.
-     - ``test-top-perf`` and ``test-top-perf-aes256`` (one cycle over: see the known issues)
+     - ``test-top-perf`` and ``test-top-perf-aes256-notree``
    * - 12
      - Decode, a hazard compare against 176 entries, allocation, arbitration
        and ID mapping in one cycle take longer than 2.35 ns.
@@ -160,7 +160,7 @@ or says that none does yet.
      - While the MAC line has a fill outstanding, the counter block's MAC is
        held and merged into the line as it is installed, and is not written
        to memory.
-     - protocol model (``make model``); not yet covered in simulation, because the cache is not built
+     - protocol model (``make model``); ``test-tree-write-errors``
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
@@ -178,7 +178,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - protocol model (``make model``); not yet covered in simulation, because the cache is not built
+     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and
@@ -187,7 +187,7 @@ or says that none does yet.
      - A retry fetches the MAC line from memory again and replaces every MAC
        not updated since the fill. The cache keeps a dirty bit per MAC field
        and writes back only the dirty fields.
-     - minimal build, where MAC lines are not cached: ``test-top-write-once-retry``. Metadata cache: not yet covered, because it is not built
+     - minimal build, where MAC lines are not cached: ``test-top-write-once-retry-minimal``. Metadata cache: ``test-tree-mac-replay``
    * - 19
      - A write to a swept line of a page under sweep would overflow the page
        again and waits for the sweep while it holds the line's lock. The sweep
@@ -196,7 +196,7 @@ or says that none does yet.
      - The tree shows each context's swept bits, and the sweep unit sends no
        operation for a swept line. A parked write is also offered again when
        its page's counter block changes, not only when a context frees.
-     - not yet covered, because sweeps are not wired
+     - ``test-tree-overflow`` and ``test-top-sweep-overflow-again``
    * - 20
      - Reads of a polled line keep at least one shared lock held at all
        times, and a write to that line waits for ever. Sweep lines starve
@@ -204,7 +204,7 @@ or says that none does yet.
      - high, deadlock
      - A write-class operation that waits for readers is recorded in the
        line's lock entry, and a later read treats it as a write-class holder.
-     - not yet covered
+     - ``test-top-hot-read`` (its second phase mixes writes into the hot reads); no test of a polled line yet
    * - 21
      - A table write waits for a sweep context while it holds its table line,
        and the sweeps need a policy walk of that line.
@@ -212,7 +212,7 @@ or says that none does yet.
      - The sweep context keeps the page's key ID and key size from the
        overflowing write, and sweep lines run from that copy without a policy
        lookup. Key retirement waits for the contexts that hold its key ID.
-     - not yet covered, because sweeps are not wired
+     - not built: sweep lines still look up their policy. ``test-top-sweep-retire`` and ``test-top-sweep-tamper-contain`` fail (see the README's known issues)
    * - 22
      - Page initialization runs while the page is under sweep. A sweep line
        that read the old counter commits under the page's new major with
@@ -221,35 +221,37 @@ or says that none does yet.
      - The command engine waits until no context holds the page, or any page
        of the group for ``PAGE_INIT_FIRST``. Sweep lines do not wait for a
        page's initialization hold.
-     - not yet covered, because sweeps are not wired
+     - not built. ``test-top-sweep-page-init`` fails (see the README's known issues)
    * - 23
      - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the
        same level-1 node, and the walk installs zeros over the fresh node.
      - high, false error or replay accepted
-     - ``CtrInitFirst`` is admitted like a walk over the node and the eight
-       counter blocks under it, and holds the node's MSHR until it has
-       installed the node.
-     - not yet covered
+     - ``CtrInitFirst`` waits until no walk of its node's group and no
+       write-back of the node or its counter blocks is in flight, and every
+       operation on a page of the group waits while it runs.
+     - ``test-tree-init-first``
    * - 24
      - A sweep line fails its check, and a tracker that marks it swept with
        ``CtrSweepCommit`` must then store a MAC over the tampered line.
      - high, tamper accepted
      - A failing sweep line gets no counter operation and no MAC store. It
        stays unswept and, once the context frees, fails under the new major.
-     - not yet covered, because sweeps are not wired
+     - ``test-top-sweep-tamper``
    * - 25
      - The sweep's data read gets one memory error, and the line can never be
        read again once the context frees.
      - medium, lost write
      - The sweep's data read is retried once. A second error is logged as
        type 3 with cause write.
-     - not yet covered, because sweeps are not wired
+     - built; not yet covered by a test
    * - 26
      - A MAC line sits in the failed-write-back buffer, and a retry's refetch
        replaces its fields with the older copy in memory.
      - medium, false error
-     - A retry never refreshes a line held in the failed-write-back buffer.
-     - not yet covered
+     - A MAC line whose write-back fails twice stays in the cache with its
+       fields dirty, so a retry's refetch keeps them. A retry never refreshes
+       a line held in the failed-write-back buffer.
+     - ``test-tree-write-errors``
    * - 27
      - A write accepted before ``PAGE_INIT_NEXT`` takes its counter after the
        new major is installed, and the zero-fill then writes the line under
@@ -257,4 +259,4 @@ or says that none does yet.
      - medium, false error
      - Already fixed: the command's fence waits for every request accepted
        before it, and the page's new accesses wait while it runs.
-     - ``test-top-page-init-xts`` and ``test-top-page-init-write-once`` (fence); counter pages not yet covered
+     - ``test-top-page-init-xts``, ``test-top-page-init-write-once`` and ``test-top-page-init-counter`` (fence)

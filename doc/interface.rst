@@ -1416,8 +1416,10 @@ that is not refused clears it.
      - Among any 16 consecutive requests on one ``m_axi`` address channel, at
        most ``SHARE`` are metadata requests (tag 2) issued while a request of
        another class was waiting at the memory port. A request held back
-       before it, for example by the per-ID order of `Ordering`_ or by a full
-       tracker pool, is not waiting there. Metadata uses idle slots freely. A
+       before it is not waiting there, for example by the per-ID order of
+       `Ordering`_, by a full tracker pool, or behind an older protected read
+       in the one ``s_axi`` AR path that feeds both the bypass and the
+       protected path. Metadata uses idle slots freely. A
        value of 0 is taken as 1, so metadata always progresses
 
 ``PBASE``, ``MBASE`` and ``TBASE`` store only the address bits listed in the
