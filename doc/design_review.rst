@@ -221,7 +221,7 @@ or says that none does yet.
      - The command engine waits until no context holds the page, or any page
        of the group for ``PAGE_INIT_FIRST``. Sweep lines do not wait for a
        page's initialization hold.
-     - not built. ``test-top-sweep-page-init`` fails (see the README's known issues)
+     - ``test-top-sweep-page-init`` (``PAGE_INIT_NEXT``); no test of ``PAGE_INIT_FIRST`` on a sibling page under sweep yet
    * - 23
      - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the
        same level-1 node, and the walk installs zeros over the fresh node.

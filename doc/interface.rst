@@ -984,7 +984,10 @@ beat or its B has been sent.
        are overwritten by the clearing. Accesses accepted after the command
        completed see the cleared page. Every other access to the page takes
        effect either before or after the clearing, each line as a whole. An
-       access that comes after it waits while the command runs
+       access that comes after it waits while the command runs. In the
+       default build the command waits for a sweep of its page, and
+       ``PAGE_INIT_FIRST`` also for a sweep of any page of its group of eight,
+       before the page gets its new major
    * - A page under a re-encryption sweep
      - Not observable apart from latency. Reads return the last written data
        and writes are kept

@@ -441,6 +441,8 @@ port                    direction   use
 ``sweep_done_valid_o``  out         one cycle, with ``sweep_done_ctx_o``
 ``sweep_req_*``         out         valid/ready, ``int_req_t`` with op IntSweepLine
 ``sweep_rsp_*``         in          valid only, ``int_rsp_t``, tag as sent
+``sweep_busy_o``        out         busy bit of each context, registered
+``sweep_page_o``        out         page of each context, valid while it is busy
 ``idle_o``              out         no context busy
 ======================  ==========  ===============================================
 
@@ -465,3 +467,6 @@ cycle, so ``sweep_start`` can name it again in that cycle.
 ``sweep_start_ready_o`` is low in reset and while the context named by the
 request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
 passed.
+The command engine reads ``sweep_busy_o`` and ``sweep_page_o`` to hold a
+page initialization back while a context sweeps the page or, for
+``PAGE_INIT_FIRST``, any page of its group of eight.

@@ -22,6 +22,9 @@ module ang_reenc
   input logic     sweep_rsp_valid_i,
   input int_rsp_t sweep_rsp_i,
 
+  output logic [NumSweepCtx-1:0]                   sweep_busy_o,
+  output logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_o,
+
   output logic idle_o
 );
 
@@ -235,6 +238,8 @@ module ang_reenc
 
   assign sweep_done_valid_o = done_valid_q;
   assign sweep_done_ctx_o = done_ctx_q;
+  assign sweep_busy_o = busy_q;
+  assign sweep_page_o = page_q;
   assign idle_o = (busy_q == '0) && !done_valid_q;
 
   // handshakes

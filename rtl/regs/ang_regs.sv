@@ -56,6 +56,8 @@ module ang_regs
   output logic                          init_hold_valid_o,
   output logic       [PageIdxWidth-1:0] init_hold_page_o,
   input  logic       [             1:0] epoch_busy_i,
+  input  logic       [ NumSweepCtx-1:0] sweep_busy_i,
+  input  logic       [ NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
 
   // errors
   input  logic           [      NumKeys-1:0] contained_i,
@@ -403,6 +405,8 @@ module ang_regs
     .init_hold_valid_o(init_hold_valid_o),
     .init_hold_page_o(init_hold_page_o),
     .epoch_busy_i(epoch_busy_i),
+    .sweep_busy_i(sweep_busy_i),
+    .sweep_page_i(sweep_page_i),
     .retire_start_o(retire_start),
     .retire_invalidate_o(retire_invalidate),
     .retire_done_o(retire_done),

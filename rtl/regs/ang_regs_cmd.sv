@@ -47,6 +47,10 @@ module ang_regs_cmd
   output logic [PageIdxWidth-1:0] init_hold_page_o,
   input  logic [             1:0] epoch_busy_i,
 
+  // sweep contexts
+  input logic [NumSweepCtx-1:0]                   sweep_busy_i,
+  input logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
+
   // key retirement
   output logic                  retire_start_o,
   output logic                  retire_invalidate_o,
@@ -132,6 +136,21 @@ module ang_regs_cmd
       (table_offset_q[AddrWidth-1:0] < cfg_i.table_size);
 
   assign fence_clear = !epoch_busy_i[!epoch_q];
+
+  // a sweep still writes its page under the old counters, so the counter
+  // step of a page, or of its whole group for PAGE_INIT_FIRST, waits for it
+  logic sweep_on_page;
+
+  always_comb begin
+    sweep_on_page = 1'b0;
+    for (int c = 0; c < NumSweepCtx; c++) begin
+      if (sweep_busy_i[c] && (cmd_q.opcode == CmdPageInitFirst)
+          && (sweep_page_i[c][PageIdxWidth-1:3] == init_hold_page_o[PageIdxWidth-1:3])) begin
+        sweep_on_page = 1'b1;
+      end
+      if (sweep_busy_i[c] && (sweep_page_i[c] == init_hold_page_o)) sweep_on_page = 1'b1;
+    end
+  end
 
   // page initialization lines
   logic [LineCountWidth-1:0] issued_q, returned_q;
@@ -276,7 +295,10 @@ module ang_regs_cmd
       EngFence: begin
         if (fence_clear) begin
           unique case (cmd_q.opcode)
-            CmdPageInitFirst, CmdPageInitNext: state_d = EnableTree ? EngInitCounter : EngInitIssue;
+            CmdPageInitFirst, CmdPageInitNext: begin
+              if (!EnableTree) state_d = EngInitIssue;
+              else if (!sweep_on_page) state_d = EngInitCounter;
+            end
             CmdKeyRetire: state_d = EngKeyZero;
             default: state_d = EngFinish;
           endcase

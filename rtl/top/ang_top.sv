@@ -245,6 +245,8 @@ module ang_top
   logic sweep_req_valid, sweep_req_ready, sweep_rsp_valid;
   int_req_t sweep_req;
   int_rsp_t sweep_rsp;
+  logic [NumSweepCtx-1:0] sweep_busy;
+  logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page;
 
   // memory port clients
   logic data_rd_req_valid, data_rd_req_ready, data_rd_rsp_valid, data_rd_rsp_ready;
@@ -649,6 +651,8 @@ module ang_top
     .init_hold_valid_o(init_hold_valid),
     .init_hold_page_o(init_hold_page),
     .epoch_busy_i(epoch_busy),
+    .sweep_busy_i(sweep_busy),
+    .sweep_page_i(sweep_page),
     .contained_i(contained),
     .contain_clear_valid_o(contain_clear_valid),
     .contain_clear_id_o(contain_clear_id),
@@ -775,6 +779,8 @@ module ang_top
       .sweep_req_o(sweep_req),
       .sweep_rsp_valid_i(sweep_rsp_valid),
       .sweep_rsp_i(sweep_rsp),
+      .sweep_busy_o(sweep_busy),
+      .sweep_page_o(sweep_page),
       .idle_o(reenc_idle)
     );
 
@@ -842,6 +848,8 @@ module ang_top
     assign mac_store_ready = 1'b0;
     assign sweep_req_valid = 1'b0;
     assign sweep_req = '0;
+    assign sweep_busy = '0;
+    assign sweep_page = '0;
 
     logic unused_tree;
     assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,

@@ -238,7 +238,7 @@ module ang_tracker
   // operations of the epoch that the command opened wait in their own
   // channel, not in a holding register. the user register is shared by reads
   // and writes, so a blocked read there would keep out an older write that
-  // the command's fence waits for, and a blocked sweep in the internal
+  // the command's fence waits for, and a blocked walk in the internal
   // register would keep out the command's own zero-fill writes
   logic [NumSources-1:0] init_blocked;
 
@@ -251,6 +251,9 @@ module ang_tracker
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
     if (SrcWalk + client == SrcCmd) begin : gen_cmd
       assign init_blocked[SrcCmd] = 1'b0;
+    end else if (SrcWalk + client == SrcSweep) begin : gen_sweep
+      // the command waits for a sweep of its page, so holding the sweep would deadlock
+      assign init_blocked[SrcSweep] = 1'b0;
     end else begin : gen_other
       assign init_blocked[SrcWalk+client] = init_hold_valid_i
           && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i);
@@ -832,6 +835,7 @@ module ang_tracker
     // an operation taken before the hold rose belongs to the older epoch
     `ANG_ASSERT(tracker_hold_not_under_init,
                 init_hold_valid_i && hold_valid_q[h] && (hold_q[h].client != ClientCmd)
+                && (hold_q[h].client != ClientSweep)
                 && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
                 |-> (hold_q[h].epoch != cfg_i.epoch))
   end

@@ -166,14 +166,10 @@ The whole top, synthesized against the slow corner and timed before layout
   taking the key ID from the sweep context (review row 21), so
   `KEY_RETIRE` can complete while its key's page is half swept
   (`test-top-sweep-retire`) and a contained key ID stops its own sweep
-  (`test-top-sweep-tamper-contain`). `PAGE_INIT_NEXT` of a page under sweep
-  does not wait for the sweep (review row 22), and the rest of the sweep
-  then writes lines under a counter that already encrypted other data
-  (`test-top-sweep-page-init`): this is counter reuse, and a release must
-  not ship with it. `test-top-sweep-random` fails on two tracker assertions
-  under random bursts to a page under sweep, not yet traced. Sweep memory
-  traffic uses the data class of the memory port, not the re-encryption
-  class.
+  (`test-top-sweep-tamper-contain`). `test-top-sweep-random` fails on two
+  tracker assertions under random bursts to a page under sweep, not yet
+  traced. Sweep memory traffic uses the data class of the memory port, not
+  the re-encryption class.
 - Review rows 20, 23, 25 and 26 have no test of their own yet, and the
   pipeline model has one reader, so shared read entries of the line-lock
   table are checked only in simulation.
