@@ -169,10 +169,14 @@ The whole top, synthesized against the slow corner and timed before layout
   (`test-top-sweep-tamper-contain`). `test-top-sweep-random` fails on two
   tracker assertions under random bursts to a page under sweep, not yet
   traced. Sweep memory traffic uses the data class of the memory port, not
-  the re-encryption class.
-- Review rows 20, 23, 25 and 26 have no test of their own yet, and the
-  pipeline model has one reader, so shared read entries of the line-lock
-  table are checked only in simulation.
+  the re-encryption class. Page initialization waits for a sweep of its
+  page (or group), but for `PAGE_INIT_FIRST` a write to a sibling page that
+  overflows in the few cycles between that check and the counter step can
+  still start a sweep just before the group's counters are reset. No test
+  covers that window.
+- Review row 25 has no test of its own yet, row 20 is covered only by hot
+  reads mixed with writes, and the pipeline model has one reader, so shared
+  read entries of the line-lock table are checked only in simulation.
 - Line and branch coverage and formal proofs are not set up. The Verilator
   builds of the AES, tree and top-level testbenches run only under
   `make coverage-runs`. The gate-level test of the synthesized netlist and
