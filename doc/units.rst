@@ -234,7 +234,10 @@ successful CtrIncrement, CtrSetWritten, CtrSweepCommit and zero-fill write,
 before it releases the line's lock. It holds the line's data write until its
 ``mac_store`` handshake, so the tag is in the unit before the line's B can
 arrive. A counter-mode line's tag is computed before that write, and a
-write-once line's tag after its XTS encryption.
+write-once line's tag after its XTS encryption. Write-once tags are formed in
+commit order from a copy of each committed line, ahead of the queue of data
+writes, so the tags of several lines can be in the MAC and the pad lane at
+once.
 
 Every metadata read has its response room reserved when it is issued, so
 ``meta_rd_rsp_ready_o`` and ``meta_wr_rsp_ready_o`` are held high.

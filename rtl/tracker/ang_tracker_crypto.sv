@@ -132,7 +132,11 @@ module ang_tracker_crypto
   // committed lines waiting for their data write
 
   logic commit_push, commit_valid, commit_pop;
+  // with the tree the head's counter fields go unread, because its tag is
+  // formed before it reaches the head
+  /* verilator lint_off UNUSEDSIGNAL */
   commit_t commit_in, commit_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CommitCountWidth-1:0] commit_count;
   logic [CommitCountWidth-1:0] commit_flight_q;
   logic head_mac_done_q, commit_mac_push;
@@ -228,7 +232,7 @@ module ang_tracker_crypto
   assign head_stored = !(commit_head.stored || (EnableTree && commit_head.mac))
                        || stored_q[commit_head.lock];
   assign data_wr_req_valid_o = commit_valid && head_data_valid_q
-                               && (!commit_head.mac || head_mac_done_q) && head_stored;
+                               && (EnableTree || !commit_head.mac || head_mac_done_q) && head_stored;
   assign data_wr_req_o = '{
           tag: EngineTagWidth'(commit_head.lock),
           line: commit_head.line,
@@ -260,22 +264,89 @@ module ang_tracker_crypto
   logic meta_fifo_push, meta_fifo_valid, meta_fifo_pop;
   meta_entry_t meta_fifo_in, meta_fifo_head;
 
-  logic [BlockWidth-1:0] commit_mask;
+  logic mac_issue_room;
 
-  assign commit_mask = bound_block(
-      commit_head.line, commit_head.table_line, commit_head.major, commit_head.minor
-  );
-  assign commit_mac = '{
-          line: commit_data,
-          mask: commit_mask,
-          expected: '0,
-          tag: {MacKindCommit, (MacTagWidth - 2)'(commit_head.lock)}
-      };
+  assign mac_issue_room = !check_valid_i && mac_in_ready
+                          && (32'(pad_used_q) + 1 <= PadFifoDepth)
+                          && (32'(meta_used_q) < MetaFifoDepth);
 
-  assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac && !head_mac_done_q && !check_valid_i
-                           && mac_in_ready
-                           && (32'(pad_used_q) + 1 <= PadFifoDepth)
-                           && (32'(meta_used_q) < MetaFifoDepth);
+  if (EnableTree) begin : gen_tag_queue
+    // with the tree the head's data write waits for its tag to reach the tree,
+    // so tags are formed from a copy of the committed lines that runs ahead of
+    // the head. a tag taken from the head alone would leave one line in the
+    // mac and pad lanes at a time
+    typedef struct packed {
+      logic [LockIdxWidth-1:0] lock;
+      logic [BlockWidth-1:0] mask;
+      logic [DataWidth-1:0] data;
+    } tag_line_t;
+
+    logic tag_push, tag_read, tag_valid_q;
+    logic [DataPtrWidth-1:0] tag_write_ptr_q, tag_read_ptr_q, tag_read_next;
+    logic [CommitCountWidth-1:0] tag_count_q;
+    tag_line_t tag_in, tag_head;
+
+    assign tag_push = commit_push && slot_i.mac;
+    assign tag_in = '{
+            lock: slot_i.lock,
+            mask: bound_block(slot_i.line, slot_i.table_line, slot_i.major, slot_i.minor),
+            data: slot_data_i & byte_mask(slot_i.strb)
+        };
+    assign tag_read_next = next_ptr(tag_read_ptr_q);
+    assign tag_read = (commit_mac_push && tag_count_q > CommitCountWidth'(1))
+                      || (!commit_mac_push && tag_count_q != '0 && !tag_valid_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_write_ptr_q <= '0;
+        tag_read_ptr_q <= '0;
+        tag_count_q <= '0;
+        tag_valid_q <= 1'b0;
+      end else begin
+        if (tag_push) tag_write_ptr_q <= next_ptr(tag_write_ptr_q);
+        if (commit_mac_push) tag_read_ptr_q <= tag_read_next;
+        tag_count_q <= tag_count_q + CommitCountWidth'(tag_push)
+                       - CommitCountWidth'(commit_mac_push);
+        tag_valid_q <= tag_read || (tag_valid_q && !commit_mac_push);
+      end
+    end
+
+    ang_ram_1r1w #(
+        .Depth(CommitFifoDepth),
+        .Width($bits(tag_line_t))
+    ) u_tag_data (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .read_en_i(tag_read),
+        .read_addr_i(commit_mac_push ? tag_read_next : tag_read_ptr_q),
+        .read_data_o(tag_head),
+        .write_en_i(tag_push),
+        .write_addr_i(tag_write_ptr_q),
+        .write_data_i(tag_in),
+        .write_mask_i('1)
+    );
+
+    assign commit_mac = '{
+            line: tag_head.data,
+            mask: tag_head.mask,
+            expected: '0,
+            tag: {MacKindCommit, (MacTagWidth - 2)'(tag_head.lock)}
+        };
+    assign commit_mac_push = tag_valid_q && mac_issue_room;
+
+    // every tag line is also in the commit queue, which has the same depth
+    `ANG_ASSERT(crypto_tag_queue_room, tag_push |-> (32'(tag_count_q) < CommitFifoDepth))
+  end else begin : gen_head_tag
+    assign commit_mac = '{
+            line: commit_data,
+            mask: bound_block(commit_head.line, commit_head.table_line, commit_head.major,
+                              commit_head.minor),
+            expected: '0,
+            tag: {MacKindCommit, (MacTagWidth - 2)'(commit_head.lock)}
+        };
+    assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac
+                             && !head_mac_done_q && mac_issue_room;
+  end
   assign mac_in_valid = check_valid_i || commit_mac_push;
   assign mac_in = check_valid_i ? check_i : commit_mac;
 

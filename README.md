@@ -114,7 +114,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 7 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.500 (missed) | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
-| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.056 (missed) / 0.529 | `make test-top-write-once-perf` |
+| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.529 | `make test-top-write-once-perf` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 969 / 1,068 cycles | `make test-top-sweep-time` |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
@@ -154,9 +154,6 @@ The whole top, synthesized against the slow corner and timed before layout
   0.60 target (`test-top-counter-perf`). The tracker launches one action a
   cycle and a counter-mode line needs two (keystream and check or commit),
   so read trackers are held long after their data returns.
-- Default-build write-once writes run at 0.056 lines per cycle
-  (`test-top-write-once-perf`), because each line's data write waits for its
-  tag to pass through the MAC, the pad lane and the tree.
 - `test-top-mdcap-share` fails because of the test: it counts bypass reads
   that wait in the front end behind protected reads, which the specification
   does not count as waiting at the memory port. The memory port's own
