@@ -146,7 +146,13 @@ change) have not been laid out again.
 
 The whole top, synthesized against the slow corner and timed before layout
 (`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`, default parameters,
-1.1 million cells): SYNTH_FIGURES
+1,114,093 cells) meets 425 MHz with +52 ps of setup slack, the worst path
+running from the `m_axi` read ID into the tracker's counter path. Hold shows
+-0.23 ps at one place, the pipeline register of the 32 KiB cache's MAC-bank
+tag row that drives its macro's write-data pin directly. Hold is repaired
+after the clock tree in layout, where the 8 KiB build of the same unit met
+hold, but the 32 KiB build has not been laid out. The minimal build was not
+synthesized again after the counter-mode changes.
 
 ## Known issues
 
