@@ -54,8 +54,10 @@ It runs `make lint` (Verilator -Wall and slang on both shipped builds),
 default build first, then the minimal build), `make elab` (no latch,
 combinational loop, undriven or multiply driven net) and `make mutants` (30
 one-line faults over every unit, each against the test named in
-`dv/mutants/mutants.tsv`). Tests listed in `dv/known_failures.txt` are
-reported and do not fail the run.
+`dv/mutants/mutants.tsv`; 29 are killed and one is waived as equivalent).
+Tests listed in `dv/known_failures.txt` are reported and do not fail the
+run. It took 22 minutes on 8 cores shared with other work (150 tests
+passed, 4 listed failures).
 
 Outside CI, `make regress` runs the random top-level tests over 20 seeds
 each, `make model` checks the two Murphi models of the metadata protocol and
@@ -169,9 +171,9 @@ synthesized again after the counter-mode changes.
   taking the key ID from the sweep context (review row 21), so
   `KEY_RETIRE` can complete while its key's page is half swept
   (`test-top-sweep-retire`) and a contained key ID stops its own sweep
-  (`test-top-sweep-tamper-contain`). `test-top-sweep-random` fails on two
-  tracker assertions under random bursts to a page under sweep, not yet
-  traced. Sweep memory traffic uses the data class of the memory port, not
+  (`test-top-sweep-tamper-contain`). `test-top-sweep-random` failed on two
+  tracker assertions under random bursts to a page under sweep before the
+  last tracker changes and passes since, but the cause was not traced. Sweep memory traffic uses the data class of the memory port, not
   the re-encryption class. Page initialization waits for a sweep of its
   page (or group), but for `PAGE_INIT_FIRST` a write to a sibling page that
   overflows in the few cycles between that check and the counter step can
