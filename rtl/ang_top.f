@@ -61,5 +61,6 @@ rtl/tree/ang_tree_wb.sv
 rtl/tree/ang_tree_crypto.sv
 rtl/tree/ang_tree.sv
 rtl/reenc/ang_reenc.sv
+rtl/top/ang_share_pick.sv
 rtl/top/ang_crypto_share.sv
 rtl/top/ang_top.sv

@@ -40,33 +40,22 @@ module ang_crypto_share
   localparam int unsigned TreePadLatency = Aes128Rounds + 2;
 
   // pad lane grant
-  // a grant that waits for ready is held, so the lane sees a stable request
-  logic pad_tree_first_q, pad_hold_q, pad_hold_tree_q;
   logic pad_pick_tree, pad_fire;
 
-  always_comb begin
-    if (pad_hold_q) pad_pick_tree = pad_hold_tree_q;
-    else if (trk_pad_req_valid_i && tree_pad_req_valid_i) pad_pick_tree = pad_tree_first_q;
-    else pad_pick_tree = tree_pad_req_valid_i;
-  end
+  ang_share_pick u_pad_pick (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .first_valid_i(trk_pad_req_valid_i),
+    .second_valid_i(tree_pad_req_valid_i),
+    .ready_i(pad_req_ready_i),
+    .pick_second_o(pad_pick_tree)
+  );
 
   assign pad_req_valid_o = pad_pick_tree ? tree_pad_req_valid_i : trk_pad_req_valid_i;
   assign pad_req_o = pad_pick_tree ? tree_pad_req_i : trk_pad_req_i;
   assign pad_fire = pad_req_valid_o && pad_req_ready_i;
   assign trk_pad_req_ready_o = !pad_pick_tree && pad_req_ready_i;
   assign tree_pad_req_ready_o = pad_pick_tree && pad_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pad_tree_first_q <= 1'b0;
-      pad_hold_q <= 1'b0;
-      pad_hold_tree_q <= 1'b0;
-    end else begin
-      pad_hold_q <= pad_req_valid_o && !pad_req_ready_i;
-      pad_hold_tree_q <= pad_pick_tree;
-      if (pad_fire) pad_tree_first_q <= !pad_pick_tree;
-    end
-  end
 
   // pad results of tree requests, by issue cycle
   logic [TreePadLatency-1:0] pad_tree_due_q;
@@ -80,32 +69,22 @@ module ang_crypto_share
   assign trk_pad_rsp_valid_o = pad_rsp_valid_i && !pad_tree_due_q[TreePadLatency-1];
 
   // mac grant
-  logic mac_tree_first_q, mac_hold_q, mac_hold_tree_q;
   logic mac_pick_tree, mac_fire;
 
-  always_comb begin
-    if (mac_hold_q) mac_pick_tree = mac_hold_tree_q;
-    else if (trk_mac_req_valid_i && tree_mac_req_valid_i) mac_pick_tree = mac_tree_first_q;
-    else mac_pick_tree = tree_mac_req_valid_i;
-  end
+  ang_share_pick u_mac_pick (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .first_valid_i(trk_mac_req_valid_i),
+    .second_valid_i(tree_mac_req_valid_i),
+    .ready_i(mac_req_ready_i),
+    .pick_second_o(mac_pick_tree)
+  );
 
   assign mac_req_valid_o = mac_pick_tree ? tree_mac_req_valid_i : trk_mac_req_valid_i;
   assign mac_req_o = mac_pick_tree ? tree_mac_req_i : trk_mac_req_i;
   assign mac_fire = mac_req_valid_o && mac_req_ready_i;
   assign trk_mac_req_ready_o = !mac_pick_tree && mac_req_ready_i;
   assign tree_mac_req_ready_o = mac_pick_tree && mac_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mac_tree_first_q <= 1'b0;
-      mac_hold_q <= 1'b0;
-      mac_hold_tree_q <= 1'b0;
-    end else begin
-      mac_hold_q <= mac_req_valid_o && !mac_req_ready_i;
-      mac_hold_tree_q <= mac_pick_tree;
-      if (mac_fire) mac_tree_first_q <= !mac_pick_tree;
-    end
-  end
 
   logic [MacLatency-1:0] mac_tree_due_q;
 
