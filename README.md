@@ -61,8 +61,9 @@ passed, 4 listed failures).
 
 Outside CI, `make regress` runs the random top-level tests of the default
 build over 20 seeds each (xts-random, bypass-random and counter-random; all
-60 runs passed at their last run), `make model` checks the two Murphi models of the metadata protocol and
-the tracker pipeline (Debian package rumur, `doc/metadata_protocol.rst`),
+60 runs passed at their last run), `make model` checks the two Murphi
+models of the metadata protocol and the tracker pipeline (Debian package
+rumur, `doc/metadata_protocol.rst`),
 `make pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to
 its RTL (`doc/layout.rst`), and `make synth-unit` synthesizes and times one
 unit or the whole top.
