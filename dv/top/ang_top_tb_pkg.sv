@@ -1812,6 +1812,26 @@ package ang_top_tb_pkg;
       end
     endtask
 
+    // reset asserted under traffic, held while the ports are checked quiet;
+    // the generators and the model stop with it
+    task reset_in_traffic(string name);
+      $display("%s: asserted at cycle %0d with %0d requests pending", name, ctl.cycle,
+               port.pending());
+      ctl.rst_n <= 1'b0;
+      apb_vif.psel <= 1'b0;
+      apb_vif.penable <= 1'b0;
+      cycles(1);
+      for (int n = 0; n < 6; n++) begin
+        @(posedge ctl.clk);
+        check_quiet_in_reset();
+      end
+      stop_generators = 1'b1;
+      while (active_generators > 0) @(posedge ctl.clk);
+      stop_generators = 1'b0;
+      model.reset();
+      bypass_writes.delete();
+    endtask
+
     task test_reset();
       addr_t pages[$];
       ang_axi_txn txn;
@@ -1830,21 +1850,7 @@ package ang_top_tb_pkg;
 
       // reset in mid-traffic; generators stop with it
       apb.write(RegIrqEnable, 32'h3);
-      $display("reset: asserted at cycle %0d with %0d requests pending", ctl.cycle,
-               port.pending());
-      ctl.rst_n <= 1'b0;
-      apb_vif.psel <= 1'b0;
-      apb_vif.penable <= 1'b0;
-      cycles(1);
-      for (int n = 0; n < 6; n++) begin
-        @(posedge ctl.clk);
-        check_quiet_in_reset();
-      end
-      stop_generators = 1'b1;
-      while (active_generators > 0) @(posedge ctl.clk);
-      stop_generators = 1'b0;
-      model.reset();
-      bypass_writes.delete();
+      reset_in_traffic("reset");
 
       // first cycle after reset: a bypass read and an APB read of ID
       txn = make_txn(0, 1'b0, BypassBase + 12'h040, 0, 6, BurstIncr);
@@ -5192,21 +5198,7 @@ package ang_top_tb_pkg;
         generate_traffic(1, 400, pages, 50, 0);
       join_none
       cycles(1500);
-      $display("counter reset: asserted at cycle %0d with %0d requests pending", ctl.cycle,
-               port.pending());
-      ctl.rst_n <= 1'b0;
-      apb_vif.psel <= 1'b0;
-      apb_vif.penable <= 1'b0;
-      cycles(1);
-      for (int n = 0; n < 6; n++) begin
-        @(posedge ctl.clk);
-        check_quiet_in_reset();
-      end
-      stop_generators = 1'b1;
-      while (active_generators > 0) @(posedge ctl.clk);
-      stop_generators = 1'b0;
-      model.reset();
-      bypass_writes.delete();
+      reset_in_traffic("counter reset");
       ctl.rst_n <= 1'b1;
       @(posedge ctl.clk);
       apb.expect_read(RegCtrsrcLo, 32'h1, 32'hffff_ffff, "CTRSRC_LO after reset");
