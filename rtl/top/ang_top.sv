@@ -856,7 +856,7 @@ module ang_top
                            sweep_rsp_valid, sweep_rsp};
   end
 
-  // re-encryption traffic class, unused until sweeps run
+  // sweep lines go out on the data class, so the re-encryption class stays idle
   assign reenc_rd_req_valid = 1'b0;
   assign reenc_rd_req = '0;
   assign reenc_rd_rsp_ready = 1'b1;
