@@ -42,6 +42,8 @@ lint-slang-%:
 -include dv/unit/unit.mk
 -include dv/top/top.mk
 -include model/model.mk
+-include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 test:
 	@mkdir -p $(BUILD_DIR)/results
