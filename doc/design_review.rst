@@ -209,10 +209,12 @@ or says that none does yet.
      - A table write waits for a sweep context while it holds its table line,
        and the sweeps need a policy walk of that line.
      - high, deadlock
-     - The sweep context keeps the page's key ID and key size from the
-       overflowing write, and sweep lines run from that copy without a policy
-       lookup. Key retirement waits for the contexts that hold its key ID.
-     - not built: sweep lines still look up their policy. ``test-top-sweep-retire`` and ``test-top-sweep-tamper-contain`` fail (see the README's known issues)
+     - The sweep context keeps the page's key ID, key size and the policy's
+       ``contain`` bit from the overflowing write, and sweep lines run from
+       that copy without a policy lookup, so containment never stops a sweep.
+       Key retirement zeroizes the slot only when no context holds its key
+       ID, counted from the cycle of the overflow.
+     - ``test-top-sweep-retire`` and ``test-top-sweep-tamper-contain``
    * - 22
      - Page initialization runs while the page is under sweep. A sweep line
        that read the old counter commits under the page's new major with

@@ -877,9 +877,17 @@ it, and writes it under the new major. At most two pages are swept at a time.
 User accesses to the page are served throughout. The page stays under sweep
 until the B of the sweep's last write has returned. A write that would
 overflow a page under sweep, or that finds both sweep contexts busy, waits
-without holding up other metadata operations. A line that
-fails its check during the sweep is not rewritten. It is logged (type 1,
-cause write), the key ID's failure action applies, and its next read fails.
+without holding up other metadata operations.
+
+The sweep runs under the key ID and key size that the overflowing write used,
+and under the ``contain`` bit of the policy that the write found. Its lines
+make no policy check, so the sweep runs to its end when the key ID is
+contained or retired meanwhile, and its lines never fail fast. ``KEY_RETIRE``
+waits for every sweep under its key ID.
+
+A line that fails its check during the sweep is not rewritten. It is logged
+(type 1, cause write), the failure action of the copied ``contain`` bit
+applies, and its next read fails.
 
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
@@ -1975,7 +1983,9 @@ policy has ``contain`` set, and otherwise leaves it running. A write whose
 counter update fails (types 2 and 4) is dropped and always contains the key
 ID, because the tree state behind it can no longer be trusted. A data MAC
 mismatch in the read of a read-modify-write or of a sweep (type 1) follows
-the policy. Containment applies to the policy checks that follow the failure.
+the policy, for a sweep the ``contain`` bit copied from its overflowing write.
+Containment applies to the policy checks that follow the failure. Sweep lines
+make none, so a sweep is never stopped by containment.
 
 An access under a contained key ID fails fast (type 7), as does an access that
 needs a key under a key ID that is retired or was never loaded (type 8). Fail

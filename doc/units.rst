@@ -135,6 +135,9 @@ port                     direction   use
 ``meta_wr_*``            out/in      metadata line writes, ``mem_wr_req_t``/``mem_wr_rsp_t``
 ``err_event``            out         write-back failures (type 6), valid/ready
 ``sweep_swept_o``        out         swept bits of both contexts, registered
+``sweep_busy_o``         out         context taken, from the overflow to ``sweep_done``
+``sweep_page_o``         out         page of each context, valid while it is taken
+``sweep_key_id_o``       out         key ID of each context, valid while it is taken
 ``ctr_source_o``         out         the counter source's next value (``CTRSRC``)
 ``retry_pass_o``         out         one pulse for each metadata fetch or check that passed on its retry
 ``idle_o``               out         no operation, walk, write-back or sweep in flight
@@ -150,7 +153,9 @@ The port names follow the house convention: ``ctr_req_valid_i``,
 ``mac_rsp_i``, ``meta_rd_req_valid_o``, ``meta_rd_req_ready_i``,
 ``meta_rd_req_o``, ``meta_rd_rsp_valid_i``, ``meta_rd_rsp_ready_o``,
 ``meta_rd_rsp_i``, the same four groups for ``meta_wr``, ``err_event_valid_o``,
-``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o``, ``ctr_source_o``, ``retry_pass_o`` and ``idle_o``, with ``clk_i``,
+``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o``, ``sweep_busy_o``,
+``sweep_page_o``, ``sweep_key_id_o``, ``ctr_source_o``, ``retry_pass_o`` and
+``idle_o``, with ``clk_i``,
 ``rst_ni`` and ``cfg_i``. The parameter ``McacheKiB`` (default 32) sets the
 cache size.
 
@@ -172,8 +177,9 @@ CtrRead            The line's major and minor, and its stored MAC from its
 CtrIncrement       The minor advances by one and the new major and minor are
                    returned. A minor of 127 overflows the page (new major,
                    cleared minors, this line minor 1 and swept, context
-                   taken, ``sweep_start`` raised). Overflow of a page under
-                   sweep, or with both contexts busy, waits in the unit
+                   taken with the request's ``key``, ``sweep_start``
+                   raised). Overflow of a page under sweep, or with both
+                   contexts busy, waits in the unit
 CtrSetWritten      A write-once line: minor 0 becomes 1 and (major, 1) is
                    returned. A minor that is already 1 returns fault 9 and
                    changes nothing
@@ -186,6 +192,10 @@ CtrInitNext        As CtrInitFirst, but the level-1 node is fetched and
 CtrSweepCommit     The line takes minor 0 under the page's new major and is
                    marked swept. Returns (major, 0)
 =================  =========================================================
+
+Every ``ctr_req`` carries the ``key`` of its line's policy (key ID, key size
+and the policy's ``contain`` bit). The unit keeps it only from an overflowing
+CtrIncrement, in the context and on ``sweep_start``.
 
 The ``unswept`` field of a CtrRead result is set when the line's page is
 under sweep and the line is not yet swept, so the old counter was returned. A
@@ -444,8 +454,6 @@ port                    direction   use
 ``sweep_done_valid_o``  out         one cycle, with ``sweep_done_ctx_o``
 ``sweep_req_*``         out         valid/ready, ``int_req_t`` with op IntSweepLine
 ``sweep_rsp_*``         in          valid only, ``int_rsp_t``, tag as sent
-``sweep_busy_o``        out         busy bit of each context, registered
-``sweep_page_o``        out         page of each context, valid while it is busy
 ``idle_o``              out         no context busy
 ======================  ==========  ===============================================
 
@@ -456,6 +464,12 @@ sent.
 The unit reads the bits of a context from the cycle after its start, so the
 tree must show the new context's bits by the time it offers ``sweep_start``,
 and never the bits left over from the context's previous sweep.
+
+Each context keeps the ``key`` of its ``sweep_start``, and every line of the
+context carries it in the request's ``key`` field. The tracker runs a sweep
+line of a data page under that key as a counter-mode line and looks up no
+policy, so a table write that waits for the sweep never holds it up, and a
+contained or retiring key ID does not stop it.
 
 The two contexts share the 16 tags of ``IntTagWidth``, so at most 16 lines
 are in flight, and a line waits for a tag when all are in use. The unit
@@ -470,6 +484,9 @@ cycle, so ``sweep_start`` can name it again in that cycle.
 ``sweep_start_ready_o`` is low in reset and while the context named by the
 request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
 passed.
-The command engine reads ``sweep_busy_o`` and ``sweep_page_o`` to hold a
-page initialization back while a context sweeps the page or, for
-``PAGE_INIT_FIRST``, any page of its group of eight.
+
+The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o`` and
+``sweep_key_id_o``, which show a context from the cycle of its overflow. A
+page initialization waits while a context sweeps the page or, for
+``PAGE_INIT_FIRST``, any page of its group of eight, and ``KEY_RETIRE``
+zeroizes its slot only once no context holds its key ID.

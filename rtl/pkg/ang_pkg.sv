@@ -336,6 +336,14 @@ package ang_pkg;
     logic [KeyIdWidth-1:0] key_id;
   } inval_req_t;
 
+  // key of a page under sweep, copied from the write that overflowed it, so
+  // that sweep lines need no policy lookup
+  typedef struct packed {
+    logic [KeyIdWidth-1:0] key_id;
+    logic aes256;
+    logic contain;
+  } sweep_key_t;
+
   // internal line operations from walker, command engine and sweeper
   typedef enum logic [2:0] {
     IntRead = 3'd0,
@@ -352,6 +360,7 @@ package ang_pkg;
     logic [LineIdxWidth-1:0] line;
     logic [DataWidth-1:0] data;
     logic [StrbWidth-1:0] strb;
+    sweep_key_t key;
     logic [IntTagWidth-1:0] tag;
   } int_req_t;
 
@@ -406,6 +415,7 @@ package ang_pkg;
     ctr_op_e op;
     logic [LineIdxWidth-1:0] line;
     logic retry;
+    sweep_key_t key;
     logic [TrackerTagWidth-1:0] tag;
   } ctr_req_t;
 
@@ -430,6 +440,7 @@ package ang_pkg;
   typedef struct packed {
     logic [SweepCtxWidth-1:0] ctx;
     logic [PageIdxWidth-1:0] page;
+    sweep_key_t key;
   } sweep_start_t;
 
   typedef logic [NumSweepCtx-1:0][(1 << LinesPerPageWidth)-1:0] sweep_swept_t;

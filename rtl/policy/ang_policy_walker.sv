@@ -123,6 +123,7 @@ module ang_policy_walker
           line: req_line_q,
           data: '0,
           strb: '0,
+          key: '0,
           tag: IntTagWidth'(req_slot_q)
       };
 

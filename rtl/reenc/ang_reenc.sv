@@ -22,9 +22,6 @@ module ang_reenc
   input logic     sweep_rsp_valid_i,
   input int_rsp_t sweep_rsp_i,
 
-  output logic [NumSweepCtx-1:0]                   sweep_busy_o,
-  output logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_o,
-
   output logic idle_o
 );
 
@@ -43,6 +40,7 @@ module ang_reenc
   logic [NumSweepCtx-1:0] busy_d, busy_q;
   logic [NumSweepCtx-1:0] table_q;
   logic [NumSweepCtx-1:0][PageIdxWidth-1:0] page_q;
+  sweep_key_t [NumSweepCtx-1:0] key_q;
   logic [NumSweepCtx-1:0][LineCountWidth-1:0] next_d, next_q;
   logic [NumSweepCtx-1:0][FlightWidth-1:0] flight_d, flight_q;
 
@@ -55,6 +53,7 @@ module ang_reenc
   // request register
   logic req_valid_d, req_valid_q;
   logic req_table_q;
+  sweep_key_t req_key_q;
   logic [LineIdxWidth-1:0] req_line_q;
   logic [IntTagWidth-1:0] req_tag_q;
 
@@ -216,12 +215,14 @@ module ang_reenc
   always_ff @(posedge clk_i) begin
     if (start) begin
       page_q[sweep_start_i.ctx]  <= sweep_start_i.page;
+      key_q[sweep_start_i.ctx]   <= sweep_start_i.key;
       table_q[sweep_start_i.ctx] <= start_table;
     end
     if (issue) begin
       tag_ctx_q[alloc_tag] <= grant_ctx;
       req_line_q <= {page_q[grant_ctx], first_line[grant_ctx]};
       req_table_q <= table_q[grant_ctx];
+      req_key_q <= key_q[grant_ctx];
       req_tag_q <= alloc_tag;
     end
   end
@@ -233,13 +234,12 @@ module ang_reenc
     sweep_req_o.op = IntSweepLine;
     sweep_req_o.table_line = req_table_q;
     sweep_req_o.line = req_line_q;
+    sweep_req_o.key = req_key_q;
     sweep_req_o.tag = req_tag_q;
   end
 
   assign sweep_done_valid_o = done_valid_q;
   assign sweep_done_ctx_o = done_ctx_q;
-  assign sweep_busy_o = busy_q;
-  assign sweep_page_o = page_q;
   assign idle_o = (busy_q == '0) && !done_valid_q;
 
   // handshakes

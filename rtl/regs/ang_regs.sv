@@ -58,6 +58,7 @@ module ang_regs
   input  logic       [             1:0] epoch_busy_i,
   input  logic       [ NumSweepCtx-1:0] sweep_busy_i,
   input  logic       [ NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
+  input  logic       [ NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
 
   // errors
   input  logic           [      NumKeys-1:0] contained_i,
@@ -407,6 +408,7 @@ module ang_regs
     .epoch_busy_i(epoch_busy_i),
     .sweep_busy_i(sweep_busy_i),
     .sweep_page_i(sweep_page_i),
+    .sweep_key_id_i(sweep_key_id_i),
     .retire_start_o(retire_start),
     .retire_invalidate_o(retire_invalidate),
     .retire_done_o(retire_done),

@@ -50,6 +50,7 @@ module ang_regs_cmd
   // sweep contexts
   input logic [NumSweepCtx-1:0]                   sweep_busy_i,
   input logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
+  input logic [NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
 
   // key retirement
   output logic                  retire_start_o,
@@ -158,6 +159,17 @@ module ang_regs_cmd
     end
   end
 
+  // sweep lines run under the key their context holds, with no policy check,
+  // so retirement zeroizes the slot only once no context holds the key id
+  logic sweep_on_key;
+
+  always_comb begin
+    sweep_on_key = 1'b0;
+    for (int c = 0; c < NumSweepCtx; c++) begin
+      if (sweep_busy_i[c] && (sweep_key_id_i[c] == cmd_q.key_id)) sweep_on_key = 1'b1;
+    end
+  end
+
   // page initialization lines
   logic [LineCountWidth-1:0] issued_q, returned_q;
   logic [NumTags-1:0] tag_busy_q;
@@ -187,6 +199,7 @@ module ang_regs_cmd
       line: {init_hold_page_o, issued_q[LinesPerPageWidth-1:0]},
       data: '0,
       strb: '1,
+      key: '0,
       tag: issue_tag
     };
     if (state_q == EngInitIssue) begin
@@ -305,7 +318,7 @@ module ang_regs_cmd
               if (!EnableTree) state_d = EngInitIssue;
               else if (!sweep_on_page) state_d = EngInitCounter;
             end
-            CmdKeyRetire: state_d = EngKeyZero;
+            CmdKeyRetire: if (!sweep_on_key) state_d = EngKeyZero;
             default: state_d = EngFinish;
           endcase
         end

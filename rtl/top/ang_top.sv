@@ -247,6 +247,7 @@ module ang_top
   int_rsp_t sweep_rsp;
   logic [NumSweepCtx-1:0] sweep_busy;
   logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page;
+  logic [NumSweepCtx-1:0][KeyIdWidth-1:0] sweep_key_id;
 
   // memory port clients
   logic data_rd_req_valid, data_rd_req_ready, data_rd_rsp_valid, data_rd_rsp_ready;
@@ -653,6 +654,7 @@ module ang_top
     .epoch_busy_i(epoch_busy),
     .sweep_busy_i(sweep_busy),
     .sweep_page_i(sweep_page),
+    .sweep_key_id_i(sweep_key_id),
     .contained_i(contained),
     .contain_clear_valid_o(contain_clear_valid),
     .contain_clear_id_o(contain_clear_id),
@@ -757,6 +759,9 @@ module ang_top
       .err_event_ready_i(tree_err_ready),
       .err_event_o(tree_err),
       .sweep_swept_o(sweep_swept),
+      .sweep_busy_o(sweep_busy),
+      .sweep_page_o(sweep_page),
+      .sweep_key_id_o(sweep_key_id),
       .retry_pass_o(tree_retry_pass),
       .ctr_source_o(ctr_source),
       .idle_o(tree_idle)
@@ -779,8 +784,6 @@ module ang_top
       .sweep_req_o(sweep_req),
       .sweep_rsp_valid_i(sweep_rsp_valid),
       .sweep_rsp_i(sweep_rsp),
-      .sweep_busy_o(sweep_busy),
-      .sweep_page_o(sweep_page),
       .idle_o(reenc_idle)
     );
 
@@ -850,6 +853,7 @@ module ang_top
     assign sweep_req = '0;
     assign sweep_busy = '0;
     assign sweep_page = '0;
+    assign sweep_key_id = '0;
 
     logic unused_tree;
     assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,

@@ -353,6 +353,7 @@ module ang_tracker
     hold_in.int_tag = claim_int.tag;
     hold_in.table_line = (int_take != '0) && claim_int.table_line;
     hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
+    hold_in.key = claim_int.key;
     hold_in.epoch = source_grant[SrcRead] ? rd_line_i.epoch
                   : source_grant[SrcWrite] ? wr_line_i.epoch : cfg_i.epoch;
     hold_in.line = source_grant[SrcRead] ? rd_line_i.line
@@ -470,6 +471,7 @@ module ang_tracker
           int_tag: hold_out.int_tag,
           table_line: hold_out.table_line,
           zero_fill: hold_out.zero_fill,
+          key: hold_out.key,
           line: hold_out.line,
           rob: hold_out.rob,
           burst: hold_out.burst,

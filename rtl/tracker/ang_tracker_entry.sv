@@ -338,6 +338,7 @@ module ang_tracker_entry
 
   // events
 
+  logic init_sweep;
   logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
   logic ctr_rsp, pad_rsp, keystream_rsp, result;
   logic port_drop, port_err;
@@ -347,6 +348,10 @@ module ang_tracker_entry
 
   assign claim = claim_valid_i && claim_i.idx == Self;
   assign init = init_valid_i && init_i.idx == Self;
+  // a sweep line of a data page runs under the key that its context copied
+  // from the overflowing write, without a policy lookup, because a table write
+  // may wait for the sweep while it holds the table line
+  assign init_sweep = EnableTree && (init_i.int_op == IntSweepLine) && !init_i.table_line;
   assign pol_rsp = pol_rsp_valid_i && PolicyTagWidth'(Idx) == pol_rsp_i.tag;
   assign port_rsp = port_valid_i && port_idx_i == Self;
   assign meta_rsp = meta_valid_i && meta_idx_i == Self;
@@ -449,14 +454,14 @@ module ang_tracker_entry
         client_q <= init_i.client;
         op_q <= init_i.int_op;
         wait_q <= init_i.wait_ways;
-        pol_done_q <= init_i.table_line;
-        pol_pend_q <= !init_i.table_line && !init_pol_sent_i;
-        pol_out_q <= !init_i.table_line && init_pol_sent_i;
-        mode_q <= ModeBypass;
-        key_q <= '0;
-        key_valid_q <= 1'b0;
-        aes256_q <= 1'b0;
-        contain_q <= 1'b0;
+        pol_done_q <= init_i.table_line || init_sweep;
+        pol_pend_q <= !init_i.table_line && !init_sweep && !init_pol_sent_i;
+        pol_out_q <= !init_i.table_line && !init_sweep && init_pol_sent_i;
+        mode_q <= init_sweep ? ModeCounter : ModeBypass;
+        key_q <= init_sweep ? init_i.key.key_id : '0;
+        key_valid_q <= init_sweep;
+        aes256_q <= init_sweep && init_i.key.aes256;
+        contain_q <= init_sweep && init_i.key.contain;
         fail_q <= 1'b0;
         fault_q <= ErrNone;
         rd_need_q <= !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
@@ -747,5 +752,6 @@ module ang_tracker_entry
   `ANG_ASSERT(entry_ctr_expected, ctr_rsp |-> live_q && ctr_out_q)
   `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> live_q && keystream_busy_q)
   `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !ctr_out_q)
+  `ANG_ASSERT(entry_sweep_without_policy, init && init_sweep |-> !init_pol_sent_i)
 
 endmodule

@@ -307,7 +307,7 @@ module ang_tracker_ops
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(pol_request),
-      .hold_valid_i(init_valid_i && !init_i.table_line),
+      .hold_valid_i(init_valid_i && !init_i.table_line && (init_i.int_op != IntSweepLine)),
       .hold_idx_i(init_i.idx),
       .ready_i(pol_req_ready_i),
       .valid_o(pol_valid),
@@ -378,6 +378,7 @@ module ang_tracker_ops
           op: ctr_op[ctr_idx],
           line: line[ctr_idx],
           retry: ctr_retry[ctr_idx],
+          key: '{key_id: key[ctr_idx], aes256: !short[ctr_idx], contain: contain[ctr_idx]},
           tag: TrackerTagWidth'(ctr_idx)
       };
 

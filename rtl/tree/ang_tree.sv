@@ -22,12 +22,15 @@ module ang_tree
   output logic       mac_store_ready_o,
   input  mac_store_t mac_store_i,
 
-  output logic                             sweep_start_valid_o,
-  input  logic                             sweep_start_ready_i,
-  output sweep_start_t                     sweep_start_o,
-  input  logic                             sweep_done_valid_i,
-  input  logic         [SweepCtxWidth-1:0] sweep_done_ctx_i,
-  output sweep_swept_t                     sweep_swept_o,
+  output logic                                               sweep_start_valid_o,
+  input  logic                                               sweep_start_ready_i,
+  output sweep_start_t                                       sweep_start_o,
+  input  logic                                               sweep_done_valid_i,
+  input  logic         [SweepCtxWidth-1:0]                   sweep_done_ctx_i,
+  output sweep_swept_t                                       sweep_swept_o,
+  output logic         [  NumSweepCtx-1:0]                   sweep_busy_o,
+  output logic         [  NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_o,
+  output logic         [  NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_o,
 
   output logic     pad_req_valid_o,
   input  logic     pad_req_ready_i,
@@ -346,6 +349,14 @@ module ang_tree
   end
   assign sweep_swept_o = swept_q;
 
+  // contexts as the command engine sees them, from the cycle of the overflow
+  for (genvar c = 0; c < NumSweepCtx; c++) begin : gen_ctx_out
+    assign sweep_busy_o[c] = ctx_q[c].valid;
+    assign sweep_page_o[c] = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
+        | PageIdxWidth'(ctx_q[c].page);
+    assign sweep_key_id_o[c] = ctx_q[c].key.key_id;
+  end
+
   assign ctr_source_o  = source_q;
 
   // fetches and checks that passed on their retry, one pulse each
@@ -367,6 +378,7 @@ module ang_tree
   assign sweep_entry.ctx = ctx_idx;
   assign sweep_entry.page = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
       | PageIdxWidth'(ctx_new.page);
+  assign sweep_entry.key = ctx_new.key;
 
   ang_fifo #(
     .Width($bits(sweep_start_t)),

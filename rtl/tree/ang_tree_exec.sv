@@ -352,6 +352,7 @@ module ang_tree_exec
                     ctx_alloc_o = 1'b1;
                     ctx_new_o.valid = 1'b1;
                     ctx_new_o.page = op_i.page;
+                    ctx_new_o.key = op_i.key;
                     ctx_new_o.major = major;
                     ctx_new_o.minors = tree_data_i[DataWidth-1:MajorWidth];
                     ctx_new_o.swept = LinesPerPage'(1) << op_i.line;

@@ -38,6 +38,7 @@ module ang_tree_park
   typedef struct packed {
     ctr_op_e ctr_op;
     logic [TrackerTagWidth-1:0] tag;
+    sweep_key_t key;
     logic [PageRelWidth-1:0] page;
     logic [LinesPerPageWidth-1:0] line;
   } stored_t;
@@ -95,7 +96,7 @@ module ang_tree_park
     .read_data_o(out_stored),
     .write_en_i(take_i),
     .write_addr_i(free_idx_o),
-    .write_data_i({take_op_i.ctr_op, take_op_i.tag, take_op_i.page, take_op_i.line}),
+    .write_data_i({take_op_i.ctr_op, take_op_i.tag, take_op_i.key, take_op_i.page, take_op_i.line}),
     .write_mask_i('1)
   );
 
@@ -122,6 +123,7 @@ module ang_tree_park
     replay_o.retry = out_retry_q;
     replay_o.second = out_second_q;
     replay_o.tag = out_stored.tag;
+    replay_o.key = out_stored.key;
     replay_o.park = out_idx_q;
     replay_o.fault = out_fault_q;
     replay_o.page = out_stored.page;

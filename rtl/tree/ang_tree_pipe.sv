@@ -267,6 +267,7 @@ module ang_tree_pipe
     new_op.ctr_op = ctr_req_i.op;
     new_op.retry = ctr_req_i.retry;
     new_op.tag = ctr_req_i.tag;
+    new_op.key = ctr_req_i.key;
     new_op.park = park_free_idx_i;
     new_op.fault = ErrNone;
     new_op.page = offset[LinesPerPageWidth+:PageRelWidth];

@@ -93,6 +93,7 @@ package ang_tree_pkg;
     logic retry;
     logic second;
     logic [TrackerTagWidth-1:0] tag;
+    sweep_key_t key;
     logic [ParkIdxWidth-1:0] park;
     err_type_e fault;
     logic [PageRelWidth-1:0] page;
@@ -172,6 +173,7 @@ package ang_tree_pkg;
   typedef struct packed {
     logic valid;
     logic [PageRelWidth-1:0] page;
+    sweep_key_t key;
     logic [MajorWidth-1:0] major;
     logic [MinorWidth*LinesPerPage-1:0] minors;
     logic [LinesPerPage-1:0] swept;

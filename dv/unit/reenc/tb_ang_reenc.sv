@@ -356,6 +356,11 @@ module tb_ang_reenc;
     end
   endfunction
 
+  // key of a page's sweep, which every request of the page must carry
+  function automatic sweep_key_t page_key(logic [PageIdxWidth-1:0] page);
+    return '{key_id: KeyIdWidth'(page * 5 + 2), aes256: page[0], contain: page[3]};
+  endfunction
+
   function automatic void drive_idle();
     logic [1023:0] junk;
     junk = random_bits();
@@ -438,6 +443,7 @@ module tb_ang_reenc;
       sweep_start_valid = 1'b1;
       sweep_start.ctx   = SweepCtxWidth'(start_ctx);
       sweep_start.page  = start_page;
+      sweep_start.key   = page_key(start_page);
     end
     sweep_req_ready = ($urandom_range(99) < ready_percent);
     answer_line();
@@ -460,6 +466,10 @@ module tb_ang_reenc;
     if (ctx < 0) begin
       fail($sformatf("request for line %h, which no busy context sweeps", sweep_req.line));
       return;
+    end
+    if (sweep_req.key !== page_key(page)) begin
+      fail($sformatf("request for line %h carries key %p, not its context's %p", sweep_req.line,
+                     sweep_req.key, page_key(page)));
     end
 
     // address order, passing over only swept lines, and no line that was

@@ -3,6 +3,16 @@ package ang_tree_tb_pkg;
   import ang_pkg::*;
   import ang_crypto_pkg::*;
 
+  // key that every counter operation of a page carries, so that a sweep
+  // start can be checked against the page's overflowing write
+  function automatic sweep_key_t page_key(longint number);
+    sweep_key_t key;
+    key.key_id = KeyIdWidth'(number * 7 + 1);
+    key.aes256 = number[1];
+    key.contain = number[2];
+    return key;
+  endfunction
+
   typedef bit [DataWidth-1:0] line_t;
   typedef bit [StrbWidth-1:0] strb_t;
   typedef bit [LineIdxWidth-1:0] line_idx_t;
@@ -575,6 +585,10 @@ package ang_tree_tb_pkg;
       if (ctx_busy[start.ctx]) begin
         error($sformatf("cycle %0d: sweep_start reuses busy context %0d (page %0d)", cycle, start.ctx,
                         ctx_page[start.ctx]));
+      end
+      if (start.key != page_key(number)) begin
+        error($sformatf("cycle %0d: sweep_start of page %0d carries key %p, not its write's %p",
+                        cycle, number, start.key, page_key(number)));
       end
       ctx_busy[start.ctx] = 1'b1;
       ctx_page[start.ctx] = number;

@@ -962,6 +962,7 @@ module tb_ang_tree #(
     req.op = op;
     req.line = line;
     req.retry = retry;
+    req.key = page_key(layout.page_of(line));
     req.tag = TrackerTagWidth'(tag);
     ctr_queue.push_back(req);
     while (!rsp_got[tag] && generation == my_generation) tick();
@@ -1287,6 +1288,7 @@ module tb_ang_tree #(
       req.op = CtrRead;
       req.line = layout.data_line(3, $urandom_range(63));
       req.retry = 1'b0;
+      req.key = page_key(layout.page_of(req.line));
       req.tag = TrackerTagWidth'(tag);
       ctr_queue.push_back(req);
       fork
