@@ -220,9 +220,12 @@ or says that none does yet.
        that read the old counter commits under the page's new major with
        minor 0, which the zero-fill then uses too.
      - high, counter reuse
-     - The command engine waits until no context holds the page, or any page
-       of the group for ``PAGE_INIT_FIRST``. Sweep lines do not wait for a
-       page's initialization hold.
+     - The command engine waits until no context holds the page. For the
+       other pages of a ``PAGE_INIT_FIRST`` group the tree decides, in the
+       pipeline stage where both happen: ``CtrInitFirst`` waits while a
+       context holds a page of its group, and no context starts in the group
+       while that ``CtrInitFirst`` waits or its walk runs. Sweep lines do not
+       wait for a page's initialization hold.
      - ``test-top-sweep-page-init`` (``PAGE_INIT_NEXT``); no test of ``PAGE_INIT_FIRST`` on a sibling page under sweep yet
    * - 23
      - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the

@@ -889,6 +889,12 @@ A line that fails its check during the sweep is not rewritten. It is logged
 (type 1, cause write), the failure action of the copied ``contain`` bit
 applies, and its next read fails.
 
+A ``PAGE_INIT_FIRST`` and an overflow of another page of its group of eight
+are ordered. The counter step of the command waits while a sweep of any page
+of the group runs, and no sweep starts in the group from then until the
+group's counters are reset. An overflowing write that comes after the reset
+finds its page uninitialized (type 12).
+
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
 written back and check that no (line, major, minor) and no (metadata line,

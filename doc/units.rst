@@ -222,6 +222,15 @@ and a fill of that MAC line waits for every write to it still in flight. A
 retry's refetch never replaces a MAC line held in the failed-write-back
 buffer, because the engine wrote that copy itself.
 
+A CtrInitFirst and the overflows of its group of eight pages are ordered in
+the last pipeline stage, where both are decided. A CtrInitFirst waits there,
+before it takes its walk, while a context holds any page of its group. An
+overflow in the group waits while that CtrInitFirst waits for a context and
+while its walk runs, and once the walk has reset the group the overflow finds
+its page uninitialized (fault 12). The command engine waits for a sweep of
+the page itself before it sends the CtrInitFirst, because the operation holds
+the page's first line, which that sweep may still need.
+
 CtrInitFirst is admitted like a verify walk over the page's level-1 node and
 the eight counter blocks under it. It waits while any of those lines has an
 MSHR, a write-back or a masked write in flight, holds the node's MSHR until
@@ -487,6 +496,5 @@ passed.
 
 The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o`` and
 ``sweep_key_id_o``, which show a context from the cycle of its overflow. A
-page initialization waits while a context sweeps the page or, for
-``PAGE_INIT_FIRST``, any page of its group of eight, and ``KEY_RETIRE``
-zeroizes its slot only once no context holds its key ID.
+page initialization waits while a context sweeps its page, and
+``KEY_RETIRE`` zeroizes its slot only once no context holds its key ID.

@@ -139,23 +139,16 @@ module ang_regs_cmd
   assign fence_clear = !epoch_busy_i[!epoch_q];
 
   // a sweep still writes its page under the old counters, so the counter
-  // step of a page, or of the eight pages under its level-1 node for
-  // PAGE_INIT_FIRST, waits for it
-  localparam int unsigned GroupPagesWidth = 3;
-
+  // step of the page waits for it. the counter step holds the page's first
+  // line, which the sweep may still need, so this wait cannot move into the
+  // tree. sweeps of the other pages of a PAGE_INIT_FIRST group are ordered
+  // against its node reset in the tree
   logic sweep_on_page;
-  logic [PageIdxWidth-1:0] sweep_page_mask;
-
-  assign sweep_page_mask = (cmd_q.opcode == CmdPageInitFirst) ?
-      ~PageIdxWidth'((1 << GroupPagesWidth) - 1) : '1;
 
   always_comb begin
     sweep_on_page = 1'b0;
     for (int c = 0; c < NumSweepCtx; c++) begin
-      if (sweep_busy_i[c]
-          && (((sweep_page_i[c] ^ init_hold_page_o) & sweep_page_mask) == '0)) begin
-        sweep_on_page = 1'b1;
-      end
+      if (sweep_busy_i[c] && (sweep_page_i[c] == init_hold_page_o)) sweep_on_page = 1'b1;
     end
   end
 

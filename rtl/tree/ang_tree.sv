@@ -430,7 +430,7 @@ module ang_tree
   logic [OwnerWidth-1:0] job_result_owner;
   logic [LevelWidth-1:0] job_result_level;
   logic [MacWidth-1:0] job_result_tag;
-  logic crypto_busy, any_event, block_changed, walk_stale;
+  logic crypto_busy, any_event, block_changed, walk_stale, init_release;
   logic [WalkIdxWidth-1:0] walk_stale_idx;
   logic [OwnerWidth-1:0] restore_owner;
   logic [DataWidth-1:0] restore_data;
@@ -451,7 +451,7 @@ module ang_tree
     .fill_done_i(fill_done),
     .fill_done_idx_i(fill_done_idx),
     .fill_fault_i(fill_fault),
-    .ctx_free_i(sweep_done_valid_i || block_changed),
+    .ctx_free_i(sweep_done_valid_i || block_changed || init_release),
     .any_i(any_event),
     .replay_valid_o(replay_valid),
     .replay_ready_i(replay_ready),
@@ -532,6 +532,7 @@ module ang_tree
     .ctx_idx_o(ctx_idx),
     .ctx_new_o(ctx_new),
     .ctx_line_o(ctx_line),
+    .init_release_o(init_release),
     .tree_tag_read_o(tree_tag_read),
     .tree_tag_read_set_o(tree_tag_read_set),
     .tree_tags_i(tree_tags),

@@ -61,13 +61,15 @@ module ang_tree_exec
   input  logic                    advance_pending_i,
 
   // pending stores, sweep contexts, counters
-  input logic                                               store_line_hit_i,
-  input logic                                               store_field_hit_i,
-  input logic       [   MacWidth-1:0]                       store_value_i,
-  input logic                                               store_full_i,
-  input sweep_ctx_t [NumSweepCtx-1:0]                       ctx_i,
-  input logic       [ MajorWidth-1:0]                       source_i,
-  input logic       [    NumRoot-1:0][NodeCounterWidth-1:0] root_i,
+  input logic                                                          store_line_hit_i,
+  input logic                                                          store_field_hit_i,
+  input logic       [              MacWidth-1:0]                       store_value_i,
+  input logic                                                          store_full_i,
+  input sweep_ctx_t [           NumSweepCtx-1:0]                       ctx_i,
+  input logic                                                          init_wait_i,
+  input logic       [PageRelWidth-SlotWidth-1:0]                       init_group_i,
+  input logic       [            MajorWidth-1:0]                       source_i,
+  input logic       [               NumRoot-1:0][NodeCounterWidth-1:0] root_i,
 
   // results
   output logic         rsp_valid_o,
@@ -119,6 +121,8 @@ module ang_tree_exec
   output logic       [SweepCtxWidth-1:0] ctx_idx_o,
   output sweep_ctx_t                     ctx_new_o,
   output logic                           ctx_mark_o,
+  output logic                           init_first_o,
+  output logic                           init_park_o,
   output logic                           pressure_o,
   output logic                           block_changed_o
 );
@@ -172,6 +176,21 @@ module ang_tree_exec
     end
   end
   assign unswept = under_sweep && !ctx_i[ctx_match].swept[op_i.line];
+
+  // a first initialization and the sweeps of its group are ordered here, so
+  // that no sweep runs over a sibling page whose counters the node reset drops
+  logic [PageRelWidth-SlotWidth-1:0] group;
+  logic group_under_sweep, group_init_waits;
+  assign group = op_i.page[PageRelWidth-1:SlotWidth];
+  always_comb begin
+    group_under_sweep = 1'b0;
+    for (int c = 0; c < NumSweepCtx; c++) begin
+      if (ctx_i[c].valid && (ctx_i[c].page[PageRelWidth-1:SlotWidth] == group)) begin
+        group_under_sweep = 1'b1;
+      end
+    end
+  end
+  assign group_init_waits = init_wait_i && (init_group_i == group);
 
   // counter block fields
   logic [MajorWidth-1:0] major;
@@ -262,6 +281,7 @@ module ang_tree_exec
     ctx_idx_o = ctx_free;
     ctx_new_o = '0;
     ctx_mark_o = 1'b0;
+    init_park_o = 1'b0;
     pressure_o = 1'b0;
     block_changed_o = 1'b0;
     fwb_free_o = 1'b0;
@@ -287,6 +307,9 @@ module ang_tree_exec
             rsp_o.minor = '0;
             rsp_o.fault = op_i.fault;
             park_o.done = 1'b1;
+          end else if ((op_i.ctr_op == CtrInitFirst) && !op_i.second && group_under_sweep) begin
+            park_o.wait_kind = WaitContext;
+            init_park_o = 1'b1;
           end else if (!tree_hit || ((op_i.ctr_op == CtrInitFirst) && !op_i.second)) begin
             // the page's path is walked, and a walk already on it is joined
             park_o.wait_kind = WaitAny;
@@ -341,8 +364,12 @@ module ang_tree_exec
                   served = 1'b1;
                 end else if (minor == MinorWidth'(MinorMax)) begin
                   // overflow waits outside the pipeline until a context is free
-                  if (under_sweep || !ctx_free_any) begin
+                  if (under_sweep || !ctx_free_any || group_init_waits) begin
                     park_o.wait_kind = WaitContext;
+                  end else if (walk_page_hit_i) begin
+                    // a first initialization of the group may be dropping this block
+                    park_o.wait_kind = WaitWalk;
+                    park_o.wait_id   = MshrIdxWidth'(walk_page_idx_i);
                   end else begin
                     source_take_o = 1'b1;
                     block = '0;
@@ -668,6 +695,8 @@ module ang_tree_exec
       endcase
     end
     ctx_idx_o = ctx_alloc_o ? ctx_free : ctx_match;
+    init_first_o = valid_i && (op_i.kind == PipeUser) && (op_i.ctr_op == CtrInitFirst)
+        && !op_i.second;
   end
 
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
@@ -678,5 +707,7 @@ module ang_tree_exec
       exec_advance_known_line,
       valid_i && (op_i.kind == PipeAdvance) && !op_i.root |-> tree_state_i[tree_set][op_i.way].valid)
   `ANG_ASSERT(exec_block_overflow_context, ctx_alloc_o |-> ctx_free_any)
+  `ANG_ASSERT(exec_init_first_alone, init_first_o |-> !ctx_alloc_o)
+  `ANG_ASSERT(exec_overflow_outside_init, ctx_alloc_o |-> !group_init_waits)
 
 endmodule

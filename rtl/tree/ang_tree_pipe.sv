@@ -88,6 +88,7 @@ module ang_tree_pipe
   output logic       [    SweepCtxWidth-1:0]                       ctx_idx_o,
   output sweep_ctx_t                                               ctx_new_o,
   output logic       [LinesPerPageWidth-1:0]                       ctx_line_o,
+  output logic                                                     init_release_o,
 
   // metadata cache
   output logic                                         tree_tag_read_o,
@@ -677,6 +678,10 @@ module ang_tree_pipe
   assign mshr_read_idx_o = op_q[2].mshr;
   assign mshr_read_busy_o = mshr_read_o;
 
+  // first initialization waiting for a sweep of its group
+  logic init_first, init_park, init_wait_q;
+  logic [PageRelWidth-SlotWidth-1:0] init_group_q;
+
   // stage 3 context
   logic walk_page_hit;
   logic [WalkIdxWidth-1:0] walk_page_idx;
@@ -786,6 +791,8 @@ module ang_tree_pipe
     .store_value_i(store_value),
     .store_full_i(store_count == StoreCountWidth'(NumStoreBuf)),
     .ctx_i(ctx_i),
+    .init_wait_i(init_wait_q),
+    .init_group_i(init_group_q),
     .source_i(source_i),
     .root_i(root_i),
     .rsp_valid_o(rsp_valid3),
@@ -834,11 +841,27 @@ module ang_tree_pipe
     .ctx_idx_o(ctx_idx_o),
     .ctx_new_o(ctx_new_o),
     .ctx_mark_o(ctx_mark_o),
+    .init_first_o(init_first),
+    .init_park_o(init_park),
     .pressure_o(pressure_o),
     .block_changed_o(block_changed_o)
   );
 
   assign walk_page_o = op_q[3].page;
+
+  // the one first initialization in the unit, while it waits for a sweep of
+  // its group. operations parked behind it are woken when it moves on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_wait_q  <= 1'b0;
+      init_group_q <= '0;
+    end else if (init_first) begin
+      init_wait_q  <= init_park;
+      init_group_q <= op_q[3].page[PageRelWidth-1:SlotWidth];
+    end
+  end
+
+  assign init_release_o = init_wait_q && init_first && !init_park;
   assign restore_owner_o = op_q[3].owner;
   assign ctx_line_o = op_q[3].line;
   assign fill_alloc_o = fill_alloc3;
