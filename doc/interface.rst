@@ -1414,8 +1414,8 @@ that is not refused clears it.
      - ``IDLE``
      - RO
      - 1
-     - No user request, line operation, walk, sweep or command is in
-       progress. Dirty metadata may still be cached
+     - No user request, line operation, walk, sweep, metadata write-back
+       or command is in progress. Dirty metadata may still be cached
 
 .. list-table:: ``MDCAP``
    :header-rows: 1

@@ -492,7 +492,7 @@ context ends in the same cycle. The context is free in the ``sweep_done``
 cycle, so ``sweep_start`` can name it again in that cycle.
 ``sweep_start_ready_o`` is low in reset and while the context named by the
 request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
-passed.
+passed, and ``STATUS.IDLE`` includes it and the tree's ``idle_o``.
 
 The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o`` and
 ``sweep_key_id_o``, which show a context from the cycle of its overflow. A

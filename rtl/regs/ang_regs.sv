@@ -59,6 +59,7 @@ module ang_regs
   input  logic       [ NumSweepCtx-1:0] sweep_busy_i,
   input  logic       [ NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
   input  logic       [ NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
+  input  logic                                            tree_idle_i,
 
   // errors
   input  logic           [      NumKeys-1:0] contained_i,
@@ -471,7 +472,8 @@ module ang_regs
   logic idle;
   logic [ApbDataWidth-1:0] build_word;
 
-  assign idle = cmd_idle && (epoch_busy_i == '0);
+  // sweeps, walks and write-backs run on after the requests that started them
+  assign idle = cmd_idle && (epoch_busy_i == '0) && tree_idle_i;
   assign build_word = {
     8'h0, 8'(EnableTree ? McacheKiB : 0), 3'h0, 5'(SIdWidth), 6'h0, EnableAes256, EnableTree
   };

@@ -248,6 +248,7 @@ module ang_top
   logic [NumSweepCtx-1:0] sweep_busy;
   logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page;
   logic [NumSweepCtx-1:0][KeyIdWidth-1:0] sweep_key_id;
+  logic tree_idle;
 
   // memory port clients
   logic data_rd_req_valid, data_rd_req_ready, data_rd_rsp_valid, data_rd_rsp_ready;
@@ -655,6 +656,7 @@ module ang_top
     .sweep_busy_i(sweep_busy),
     .sweep_page_i(sweep_page),
     .sweep_key_id_i(sweep_key_id),
+    .tree_idle_i(tree_idle),
     .contained_i(contained),
     .contain_clear_valid_o(contain_clear_valid),
     .contain_clear_id_o(contain_clear_id),
@@ -680,7 +682,7 @@ module ang_top
     sweep_start_t sweep_start;
     logic [SweepCtxWidth-1:0] sweep_done_ctx;
     sweep_swept_t sweep_swept;
-    logic tree_err_valid, tree_err_ready, tree_idle;
+    logic tree_err_valid, tree_err_ready, tree_unit_idle;
     err_event_t tree_err;
     logic [1:0] err_grant;
     logic err_grant_idx, err_grant_valid;
@@ -764,7 +766,7 @@ module ang_top
       .sweep_key_id_o(sweep_key_id),
       .retry_pass_o(tree_retry_pass),
       .ctr_source_o(ctr_source),
-      .idle_o(tree_idle)
+      .idle_o(tree_unit_idle)
     );
 
     logic reenc_idle;
@@ -812,7 +814,9 @@ module ang_top
     assign tree_err_ready = err_grant[1] && err_event_ready;
 
     logic unused_tree;
-    assign unused_tree = ^{tree_idle, reenc_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
+    assign tree_idle = tree_unit_idle && reenc_idle;
+
+    assign unused_tree = ^{trk_meta_rd_req_valid, trk_meta_rd_req,
                            trk_meta_rd_rsp_ready, trk_meta_wr_req_valid, trk_meta_wr_req,
                            trk_meta_wr_rsp_ready};
 
@@ -854,6 +858,7 @@ module ang_top
     assign sweep_busy = '0;
     assign sweep_page = '0;
     assign sweep_key_id = '0;
+    assign tree_idle = 1'b1;
 
     logic unused_tree;
     assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
