@@ -301,11 +301,12 @@ The two upper ID bits form a class tag.
      - Requests
    * - 0
      - Bypass. The lower ``SIdWidth`` bits are the initiator's ID
-   * - 1, 3
-     - Data lines of user operations, table lines, page initialization and
-       re-encryption
+   * - 1
+     - Data lines of user operations, table lines and page initialization
    * - 2
      - Metadata: MAC lines, counter blocks and tree nodes
+   * - 3
+     - Data lines of re-encryption sweeps (default build)
 
 Under tags 1 to 3 the lower bits are chosen by the engine, and no two
 outstanding requests on one channel share an ID. The memory controller may
@@ -1431,13 +1432,16 @@ that is not refused clears it.
      - RW
      - 8
      - Among any 16 consecutive requests on one ``m_axi`` address channel, at
-       most ``SHARE`` are metadata requests (tag 2) issued while a request of
-       another class was waiting at the memory port. A request held back
+       most ``SHARE`` are metadata or re-encryption requests (tags 2 and 3)
+       issued while a bypass or data request (tag 0 or 1) was waiting at the
+       memory port. A request held back
        before it is not waiting there, for example by the per-ID order of
        `Ordering`_, by a full tracker pool, or behind an older protected read
        in the one ``s_axi`` AR path that feeds both the bypass and the
-       protected path. Metadata uses idle slots freely. A
-       value of 0 is taken as 1, so metadata always progresses
+       protected path. The two capped classes use idle slots freely and take
+       turns with each other. A value of 0 is taken as 1, so both always
+       progress. A re-encryption request held back by the share never holds
+       up a data request
 
 ``PBASE``, ``MBASE`` and ``TBASE`` store only the address bits listed in the
 register map, and the lower bits read zero. ``RANGE.LOG2`` is a 6-bit field

@@ -403,7 +403,19 @@ ang_mem
 The unit is the AXI4 manager. It arbitrates bypass bursts and the line
 requests of the data, metadata and re-encryption classes onto ``m_axi``, and
 routes each R and B beat by the class tag of its ID into a queue of that
-class.
+class. The metadata and re-encryption classes share the cap of
+``MDCAP.SHARE``, counted against waiting bypass and data requests, and take
+turns with each other under round robin.
+
+The tracker is the client of both the data and the re-encryption class. Its
+sweep reads leave from a one-line register and its sweep writes from a
+16-line queue of their own (one line for each tag of ``ang_reenc``, so the
+queue never fills), so a sweep request held back by the share never holds up
+a data request. Read data of the two classes is merged into one path, which
+is safe because both queues pass a beat on in the cycle it arrives and
+``m_axi`` R delivers one beat a cycle. The tracker takes one B a cycle from
+the two classes, data first. The port delivers at most one B a cycle to the
+two queues together, so neither fills while the tracker drains one a cycle.
 
 =============  =====  ========================================================
 queue          depth  output

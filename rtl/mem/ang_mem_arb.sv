@@ -16,21 +16,23 @@ module ang_mem_arb
 
   localparam int unsigned WindowGrants = 2 ** CapWidth;
   localparam int unsigned HistoryWidth = WindowGrants - 1;
-  localparam logic [NumClasses-1:0] MetaBit = NumClasses'(1) << ClassMeta;
+  // metadata and re-encryption requests share the cap
+  localparam logic [NumClasses-1:0] CappedBits = (NumClasses'(1) << ClassMeta)
+                                                 | (NumClasses'(1) << ClassReenc);
 
   logic [HistoryWidth-1:0] history_d, history_q;
   logic [CapWidth-1:0] recent_meta, share;
-  logic others_waiting, meta_capped, granted;
+  logic others_waiting, meta_capped, granted, capped_grant;
   logic [NumClasses-1:0] eligible;
   logic [$clog2(NumClasses)-1:0] grant_idx_unused;
   logic grant_valid_unused;
 
-  // metadata cap. history_q marks which of the last 15 grants went to metadata
-  // while another class was requesting. metadata is held back while another
-  // class requests and the marks reach the share, so any 16 consecutive grants
-  // hold at most share such metadata grants. a share of 0 is taken as 1.
-  // round robin bounds the wait of every other class to 3 grants, and of
-  // metadata to 18 (15 to clear the history, then 3).
+  // metadata cap. history_q marks which of the last 15 grants went to the
+  // metadata or re-encryption class while a bypass or data request waited.
+  // both are held back while such a request waits and the marks reach the
+  // share, so any 16 consecutive grants hold at most share such grants. a
+  // share of 0 is taken as 1. round robin bounds the wait of the bypass and
+  // data classes to 3 grants, and of each capped class to 35.
   always_comb begin
     recent_meta = '0;
     for (int unsigned i = 0; i < HistoryWidth; i++) begin
@@ -39,9 +41,9 @@ module ang_mem_arb
   end
 
   assign share = (meta_cap_i == '0) ? CapWidth'(1) : meta_cap_i;
-  assign others_waiting = (request_i & ~MetaBit) != '0;
+  assign others_waiting = (request_i & ~CappedBits) != '0;
   assign meta_capped = recent_meta >= share;
-  assign eligible = (meta_capped && others_waiting) ? (request_i & ~MetaBit) : request_i;
+  assign eligible = (meta_capped && others_waiting) ? (request_i & ~CappedBits) : request_i;
 
   ang_rr_arb #(
     .Num(NumClasses)
@@ -57,7 +59,8 @@ module ang_mem_arb
 
   // grant history
   assign granted = accept_i && (grant_o != '0);
-  assign history_d = {history_q[HistoryWidth-2:0], grant_o[ClassMeta] && others_waiting};
+  assign capped_grant = (grant_o & CappedBits) != '0;
+  assign history_d = {history_q[HistoryWidth-2:0], capped_grant && others_waiting};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,16 +70,17 @@ module ang_mem_arb
     end
   end
 
-  `ANG_ASSERT(arb_share_kept,
-              granted && grant_o[ClassMeta] && others_waiting |-> recent_meta < share)
+  `ANG_ASSERT(arb_share_kept, granted && capped_grant && others_waiting |-> recent_meta < share)
   `ANG_ASSERT(arb_work_conserving, (request_i != '0) |-> (grant_o != '0))
   `ANG_ASSERT(arb_grant_from_request, (grant_o & ~request_i) == '0)
 
 `ifndef ANG_SYNTHESIS
   // grants given to other classes while a class keeps requesting
-  localparam int unsigned WaitWidth = 5;
+  localparam int unsigned WaitWidth = 6;
   localparam int unsigned FairWait = NumClasses - 1;
-  localparam int unsigned CappedWait = HistoryWidth + FairWait;
+  // a capped class can lose the slot that the history frees to the other
+  // capped class once, and then comes first of the two
+  localparam int unsigned CappedWait = 2 * (HistoryWidth + FairWait) - 1;
 
   logic [NumClasses-1:0][WaitWidth-1:0] wait_q;
 
@@ -92,7 +96,7 @@ module ang_mem_arb
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : gen_wait_check
-    if (c == ClassMeta) begin : gen_meta
+    if (CappedBits[c]) begin : gen_capped
       `ANG_ASSERT(arb_meta_wait_bounded, wait_q[c] <= WaitWidth'(CappedWait))
     end else begin : gen_other
       `ANG_ASSERT(arb_wait_bounded, wait_q[c] <= WaitWidth'(FairWait))

@@ -428,6 +428,18 @@ module ang_top
     .data_wr_rsp_valid_i(data_wr_rsp_valid),
     .data_wr_rsp_ready_o(data_wr_rsp_ready),
     .data_wr_rsp_i(data_wr_rsp),
+    .reenc_rd_req_valid_o(reenc_rd_req_valid),
+    .reenc_rd_req_ready_i(reenc_rd_req_ready),
+    .reenc_rd_req_o(reenc_rd_req),
+    .reenc_rd_rsp_valid_i(reenc_rd_rsp_valid),
+    .reenc_rd_rsp_ready_o(reenc_rd_rsp_ready),
+    .reenc_rd_rsp_i(reenc_rd_rsp),
+    .reenc_wr_req_valid_o(reenc_wr_req_valid),
+    .reenc_wr_req_ready_i(reenc_wr_req_ready),
+    .reenc_wr_req_o(reenc_wr_req),
+    .reenc_wr_rsp_valid_i(reenc_wr_rsp_valid),
+    .reenc_wr_rsp_ready_o(reenc_wr_rsp_ready),
+    .reenc_wr_rsp_i(reenc_wr_rsp),
     .meta_rd_req_valid_o(trk_meta_rd_req_valid),
     .meta_rd_req_ready_i(trk_meta_rd_req_ready),
     .meta_rd_req_o(trk_meta_rd_req),
@@ -864,17 +876,5 @@ module ang_top
     assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
                            sweep_rsp_valid, sweep_rsp};
   end
-
-  // sweep lines go out on the data class, so the re-encryption class stays idle
-  assign reenc_rd_req_valid = 1'b0;
-  assign reenc_rd_req = '0;
-  assign reenc_rd_rsp_ready = 1'b1;
-  assign reenc_wr_req_valid = 1'b0;
-  assign reenc_wr_req = '0;
-  assign reenc_wr_rsp_ready = 1'b1;
-
-  logic unused_reenc;
-  assign unused_reenc = ^{reenc_rd_req_ready, reenc_rd_rsp_valid, reenc_rd_rsp,
-                          reenc_wr_req_ready, reenc_wr_rsp_valid, reenc_wr_rsp};
 
 endmodule

@@ -99,6 +99,18 @@ module ang_tracker
     input  logic        data_wr_rsp_valid_i,
     output logic        data_wr_rsp_ready_o,
     input  mem_wr_rsp_t data_wr_rsp_i,
+    output logic        reenc_rd_req_valid_o,
+    input  logic        reenc_rd_req_ready_i,
+    output mem_rd_req_t reenc_rd_req_o,
+    input  logic        reenc_rd_rsp_valid_i,
+    output logic        reenc_rd_rsp_ready_o,
+    input  mem_rd_rsp_t reenc_rd_rsp_i,
+    output logic        reenc_wr_req_valid_o,
+    input  logic        reenc_wr_req_ready_i,
+    output mem_wr_req_t reenc_wr_req_o,
+    input  logic        reenc_wr_rsp_valid_i,
+    output logic        reenc_wr_rsp_ready_o,
+    input  mem_wr_rsp_t reenc_wr_rsp_i,
     output logic        meta_rd_req_valid_o,
     input  logic        meta_rd_req_ready_i,
     output mem_rd_req_t meta_rd_req_o,
@@ -497,6 +509,16 @@ module ang_tracker
   mac_store_t ctr_store;
   logic [LockIdxWidth-1:0] ctr_store_lock;
 
+  // read data of both classes. each memory queue passes its beat on in the
+  // cycle it arrives and both are always taken, so at most one is valid
+  logic line_rd_rsp_valid, line_rd_rsp_ready;
+  mem_rd_rsp_t line_rd_rsp;
+
+  assign line_rd_rsp_valid = data_rd_rsp_valid_i || reenc_rd_rsp_valid_i;
+  assign line_rd_rsp = reenc_rd_rsp_valid_i ? reenc_rd_rsp_i : data_rd_rsp_i;
+  assign data_rd_rsp_ready_o = line_rd_rsp_ready;
+  assign reenc_rd_rsp_ready_o = line_rd_rsp_ready;
+
   ang_tracker_ops #(
       .EnableTree(EnableTree)
   ) u_ops (
@@ -515,9 +537,12 @@ module ang_tracker
       .data_rd_req_valid_o(data_rd_req_valid_o),
       .data_rd_req_ready_i(data_rd_req_ready_i),
       .data_rd_req_o(data_rd_req_o),
-      .data_rd_rsp_valid_i(data_rd_rsp_valid_i),
-      .data_rd_rsp_ready_o(data_rd_rsp_ready_o),
-      .data_rd_rsp_i(data_rd_rsp_i),
+      .data_rd_rsp_valid_i(line_rd_rsp_valid),
+      .data_rd_rsp_ready_o(line_rd_rsp_ready),
+      .data_rd_rsp_i(line_rd_rsp),
+      .reenc_rd_req_valid_o(reenc_rd_req_valid_o),
+      .reenc_rd_req_ready_i(reenc_rd_req_ready_i),
+      .reenc_rd_req_o(reenc_rd_req_o),
       .pol_req_valid_o(pol_req_valid_o),
       .pol_req_ready_i(pol_req_ready_i),
       .pol_req_o(pol_req_o),
@@ -626,6 +651,12 @@ module ang_tracker
       .data_wr_rsp_valid_i(data_wr_rsp_valid_i),
       .data_wr_rsp_ready_o(data_wr_rsp_ready_o),
       .data_wr_rsp_i(data_wr_rsp_i),
+      .reenc_wr_req_valid_o(reenc_wr_req_valid_o),
+      .reenc_wr_req_ready_i(reenc_wr_req_ready_i),
+      .reenc_wr_req_o(reenc_wr_req_o),
+      .reenc_wr_rsp_valid_i(reenc_wr_rsp_valid_i),
+      .reenc_wr_rsp_ready_o(reenc_wr_rsp_ready_o),
+      .reenc_wr_rsp_i(reenc_wr_rsp_i),
       .ctr_store_valid_i(ctr_store_valid),
       .ctr_store_ready_o(ctr_store_ready),
       .ctr_store_i(ctr_store),
@@ -832,6 +863,7 @@ module ang_tracker
 
   `ANG_ASSERT_HANDSHAKE(tracker_err_event, err_event_valid_o, err_event_ready_i, err_event_o)
   `ANG_ASSERT(tracker_one_int_rsp, !(slot_int_rsp && int_done_valid))
+  `ANG_ASSERT(tracker_one_line_rsp, !(data_rd_rsp_valid_i && reenc_rd_rsp_valid_i))
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
   for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
     // an operation taken before the hold rose belongs to the older epoch

@@ -54,6 +54,12 @@ module ang_tracker_crypto
     input  logic        data_wr_rsp_valid_i,
     output logic        data_wr_rsp_ready_o,
     input  mem_wr_rsp_t data_wr_rsp_i,
+    output logic        reenc_wr_req_valid_o,
+    input  logic        reenc_wr_req_ready_i,
+    output mem_wr_req_t reenc_wr_req_o,
+    input  logic        reenc_wr_rsp_valid_i,
+    output logic        reenc_wr_rsp_ready_o,
+    input  mem_wr_rsp_t reenc_wr_rsp_i,
 
     // tags for the tree: counter-mode commits and, with the tree, write-once lines
     input  logic                          ctr_store_valid_i,
@@ -131,7 +137,7 @@ module ang_tracker_crypto
 
   // committed lines waiting for their data write
 
-  logic commit_push, commit_valid, commit_pop;
+  logic commit_push, commit_valid, commit_pop, sweep_push, user_push;
   // with the tree the head's counter fields go unread, because its tag is
   // formed before it reaches the head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,6 +148,9 @@ module ang_tracker_crypto
   logic head_mac_done_q, commit_mac_push;
 
   assign commit_push = (slot_i.kind == EvCommit);
+  // sweep lines queue their writes apart, for the re-encryption class
+  assign sweep_push = EnableTree && commit_push && (slot_i.client == ClientSweep);
+  assign user_push = commit_push && !sweep_push;
   assign commit_in = '{
           lock: slot_i.lock,
           line: slot_i.line,
@@ -161,7 +170,7 @@ module ang_tracker_crypto
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i(1'b0),
-      .push_valid_i(commit_push),
+      .push_valid_i(user_push),
       .push_ready_o(),
       .push_data_i(commit_in),
       .pop_valid_o(commit_valid),
@@ -203,7 +212,7 @@ module ang_tracker_crypto
       data_read_ptr_q   <= '0;
       head_data_valid_q <= 1'b0;
     end else begin
-      if (commit_push) data_write_ptr_q <= next_ptr(data_write_ptr_q);
+      if (user_push) data_write_ptr_q <= next_ptr(data_write_ptr_q);
       if (commit_pop) data_read_ptr_q <= data_read_next;
       head_data_valid_q <= data_read || (head_data_valid_q && !commit_pop);
     end
@@ -218,7 +227,7 @@ module ang_tracker_crypto
       .read_en_i(data_read),
       .read_addr_i(commit_pop ? data_read_next : data_read_ptr_q),
       .read_data_o(commit_data),
-      .write_en_i(commit_push),
+      .write_en_i(user_push),
       .write_addr_i(data_write_ptr_q),
       .write_data_i(slot_data_i & byte_mask(slot_i.strb)),
       .write_mask_i('1)
@@ -240,6 +249,88 @@ module ang_tracker_crypto
           strb: commit_head.strb
       };
   assign commit_pop = data_wr_req_valid_o && data_wr_req_ready_i;
+
+  // sweep writes. every sweep line in flight holds one of the sweep unit's
+  // tags until its B, so this queue never fills
+  if (EnableTree) begin : gen_sweep_queue
+    localparam int unsigned SweepPtrWidth = $clog2(SweepQueueDepth);
+    localparam int unsigned SweepCountWidth = $clog2(SweepQueueDepth + 1);
+
+    logic sweep_valid, sweep_pop, sweep_read, sweep_data_valid_q, sweep_stored;
+    logic [SweepPtrWidth-1:0] sweep_write_ptr_q, sweep_read_ptr_q;
+    logic [SweepCountWidth-1:0] sweep_count;
+    logic [DataWidth-1:0] sweep_data;
+    // the tag of a sweep line is formed before it is queued, so its counter
+    // fields go unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    commit_t sweep_head;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    ang_fifo #(
+        .Width($bits(commit_t)),
+        .Depth(SweepQueueDepth)
+    ) u_sweep (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear_i(1'b0),
+        .push_valid_i(sweep_push),
+        .push_ready_o(),
+        .push_data_i(commit_in),
+        .pop_valid_o(sweep_valid),
+        .pop_ready_i(sweep_pop),
+        .pop_data_o(sweep_head),
+        .count_o(sweep_count)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign sweep_read = (sweep_pop && sweep_count > SweepCountWidth'(1))
+                        || (!sweep_pop && sweep_valid && !sweep_data_valid_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sweep_write_ptr_q  <= '0;
+        sweep_read_ptr_q   <= '0;
+        sweep_data_valid_q <= 1'b0;
+      end else begin
+        if (sweep_push) sweep_write_ptr_q <= sweep_write_ptr_q + 1'b1;
+        if (sweep_pop) sweep_read_ptr_q <= sweep_read_ptr_q + 1'b1;
+        sweep_data_valid_q <= sweep_read || (sweep_data_valid_q && !sweep_pop);
+      end
+    end
+
+    ang_ram_1r1w #(
+        .Depth(SweepQueueDepth),
+        .Width(DataWidth)
+    ) u_sweep_data (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .read_en_i(sweep_read),
+        .read_addr_i(sweep_pop ? sweep_read_ptr_q + 1'b1 : sweep_read_ptr_q),
+        .read_data_o(sweep_data),
+        .write_en_i(sweep_push),
+        .write_addr_i(sweep_write_ptr_q),
+        .write_data_i(slot_data_i),
+        .write_mask_i('1)
+    );
+
+    assign sweep_stored = !(sweep_head.stored || sweep_head.mac) || stored_q[sweep_head.lock];
+    assign reenc_wr_req_valid_o = sweep_valid && sweep_data_valid_q && sweep_stored;
+    assign reenc_wr_req_o = '{
+            tag: EngineTagWidth'(sweep_head.lock),
+            line: sweep_head.line,
+            data: sweep_data,
+            strb: sweep_head.strb
+        };
+    assign sweep_pop = reenc_wr_req_valid_o && reenc_wr_req_ready_i;
+
+    `ANG_ASSERT(crypto_sweep_no_overflow,
+                sweep_push |-> sweep_count < SweepCountWidth'(SweepQueueDepth))
+    `ANG_ASSERT(crypto_sweep_full_line, reenc_wr_req_valid_o |-> reenc_wr_req_o.strb == '1)
+  end else begin : gen_no_sweep_queue
+    assign reenc_wr_req_valid_o = 1'b0;
+    assign reenc_wr_req_o = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_mac_done_q <= 1'b0;
@@ -551,13 +642,25 @@ module ang_tracker_crypto
   logic err_push, err_room;
   err_event_t err_in;
 
+  // one B a cycle, data first. the data and sweep queues of the memory port
+  // take at most one B a cycle between them, so neither fills while this
+  // drains one a cycle
+  logic rsp_sweep;
+
   assign data_wr_rsp_ready_o = err_room && !slot_internal_i;
-  assign meta_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i;
-  assign rsp_meta = !data_wr_rsp_valid_i;
+  assign reenc_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i;
+  assign meta_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i
+                               && !reenc_wr_rsp_valid_i;
+  assign rsp_sweep = !data_wr_rsp_valid_i && reenc_wr_rsp_valid_i;
+  assign rsp_meta = !data_wr_rsp_valid_i && !reenc_wr_rsp_valid_i;
   assign rsp_take = (data_wr_rsp_valid_i && data_wr_rsp_ready_o)
+                    || (reenc_wr_rsp_valid_i && reenc_wr_rsp_ready_o)
                     || (meta_wr_rsp_valid_i && meta_wr_rsp_ready_o);
-  assign rsp_lock = rsp_meta ? LockIdxWidth'(meta_wr_rsp_i.tag) : LockIdxWidth'(data_wr_rsp_i.tag);
-  assign rsp_err = rsp_meta ? meta_wr_rsp_i.err : data_wr_rsp_i.err;
+  assign rsp_lock = rsp_meta ? LockIdxWidth'(meta_wr_rsp_i.tag)
+                  : rsp_sweep ? LockIdxWidth'(reenc_wr_rsp_i.tag)
+                  : LockIdxWidth'(data_wr_rsp_i.tag);
+  assign rsp_err = rsp_meta ? meta_wr_rsp_i.err
+                 : rsp_sweep ? reenc_wr_rsp_i.err : data_wr_rsp_i.err;
   assign rsp_last = rsp_take && (pending_q[rsp_lock] == 2'd1);
 
   // a line's tag is in the tree until its lock is released
@@ -670,7 +773,7 @@ module ang_tracker_crypto
   end
 
   `ANG_ASSERT(crypto_commit_no_overflow,
-              commit_push |-> commit_count < CommitCountWidth'(CommitFifoDepth))
+              user_push |-> commit_count < CommitCountWidth'(CommitFifoDepth))
   `ANG_ASSERT(crypto_pad_no_overflow,
               pad_fifo_push |-> pad_used_q <= (PadCountWidth + 1)'(PadFifoDepth))
   `ANG_ASSERT(crypto_meta_no_overflow,
@@ -678,6 +781,8 @@ module ang_tracker_crypto
   `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> mac_in_ready)
   `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
+  `ANG_ASSERT_HANDSHAKE(crypto_reenc_wr_req, reenc_wr_req_valid_o, reenc_wr_req_ready_i,
+                        reenc_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_meta_wr_req, meta_wr_req_valid_o, meta_wr_req_ready_i, meta_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_pad_req, pad_req_valid_o, pad_req_ready_i, pad_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_mac_req, mac_req_valid_o, mac_req_ready_i, mac_req_o)

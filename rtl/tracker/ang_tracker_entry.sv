@@ -121,6 +121,7 @@ module ang_tracker_entry
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
     output logic                       internal_busy_o,
+    output logic                       sweep_o,
     output logic                       epoch_o
 );
 
@@ -331,6 +332,7 @@ module ang_tracker_entry
   // a write whose counter update failed contains its key id whatever the policy
   assign contain_o = contain_q || (IsWrite && ctr_failed_q);
   assign internal_busy_o = valid_q && (client_q != ClientUser);
+  assign sweep_o = sweep;
   assign epoch_o = epoch_q;
   assign major_o = major_q;
   assign minor_o = minor_q;

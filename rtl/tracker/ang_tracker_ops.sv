@@ -29,6 +29,9 @@ module ang_tracker_ops
     input  logic        data_rd_rsp_valid_i,
     output logic        data_rd_rsp_ready_o,
     input  mem_rd_rsp_t data_rd_rsp_i,
+    output logic        reenc_rd_req_valid_o,
+    input  logic        reenc_rd_req_ready_i,
+    output mem_rd_req_t reenc_rd_req_o,
 
     output logic     pol_req_valid_o,
     input  logic     pol_req_ready_i,
@@ -106,6 +109,7 @@ module ang_tracker_ops
 
   // entry state seen here
   logic [Num-1:0] valid, short, table_line, drop, check_retry, ml_retry, contain, internal_busy;
+  logic [Num-1:0] sweep;
   logic [Num-1:0] entry_epoch;
   logic [LineIdxWidth-1:0] line[Num];
   logic [KeyIdWidth-1:0] key[Num];
@@ -128,6 +132,8 @@ module ang_tracker_ops
   logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
   logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
   logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
+  logic sweep_rd_turn, sweep_rd_load;
+  logic [TrackerIdxWidth-1:0] sweep_rd_idx;
   logic ml_valid, ml_fire, ml_stuck, ml_early_sent;
   logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
   logic tweak_grant_valid;
@@ -193,8 +199,8 @@ module ang_tracker_ops
         .pol_stuck_idx_i(pol_stuck_idx),
         .pol_rsp_valid_i(pol_rsp_valid_i),
         .pol_rsp_i(pol_rsp_i),
-        .rd_sent_i(rd_fire && !rd_from_hold),
-        .rd_idx_i(rd_idx),
+        .rd_sent_i((rd_fire && !rd_from_hold) || sweep_rd_load),
+        .rd_idx_i(sweep_rd_load ? sweep_rd_idx : rd_idx),
         .rd_stuck_i(rd_stuck),
         .rd_stuck_idx_i(rd_stuck_idx),
         .port_valid_i(data_rd_rsp_valid_i),
@@ -279,6 +285,7 @@ module ang_tracker_ops
         .strb_o(entry_strb[i]),
         .contain_o(contain[i]),
         .internal_busy_o(internal_busy[i]),
+        .sweep_o(sweep[i]),
         .epoch_o(entry_epoch[i])
     );
   end
@@ -334,8 +341,8 @@ module ang_tracker_ops
   ) u_rd_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(rd_request),
-      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite))),
+      .request_i(rd_request & ~sweep & ~{Num{sweep_rd_turn}}),
+      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite)) && !sweep_rd_turn),
       .hold_idx_i(init_i.idx),
       .ready_i(data_rd_req_ready_i),
       .valid_o(rd_valid),
@@ -351,6 +358,51 @@ module ang_tracker_ops
           tag: EngineTagWidth'(rd_idx),
           line: rd_from_hold ? init_i.line : line[rd_idx]
       };
+
+  // sweep reads leave on the re-encryption class from a register of their
+  // own, so a sweep read held back by the metadata share never holds up a
+  // user read. the entries note one sent read a cycle, so a sweep read takes
+  // its turn in a cycle in which the user picker shows nothing new. the
+  // register loads only when empty, because its ready would otherwise reach
+  // the user picker's valid through the memory port's arbiter
+  localparam int unsigned IntWriteIdxWidth = $clog2(NumIntWrites);
+
+  logic [NumIntWrites-1:0] sweep_rd_request;
+  logic sweep_rd_grant_valid, sweep_rd_valid_q;
+  logic [IntWriteIdxWidth-1:0] sweep_rd_grant;
+  mem_rd_req_t sweep_rd_q;
+
+  assign sweep_rd_request = EnableTree ? (rd_request[FirstIntWrite+:NumIntWrites]
+                                          & sweep[FirstIntWrite+:NumIntWrites]) : '0;
+  assign sweep_rd_turn = sweep_rd_grant_valid && !sweep_rd_valid_q && !rd_stuck;
+  assign sweep_rd_load = sweep_rd_turn;
+  assign sweep_rd_idx = TrackerIdxWidth'(FirstIntWrite + 32'(sweep_rd_grant));
+
+  ang_tracker_arb #(
+      .Num(NumIntWrites)
+  ) u_sweep_rd_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(sweep_rd_request),
+      .accept_i(sweep_rd_load),
+      .grant_idx_o(sweep_rd_grant),
+      .grant_valid_o(sweep_rd_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_rd_valid_q <= 1'b0;
+      sweep_rd_q <= '0;
+    end else if (sweep_rd_load) begin
+      sweep_rd_valid_q <= 1'b1;
+      sweep_rd_q <= '{tag: EngineTagWidth'(sweep_rd_idx), line: line[sweep_rd_idx]};
+    end else if (reenc_rd_req_ready_i) begin
+      sweep_rd_valid_q <= 1'b0;
+    end
+  end
+
+  assign reenc_rd_req_valid_o = sweep_rd_valid_q;
+  assign reenc_rd_req_o = sweep_rd_q;
 
   // counter operations, after the line lock and the policy
 
@@ -868,6 +920,11 @@ module ang_tracker_ops
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,
+                        reenc_rd_req_o)
+  `ANG_ASSERT(ops_sweep_reads_apart, data_rd_req_valid_o |-> !sweep[rd_idx])
+  `ANG_ASSERT(ops_sweep_read_alone, sweep_rd_load |-> !rd_fire)
+  `ANG_ASSERT(ops_minimal_no_sweep, EnableTree || !reenc_rd_req_valid_o)
   `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_ctr_req, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o)

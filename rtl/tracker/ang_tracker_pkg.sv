@@ -30,6 +30,7 @@ package ang_tracker_pkg;
   localparam int unsigned PadFifoDepth = 8;
   localparam int unsigned MetaFifoDepth = 16;
   localparam int unsigned ErrFifoDepth = 4;
+  localparam int unsigned SweepQueueDepth = 2 ** IntTagWidth;
 
   typedef enum logic [1:0] {
     ClientUser  = 2'd0,
