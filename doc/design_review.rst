@@ -246,9 +246,10 @@ or says that none does yet.
      - The sweep's data read gets one memory error, and the line can never be
        read again once the context frees.
      - medium, lost write
-     - The sweep's data read is retried once. A second error is logged as
-       type 3 with cause write.
-     - built; not yet covered by a test
+     - The sweep's data read is retried once, and a pass on the retry
+       advances ``RETRY_COUNT``. A second error is logged as type 3 with
+       cause write.
+     - ``test-top-sweep-read-error``
    * - 26
      - A MAC line sits in the failed-write-back buffer, and a retry's refetch
        replaces its fields with the older copy in memory.

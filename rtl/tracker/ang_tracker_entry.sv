@@ -122,6 +122,7 @@ module ang_tracker_entry
     output logic                       contain_o,
     output logic                       internal_busy_o,
     output logic                       sweep_o,
+    output logic                       read_retry_o,
     output logic                       epoch_o
 );
 
@@ -152,6 +153,7 @@ module ang_tracker_entry
   logic beats_done_q, merge_busy_q, merged_q;
   logic [StrbWidth-1:0] strb;
   logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q, read_retry_q;
+  logic read_again_q;
   logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
@@ -333,6 +335,7 @@ module ang_tracker_entry
   assign contain_o = contain_q || (IsWrite && ctr_failed_q);
   assign internal_busy_o = valid_q && (client_q != ClientUser);
   assign sweep_o = sweep;
+  assign read_retry_o = read_again_q;
   assign epoch_o = epoch_q;
   assign major_o = major_q;
   assign minor_o = minor_q;
@@ -436,6 +439,7 @@ module ang_tracker_entry
       ctr_failed_q <= 1'b0;
       sweep_skip_q <= 1'b0;
       read_retry_q <= 1'b0;
+      read_again_q <= 1'b0;
       pad_out_q <= 1'b0;
       pad_done_q <= 1'b0;
       keystream_busy_q <= 1'b0;
@@ -487,6 +491,7 @@ module ang_tracker_entry
         ctr_failed_q <= 1'b0;
         sweep_skip_q <= 1'b0;
         read_retry_q <= 1'b0;
+        read_again_q <= 1'b0;
         pad_out_q <= 1'b0;
         pad_done_q <= 1'b0;
         keystream_busy_q <= 1'b0;
@@ -528,9 +533,11 @@ module ang_tracker_entry
           discard_q <= 1'b0;
           if (!port_drop) begin
             rd_need_q <= 1'b0;
+            read_again_q <= 1'b0;
             if (port_err && sweep && !read_retry_q) begin
               // a sweep reads its line once more before it gives up on it
               read_retry_q <= 1'b1;
+              read_again_q <= 1'b1;
               rd_need_q <= 1'b1;
             end else if (port_err) begin
               if (!fail_q) begin

@@ -109,7 +109,7 @@ module ang_tracker_ops
 
   // entry state seen here
   logic [Num-1:0] valid, short, table_line, drop, check_retry, ml_retry, contain, internal_busy;
-  logic [Num-1:0] sweep;
+  logic [Num-1:0] sweep, read_retry;
   logic [Num-1:0] entry_epoch;
   logic [LineIdxWidth-1:0] line[Num];
   logic [KeyIdWidth-1:0] key[Num];
@@ -286,6 +286,7 @@ module ang_tracker_ops
         .contain_o(contain[i]),
         .internal_busy_o(internal_busy[i]),
         .sweep_o(sweep[i]),
+        .read_retry_o(read_retry[i]),
         .epoch_o(entry_epoch[i])
     );
   end
@@ -888,16 +889,19 @@ module ang_tracker_ops
           contain: contains(act_fault) && contain[act_idx] && (act_client != ClientCmd)
       };
 
-  // passes on a retry, up to three a cycle and rare, so they leave one a cycle
+  // passes on a retry, up to four a cycle and rare, so they leave one a cycle
   localparam int unsigned RetryCountWidth = 4;
-  logic retry_check_pass, retry_meta_pass, retry_ctr_pass;
+  logic retry_check_pass, retry_meta_pass, retry_ctr_pass, retry_read_pass;
   logic [RetryCountWidth-1:0] retry_pending_q, retry_pending;
 
   assign retry_check_pass = pad_check_rsp && pad_check_match && check_retry[pad_idx];
   assign retry_meta_pass = meta_rd_rsp_valid_i && !meta_rd_rsp_i.err && ml_retry[meta_idx];
   assign retry_ctr_pass = result_valid && result_match && check_retry[result_idx];
+  assign retry_read_pass = data_rd_rsp_valid_i && !port_drop && !data_rd_rsp_i.err
+                           && read_retry[port_idx];
   assign retry_pending = retry_pending_q + RetryCountWidth'(retry_check_pass)
-                         + RetryCountWidth'(retry_meta_pass) + RetryCountWidth'(retry_ctr_pass);
+                         + RetryCountWidth'(retry_meta_pass) + RetryCountWidth'(retry_ctr_pass)
+                         + RetryCountWidth'(retry_read_pass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
