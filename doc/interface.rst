@@ -880,6 +880,11 @@ overflow a page under sweep, or that finds both sweep contexts busy, waits
 without holding up other metadata operations. A line that
 fails its check during the sweep is not rewritten. It is logged (type 1,
 cause write), the key ID's failure action applies, and its next read fails.
+A sweep's data read that gets an error response is issued once more. If the
+second read passes, nothing is logged and ``RETRY_COUNT`` advances. If it
+fails too, type 3 is logged with cause write, the line's address and the key
+ID, and the line is handled as a line that failed its check, except that no
+key ID is contained.
 
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
@@ -1844,7 +1849,8 @@ decides the rest.
      - yes
      - 1
      - no
-     - Not retried
+     - Not retried, apart from a sweep's read (see `Counters and
+       re-encryption`_)
    * - 4
      - Memory error on a metadata read
      - yes
@@ -1994,8 +2000,8 @@ retry fetches the data line and its MAC line from memory again. A MAC that a
 write has updated since the MAC line was cached is kept, and the other MACs
 of the line are replaced by the fetched ones. A counter block or node that
 fails its check is fetched again once, and so is a metadata line whose read
-got an error response. A check or fetch that passes on its retry is not
-logged and advances ``RETRY_COUNT``.
+got an error response, and so is a sweep's data read. A check, fetch or
+read that passes on its retry is not logged and advances ``RETRY_COUNT``.
 
 Failed write-backs
 ~~~~~~~~~~~~~~~~~~
