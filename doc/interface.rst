@@ -968,7 +968,11 @@ beat or its B has been sent.
        read was accepted, and before every write accepted after the read
        completed. A read never returns older data than a read of the same line
        accepted before it, and it returns the whole line as it stood at one
-       point of the sequence
+       point of the sequence. A write, or a sweep's line operation, that
+       waits for reads of its line is placed ahead of every read of the line
+       that reaches the engine's line lock while it waits, so reads that keep
+       arriving hold it back only for the reads already in flight (at most
+       64)
    * - Reads of one line
      - No order between them beyond the per-ID R order
    * - Sibling lines of one counter block, or of one MAC line
