@@ -888,7 +888,11 @@ waits for every sweep under its key ID.
 
 A line that fails its check during the sweep is not rewritten. It is logged
 (type 1, cause write), the failure action of the copied ``contain`` bit
-applies, and its next read fails.
+applies, and its next read fails. A sweep's data read that gets an error
+response is issued once more. If the second read passes, nothing is logged
+and ``RETRY_COUNT`` advances. If it fails too, type 3 is logged with cause
+write, the line's address and the key ID, and the line is handled as a line
+that failed its check, except that no key ID is contained.
 
 A ``PAGE_INIT_FIRST`` and an overflow of another page of its group of eight
 are ordered. The counter step of the command waits while a sweep of any page
@@ -978,7 +982,11 @@ beat or its B has been sent.
        read was accepted, and before every write accepted after the read
        completed. A read never returns older data than a read of the same line
        accepted before it, and it returns the whole line as it stood at one
-       point of the sequence
+       point of the sequence. A write, or a sweep's line operation, that
+       waits for reads of its line is placed ahead of every read of the line
+       that reaches the engine's line lock while it waits, so reads that keep
+       arriving hold it back only for the reads already in flight (at most
+       64)
    * - Reads of one line
      - No order between them beyond the per-ID R order
    * - Sibling lines of one counter block, or of one MAC line
@@ -1862,7 +1870,8 @@ decides the rest.
      - yes
      - 1
      - no
-     - Not retried
+     - Not retried, apart from a sweep's read (see `Counters and
+       re-encryption`_)
    * - 4
      - Memory error on a metadata read
      - yes
@@ -2014,8 +2023,8 @@ retry fetches the data line and its MAC line from memory again. A MAC that a
 write has updated since the MAC line was cached is kept, and the other MACs
 of the line are replaced by the fetched ones. A counter block or node that
 fails its check is fetched again once, and so is a metadata line whose read
-got an error response. A check or fetch that passes on its retry is not
-logged and advances ``RETRY_COUNT``.
+got an error response, and so is a sweep's data read. A check, fetch or
+read that passes on its retry is not logged and advances ``RETRY_COUNT``.
 
 Failed write-backs
 ~~~~~~~~~~~~~~~~~~
