@@ -214,15 +214,17 @@ or says that none does yet.
        that copy without a policy lookup, so containment never stops a sweep.
        Key retirement zeroizes the slot only when no context holds its key
        ID, counted from the cycle of the overflow.
-     - ``test-top-sweep-retire`` and ``test-top-sweep-tamper-contain``
+     - ``test-top-sweep-tamper-contain``; ``test-top-sweep-retire`` (its
+       checks of the wait pass, and its later log check fails on a race in
+       the testbench, see the README's known issues)
    * - 22
      - Page initialization runs while the page is under sweep. A sweep line
        that read the old counter commits under the page's new major with
        minor 0, which the zero-fill then uses too.
      - high, counter reuse
      - The command engine waits until no context holds the page. For the
-       other pages of a ``PAGE_INIT_FIRST`` group the tree decides, in the
-       pipeline stage where both happen: ``CtrInitFirst`` waits while a
+       other pages of a ``PAGE_INIT_FIRST`` group the tree orders both in the
+       one pipeline stage that decides them. ``CtrInitFirst`` waits while a
        context holds a page of its group, and no context starts in the group
        while that ``CtrInitFirst`` waits or its walk runs. Sweep lines do not
        wait for a page's initialization hold.

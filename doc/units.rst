@@ -407,15 +407,16 @@ class. The metadata and re-encryption classes share the cap of
 ``MDCAP.SHARE``, counted against waiting bypass and data requests, and take
 turns with each other under round robin.
 
-The tracker is the client of both the data and the re-encryption class. Its
-sweep reads leave from a one-line register and its sweep writes from a
-16-line queue of their own (one line for each tag of ``ang_reenc``, so the
-queue never fills), so a sweep request held back by the share never holds up
-a data request. Read data of the two classes is merged into one path, which
-is safe because both queues pass a beat on in the cycle it arrives and
-``m_axi`` R delivers one beat a cycle. The tracker takes one B a cycle from
-the two classes, data first. The port delivers at most one B a cycle to the
-two queues together, so neither fills while the tracker drains one a cycle.
+The tracker is the client of both the data and the re-encryption class. It
+sends sweep reads from a one-line register, which takes a read in a cycle in
+which no new data read is offered, and sweep writes from a queue of 16 lines.
+Every sweep line in flight holds one of the 16 tags of ``ang_reenc``, and the
+queue therefore never fills. A sweep request held back by the share never
+holds up a data request. Read data of both classes goes into one path,
+because both queues pass a beat on in the cycle it arrives and ``m_axi`` R
+delivers one beat a cycle. The tracker takes one B a cycle from the two
+classes, data first. The port delivers at most one B a cycle to the two
+queues together, so neither fills while the tracker drains one a cycle.
 
 =============  =====  ========================================================
 queue          depth  output
