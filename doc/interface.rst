@@ -896,9 +896,10 @@ that failed its check, except that no key ID is contained.
 
 A ``PAGE_INIT_FIRST`` and an overflow of another page of its group of eight
 are ordered. The counter step of the command waits while a sweep of any page
-of the group runs, and no sweep starts in the group from then until the
-group's counters are reset. An overflowing write that comes after the reset
-finds its page uninitialized (type 12).
+of the group runs, and no sweep starts in the group from then until that step
+has ended, passed or failed. An overflowing write that comes after a passed
+step finds its page uninitialized (type 12), and one that comes after a
+failed step fails as its path does (type 2 or 4).
 
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
@@ -915,8 +916,12 @@ A bypass request is forwarded to ``m_axi`` with its fields unchanged and the
 ID extended by tag 0. Its R beats and B are returned with the memory's
 response codes (EXOKAY included) and ``RUSER[0]`` zero. Bypass requests leave
 in the order they were accepted on each address channel. The AW of a bypass
-write is forwarded only when its W beats are next on ``s_axi`` W, and its
-beats then go to ``m_axi`` without any engine beat between them.
+write is forwarded only when its first W beat is next on ``s_axi`` W, and its
+beats then go to ``m_axi`` without any engine beat between them. No AW of any
+class is issued while the port has no room for its first W beat, and the
+address channels are granted round robin over the four classes. A bypass AW
+that waits at the port, for room or for its turn, is therefore issued after
+at most three other AWs.
 
 Protected reads
 ~~~~~~~~~~~~~~~
@@ -1444,9 +1449,10 @@ that is not refused clears it.
        issued while a bypass or data request (tag 0 or 1) was waiting at the
        memory port. A request held back
        before it is not waiting there, for example by the per-ID order of
-       `Ordering`_, by a full tracker pool, or behind an older protected read
+       `Ordering`_, by a full tracker pool, behind an older protected read
        in the one ``s_axi`` AR path that feeds both the bypass and the
-       protected path. The two capped classes use idle slots freely and take
+       protected path, or, for a bypass write, until its first W beat is next
+       on ``s_axi`` W (see `Bypass`_). The two capped classes use idle slots freely and take
        turns with each other. A value of 0 is taken as 1, so both always
        progress. A re-encryption request held back by the share never holds
        up a data request

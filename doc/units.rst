@@ -227,9 +227,12 @@ the last pipeline stage, where both are decided. A CtrInitFirst waits there,
 before it takes its walk, while a context holds any page of its group. An
 overflow in the group waits while that CtrInitFirst waits for a context and
 while its walk runs, and once the walk has reset the group the overflow finds
-its page uninitialized (fault 12). The command engine waits for a sweep of
-the page itself before it sends the CtrInitFirst, because the operation holds
-the page's first line, which that sweep may still need.
+its page uninitialized (fault 12). Overflows that waited for the CtrInitFirst
+are offered again in the cycle after it leaves that wait, so none is left
+parked when no context frees. After a failed walk they fail with its fault,
+because the walk checked nodes on their path. The command engine waits for a
+sweep of the page itself before it sends the CtrInitFirst, because the
+operation holds the page's first line, which that sweep may still need.
 
 CtrInitFirst is admitted like a verify walk over the page's level-1 node and
 the eight counter blocks under it. It waits while any of those lines has an
