@@ -901,6 +901,10 @@ has ended, passed or failed. An overflowing write that comes after a passed
 step finds its page uninitialized (type 12), and one that comes after a
 failed step fails as its path does (type 2 or 4).
 
+A sweep of a table page runs under the table-line protection and holds no key
+ID. Its lines are logged as table lines (type 13, without a key ID), they
+contain no key ID, and ``KEY_RETIRE`` does not wait for the sweep.
+
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
 written back and check that no (line, major, minor) and no (metadata line,

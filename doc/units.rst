@@ -138,6 +138,7 @@ port                     direction   use
 ``sweep_busy_o``         out         context taken, from the overflow to ``sweep_done``
 ``sweep_page_o``         out         page of each context, valid while it is taken
 ``sweep_key_id_o``       out         key ID of each context, valid while it is taken
+``sweep_keyed_o``        out         context taken with a key ID (not a table page)
 ``ctr_source_o``         out         the counter source's next value (``CTRSRC``)
 ``retry_pass_o``         out         one pulse for each metadata fetch or check that passed on its retry
 ``idle_o``               out         no operation, walk, write-back or sweep in flight
@@ -154,8 +155,8 @@ The port names follow the house convention: ``ctr_req_valid_i``,
 ``meta_rd_req_o``, ``meta_rd_rsp_valid_i``, ``meta_rd_rsp_ready_o``,
 ``meta_rd_rsp_i``, the same four groups for ``meta_wr``, ``err_event_valid_o``,
 ``err_event_ready_i``, ``err_event_o``, ``sweep_swept_o``, ``sweep_busy_o``,
-``sweep_page_o``, ``sweep_key_id_o``, ``ctr_source_o``, ``retry_pass_o`` and
-``idle_o``, with ``clk_i``,
+``sweep_page_o``, ``sweep_key_id_o``, ``sweep_keyed_o``, ``ctr_source_o``,
+``retry_pass_o`` and ``idle_o``, with ``clk_i``,
 ``rst_ni`` and ``cfg_i``. The parameter ``McacheKiB`` (default 32) sets the
 cache size.
 
@@ -194,8 +195,10 @@ CtrSweepCommit     The line takes minor 0 under the page's new major and is
 =================  =========================================================
 
 Every ``ctr_req`` carries the ``key`` of its line's policy (key ID, key size
-and the policy's ``contain`` bit). The unit keeps it only from an overflowing
-CtrIncrement, in the context and on ``sweep_start``.
+and the policy's ``contain`` bit), with ``keyed`` clear for a table line. The
+unit keeps it only from an overflowing CtrIncrement, in the context and on
+``sweep_start``, and ``sweep_keyed_o`` shows which busy contexts hold a key
+ID.
 
 The ``unswept`` field of a CtrRead result is set when the line's page is
 under sweep and the line is not yet swept, so the old counter was returned. A
@@ -510,7 +513,7 @@ cycle, so ``sweep_start`` can name it again in that cycle.
 request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
 passed, and ``STATUS.IDLE`` includes it and the tree's ``idle_o``.
 
-The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o`` and
-``sweep_key_id_o``, which show a context from the cycle of its overflow. A
-page initialization waits while a context sweeps its page, and
-``KEY_RETIRE`` zeroizes its slot only once no context holds its key ID.
+The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o``,
+``sweep_key_id_o`` and ``sweep_keyed_o``, which show a context from the cycle
+of its overflow. A page initialization waits while a context sweeps its page,
+and ``KEY_RETIRE`` zeroizes its slot only once no context holds its key ID.

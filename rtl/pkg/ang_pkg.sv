@@ -337,8 +337,9 @@ package ang_pkg;
   } inval_req_t;
 
   // key of a page under sweep, copied from the write that overflowed it, so
-  // that sweep lines need no policy lookup
+  // that sweep lines need no policy lookup. a table page has none
   typedef struct packed {
+    logic keyed;
     logic [KeyIdWidth-1:0] key_id;
     logic aes256;
     logic contain;

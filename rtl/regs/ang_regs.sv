@@ -59,6 +59,7 @@ module ang_regs
   input  logic       [ NumSweepCtx-1:0] sweep_busy_i,
   input  logic       [ NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
   input  logic       [ NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
+  input  logic       [ NumSweepCtx-1:0]                   sweep_keyed_i,
   input  logic                                            tree_idle_i,
 
   // errors
@@ -410,6 +411,7 @@ module ang_regs
     .sweep_busy_i(sweep_busy_i),
     .sweep_page_i(sweep_page_i),
     .sweep_key_id_i(sweep_key_id_i),
+    .sweep_keyed_i(sweep_keyed_i),
     .retire_start_o(retire_start),
     .retire_invalidate_o(retire_invalidate),
     .retire_done_o(retire_done),

@@ -51,6 +51,7 @@ module ang_regs_cmd
   input logic [NumSweepCtx-1:0]                   sweep_busy_i,
   input logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
   input logic [NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
+  input logic [NumSweepCtx-1:0]                   sweep_keyed_i,
 
   // key retirement
   output logic                  retire_start_o,
@@ -153,13 +154,14 @@ module ang_regs_cmd
   end
 
   // sweep lines run under the key their context holds, with no policy check,
-  // so retirement zeroizes the slot only once no context holds the key id
+  // so retirement zeroizes the slot only once no context holds the key id. a
+  // table page's sweep holds none
   logic sweep_on_key;
 
   always_comb begin
     sweep_on_key = 1'b0;
     for (int c = 0; c < NumSweepCtx; c++) begin
-      if (sweep_busy_i[c] && (sweep_key_id_i[c] == cmd_q.key_id)) sweep_on_key = 1'b1;
+      if (sweep_keyed_i[c] && (sweep_key_id_i[c] == cmd_q.key_id)) sweep_on_key = 1'b1;
     end
   end
 

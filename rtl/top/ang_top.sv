@@ -248,6 +248,7 @@ module ang_top
   logic [NumSweepCtx-1:0] sweep_busy;
   logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page;
   logic [NumSweepCtx-1:0][KeyIdWidth-1:0] sweep_key_id;
+  logic [NumSweepCtx-1:0] sweep_keyed;
   logic tree_idle;
 
   // memory port clients
@@ -668,6 +669,7 @@ module ang_top
     .sweep_busy_i(sweep_busy),
     .sweep_page_i(sweep_page),
     .sweep_key_id_i(sweep_key_id),
+    .sweep_keyed_i(sweep_keyed),
     .tree_idle_i(tree_idle),
     .contained_i(contained),
     .contain_clear_valid_o(contain_clear_valid),
@@ -776,6 +778,7 @@ module ang_top
       .sweep_busy_o(sweep_busy),
       .sweep_page_o(sweep_page),
       .sweep_key_id_o(sweep_key_id),
+      .sweep_keyed_o(sweep_keyed),
       .retry_pass_o(tree_retry_pass),
       .ctr_source_o(ctr_source),
       .idle_o(tree_unit_idle)
@@ -870,6 +873,7 @@ module ang_top
     assign sweep_busy = '0;
     assign sweep_page = '0;
     assign sweep_key_id = '0;
+    assign sweep_keyed = '0;
     assign tree_idle = 1'b1;
 
     logic unused_tree;

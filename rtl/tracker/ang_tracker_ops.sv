@@ -431,7 +431,12 @@ module ang_tracker_ops
           op: ctr_op[ctr_idx],
           line: line[ctr_idx],
           retry: ctr_retry[ctr_idx],
-          key: '{key_id: key[ctr_idx], aes256: !short[ctr_idx], contain: contain[ctr_idx]},
+          key: '{
+              keyed: entry_slot[ctr_idx].key_valid,
+              key_id: key[ctr_idx],
+              aes256: !short[ctr_idx],
+              contain: contain[ctr_idx]
+          },
           tag: TrackerTagWidth'(ctr_idx)
       };
 

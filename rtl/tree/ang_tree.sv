@@ -31,6 +31,7 @@ module ang_tree
   output logic         [  NumSweepCtx-1:0]                   sweep_busy_o,
   output logic         [  NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_o,
   output logic         [  NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_o,
+  output logic         [  NumSweepCtx-1:0]                   sweep_keyed_o,
 
   output logic     pad_req_valid_o,
   input  logic     pad_req_ready_i,
@@ -355,6 +356,7 @@ module ang_tree
     assign sweep_page_o[c] = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
         | PageIdxWidth'(ctx_q[c].page);
     assign sweep_key_id_o[c] = ctx_q[c].key.key_id;
+    assign sweep_keyed_o[c] = ctx_q[c].valid && ctx_q[c].key.keyed;
   end
 
   assign ctr_source_o  = source_q;

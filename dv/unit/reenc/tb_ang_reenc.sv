@@ -358,7 +358,12 @@ module tb_ang_reenc;
 
   // key of a page's sweep, which every request of the page must carry
   function automatic sweep_key_t page_key(logic [PageIdxWidth-1:0] page);
-    return '{key_id: KeyIdWidth'(page * 5 + 2), aes256: page[0], contain: page[3]};
+    return '{
+      keyed: !page[4],
+      key_id: KeyIdWidth'(page * 5 + 2),
+      aes256: page[0],
+      contain: page[3]
+    };
   endfunction
 
   function automatic void drive_idle();

@@ -7,6 +7,7 @@ package ang_tree_tb_pkg;
   // start can be checked against the page's overflowing write
   function automatic sweep_key_t page_key(longint number);
     sweep_key_t key;
+    key.keyed = !number[3];
     key.key_id = KeyIdWidth'(number * 7 + 1);
     key.aes256 = number[1];
     key.contain = number[2];
