@@ -894,6 +894,13 @@ and ``RETRY_COUNT`` advances. If it fails too, type 3 is logged with cause
 write, the line's address and the key ID, and the line is handled as a line
 that failed its check, except that no key ID is contained.
 
+A sweep's data write that gets an error B is written once more with the same
+data while the line stays locked, so no other access to the line comes
+between. If the second write passes, nothing is logged and ``RETRY_COUNT``
+advances. If it fails too, type 5 is logged with cause write, the line's
+address and the key ID, no key ID is contained, and the line holds unknown
+data, so its next read fails its check (type 1).
+
 A ``PAGE_INIT_FIRST`` and an overflow of another page of its group of eight
 are ordered. The counter step of the command waits while a sweep of any page
 of the group runs, and no sweep starts in the group from then until that step
@@ -1894,8 +1901,9 @@ decides the rest.
      - yes
      - (none)
      - no
-     - Not retried. The B of the burst is SLVERR. In the minimal build this
-       also covers the MAC-line write of a write-once or table line
+     - Not retried, apart from a sweep's write (see `Counters and
+       re-encryption`_). The B of the burst is SLVERR. In the minimal build
+       this also covers the MAC-line write of a write-once or table line
    * - 6
      - Memory error on a metadata write-back
      - yes
@@ -2033,8 +2041,9 @@ retry fetches the data line and its MAC line from memory again. A MAC that a
 write has updated since the MAC line was cached is kept, and the other MACs
 of the line are replaced by the fetched ones. A counter block or node that
 fails its check is fetched again once, and so is a metadata line whose read
-got an error response, and so is a sweep's data read. A check, fetch or
-read that passes on its retry is not logged and advances ``RETRY_COUNT``.
+got an error response, and so are a sweep's data read and data write. A
+check, fetch, read or write that passes on its retry is not logged and
+advances ``RETRY_COUNT``.
 
 Failed write-backs
 ~~~~~~~~~~~~~~~~~~

@@ -415,9 +415,11 @@ turns with each other under round robin.
 
 The tracker is the client of both the data and the re-encryption class. It
 sends sweep reads from a one-line register, which takes a read in a cycle in
-which no new data read is offered, and sweep writes from a queue of 16 lines.
-Every sweep line in flight holds one of the 16 tags of ``ang_reenc``, and the
-queue therefore never fills. A sweep request held back by the share never
+which no new data read is offered, and sweep writes from a store of 16 lines.
+A line stays in the store from its commit to its last B, and a line whose
+first B is an error is sent once more from there. Every sweep line in flight
+holds one of the 16 tags of ``ang_reenc`` until its last B, and the store
+therefore never fills. A sweep request held back by the share never
 holds up a data request. Read data of both classes goes into one path,
 because both queues pass a beat on in the cycle it arrives and ``m_axi`` R
 delivers one beat a cycle. The tracker takes one B a cycle from the two
@@ -468,7 +470,7 @@ The unit sweeps overflowed pages. ``ang_tree`` raises ``sweep_start`` with
 the page and its context when a minor overflows, and the unit sends one
 ``IntSweepLine`` operation for each of the page's 64 lines to the tracker's
 sweep channel. The tracker runs each as a write-class operation and answers
-on ``sweep_rsp`` once the line's B has returned, or at once when the line was
+on ``sweep_rsp`` once the line's last B has returned, or at once when the line was
 already swept or failed its check. When the last line of a context has its
 answer, the unit raises ``sweep_done`` with the context for one cycle and
 the tree frees it.

@@ -495,7 +495,7 @@ module ang_tracker
 
   slot_t slot;
   logic [DataWidth-1:0] slot_data;
-  logic slot_internal, rob_next_valid;
+  logic slot_internal, rob_next_valid, crypto_retry_pass;
   logic [RobIdxWidth-1:0] rob_next_idx;
   logic tweak_valid, tweak_ready, check_valid, check_room, commit_room, commit_launch;
   pad_req_t tweak;
@@ -600,6 +600,7 @@ module ang_tracker
       .err_valid_o(ops_err_valid),
       .err_o(ops_err),
       .err_room_i(ops_err_room),
+      .write_retry_pass_i(crypto_retry_pass),
       .retry_pass_o(retry_pass_o),
       .epoch_busy_o(ops_epoch_busy)
   );
@@ -685,6 +686,7 @@ module ang_tracker
       .err_valid_o(crypto_err_valid),
       .err_ready_i(crypto_err_ready),
       .err_o(crypto_err),
+      .retry_pass_o(crypto_retry_pass),
       .epoch_busy_o(crypto_epoch_busy)
   );
 

@@ -96,6 +96,7 @@ module ang_tracker_crypto
     output logic       err_valid_o,
     input  logic       err_ready_i,
     output err_event_t err_o,
+    output logic       retry_pass_o,
 
     output logic [1:0] epoch_busy_o
 );
@@ -250,87 +251,8 @@ module ang_tracker_crypto
       };
   assign commit_pop = data_wr_req_valid_o && data_wr_req_ready_i;
 
-  // sweep writes. every sweep line in flight holds one of the sweep unit's
-  // tags until its B, so this queue never fills
-  if (EnableTree) begin : gen_sweep_queue
-    localparam int unsigned SweepPtrWidth = $clog2(SweepQueueDepth);
-    localparam int unsigned SweepCountWidth = $clog2(SweepQueueDepth + 1);
-
-    logic sweep_valid, sweep_pop, sweep_read, sweep_data_valid_q, sweep_stored;
-    logic [SweepPtrWidth-1:0] sweep_write_ptr_q, sweep_read_ptr_q;
-    logic [SweepCountWidth-1:0] sweep_count;
-    logic [DataWidth-1:0] sweep_data;
-    // the tag of a sweep line is formed before it is queued, so its counter
-    // fields go unread
-    /* verilator lint_off UNUSEDSIGNAL */
-    commit_t sweep_head;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    ang_fifo #(
-        .Width($bits(commit_t)),
-        .Depth(SweepQueueDepth)
-    ) u_sweep (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .clear_i(1'b0),
-        .push_valid_i(sweep_push),
-        .push_ready_o(),
-        .push_data_i(commit_in),
-        .pop_valid_o(sweep_valid),
-        .pop_ready_i(sweep_pop),
-        .pop_data_o(sweep_head),
-        .count_o(sweep_count)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign sweep_read = (sweep_pop && sweep_count > SweepCountWidth'(1))
-                        || (!sweep_pop && sweep_valid && !sweep_data_valid_q);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sweep_write_ptr_q  <= '0;
-        sweep_read_ptr_q   <= '0;
-        sweep_data_valid_q <= 1'b0;
-      end else begin
-        if (sweep_push) sweep_write_ptr_q <= sweep_write_ptr_q + 1'b1;
-        if (sweep_pop) sweep_read_ptr_q <= sweep_read_ptr_q + 1'b1;
-        sweep_data_valid_q <= sweep_read || (sweep_data_valid_q && !sweep_pop);
-      end
-    end
-
-    ang_ram_1r1w #(
-        .Depth(SweepQueueDepth),
-        .Width(DataWidth)
-    ) u_sweep_data (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .read_en_i(sweep_read),
-        .read_addr_i(sweep_pop ? sweep_read_ptr_q + 1'b1 : sweep_read_ptr_q),
-        .read_data_o(sweep_data),
-        .write_en_i(sweep_push),
-        .write_addr_i(sweep_write_ptr_q),
-        .write_data_i(slot_data_i),
-        .write_mask_i('1)
-    );
-
-    assign sweep_stored = !(sweep_head.stored || sweep_head.mac) || stored_q[sweep_head.lock];
-    assign reenc_wr_req_valid_o = sweep_valid && sweep_data_valid_q && sweep_stored;
-    assign reenc_wr_req_o = '{
-            tag: EngineTagWidth'(sweep_head.lock),
-            line: sweep_head.line,
-            data: sweep_data,
-            strb: sweep_head.strb
-        };
-    assign sweep_pop = reenc_wr_req_valid_o && reenc_wr_req_ready_i;
-
-    `ANG_ASSERT(crypto_sweep_no_overflow,
-                sweep_push |-> sweep_count < SweepCountWidth'(SweepQueueDepth))
-    `ANG_ASSERT(crypto_sweep_full_line, reenc_wr_req_valid_o |-> reenc_wr_req_o.strb == '1)
-  end else begin : gen_no_sweep_queue
-    assign reenc_wr_req_valid_o = 1'b0;
-    assign reenc_wr_req_o = '0;
-  end
+  // sweep writes leave from a store of their own, see below
+  logic rsp_retry, rsp_retry_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_mac_done_q <= 1'b0;
@@ -661,7 +583,7 @@ module ang_tracker_crypto
                   : LockIdxWidth'(data_wr_rsp_i.tag);
   assign rsp_err = rsp_meta ? meta_wr_rsp_i.err
                  : rsp_sweep ? reenc_wr_rsp_i.err : data_wr_rsp_i.err;
-  assign rsp_last = rsp_take && (pending_q[rsp_lock] == 2'd1);
+  assign rsp_last = rsp_take && !rsp_retry && (pending_q[rsp_lock] == 2'd1);
 
   // a line's tag is in the tree until its lock is released
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -725,7 +647,7 @@ module ang_tracker_crypto
     logic open, respond;
 
     assign open = commit_push && slot_i.lock == Lock;
-    assign respond = rsp_take && rsp_lock == Lock;
+    assign respond = rsp_take && !rsp_retry && rsp_lock == Lock;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -764,6 +686,130 @@ module ang_tracker_crypto
     `ANG_ASSERT(crypto_open_free, open |-> !active_q[lock])
     `ANG_ASSERT(crypto_respond_active, respond |-> active_q[lock] && pending_q[lock] != '0)
   end
+
+  // sweep writes. a line keeps its slot from its commit to its last B, so an
+  // error B can be written once more with the same ciphertext while the line
+  // lock is held. every sweep line in flight holds one of the sweep unit's
+  // tags until its last B, so the slots never run out
+  if (EnableTree) begin : gen_sweep_store
+    localparam int unsigned SlotIdxWidth = $clog2(SweepQueueDepth);
+
+    logic [SweepQueueDepth-1:0] busy_q, due_q, retried_q, need_store_q, ready, rsp_match;
+    logic [LockIdxWidth-1:0] lock_q[SweepQueueDepth];
+    logic [LineIdxWidth-1:0] line_q[SweepQueueDepth];
+    logic [SlotIdxWidth-1:0] free_slot, pick_slot, rsp_slot, out_slot_q;
+    logic free_any, pick_valid, pick, out_valid_q;
+    logic [DataWidth-1:0] out_data;
+
+    always_comb begin
+      free_slot = '0;
+      free_any  = 1'b0;
+      rsp_slot  = '0;
+      for (int slot = SweepQueueDepth - 1; slot >= 0; slot--) begin
+        if (!busy_q[slot]) begin
+          free_slot = SlotIdxWidth'(slot);
+          free_any  = 1'b1;
+        end
+        if (rsp_match[slot]) rsp_slot = SlotIdxWidth'(slot);
+      end
+    end
+
+    // a line goes out once its tag is in the tree
+    for (genvar slot = 0; slot < SweepQueueDepth; slot++) begin : gen_slot_state
+      assign ready[slot] = due_q[slot] && (!need_store_q[slot] || stored_q[lock_q[slot]]);
+      assign rsp_match[slot] = busy_q[slot] && (lock_q[slot] == rsp_lock);
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    ang_rr_arb #(
+        .Num(SweepQueueDepth)
+    ) u_sweep_pick (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .request_i(ready),
+        .accept_i(pick),
+        .grant_o(),
+        .grant_idx_o(pick_slot),
+        .grant_valid_o(pick_valid)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign pick = pick_valid && (!out_valid_q || reenc_wr_req_ready_i);
+
+    // the first error b of a sweep line sends it again instead of ending it
+    assign rsp_retry = rsp_take && rsp_sweep && rsp_err && !retried_q[rsp_slot];
+    assign rsp_retry_pass = rsp_last && rsp_sweep && !rsp_err && retried_q[rsp_slot];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q <= '0;
+        due_q <= '0;
+        retried_q <= '0;
+        need_store_q <= '0;
+        out_valid_q <= 1'b0;
+        out_slot_q <= '0;
+      end else begin
+        if (pick) begin
+          due_q[pick_slot] <= 1'b0;
+          out_slot_q <= pick_slot;
+        end
+        if (!out_valid_q || reenc_wr_req_ready_i) out_valid_q <= pick;
+        if (rsp_retry) begin
+          due_q[rsp_slot] <= 1'b1;
+          retried_q[rsp_slot] <= 1'b1;
+        end
+        if (rsp_last && rsp_sweep) busy_q[rsp_slot] <= 1'b0;
+        if (sweep_push) begin
+          busy_q[free_slot] <= 1'b1;
+          due_q[free_slot] <= 1'b1;
+          retried_q[free_slot] <= 1'b0;
+          need_store_q[free_slot] <= commit_in.stored || commit_in.mac;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (sweep_push) begin
+        lock_q[free_slot] <= commit_in.lock;
+        line_q[free_slot] <= commit_in.line;
+      end
+    end
+
+    ang_ram_1r1w #(
+        .Depth(SweepQueueDepth),
+        .Width(DataWidth)
+    ) u_sweep_data (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .read_en_i(pick),
+        .read_addr_i(pick_slot),
+        .read_data_o(out_data),
+        .write_en_i(sweep_push),
+        .write_addr_i(free_slot),
+        .write_data_i(slot_data_i),
+        .write_mask_i('1)
+    );
+
+    assign reenc_wr_req_valid_o = out_valid_q;
+    assign reenc_wr_req_o = '{
+            tag: EngineTagWidth'(lock_q[out_slot_q]),
+            line: line_q[out_slot_q],
+            data: out_data,
+            strb: '1
+        };
+
+    `ANG_ASSERT(crypto_sweep_slot_free, sweep_push |-> free_any)
+    `ANG_ASSERT(crypto_sweep_b_known, rsp_take && rsp_sweep |-> rsp_match != '0)
+    `ANG_ASSERT(crypto_sweep_one_slot, $onehot0(rsp_match))
+    `ANG_ASSERT(crypto_sweep_not_twice, pick |-> busy_q[pick_slot])
+  end else begin : gen_no_sweep_store
+    assign reenc_wr_req_valid_o = 1'b0;
+    assign reenc_wr_req_o = '0;
+    assign rsp_retry = 1'b0;
+    assign rsp_retry_pass = 1'b0;
+  end
+
+  assign retry_pass_o = rsp_retry_pass;
 
   always_comb begin
     epoch_busy_o = '0;

@@ -101,6 +101,7 @@ module ang_tracker_ops
     output err_event_t err_o,
     input  logic       err_room_i,
 
+    input  logic       write_retry_pass_i,
     output logic       retry_pass_o,
     output logic [1:0] epoch_busy_o
 );
@@ -894,7 +895,7 @@ module ang_tracker_ops
           contain: contains(act_fault) && contain[act_idx] && (act_client != ClientCmd)
       };
 
-  // passes on a retry, up to four a cycle and rare, so they leave one a cycle
+  // passes on a retry, up to five a cycle and rare, so they leave one a cycle
   localparam int unsigned RetryCountWidth = 4;
   logic retry_check_pass, retry_meta_pass, retry_ctr_pass, retry_read_pass;
   logic [RetryCountWidth-1:0] retry_pending_q, retry_pending;
@@ -906,7 +907,7 @@ module ang_tracker_ops
                            && read_retry[port_idx];
   assign retry_pending = retry_pending_q + RetryCountWidth'(retry_check_pass)
                          + RetryCountWidth'(retry_meta_pass) + RetryCountWidth'(retry_ctr_pass)
-                         + RetryCountWidth'(retry_read_pass);
+                         + RetryCountWidth'(retry_read_pass) + RetryCountWidth'(write_retry_pass_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
