@@ -648,94 +648,304 @@ task test_page_init_counter();
   monitor_summary("page init under counter traffic");
 endtask
 
-// Metadata share at m_axi AR. Bypass reads come from their own initiators
-// and IDs, and a bypass read counts as waiting at the memory port once it
-// was accepted at s_axi at least four cycles ago and has not reached m_axi.
-// Over every 16 consecutive AR requests, metadata requests issued while a
-// bypass read waited must not exceed SHARE. The memory holds AR low now
-// and then, so that both classes queue inside the engine.
-task test_mdcap_share();
-  int counted[$];
-  int in_window;
-  int worst;
-  int waited_meta;
-  int meta_total;
-  int user_total;
-  int share;
-  bit is_meta;
+// Metadata share at the m_axi address channels, index 0 for AR and 1 for AW.
+// Bypass requests are followed from their s_axi handshake to their m_axi
+// handshake. The oldest one counts as waiting at the memory port once the
+// bypass path's idle latency has passed since its acceptance and the one
+// ahead of it has left. A bypass write also needs every W beat of the
+// writes accepted before it to have passed s_axi, because its AW is held
+// until its own beats are next. The monitor sees neither that check nor
+// the hand-over behind it, so a write counts as waiting only four cycles
+// later than the latencies alone would give.
+localparam int ShareWriteMargin = 4;
+
+int share_limit;
+bit share_running;
+bit share_stop;
+int share_busy;
+longint share_latency[2] = '{-1, -1};
+longint share_fastest[2];
+longint share_pending[2][$];
+int share_first_beat[$];
+int share_beats;
+longint share_left[2];
+longint share_w_times[$];
+bit share_flags[2][$];
+int share_worst[2];
+int share_met[2];
+int share_meta[2];
+int share_bypass[2];
+int share_requests[2];
+int share_passed[2];
+int share_most_passed[2];
+string share_window[2];
+string share_recent[2][$];
+
+function void share_clear();
+  for (int channel = 0; channel < 2; channel++) begin
+    share_pending[channel].delete();
+    share_flags[channel].delete();
+    share_left[channel] = 0;
+    share_worst[channel] = 0;
+    share_met[channel] = 0;
+    share_meta[channel] = 0;
+    share_bypass[channel] = 0;
+    share_requests[channel] = 0;
+    share_passed[channel] = 0;
+    share_most_passed[channel] = 0;
+    share_window[channel] = "";
+  end
+  share_first_beat.delete();
+  share_beats = 0;
+  share_w_times.delete();
+endfunction
+
+// cycle from which the oldest bypass request waits at the port, or -1
+function longint share_ready(int channel);
+  longint ready;
+  int first;
+  if (share_pending[channel].size() == 0 || share_latency[channel] < 0) return -1;
+  ready = share_pending[channel][0] + share_latency[channel] + 1;
+  if (share_left[channel] + 2 > ready) ready = share_left[channel] + 2;
+  if (channel == 1) begin
+    first = share_first_beat[0];
+    if (first > 0) begin
+      if (share_w_times.size() < first) return -1;
+      if (share_w_times[first-1] + share_latency[1] + 1 > ready) begin
+        ready = share_w_times[first-1] + share_latency[1] + 1;
+      end
+    end
+    ready += ShareWriteMargin;
+  end
+  return ready;
+endfunction
+
+function void share_take(int channel, int tag, addr_t addr);
+  longint ready;
   bit waiting;
-  addr_t pages[$];
-  bit done;
+  bit counted;
+  int in_window;
+  ready = share_ready(channel);
+  waiting = ready >= 0 && ctl.cycle >= ready;
+  counted = tag == 2 && waiting;
+  share_requests[channel]++;
+  if (tag == 2) share_meta[channel]++;
+  if (counted) begin
+    share_met[channel]++;
+    share_passed[channel]++;
+    if (share_passed[channel] > share_most_passed[channel]) begin
+      share_most_passed[channel] = share_passed[channel];
+    end
+  end
+  share_flags[channel].push_back(counted);
+  if (share_flags[channel].size() > 16) void'(share_flags[channel].pop_front());
+  share_recent[channel].push_back($sformatf("%0d class %0d to %0h%s", ctl.cycle, tag, addr,
+                                            waiting ? $sformatf(", bypass waiting from %0d", ready)
+                                                    : ""));
+  if (share_recent[channel].size() > 16) void'(share_recent[channel].pop_front());
+  in_window = 0;
+  for (int k = 0; k < share_flags[channel].size(); k++) in_window += share_flags[channel][k];
+  if (in_window > share_limit && in_window > share_worst[channel]) begin
+    share_window[channel] = $sformatf("cycle %0d, metadata request to %0h, bypass request accepted at %0d waiting from %0d",
+                                     ctl.cycle, addr, share_pending[channel][0], ready);
+    for (int k = 0; k < share_recent[channel].size(); k++) begin
+      $display("metadata share: %s window, %s", channel ? "AW" : "AR", share_recent[channel][k]);
+    end
+  end
+  if (in_window > share_worst[channel]) share_worst[channel] = in_window;
+  if (tag != 0) return;
+  if (share_pending[channel].size() == 0) begin
+    report.fail($sformatf("metadata share: bypass %s to %0h on m_axi that the monitor never saw accepted",
+                          channel ? "AW" : "AR", addr));
+    return;
+  end
+  if (ctl.cycle - share_pending[channel][0] < share_fastest[channel]) begin
+    share_fastest[channel] = ctl.cycle - share_pending[channel][0];
+  end
+  void'(share_pending[channel].pop_front());
+  if (channel == 1) void'(share_first_beat.pop_front());
+  share_left[channel] = ctl.cycle;
+  share_passed[channel] = 0;
+  share_bypass[channel]++;
+endfunction
+
+// s_axi handshakes are taken before m_axi ones of the same edge, because a
+// bypass request can pass straight through
+task share_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!share_running || !ctl.rst_n) continue;
+    if (s_vif.arvalid && s_vif.arready && model.region_of(s_vif.araddr) == RegionBypass) begin
+      share_pending[0].push_back(ctl.cycle);
+    end
+    if (s_vif.awvalid && s_vif.awready) begin
+      if (model.region_of(s_vif.awaddr) == RegionBypass) begin
+        share_pending[1].push_back(ctl.cycle);
+        share_first_beat.push_back(share_beats);
+      end
+      share_beats += int'(s_vif.awlen) + 1;
+    end
+    if (s_vif.wvalid && s_vif.wready) share_w_times.push_back(ctl.cycle);
+    if (m_vif.arvalid && m_vif.arready) begin
+      share_take(0, int'((m_vif.arid >> sid_width) & 3), m_vif.araddr);
+    end
+    if (m_vif.awvalid && m_vif.awready) begin
+      share_take(1, int'((m_vif.awid >> sid_width) & 3), m_vif.awaddr);
+    end
+  end
+endtask
+
+function void share_prune(ref ang_axi_txn txns[$]);
+  for (int k = txns.size() - 1; k >= 0; k--) begin
+    if (txns[k].done_time >= 0) txns.delete(k);
+  end
+endfunction
+
+// one-line bypass requests, up to 24 in flight, until share_stop
+task share_bypass_stream(int initiator, bit write);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  int n;
+  n = 0;
+  while (!share_stop) begin
+    share_prune(txns);
+    if (txns.size() < 24) begin
+      txn = make_txn(initiator, write, BypassBase + addr_t'(initiator) * 48'h1_0000 +
+                     addr_t'(n % 256) * 64, 0, 6, BurstIncr);
+      if (write) txn.wstrb[0] = '1;
+      port.push(txn);
+      txns.push_back(txn);
+      n++;
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    share_prune(txns);
+    @(posedge ctl.clk);
+  end
+  share_busy--;
+endtask
+
+// Full-line counter-mode writes spread over the thrash pages, up to 16 in
+// flight. Lines change from one write to the next, so no minor comes near
+// overflow.
+task share_counter_writes(int initiator, int count);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  for (int n = 0; n < count; n++) begin
+    while (txns.size() >= 16) begin
+      @(posedge ctl.clk);
+      share_prune(txns);
+    end
+    txn = full_write(initiator, counter_line(ThrashFirst + (n * 7 + initiator * 5) % ThrashPages,
+                                             (n * 5 + initiator * 29 + n / ThrashPages) % 64),
+                     1);
+    port.push(txn);
+    txns.push_back(txn);
+  end
+  while (txns.size() > 0) begin
+    share_prune(txns);
+    @(posedge ctl.clk);
+  end
+  share_busy--;
+endtask
+
+// The memory holds both address channels low now and then, so that every
+// class queues inside the engine, and takes half the requests otherwise.
+task share_ready_pulses();
+  while (!share_stop) begin
+    ddr.ar_ready_percent = 0;
+    ddr.aw_ready_percent = 0;
+    cycles(100);
+    ddr.ar_ready_percent = 50;
+    ddr.aw_ready_percent = 50;
+    cycles(150);
+  end
+  ddr.ar_ready_percent = 100;
+  ddr.aw_ready_percent = 100;
+endtask
+
+task share_check(int channel, string label);
+  $display("measure: metadata share at m_axi %s, %s: %0d requests, %0d metadata, %0d bypass, %0d metadata issued while a bypass request waited, at most %0d of those in any 16 (limit %0d) and %0d while one bypass request waited",
+           channel ? "AW" : "AR", label, share_requests[channel], share_meta[channel],
+           share_bypass[channel], share_met[channel], share_worst[channel], share_limit,
+           share_most_passed[channel]);
+  if (share_meta[channel] == 0 || share_bypass[channel] == 0) begin
+    report.fail($sformatf("metadata share at %s, %s: a class starved (%0d metadata, %0d bypass requests)",
+                          channel ? "AW" : "AR", label, share_meta[channel],
+                          share_bypass[channel]));
+  end
+  if (share_met[channel] == 0) begin
+    report.fail($sformatf("metadata share at %s, %s: no metadata request met a waiting bypass request",
+                          channel ? "AW" : "AR", label));
+  end
+  if (share_worst[channel] > share_limit) begin
+    report.fail($sformatf("metadata share at %s, %s: %0d metadata requests issued while a bypass request waited in 16, limit %0d, worst at %s",
+                          channel ? "AW" : "AR", label, share_worst[channel], share_limit,
+                          share_window[channel]));
+  end
+endtask
+
+// Counter-mode writes miss in the cache, so their verify walks read
+// metadata and their fills evict dirty lines, while four other initiators
+// send only bypass reads and bypass writes.
+task share_phase(int share, int count);
+  apb.write(RegMdcap, share);
+  share_limit = share == 0 ? 1 : share;
+  share_clear();
+  share_running = 1'b1;
+  share_stop = 1'b0;
+  share_busy = 2;
+  fork
+    share_counter_writes(2, count);
+    share_counter_writes(3, count);
+    share_bypass_stream(0, 1'b0);
+    share_bypass_stream(1, 1'b0);
+    share_bypass_stream(4, 1'b1);
+    share_bypass_stream(5, 1'b1);
+    share_ready_pulses();
+  join_none
+  while (share_busy > 0) @(posedge ctl.clk);
+  share_busy = 4;
+  share_stop = 1'b1;
+  while (share_busy > 0) @(posedge ctl.clk);
+  wait_idle();
+  share_running = 1'b0;
+  share_check(0, $sformatf("SHARE %0d", share));
+  share_check(1, $sformatf("SHARE %0d", share));
+endtask
+
+// MDCAP.SHARE with bypass requests waiting at the memory port. Protected
+// reads stay off s_axi AR, so nothing holds the bypass reads in the front
+// end. SHARE 0 shows that metadata still progresses.
+task test_mdcap_share();
   require_tree();
   bring_up();
   prepare_thrash();
-  share = 4;
-  apb.write(RegMdcap, share);
   ddr.set_ideal();
   port.set_ideal();
-  max_outstanding = 96;
-  for (int page = 0; page < ThrashPages; page += 3) begin
-    pages.push_back(page_addr(ThrashFirst + page));
-  end
-  worst = 0;
-  waited_meta = 0;
-  meta_total = 0;
-  user_total = 0;
-  done = 1'b0;
+  max_outstanding = 128;
+
+  // idle latency of the bypass path on each channel
+  share_clear();
+  share_fastest = '{1000, 1000};
+  share_running = 1'b1;
   fork
-    begin
-      for (int n = 0; n < 800; n++) begin
-        if (n % 2 == 0) begin
-          send(make_txn(2 + n % 4 / 2, 1'b0,
-                        pages[(n * 7) % pages.size()] + addr_t'(n % 16) * 256, 3, 6,
-                        BurstIncr));
-        end else begin
-          send(make_txn(n % 4 / 2, 1'b0, BypassBase + addr_t'(n % 64) * 256, 3, 6,
-                        BurstIncr));
-        end
-      end
-      wait_idle();
-      done = 1'b1;
-    end
-    begin
-      cycles(300);
-      while (!done) begin
-        ddr.ar_ready_percent = 0;
-        cycles(120);
-        ddr.ar_ready_percent = 100;
-        cycles(200);
-      end
-    end
-    begin
-      while (!done) begin
-        @(posedge ctl.clk);
-        if (m_vif.arvalid && m_vif.arready) begin
-          is_meta = ((m_vif.arid >> sid_width) & 3) == 2;
-          waiting = ddr.expect_ar.size() > 0 && ctl.cycle - ddr.expect_ar[0].accept_time >= 4;
-          if (is_meta) meta_total++;
-          else user_total++;
-          if (is_meta && waiting) waited_meta++;
-          counted.push_back(int'(is_meta && waiting));
-          if (counted.size() > 16) void'(counted.pop_front());
-          in_window = 0;
-          foreach (counted[k]) in_window += counted[k];
-          if (in_window > worst) worst = in_window;
-        end
-      end
-    end
-  join
-  ddr.ar_ready_percent = 100;
-  $display("measure: metadata share at m_axi AR, %0d of %0d requests, %0d issued while a bypass read waited, at most %0d of those in any 16 (MDCAP.SHARE %0d)",
-           meta_total, meta_total + user_total, waited_meta, worst, share);
-  if (meta_total == 0 || user_total == 0) begin
-    report.fail($sformatf("metadata share: a class starved (%0d metadata, %0d user requests)",
-                          meta_total, user_total));
+    share_monitor();
+  join_none
+  for (int n = 0; n < 4; n++) begin
+    send_and_wait(make_txn(n % 2, 1'b0, BypassBase + addr_t'(n) * 64, 0, 6, BurstIncr));
+    send_and_wait(full_write(n % 2, BypassBase + 48'h8_0000 + addr_t'(n) * 64, 1));
   end
-  if (waited_meta == 0) report.fail("metadata share: no metadata request met a waiting bypass read");
-  if (worst > share) begin
-    report.fail($sformatf("metadata share: %0d metadata requests issued while a bypass read waited in 16, SHARE %0d",
-                          worst, share));
-  end
+  wait_idle();
+  share_running = 1'b0;
+  share_latency = share_fastest;
+  $display("metadata share: bypass path %0d cycles on AR and %0d on AW when idle",
+           share_latency[0], share_latency[1]);
+
+  share_phase(4, 400);
+  share_phase(0, 150);
+  check_image("metadata share");
   check_log("metadata share");
   monitor_summary("metadata share");
 endtask
@@ -833,6 +1043,545 @@ task test_counter_reset();
   monitor_summary("counter reset");
 endtask
 
+// review row 5 in counter mode: a read whose first response is corrupted is
+// retried while a write to its line waits behind it, under a key whose
+// policy contains, so that a false error would show
+task test_counter_retry_write();
+  addr_t line;
+  ang_axi_txn reader;
+  ang_axi_txn writer;
+  ang_axi_txn later;
+  line_t old_data;
+  line_t new_data;
+  line_t seen;
+  int beat;
+  int kept_old;
+  require_tree();
+  bring_up();
+  for (int k = 0; k < 8; k++) access_line(1'b1, counter_line(PageCounterContain, 16 + k), k % 4);
+  check_log("set-up");
+  apb.write(RegRetryCount, 32'h0);
+  model.retry_count = 0;
+  kept_old = 0;
+
+  // Rounds 4 to 7 stress the memory, and their writes are full lines, so
+  // that no read of the write can take the corrupted response first.
+  for (int round = 0; round < 8; round++) begin
+    if (round == 4) ddr.set_stress();
+    line = counter_line(PageCounterContain, 16 + round);
+    old_data = model.latest(line_idx_t'(line >> 6)).data;
+    model.read_corrupt_budget[line_idx_t'(line >> 6)] = 1;
+    model.read_corrupt_bit[line_idx_t'(line >> 6)] = 61 * round + 7;
+    if (round % 4 == 3) reader = make_txn(0, 1'b0, line & ~addr_t'(255), 3, 6, BurstIncr);
+    else reader = make_txn(0, 1'b0, line, 0, 6, BurstIncr);
+    port.push(reader);
+    while (reader.accept_time < 0) @(posedge ctl.clk);
+    cycles(2);
+    if (round == 1) begin
+      writer = lane_write(1, line + 12'h010, 1, 4, BurstIncr);
+    end else if (round == 2) begin
+      writer = make_txn(1, 1'b1, line, 0, 6, BurstIncr);
+      writer.wstrb[0] = 64'h00ff_ff00_0000_ffff;
+    end else begin
+      writer = full_write(1, line, 1);
+    end
+    port.push(writer);
+    while (writer.accept_time < 0) @(posedge ctl.clk);
+    new_data = model.latest(line_idx_t'(line >> 6)).data;
+    while (reader.done_time < 0 || writer.done_time < 0) @(posedge ctl.clk);
+
+    if (writer.accept_time >= reader.done_time) begin
+      report.fail($sformatf("retry with a write, round %0d: the write was accepted at %0d, after the read completed at %0d",
+                            round, writer.accept_time, reader.done_time));
+    end
+    if (model.read_corrupts_left(line_idx_t'(line >> 6)) != 0) begin
+      report.fail($sformatf("retry with a write, round %0d: the corrupted response of %0h was never sent",
+                            round, line));
+    end
+    beat = int'((line - reader.addr) >> 6);
+    seen = reader.rdata[beat];
+    if (reader.rresp[beat] != RespOkay || reader.ruser[beat] ||
+        (seen != old_data && seen != new_data)) begin
+      report.fail($sformatf("retry with a write, round %0d: read of %0h returned resp %0d poison %0d data %0h, expected %0h or %0h",
+                            round, line, reader.rresp[beat], reader.ruser[beat], seen, old_data,
+                            new_data));
+    end
+    if (seen == old_data) kept_old++;
+    if (writer.bresp != RespOkay) begin
+      report.fail($sformatf("retry with a write, round %0d: write got bresp %0d", round,
+                            writer.bresp));
+    end
+
+    // the write is kept
+    later = make_txn(2, 1'b0, line, 0, 6, BurstIncr);
+    send_and_wait(later);
+    expect_line(later, new_data, $sformatf("read after the retried read, round %0d", round));
+  end
+  ddr.set_ideal();
+  wait_idle();
+  $display("retry with a write: %0d of 8 retried reads returned the data from before the write",
+           kept_old);
+  expect_retry_count("retries with a waiting write");
+  expect_contained(64'h0, "retries with a waiting write");
+  check_log("retries with a waiting write");
+  check_image("retries with a waiting write");
+  monitor_summary("retries with a waiting write");
+endtask
+
+// Metadata reads in flight by m_axi ID, with counts of every metadata
+// fetch by address and of counter-block write-backs that left while the
+// first MAC line of their page was being fetched.
+addr_t fill_addr[int];
+int meta_fetches[addr_t];
+int block_writebacks;
+int block_during_fill;
+bit fill_watch;
+
+task fill_monitor();
+  addr_t page;
+  addr_t mac_line;
+  forever begin
+    @(posedge ctl.clk);
+    if (!fill_watch || !ctl.rst_n) continue;
+    if (m_vif.rvalid && m_vif.rready && m_vif.rlast) fill_addr.delete(int'(m_vif.rid));
+    if (m_vif.arvalid && m_vif.arready && ((m_vif.arid >> sid_width) & 3) == 2) begin
+      fill_addr[int'(m_vif.arid)] = m_vif.araddr;
+      if (meta_fetches.exists(m_vif.araddr)) meta_fetches[m_vif.araddr]++;
+      else meta_fetches[m_vif.araddr] = 1;
+    end
+    if (m_vif.awvalid && m_vif.awready && ((m_vif.awid >> sid_width) & 3) == 2 &&
+        model.meta_level(m_vif.awaddr) == 0) begin
+      block_writebacks++;
+      page = prot_base + (((m_vif.awaddr - model.counter_block_addr(prot_base)) >> 6) << 12);
+      mac_line = model.mac_line_addr(page);
+      foreach (fill_addr[id]) begin
+        if (fill_addr[id] == mac_line) begin
+          block_during_fill++;
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+function int fetches_of(addr_t addr);
+  return meta_fetches.exists(addr) ? meta_fetches[addr] : 0;
+endfunction
+
+task start_fill_watch();
+  fill_addr.delete();
+  meta_fetches.delete();
+  block_writebacks = 0;
+  block_during_fill = 0;
+  fill_watch = 1'b1;
+  fork
+    fill_monitor();
+  join_none
+endtask
+
+// Reads of a page's first eight lines keep fetching its first MAC line,
+// which holds the counter block's MAC, while writes to its other lines
+// dirty the block and the working set evicts it.
+task block_fill_traffic(int initiator, int count, addr_t pages[$]);
+  addr_t page;
+  for (int n = 0; n < count; n++) begin
+    page = pages[$urandom_range(pages.size() - 1, 0)];
+    if (chance(30)) begin
+      send(make_txn(initiator, 1'b0, page + addr_t'($urandom_range(7, 0)) * 64, 0, 6,
+                    BurstIncr));
+    end else if (chance(85)) begin
+      send(full_write(initiator, page + addr_t'($urandom_range(63, 8)) * 64, 1));
+    end else begin
+      send(full_write(initiator, page + addr_t'($urandom_range(7, 0)) * 64, 1));
+    end
+  end
+  active_generators--;
+endtask
+
+// Memory sits on the fills of every first MAC line for a while, then lets
+// them go, so that evictions meet fills in flight far more often.
+bit holding;
+
+task hold_first_mac_lines(addr_t pages[$]);
+  while (holding) begin
+    foreach (pages[n]) ddr.held_lines[line_idx_t'(model.mac_line_addr(pages[n]) >> 6)] = 1'b1;
+    cycles(300);
+    ddr.release_held(ctl.cycle);
+    cycles(200);
+  end
+endtask
+
+// review row 16: counter blocks written back while the first MAC line of
+// their page is being filled, then every block verified again from memory
+task test_block_mac_fill();
+  addr_t pages[$];
+  require_tree();
+  bring_up();
+  prepare_thrash();
+  for (int page = 0; page < ThrashPages; page += 2) pages.push_back(page_addr(ThrashFirst + page));
+  thrash(1);
+  ddr.set_stress();
+  port.set_stress();
+  start_fill_watch();
+  max_outstanding = 48;
+  holding = 1'b1;
+  fork
+    hold_first_mac_lines(pages);
+  join_none
+  active_generators = 4;
+  for (int i = 0; i < 4; i++) begin
+    fork
+      automatic int index = i;
+      block_fill_traffic(index, 300, pages);
+    join_none
+  end
+  while (active_generators > 0) @(posedge ctl.clk);
+  holding = 1'b0;
+  ddr.release_held(ctl.cycle);
+  wait_idle();
+  fill_watch = 1'b0;
+  $display("measure: block write-back during a MAC-line fill, %0d of %0d counter-block write-backs left while their page's first MAC line was being fetched",
+           block_during_fill, block_writebacks);
+  if (block_during_fill == 0) begin
+    report.fail("block write-back during a MAC-line fill: the traffic never produced the case");
+  end
+  check_log("block write-back during a MAC-line fill");
+
+  // every block leaves the cache and is checked against its MAC in memory
+  thrash(2);
+  foreach (pages[n]) send(make_txn(n % 4, 1'b0, pages[n], 63, 6, BurstIncr));
+  wait_idle();
+  check_log("blocks verified again");
+  check_image("block write-back during a MAC-line fill");
+  monitor_summary("block write-back during a MAC-line fill");
+endtask
+
+// a counter block dirtied, then evicted with both its write-backs failing
+task fail_writeback(int page, addr_t block, string what);
+  line_idx_t index;
+  index = line_idx_t'(block >> 6);
+  model.write_error_budget[index] = 2;
+  access_line(1'b1, counter_line(page, 5));
+  thrash(1);
+  if (model.write_error_budget[index] != 0) thrash(1);
+  if (model.write_error_budget[index] != 0) begin
+    report.fail($sformatf("%s: counter block %0h written back %0d times, expected twice", what,
+                          block, 2 - model.write_error_budget[index]));
+  end
+  model.write_error_budget.delete(index);
+  model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, block);
+endtask
+
+// review row 17: five counter blocks fail their write-back twice against a
+// buffer of four, so the fifth is dropped
+task test_writeback_buffer_full();
+  addr_t blocks[$];
+  addr_t dropped;
+  require_tree();
+  bring_up();
+  prepare_thrash();
+  check_log("set-up");
+  for (int k = 0; k < 6; k++) begin
+    blocks.push_back(model.counter_block_addr(page_addr(PageCounter + 1 + k)));
+    model.watched[line_idx_t'(blocks[k] >> 6)] = 1'b1;
+  end
+  for (int k = 0; k < 5; k++) begin
+    fail_writeback(PageCounter + 1 + k, blocks[k], $sformatf("failed write-back %0d", k + 1));
+  end
+  check_log("five failed write-backs");
+
+  // the first four stay on chip and serve their pages
+  for (int k = 0; k < 4; k++) begin
+    access_line(1'b0, counter_line(PageCounter + 1 + k, 5), k);
+    access_line(1'b0, counter_line(PageCounter + 1 + k, 20), k);
+  end
+  thrash(1);
+  for (int k = 0; k < 4; k++) access_line(1'b0, counter_line(PageCounter + 1 + k, 5), k);
+  check_log("blocks in the failed-write-back buffer");
+
+  // the fifth was dropped, and its stale copy fails every check
+  dropped = page_addr(PageCounter + 5);
+  model.meta_fail[dropped >> 12] = ErrTree;
+  access_line(1'b0, counter_line(PageCounter + 5, 5));
+  access_line(1'b0, counter_line(PageCounter + 5, 40), 1);
+  check_log("dropped counter block");
+  send_and_wait(make_txn(2, 1'b0, counter_line(PageCounter + 5, 8), 3, 6, BurstIncr));
+  check_log_any("burst on the dropped counter block");
+  expect_contained(64'h0, "dropped counter block under continue");
+
+  // initialization recovers the page
+  page_init(dropped, 1'b0);
+  access_line(1'b0, counter_line(PageCounter + 5, 5));
+  access_line(1'b1, counter_line(PageCounter + 5, 5));
+  access_line(1'b0, counter_line(PageCounter + 5, 5));
+  check_log("after initialization");
+
+  // a buffered block that changes goes back to the cache, so a sixth
+  // failure finds room
+  access_line(1'b1, counter_line(PageCounter + 1, 7));
+  fail_writeback(PageCounter + 6, blocks[5], "failed write-back 6");
+  check_log("sixth failed write-back");
+  thrash(1);
+  for (int k = 0; k < 6; k++) begin
+    send(make_txn(k % 4, 1'b0, page_addr(PageCounter + 1 + k), 15, 6, BurstIncr));
+  end
+  wait_idle();
+  check_log("after the sixth");
+  check_image("failed-write-back buffer full");
+  monitor_summary("failed-write-back buffer full");
+endtask
+
+// corrupts the next response of a MAC line in one line's slot
+function void corrupt_mac_fill(addr_t line);
+  line_idx_t index;
+  index = line_idx_t'(model.mac_line_addr(line) >> 6);
+  model.read_corrupt_budget[index] = 1;
+  model.read_corrupt_bit[index] = MacWidth * model.mac_slot(line) + 5;
+endfunction
+
+function void expect_fill_taken(addr_t line, string what);
+  if (model.read_corrupts_left(line_idx_t'(model.mac_line_addr(line) >> 6)) != 0) begin
+    report.fail($sformatf("%s: the MAC line of %0h was never fetched", what, line));
+  end
+endfunction
+
+// review row 18: a MAC line corrupted on its way into the cache, under a
+// key whose policy contains. The model leaves MAC-line faults to the test
+// in this build, so the test counts the retries itself.
+task test_mac_fill_corrupt();
+  addr_t group;
+  addr_t mac_line;
+  int fetched;
+  require_tree();
+  bring_up();
+  prepare_thrash();
+  group = counter_line(PageCounterContain, 8);
+  mac_line = model.mac_line_addr(group);
+  for (int k = 0; k < 8; k++) access_line(1'b1, group + addr_t'(k) * 64, k % 4);
+  apb.write(RegRetryCount, 32'h0);
+  model.retry_count = 0;
+  start_fill_watch();
+  check_log("set-up");
+
+  // the bad MAC is the read line's own
+  thrash(1);
+  corrupt_mac_fill(group + 12'h040);
+  fetched = fetches_of(mac_line);
+  access_line(1'b0, group + 12'h040);
+  model.retry_count++;
+  expect_fill_taken(group + 12'h040, "own MAC corrupted");
+  if (fetches_of(mac_line) - fetched < 2) begin
+    report.fail($sformatf("own MAC corrupted: MAC line %0h fetched %0d times for the read, expected a fill and a retry",
+                          mac_line, fetches_of(mac_line) - fetched));
+  end
+  expect_retry_count("own MAC corrupted");
+  check_log("own MAC corrupted");
+
+  // The bad MAC is a sibling's. Its read is retried later, and a MAC
+  // written after the fill survives the refetch.
+  thrash(1);
+  corrupt_mac_fill(group + 12'h080);
+  access_line(1'b0, group + 12'h040);
+  expect_fill_taken(group + 12'h080, "sibling MAC corrupted");
+  access_line(1'b1, group + 12'h0c0, 1);
+  fetched = fetches_of(mac_line);
+  access_line(1'b0, group + 12'h080, 2);
+  model.retry_count++;
+  if (fetches_of(mac_line) == fetched) begin
+    report.fail("sibling MAC corrupted: the retry did not fetch the MAC line again");
+  end
+  access_line(1'b0, group + 12'h0c0, 3);
+  send_and_wait(make_txn(0, 1'b0, group, 7, 6, BurstIncr));
+  expect_retry_count("sibling MAC corrupted");
+  expect_contained(64'h0, "MAC line corrupted on its fill");
+  check_log("sibling MAC corrupted");
+
+  // the MAC written after the fill also reaches memory
+  thrash(1);
+  send_and_wait(make_txn(1, 1'b0, group, 7, 6, BurstIncr));
+  fill_watch = 1'b0;
+  expect_retry_count("after eviction");
+  check_log("after eviction");
+  check_image("MAC line corrupted on its fill");
+  monitor_summary("MAC line corrupted on its fill");
+endtask
+
+// one-line reads of a line from one initiator, up to eight in flight,
+// until polling stops
+bit polling;
+ang_axi_txn polls[$];
+
+task poll_line(int initiator, addr_t line);
+  ang_axi_txn mine[$];
+  ang_axi_txn txn;
+  while (polling) begin
+    share_prune(mine);
+    if (mine.size() < 8) begin
+      txn = make_txn(initiator, 1'b0, line, 0, 6, BurstIncr);
+      port.push(txn);
+      mine.push_back(txn);
+      polls.push_back(txn);
+    end
+    @(posedge ctl.clk);
+  end
+  active_generators--;
+endtask
+
+task start_polling(addr_t line);
+  polls.delete();
+  polling = 1'b1;
+  active_generators = 4;
+  for (int i = 0; i < 4; i++) begin
+    fork
+      automatic int index = i;
+      poll_line(index, line);
+    join_none
+  end
+endtask
+
+task stop_polling();
+  polling = 1'b0;
+  while (active_generators > 0) @(posedge ctl.clk);
+  wait_idle();
+endtask
+
+// Polls accepted after a write completed return its data. Those accepted
+// while it was in flight may return either value.
+function int check_polls(longint written_at, line_t data, string what);
+  int count;
+  count = 0;
+  foreach (polls[n]) begin
+    if (polls[n].accept_time <= written_at) continue;
+    count++;
+    if (polls[n].rresp[0] != RespOkay || polls[n].rdata[0] != data) begin
+      report.fail($sformatf("%s: poll accepted at %0d, after the write's B at %0d, returned resp %0d data %0h, expected %0h",
+                            what, polls[n].accept_time, written_at, polls[n].rresp[0],
+                            polls[n].rdata[0], data));
+      break;
+    end
+  end
+  return count;
+endfunction
+
+// Review row 20: four initiators poll one counter-mode line, so that a
+// read of it is in flight at every cycle, and writes to the line must still
+// get through. A write that waits for reads of its line goes ahead of every
+// read that reaches the lock after it, so only the reads already in flight
+// hold it back. The test keeps at most 32 in flight. Even served one at a
+// time, each a 60-cycle memory round trip plus at most 20 cycles of check,
+// they take 2,560 cycles, and the write's own round trip comes on top, so
+// the write gets 3,000 cycles from its acceptance to its B. A sweep of the
+// page gets two round trips for each of its 64 lines on top of that wait,
+// 13,000 cycles from the overflowing write's B.
+localparam int PollBound = 3000;
+localparam int PollSweepBound = 13000;
+
+task test_polled_line();
+  addr_t page;
+  addr_t line;
+  addr_t other;
+  addr_t pages[$];
+  ang_axi_txn writer;
+  ang_axi_txn overflow;
+  line_t data;
+  longint start;
+  longint span;
+  longint worst;
+  int least;
+  int after;
+  require_tree();
+  bring_up();
+  page = page_addr(PageCounter + 1);
+  line = page + 12'h300;
+  other = page + 12'h5c0;
+  access_line(1'b1, line);
+  access_line(1'b0, line);
+  ddr.set_ideal();
+  port.set_ideal();
+  max_outstanding = 128;
+  worst = 0;
+
+  for (int round = 0; round < 6; round++) begin
+    start_polling(line);
+    cycles(50);
+    least = 1 << 20;
+    repeat (250) begin
+      if (port.reads_outstanding < least) least = port.reads_outstanding;
+      @(posedge ctl.clk);
+    end
+    if (round % 3 == 1) begin
+      writer = make_txn(4, 1'b1, line, 0, 6, BurstIncr);
+      writer.wstrb[0] = 64'h0000_ffff_ffff_0000;
+    end else begin
+      writer = full_write(4, line, 1);
+    end
+    port.push(writer);
+    while (writer.accept_time < 0) begin
+      if (port.reads_outstanding < least) least = port.reads_outstanding;
+      @(posedge ctl.clk);
+    end
+    data = model.latest(line_idx_t'(line >> 6)).data;
+    while (writer.done_time < 0 && ctl.cycle - writer.accept_time <= 20 * PollBound) begin
+      if (port.reads_outstanding < least) least = port.reads_outstanding;
+      @(posedge ctl.clk);
+    end
+    cycles(200);
+    stop_polling();
+
+    if (least == 0) begin
+      report.fail($sformatf("polled line, round %0d: no read of the line was in flight at some cycle, so the lock was free",
+                            round));
+    end
+    if (writer.done_time < 0) begin
+      report.fail($sformatf("polled line, round %0d: write accepted at %0d had no B after %0d cycles",
+                            round, writer.accept_time, 20 * PollBound));
+      break;
+    end
+    span = writer.done_time - writer.accept_time;
+    if (span > worst) worst = span;
+    if (span > PollBound) begin
+      report.fail($sformatf("polled line, round %0d: write took %0d cycles from acceptance to B, bound %0d",
+                            round, span, PollBound));
+    end
+    after = check_polls(writer.done_time, data, $sformatf("polled line, round %0d", round));
+    $display("polled line: round %0d, write accepted at %0d with at least %0d reads in flight, B after %0d cycles, %0d polls accepted after the B",
+             round, writer.accept_time, least, span, after);
+    if (after == 0) report.fail($sformatf("polled line, round %0d: no poll followed the write", round));
+  end
+  $display("measure: polled line, slowest write %0d cycles from acceptance to B (bound %0d)",
+           worst, PollBound);
+  check_log("polled line");
+
+  // a sweep of the page, whose line for the polled address waits for the
+  // polls the same way
+  raise_minors('{other});
+  pages = '{page};
+  start_watch(pages);
+  data = model.latest(line_idx_t'(line >> 6)).data;
+  start_polling(line);
+  cycles(200);
+  overflow = full_write(4, other, 1);
+  port.push(overflow);
+  while (overflow.done_time < 0) @(posedge ctl.clk);
+  start = ctl.cycle;
+  while (moved_lines(page) < 64 && ctl.cycle - start <= 5 * PollSweepBound) @(posedge ctl.clk);
+  span = ctl.cycle - start;
+  cycles(200);
+  stop_polling();
+  watching = 1'b0;
+  $display("measure: polled line, sweep of its page %0d cycles from the overflowing write's B until all 64 lines were under the new major (bound %0d), line under the new major at %0d",
+           span, PollSweepBound, moved_at.exists(line_idx_t'(line >> 6)) ? moved_at[line_idx_t'(line >> 6)] : -1);
+  if (moved_lines(page) < 64 || span > PollSweepBound) begin
+    report.fail($sformatf("polled line: sweep of the page moved %0d lines in %0d cycles, bound %0d",
+                          moved_lines(page), span, PollSweepBound));
+  end
+  void'(check_polls(overflow.done_time, data, "polled line under sweep"));
+  send_and_wait(make_txn(0, 1'b0, page, 63, 6, BurstIncr));
+  check_log("polled line under sweep");
+  check_image("polled line");
+  monitor_summary("polled line");
+endtask
+
 task run_tree_case(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -856,6 +1605,11 @@ task run_tree_case(string name, output bit found);
     "counter_perf": test_counter_perf();
     "counter_reset": test_counter_reset();
     "minor_overflow": test_minor_overflow();
+    "counter_retry_write": test_counter_retry_write();
+    "block_mac_fill": test_block_mac_fill();
+    "writeback_buffer_full": test_writeback_buffer_full();
+    "mac_fill_corrupt": test_mac_fill_corrupt();
+    "polled_line": test_polled_line();
     default: found = 1'b0;
   endcase
 endtask
