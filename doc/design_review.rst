@@ -66,7 +66,7 @@ or says that none does yet.
      - medium, false error and containment
      - A read keeps its line lock until its check passes, and a retry runs
        the counter and MAC lookups again on a reserved retry tracker.
-     - minimal build: ``test-top-write-once-retry-minimal``. Counter mode: not yet covered by a test with a concurrent write to the retried line
+     - minimal build: ``test-top-write-once-retry-minimal``. Counter mode: ``test-top-counter-retry-write``
    * - 6
      - The read of a partial write fails its check twice, the write merges
        into the returned zeros and commits a fresh MAC, so the tampered line
@@ -160,7 +160,7 @@ or says that none does yet.
      - While the MAC line has a fill outstanding, the counter block's MAC is
        held and merged into the line as it is installed, and is not written
        to memory.
-     - protocol model (``make model``); ``test-tree-write-errors``
+     - protocol model (``make model``); ``test-tree-write-errors``; top level: ``test-top-block-mac-fill`` (about one write-back in twelve leaves during its MAC line's fill)
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
@@ -178,7 +178,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``
+     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full``
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and
@@ -187,7 +187,7 @@ or says that none does yet.
      - A retry fetches the MAC line from memory again and replaces every MAC
        not updated since the fill. The cache keeps a dirty bit per MAC field
        and writes back only the dirty fields.
-     - minimal build, where MAC lines are not cached: ``test-top-write-once-retry-minimal``. Metadata cache: ``test-tree-mac-replay``
+     - minimal build, where MAC lines are not cached: ``test-top-write-once-retry-minimal``. Metadata cache: ``test-tree-mac-replay``; top level: ``test-top-mac-fill-corrupt``
    * - 19
      - A write to a swept line of a page under sweep would overflow the page
        again and waits for the sweep while it holds the line's lock. The sweep
@@ -204,7 +204,7 @@ or says that none does yet.
      - high, deadlock
      - A write-class operation that waits for readers is recorded in the
        line's lock entry, and a later read treats it as a write-class holder.
-     - ``test-top-hot-read`` (its second phase mixes writes into the hot reads); no test of a polled line yet
+     - ``test-top-hot-read`` (its second phase mixes writes into the hot reads) and ``test-top-polled-line`` (a write and a sweep on a line polled from four initiators)
    * - 21
      - A table write waits for a sweep context while it holds its table line,
        and the sweeps need a policy walk of that line.
