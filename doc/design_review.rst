@@ -209,18 +209,25 @@ or says that none does yet.
      - A table write waits for a sweep context while it holds its table line,
        and the sweeps need a policy walk of that line.
      - high, deadlock
-     - The sweep context keeps the page's key ID and key size from the
-       overflowing write, and sweep lines run from that copy without a policy
-       lookup. Key retirement waits for the contexts that hold its key ID.
-     - not built: sweep lines still look up their policy. ``test-top-sweep-retire`` and ``test-top-sweep-tamper-contain`` fail (see the README's known issues)
+     - The sweep context keeps the page's key ID, key size and the policy's
+       ``contain`` bit from the overflowing write, and sweep lines run from
+       that copy without a policy lookup, so containment never stops a sweep.
+       Key retirement zeroizes the slot only when no context holds its key
+       ID, counted from the cycle of the overflow.
+     - ``test-top-sweep-tamper-contain``; ``test-top-sweep-retire`` (its
+       checks of the wait pass, and its later log check fails on a race in
+       the testbench, see the README's known issues)
    * - 22
      - Page initialization runs while the page is under sweep. A sweep line
        that read the old counter commits under the page's new major with
        minor 0, which the zero-fill then uses too.
      - high, counter reuse
-     - The command engine waits until no context holds the page, or any page
-       of the group for ``PAGE_INIT_FIRST``. Sweep lines do not wait for a
-       page's initialization hold.
+     - The command engine waits until no context holds the page. For the
+       other pages of a ``PAGE_INIT_FIRST`` group the tree orders both in the
+       one pipeline stage that decides them. ``CtrInitFirst`` waits while a
+       context holds a page of its group, and no context starts in the group
+       while that ``CtrInitFirst`` waits or its walk runs. Sweep lines do not
+       wait for a page's initialization hold.
      - ``test-top-sweep-page-init`` (``PAGE_INIT_NEXT``); no test of ``PAGE_INIT_FIRST`` on a sibling page under sweep yet
    * - 23
      - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the
@@ -241,9 +248,10 @@ or says that none does yet.
      - The sweep's data read gets one memory error, and the line can never be
        read again once the context frees.
      - medium, lost write
-     - The sweep's data read is retried once. A second error is logged as
-       type 3 with cause write.
-     - built; not yet covered by a test
+     - The sweep's data read is retried once, and a pass on the retry
+       advances ``RETRY_COUNT``. A second error is logged as type 3 with
+       cause write.
+     - ``test-top-sweep-read-error``
    * - 26
      - A MAC line sits in the failed-write-back buffer, and a retry's refetch
        replaces its fields with the older copy in memory.

@@ -301,11 +301,12 @@ The two upper ID bits form a class tag.
      - Requests
    * - 0
      - Bypass. The lower ``SIdWidth`` bits are the initiator's ID
-   * - 1, 3
-     - Data lines of user operations, table lines, page initialization and
-       re-encryption
+   * - 1
+     - Data lines of user operations, table lines and page initialization
    * - 2
      - Metadata: MAC lines, counter blocks and tree nodes
+   * - 3
+     - Data lines of re-encryption sweeps (default build)
 
 Under tags 1 to 3 the lower bits are chosen by the engine, and no two
 outstanding requests on one channel share an ID. The memory controller may
@@ -877,14 +878,32 @@ it, and writes it under the new major. At most two pages are swept at a time.
 User accesses to the page are served throughout. The page stays under sweep
 until the B of the sweep's last write has returned. A write that would
 overflow a page under sweep, or that finds both sweep contexts busy, waits
-without holding up other metadata operations. A line that
-fails its check during the sweep is not rewritten. It is logged (type 1,
-cause write), the key ID's failure action applies, and its next read fails.
-A sweep's data read that gets an error response is issued once more. If the
-second read passes, nothing is logged and ``RETRY_COUNT`` advances. If it
-fails too, type 3 is logged with cause write, the line's address and the key
-ID, and the line is handled as a line that failed its check, except that no
-key ID is contained.
+without holding up other metadata operations.
+
+The sweep runs under the key ID and key size that the overflowing write used,
+and under the ``contain`` bit of the policy that the write found. Its lines
+make no policy check, so the sweep runs to its end when the key ID is
+contained or retired meanwhile, and its lines never fail fast. ``KEY_RETIRE``
+waits for every sweep under its key ID.
+
+A line that fails its check during the sweep is not rewritten. It is logged
+(type 1, cause write), the failure action of the copied ``contain`` bit
+applies, and its next read fails. A sweep's data read that gets an error
+response is issued once more. If the second read passes, nothing is logged
+and ``RETRY_COUNT`` advances. If it fails too, type 3 is logged with cause
+write, the line's address and the key ID, and the line is handled as a line
+that failed its check, except that no key ID is contained.
+
+A ``PAGE_INIT_FIRST`` and an overflow of another page of its group of eight
+are ordered. The counter step of the command waits while a sweep of any page
+of the group runs, and no sweep starts in the group from then until that step
+has ended, passed or failed. An overflowing write that comes after a passed
+step finds its page uninitialized (type 12), and one that comes after a
+failed step fails as its path does (type 2 or 4).
+
+A sweep of a table page runs under the table-line protection and holds no key
+ID. Its lines are logged as table lines (type 13, without a key ID), they
+contain no key ID, and ``KEY_RETIRE`` does not wait for the sweep.
 
 The values that the counter source hands out depend on the internal order of
 operations, so a model cannot predict them. It can read them from memory once
@@ -901,8 +920,12 @@ A bypass request is forwarded to ``m_axi`` with its fields unchanged and the
 ID extended by tag 0. Its R beats and B are returned with the memory's
 response codes (EXOKAY included) and ``RUSER[0]`` zero. Bypass requests leave
 in the order they were accepted on each address channel. The AW of a bypass
-write is forwarded only when its W beats are next on ``s_axi`` W, and its
-beats then go to ``m_axi`` without any engine beat between them.
+write is forwarded only when its first W beat is next on ``s_axi`` W, and its
+beats then go to ``m_axi`` without any engine beat between them. No AW of any
+class is issued while the port has no room for its first W beat, and the
+address channels are granted round robin over the four classes. A bypass AW
+that waits at the port, for room or for its turn, is therefore issued after
+at most three other AWs.
 
 Protected reads
 ~~~~~~~~~~~~~~~
@@ -1409,8 +1432,8 @@ that is not refused clears it.
      - ``IDLE``
      - RO
      - 1
-     - No user request, line operation, walk, sweep or command is in
-       progress. Dirty metadata may still be cached
+     - No user request, line operation, walk, sweep, metadata write-back
+       or command is in progress. Dirty metadata may still be cached
 
 .. list-table:: ``MDCAP``
    :header-rows: 1
@@ -1426,13 +1449,17 @@ that is not refused clears it.
      - RW
      - 8
      - Among any 16 consecutive requests on one ``m_axi`` address channel, at
-       most ``SHARE`` are metadata requests (tag 2) issued while a request of
-       another class was waiting at the memory port. A request held back
+       most ``SHARE`` are metadata or re-encryption requests (tags 2 and 3)
+       issued while a bypass or data request (tag 0 or 1) was waiting at the
+       memory port. A request held back
        before it is not waiting there, for example by the per-ID order of
-       `Ordering`_, by a full tracker pool, or behind an older protected read
+       `Ordering`_, by a full tracker pool, behind an older protected read
        in the one ``s_axi`` AR path that feeds both the bypass and the
-       protected path. Metadata uses idle slots freely. A
-       value of 0 is taken as 1, so metadata always progresses
+       protected path, or, for a bypass write, until its first W beat is next
+       on ``s_axi`` W (see `Bypass`_). The two capped classes use idle slots freely and take
+       turns with each other. A value of 0 is taken as 1, so both always
+       progress. A re-encryption request held back by the share never holds
+       up a data request
 
 ``PBASE``, ``MBASE`` and ``TBASE`` store only the address bits listed in the
 register map, and the lower bits read zero. ``RANGE.LOG2`` is a 6-bit field
@@ -1985,7 +2012,9 @@ policy has ``contain`` set, and otherwise leaves it running. A write whose
 counter update fails (types 2 and 4) is dropped and always contains the key
 ID, because the tree state behind it can no longer be trusted. A data MAC
 mismatch in the read of a read-modify-write or of a sweep (type 1) follows
-the policy. Containment applies to the policy checks that follow the failure.
+the policy, for a sweep the ``contain`` bit copied from its overflowing write.
+Containment applies to the policy checks that follow the failure. Sweep lines
+make none, so a sweep is never stopped by containment.
 
 An access under a contained key ID fails fast (type 7), as does an access that
 needs a key under a key ID that is retired or was never loaded (type 8). Fail

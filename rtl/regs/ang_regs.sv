@@ -58,6 +58,9 @@ module ang_regs
   input  logic       [             1:0] epoch_busy_i,
   input  logic       [ NumSweepCtx-1:0] sweep_busy_i,
   input  logic       [ NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
+  input  logic       [ NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
+  input  logic       [ NumSweepCtx-1:0]                   sweep_keyed_i,
+  input  logic                                            tree_idle_i,
 
   // errors
   input  logic           [      NumKeys-1:0] contained_i,
@@ -407,6 +410,8 @@ module ang_regs
     .epoch_busy_i(epoch_busy_i),
     .sweep_busy_i(sweep_busy_i),
     .sweep_page_i(sweep_page_i),
+    .sweep_key_id_i(sweep_key_id_i),
+    .sweep_keyed_i(sweep_keyed_i),
     .retire_start_o(retire_start),
     .retire_invalidate_o(retire_invalidate),
     .retire_done_o(retire_done),
@@ -469,7 +474,8 @@ module ang_regs
   logic idle;
   logic [ApbDataWidth-1:0] build_word;
 
-  assign idle = cmd_idle && (epoch_busy_i == '0);
+  // sweeps, walks and write-backs run on after the requests that started them
+  assign idle = cmd_idle && (epoch_busy_i == '0) && tree_idle_i;
   assign build_word = {
     8'h0, 8'(EnableTree ? McacheKiB : 0), 3'h0, 5'(SIdWidth), 6'h0, EnableAes256, EnableTree
   };

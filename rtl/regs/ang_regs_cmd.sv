@@ -50,6 +50,8 @@ module ang_regs_cmd
   // sweep contexts
   input logic [NumSweepCtx-1:0]                   sweep_busy_i,
   input logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_i,
+  input logic [NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_i,
+  input logic [NumSweepCtx-1:0]                   sweep_keyed_i,
 
   // key retirement
   output logic                  retire_start_o,
@@ -138,23 +140,28 @@ module ang_regs_cmd
   assign fence_clear = !epoch_busy_i[!epoch_q];
 
   // a sweep still writes its page under the old counters, so the counter
-  // step of a page, or of the eight pages under its level-1 node for
-  // PAGE_INIT_FIRST, waits for it
-  localparam int unsigned GroupPagesWidth = 3;
-
+  // step of the page waits for it. the counter step holds the page's first
+  // line, which the sweep may still need, so this wait cannot move into the
+  // tree. sweeps of the other pages of a PAGE_INIT_FIRST group are ordered
+  // against its node reset in the tree
   logic sweep_on_page;
-  logic [PageIdxWidth-1:0] sweep_page_mask;
-
-  assign sweep_page_mask = (cmd_q.opcode == CmdPageInitFirst) ?
-      ~PageIdxWidth'((1 << GroupPagesWidth) - 1) : '1;
 
   always_comb begin
     sweep_on_page = 1'b0;
     for (int c = 0; c < NumSweepCtx; c++) begin
-      if (sweep_busy_i[c]
-          && (((sweep_page_i[c] ^ init_hold_page_o) & sweep_page_mask) == '0)) begin
-        sweep_on_page = 1'b1;
-      end
+      if (sweep_busy_i[c] && (sweep_page_i[c] == init_hold_page_o)) sweep_on_page = 1'b1;
+    end
+  end
+
+  // sweep lines run under the key their context holds, with no policy check,
+  // so retirement zeroizes the slot only once no context holds the key id. a
+  // table page's sweep holds none
+  logic sweep_on_key;
+
+  always_comb begin
+    sweep_on_key = 1'b0;
+    for (int c = 0; c < NumSweepCtx; c++) begin
+      if (sweep_keyed_i[c] && (sweep_key_id_i[c] == cmd_q.key_id)) sweep_on_key = 1'b1;
     end
   end
 
@@ -187,6 +194,7 @@ module ang_regs_cmd
       line: {init_hold_page_o, issued_q[LinesPerPageWidth-1:0]},
       data: '0,
       strb: '1,
+      key: '0,
       tag: issue_tag
     };
     if (state_q == EngInitIssue) begin
@@ -305,7 +313,7 @@ module ang_regs_cmd
               if (!EnableTree) state_d = EngInitIssue;
               else if (!sweep_on_page) state_d = EngInitCounter;
             end
-            CmdKeyRetire: state_d = EngKeyZero;
+            CmdKeyRetire: if (!sweep_on_key) state_d = EngKeyZero;
             default: state_d = EngFinish;
           endcase
         end

@@ -247,6 +247,9 @@ module ang_top
   int_rsp_t sweep_rsp;
   logic [NumSweepCtx-1:0] sweep_busy;
   logic [NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page;
+  logic [NumSweepCtx-1:0][KeyIdWidth-1:0] sweep_key_id;
+  logic [NumSweepCtx-1:0] sweep_keyed;
+  logic tree_idle;
 
   // memory port clients
   logic data_rd_req_valid, data_rd_req_ready, data_rd_rsp_valid, data_rd_rsp_ready;
@@ -426,6 +429,18 @@ module ang_top
     .data_wr_rsp_valid_i(data_wr_rsp_valid),
     .data_wr_rsp_ready_o(data_wr_rsp_ready),
     .data_wr_rsp_i(data_wr_rsp),
+    .reenc_rd_req_valid_o(reenc_rd_req_valid),
+    .reenc_rd_req_ready_i(reenc_rd_req_ready),
+    .reenc_rd_req_o(reenc_rd_req),
+    .reenc_rd_rsp_valid_i(reenc_rd_rsp_valid),
+    .reenc_rd_rsp_ready_o(reenc_rd_rsp_ready),
+    .reenc_rd_rsp_i(reenc_rd_rsp),
+    .reenc_wr_req_valid_o(reenc_wr_req_valid),
+    .reenc_wr_req_ready_i(reenc_wr_req_ready),
+    .reenc_wr_req_o(reenc_wr_req),
+    .reenc_wr_rsp_valid_i(reenc_wr_rsp_valid),
+    .reenc_wr_rsp_ready_o(reenc_wr_rsp_ready),
+    .reenc_wr_rsp_i(reenc_wr_rsp),
     .meta_rd_req_valid_o(trk_meta_rd_req_valid),
     .meta_rd_req_ready_i(trk_meta_rd_req_ready),
     .meta_rd_req_o(trk_meta_rd_req),
@@ -653,6 +668,9 @@ module ang_top
     .epoch_busy_i(epoch_busy),
     .sweep_busy_i(sweep_busy),
     .sweep_page_i(sweep_page),
+    .sweep_key_id_i(sweep_key_id),
+    .sweep_keyed_i(sweep_keyed),
+    .tree_idle_i(tree_idle),
     .contained_i(contained),
     .contain_clear_valid_o(contain_clear_valid),
     .contain_clear_id_o(contain_clear_id),
@@ -678,7 +696,7 @@ module ang_top
     sweep_start_t sweep_start;
     logic [SweepCtxWidth-1:0] sweep_done_ctx;
     sweep_swept_t sweep_swept;
-    logic tree_err_valid, tree_err_ready, tree_idle;
+    logic tree_err_valid, tree_err_ready, tree_unit_idle;
     err_event_t tree_err;
     logic [1:0] err_grant;
     logic err_grant_idx, err_grant_valid;
@@ -757,9 +775,13 @@ module ang_top
       .err_event_ready_i(tree_err_ready),
       .err_event_o(tree_err),
       .sweep_swept_o(sweep_swept),
+      .sweep_busy_o(sweep_busy),
+      .sweep_page_o(sweep_page),
+      .sweep_key_id_o(sweep_key_id),
+      .sweep_keyed_o(sweep_keyed),
       .retry_pass_o(tree_retry_pass),
       .ctr_source_o(ctr_source),
-      .idle_o(tree_idle)
+      .idle_o(tree_unit_idle)
     );
 
     logic reenc_idle;
@@ -779,8 +801,6 @@ module ang_top
       .sweep_req_o(sweep_req),
       .sweep_rsp_valid_i(sweep_rsp_valid),
       .sweep_rsp_i(sweep_rsp),
-      .sweep_busy_o(sweep_busy),
-      .sweep_page_o(sweep_page),
       .idle_o(reenc_idle)
     );
 
@@ -809,7 +829,9 @@ module ang_top
     assign tree_err_ready = err_grant[1] && err_event_ready;
 
     logic unused_tree;
-    assign unused_tree = ^{tree_idle, reenc_idle, trk_meta_rd_req_valid, trk_meta_rd_req,
+    assign tree_idle = tree_unit_idle && reenc_idle;
+
+    assign unused_tree = ^{trk_meta_rd_req_valid, trk_meta_rd_req,
                            trk_meta_rd_rsp_ready, trk_meta_wr_req_valid, trk_meta_wr_req,
                            trk_meta_wr_rsp_ready};
 
@@ -850,22 +872,13 @@ module ang_top
     assign sweep_req = '0;
     assign sweep_busy = '0;
     assign sweep_page = '0;
+    assign sweep_key_id = '0;
+    assign sweep_keyed = '0;
+    assign tree_idle = 1'b1;
 
     logic unused_tree;
     assign unused_tree = ^{ctr_req_valid, ctr_req, mac_store_valid, mac_store, sweep_req_ready,
                            sweep_rsp_valid, sweep_rsp};
   end
-
-  // sweep lines go out on the data class, so the re-encryption class stays idle
-  assign reenc_rd_req_valid = 1'b0;
-  assign reenc_rd_req = '0;
-  assign reenc_rd_rsp_ready = 1'b1;
-  assign reenc_wr_req_valid = 1'b0;
-  assign reenc_wr_req = '0;
-  assign reenc_wr_rsp_ready = 1'b1;
-
-  logic unused_reenc;
-  assign unused_reenc = ^{reenc_rd_req_ready, reenc_rd_rsp_valid, reenc_rd_rsp,
-                          reenc_wr_req_ready, reenc_wr_rsp_valid, reenc_wr_rsp};
 
 endmodule

@@ -121,6 +121,8 @@ module ang_tracker_entry
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
     output logic                       internal_busy_o,
+    output logic                       sweep_o,
+    output logic                       read_retry_o,
     output logic                       epoch_o
 );
 
@@ -151,6 +153,7 @@ module ang_tracker_entry
   logic beats_done_q, merge_busy_q, merged_q;
   logic [StrbWidth-1:0] strb;
   logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q, read_retry_q;
+  logic read_again_q;
   logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
@@ -331,6 +334,8 @@ module ang_tracker_entry
   // a write whose counter update failed contains its key id whatever the policy
   assign contain_o = contain_q || (IsWrite && ctr_failed_q);
   assign internal_busy_o = valid_q && (client_q != ClientUser);
+  assign sweep_o = sweep;
+  assign read_retry_o = read_again_q;
   assign epoch_o = epoch_q;
   assign major_o = major_q;
   assign minor_o = minor_q;
@@ -338,6 +343,7 @@ module ang_tracker_entry
 
   // events
 
+  logic init_sweep;
   logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
   logic ctr_rsp, pad_rsp, keystream_rsp, result;
   logic port_drop, port_err;
@@ -347,6 +353,10 @@ module ang_tracker_entry
 
   assign claim = claim_valid_i && claim_i.idx == Self;
   assign init = init_valid_i && init_i.idx == Self;
+  // a sweep line of a data page runs under the key that its context copied
+  // from the overflowing write, without a policy lookup, because a table write
+  // may wait for the sweep while it holds the table line
+  assign init_sweep = EnableTree && (init_i.int_op == IntSweepLine) && !init_i.table_line;
   assign pol_rsp = pol_rsp_valid_i && PolicyTagWidth'(Idx) == pol_rsp_i.tag;
   assign port_rsp = port_valid_i && port_idx_i == Self;
   assign meta_rsp = meta_valid_i && meta_idx_i == Self;
@@ -429,6 +439,7 @@ module ang_tracker_entry
       ctr_failed_q <= 1'b0;
       sweep_skip_q <= 1'b0;
       read_retry_q <= 1'b0;
+      read_again_q <= 1'b0;
       pad_out_q <= 1'b0;
       pad_done_q <= 1'b0;
       keystream_busy_q <= 1'b0;
@@ -449,14 +460,14 @@ module ang_tracker_entry
         client_q <= init_i.client;
         op_q <= init_i.int_op;
         wait_q <= init_i.wait_ways;
-        pol_done_q <= init_i.table_line;
-        pol_pend_q <= !init_i.table_line && !init_pol_sent_i;
-        pol_out_q <= !init_i.table_line && init_pol_sent_i;
-        mode_q <= ModeBypass;
-        key_q <= '0;
-        key_valid_q <= 1'b0;
-        aes256_q <= 1'b0;
-        contain_q <= 1'b0;
+        pol_done_q <= init_i.table_line || init_sweep;
+        pol_pend_q <= !init_i.table_line && !init_sweep && !init_pol_sent_i;
+        pol_out_q <= !init_i.table_line && !init_sweep && init_pol_sent_i;
+        mode_q <= init_sweep ? ModeCounter : ModeBypass;
+        key_q <= init_sweep ? init_i.key.key_id : '0;
+        key_valid_q <= init_sweep;
+        aes256_q <= init_sweep && init_i.key.aes256;
+        contain_q <= init_sweep && init_i.key.contain;
         fail_q <= 1'b0;
         fault_q <= ErrNone;
         rd_need_q <= !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
@@ -480,6 +491,7 @@ module ang_tracker_entry
         ctr_failed_q <= 1'b0;
         sweep_skip_q <= 1'b0;
         read_retry_q <= 1'b0;
+        read_again_q <= 1'b0;
         pad_out_q <= 1'b0;
         pad_done_q <= 1'b0;
         keystream_busy_q <= 1'b0;
@@ -521,9 +533,11 @@ module ang_tracker_entry
           discard_q <= 1'b0;
           if (!port_drop) begin
             rd_need_q <= 1'b0;
+            read_again_q <= 1'b0;
             if (port_err && sweep && !read_retry_q) begin
               // a sweep reads its line once more before it gives up on it
               read_retry_q <= 1'b1;
+              read_again_q <= 1'b1;
               rd_need_q <= 1'b1;
             end else if (port_err) begin
               if (!fail_q) begin
@@ -747,5 +761,6 @@ module ang_tracker_entry
   `ANG_ASSERT(entry_ctr_expected, ctr_rsp |-> live_q && ctr_out_q)
   `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> live_q && keystream_busy_q)
   `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !ctr_out_q)
+  `ANG_ASSERT(entry_sweep_without_policy, init && init_sweep |-> !init_pol_sent_i)
 
 endmodule

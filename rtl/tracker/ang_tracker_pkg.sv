@@ -30,6 +30,7 @@ package ang_tracker_pkg;
   localparam int unsigned PadFifoDepth = 8;
   localparam int unsigned MetaFifoDepth = 16;
   localparam int unsigned ErrFifoDepth = 4;
+  localparam int unsigned SweepQueueDepth = 2 ** IntTagWidth;
 
   typedef enum logic [1:0] {
     ClientUser  = 2'd0,
@@ -47,6 +48,7 @@ package ang_tracker_pkg;
     logic [IntTagWidth-1:0] int_tag;
     logic table_line;
     logic zero_fill;
+    sweep_key_t key;
     logic epoch;
     logic [LineIdxWidth-1:0] line;
     logic [RobIdxWidth-1:0] rob;
@@ -71,6 +73,7 @@ package ang_tracker_pkg;
     logic [IntTagWidth-1:0] int_tag;
     logic table_line;
     logic zero_fill;
+    sweep_key_t key;
     logic [LineIdxWidth-1:0] line;
     logic [RobIdxWidth-1:0] rob;
     logic [BurstIdxWidth-1:0] burst;

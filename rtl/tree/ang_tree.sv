@@ -22,12 +22,16 @@ module ang_tree
   output logic       mac_store_ready_o,
   input  mac_store_t mac_store_i,
 
-  output logic                             sweep_start_valid_o,
-  input  logic                             sweep_start_ready_i,
-  output sweep_start_t                     sweep_start_o,
-  input  logic                             sweep_done_valid_i,
-  input  logic         [SweepCtxWidth-1:0] sweep_done_ctx_i,
-  output sweep_swept_t                     sweep_swept_o,
+  output logic                                               sweep_start_valid_o,
+  input  logic                                               sweep_start_ready_i,
+  output sweep_start_t                                       sweep_start_o,
+  input  logic                                               sweep_done_valid_i,
+  input  logic         [SweepCtxWidth-1:0]                   sweep_done_ctx_i,
+  output sweep_swept_t                                       sweep_swept_o,
+  output logic         [  NumSweepCtx-1:0]                   sweep_busy_o,
+  output logic         [  NumSweepCtx-1:0][PageIdxWidth-1:0] sweep_page_o,
+  output logic         [  NumSweepCtx-1:0][  KeyIdWidth-1:0] sweep_key_id_o,
+  output logic         [  NumSweepCtx-1:0]                   sweep_keyed_o,
 
   output logic     pad_req_valid_o,
   input  logic     pad_req_ready_i,
@@ -346,6 +350,15 @@ module ang_tree
   end
   assign sweep_swept_o = swept_q;
 
+  // contexts as the command engine sees them, from the cycle of the overflow
+  for (genvar c = 0; c < NumSweepCtx; c++) begin : gen_ctx_out
+    assign sweep_busy_o[c] = ctx_q[c].valid;
+    assign sweep_page_o[c] = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
+        | PageIdxWidth'(ctx_q[c].page);
+    assign sweep_key_id_o[c] = ctx_q[c].key.key_id;
+    assign sweep_keyed_o[c] = ctx_q[c].valid && ctx_q[c].key.keyed;
+  end
+
   assign ctr_source_o  = source_q;
 
   // fetches and checks that passed on their retry, one pulse each
@@ -367,6 +380,7 @@ module ang_tree
   assign sweep_entry.ctx = ctx_idx;
   assign sweep_entry.page = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
       | PageIdxWidth'(ctx_new.page);
+  assign sweep_entry.key = ctx_new.key;
 
   ang_fifo #(
     .Width($bits(sweep_start_t)),
@@ -418,7 +432,7 @@ module ang_tree
   logic [OwnerWidth-1:0] job_result_owner;
   logic [LevelWidth-1:0] job_result_level;
   logic [MacWidth-1:0] job_result_tag;
-  logic crypto_busy, any_event, block_changed, walk_stale;
+  logic crypto_busy, any_event, block_changed, walk_stale, init_release;
   logic [WalkIdxWidth-1:0] walk_stale_idx;
   logic [OwnerWidth-1:0] restore_owner;
   logic [DataWidth-1:0] restore_data;
@@ -439,7 +453,7 @@ module ang_tree
     .fill_done_i(fill_done),
     .fill_done_idx_i(fill_done_idx),
     .fill_fault_i(fill_fault),
-    .ctx_free_i(sweep_done_valid_i || block_changed),
+    .ctx_free_i(sweep_done_valid_i || block_changed || init_release),
     .any_i(any_event),
     .replay_valid_o(replay_valid),
     .replay_ready_i(replay_ready),
@@ -520,6 +534,7 @@ module ang_tree
     .ctx_idx_o(ctx_idx),
     .ctx_new_o(ctx_new),
     .ctx_line_o(ctx_line),
+    .init_release_o(init_release),
     .tree_tag_read_o(tree_tag_read),
     .tree_tag_read_set_o(tree_tag_read_set),
     .tree_tags_i(tree_tags),
