@@ -26,6 +26,8 @@ ci:
 	$(MAKE) --no-print-directory test JOBS=$(CI_JOBS)
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS)
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory formal-sim
 
 LINT_TARGETS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
@@ -63,8 +65,7 @@ MUTANT_JOBS ?= 4
 mutants:
 	python3 dv/mutants/run.py --build $(abspath $(BUILD_DIR))/mutants --jobs $(MUTANT_JOBS)
 
-# Verilator builds of the testbenches that take too long for every landing;
-# line and branch coverage will be collected from these
+# Verilator runs of the unit testbenches that take too long for every landing
 coverage-runs:
 	@mkdir -p $(BUILD_DIR)/results
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(COVERAGE_TESTS))

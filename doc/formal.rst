@@ -1,0 +1,214 @@
+Formal proofs
+=============
+
+The properties that simulation misses most easily are proved on single
+units with SymbiYosys: order and data kept through a queue, a register slice
+and the read reorder buffer, bounded waiting at an arbiter, identifiers that
+are neither lost nor handed out twice, exclusive ownership of a line, and the
+per-ID path rule of the front end.
+
+Each proof has a harness (``dv/formal/<unit>/fv_*.sv``) that instantiates
+the unit, assumes its input contract, keeps the history that a property needs
+in auxiliary registers, and states the properties as immediate assertions.
+The RTL is read with ``ANG_SYNTHESIS`` defined, so its own assertion macros
+are empty in the proofs and are checked only in simulation.
+
+The same properties are written a second time as concurrent assertions, with
+implications, sequences and local variables, in a small testbench per unit
+(``dv/formal/<unit>/tb_*.sv``). The testbench drives the unit with random
+stimulus that keeps to the same contract and runs in the simulator with the
+unit's own assertions enabled. It fails when an assertion fails, and also
+when its stimulus did not reach the cases that matter (a full queue, a table
+without a free entry, a write that waits).
+
+Running
+-------
+
+``make formal`` runs every proof, two at a time, and prints one line per
+proof with its status and run time. Only a final ``PASS`` from SymbiYosys
+counts. A failed or undecided proof, an error, a missing status and a run
+past 600 seconds (``FORMAL_TIMEOUT``) all fail the target. ``make
+formal-<proof>`` runs one proof. Work folders and logs are placed in
+``$(BUILD_DIR)/formal``.
+
+``make formal-sim`` runs each testbench at seeds 1 and 2 (``FORMAL_SEEDS``)
+and prints one line per run. A run passes on a clean exit together with its
+``TEST PASSED`` line.
+
+Units whose sizes come from a package (``ang_front_order``,
+``ang_tracker_lock`` and ``ang_tracker_rob``) are proved on a copy of the
+sources in the work folder, with the package constants set to the sizes
+below. The target fails if a constant is not found in its package. The
+testbenches run at the shipped sizes.
+
+Proofs
+------
+
+Every proof was run with ``make formal`` and passed. Each property also has
+a cover task, which passed, that reaches the case the property is about.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - Two tracked entries leave once each, in push order, with their data.
+       The count matches the entries held, ready is low only when full and
+       valid only when not empty, so nothing overflows or underflows
+     - ``ang_fifo``
+     - ``Width`` 2, ``Depth`` 4
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-fifo-depth4``
+   * - The same, with a depth that is not a power of two
+     - ``ang_fifo``
+     - ``Width`` 2, ``Depth`` 3
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-fifo-depth3``
+   * - Two tracked entries leave once each, in order, with their data. At
+       most two entries are held, ready is high exactly while one is free,
+       valid exactly while one is held, and an offer stays with its data
+       until it is taken
+     - ``ang_skid``
+     - ``Width`` 2
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-skid``
+   * - At most one grant, only to a requester, a grant whenever any request
+       is up, and an index that matches the grant. A request that stays up
+       sees at most ``Num`` - 1 accepted grants to others before its own
+     - ``ang_rr_arb``
+     - ``Num`` 4
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-rr-arb-num4``
+   * - The same, with a mask that wraps at a count that is not a power of
+       two
+     - ``ang_rr_arb``
+     - ``Num`` 3
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-rr-arb-num3``
+   * - The head is never an ID that is out. The head is empty only while
+       every ID is out or came back in the previous cycle, so no ID is lost.
+       A freed ID returns the tag given at its allocation
+     - ``ang_mem_id_pool``
+     - 96 IDs, as shipped
+     - smtbmc yices
+     - unbounded, k-induction, k = 3
+     - pass
+     - ``formal-mem-id-pool``
+   * - An ID with responses outstanding on one path is never accepted on
+       another. It is accepted on its own path while its count has room, and
+       an ID with nothing outstanding waits only for a free entry. Its entry
+       counts exactly the responses not yet released, and one entry at most
+       holds it
+     - ``ang_front_order``
+     - 8 entries, 3-bit counts, 16 IDs
+     - smtbmc yices
+     - unbounded, k-induction, k = 2
+     - pass
+     - ``formal-front-order``
+   * - Of two holders of one line where either writes, one always waits for
+       the other, so a write never owns a line together with another holder.
+       Every class takes only its reserved ways and finds one whenever one is
+       free. A read joins only an open entry of its own line, a write holds
+       its entry alone, and reader counts match the entries
+     - ``ang_tracker_lock``
+     - 2 sets, 6 ways of which 3 user ways, 4 user reads, 4 line tags
+     - smtbmc yices
+     - unbounded, k-induction, k = 2
+     - pass
+     - ``formal-tracker-lock``
+   * - Read lines of one AXI ID leave in allocation order, each once and only
+       when complete. Each carries the ID, beat count and last flag it was
+       allocated with and the data, response and poison it completed with,
+       whether it leaves straight from the lanes, from the data store or
+       from the held output register
+     - ``ang_tracker_rob``
+     - 2 entries, 8-bit data, 4 IDs
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tracker-rob``
+
+The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
+``formal-rr-arb-cover``, ``formal-mem-id-pool-cover``,
+``formal-front-order-cover``, ``formal-tracker-lock-cover`` and
+``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
+from reset.
+
+Limited to two cores, ``make formal`` took about a minute and ``make
+formal-sim`` about 15 seconds. The lock proof is the longest, at 40 to 50
+seconds.
+
+Assumptions
+-----------
+
+Each harness assumes only what the unit's users guarantee.
+
+=====================  =========================================================
+unit                   assumed
+=====================  =========================================================
+``ang_fifo``           nothing beyond reset in the first cycle
+``ang_skid``           nothing beyond reset in the first cycle
+``ang_rr_arb``         nothing beyond reset in the first cycle
+``ang_mem_id_pool``    an allocation only while the head is valid, and a free
+                       only of an ID that is out, as the memory returns B IDs
+``ang_front_order``    a commit only when the check passed, and a release only
+                       for an ID with responses not yet released
+``ang_tracker_lock``   the user holding register holds the staged read in the
+                       next cycle, an insertion only when a way is available,
+                       a release only by a holder and once per holder, and no
+                       more user holders than user read trackers
+``ang_tracker_rob``    an allocation only at a free head, a completion either
+                       a cycle after its notice or without one, one completion
+                       per allocated line, and zero data with a zero completion
+=====================  =========================================================
+
+The lock harness also keeps, for every way, the ways that its holder still
+waits for, and clears them as those ways are freed. This is how the tracker
+clears its wait bits, and ownership is stated against it.
+
+Not proved
+----------
+
+* The proofs of ``ang_front_order`` and ``ang_tracker_lock`` run at the sizes
+  above, not at the shipped 32 entries or 32 sets of 8 ways. The logic is the
+  same for every entry and set, but larger sizes were not proved. At the
+  shipped size the order proof did not finish in 200 seconds.
+* The reorder buffer is proved with two entries, which holds a chain of two
+  lines of one ID. With three entries abc pdr did not finish in 400 seconds,
+  also with 2-bit IDs. The testbench runs it at the shipped 96 entries.
+* IDs in the order proof are limited to 16 values, IDs in the reorder buffer
+  proof to 4 and line tags in the lock proof to 4. The units only compare
+  them for equality. With full-width IDs and four entries, a bounded search
+  of 12 cycles of the order proof did not finish in 200 seconds.
+* The arbiter bound counts accepted grants, not cycles. A request waits for
+  as long as the arbiter's user holds back its accepts.
+* ``ang_mem_id_pool`` hands out the lowest free ID, so a given ID can wait as
+  long as lower IDs keep returning. Any free ID serves, so no fairness is
+  claimed.
+* The reorder buffer proof covers the order of protected read lines inside
+  the tracker. That R beats and B responses of an ID leave in acceptance
+  order across the whole front end, with bypass and refused bursts, is
+  checked by the top-level tests, not proved.
+* The contract of the tracker towards the lock (staging, releases and wait
+  bits) is assumed above and not proved on ``ang_tracker``. The tracker as a
+  whole, the metadata cache, the tree walk and re-encryption are too large
+  for proofs at unit level and are covered by simulation.
+* The RTL's own concurrent assertions are not part of the proofs, because the
+  formal front end reads no implications or sequences. They run in the
+  testbenches of ``make formal-sim``.

@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/common/ang_fifo.sv
+dv/formal/fifo/tb_fifo.sv

@@ -1,0 +1,126 @@
+# proofs and their simulations, included after tools/tools.mk
+
+BUILD_DIR ?= build
+FORMAL_BUILD := $(BUILD_DIR)/formal
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+FORMAL_SIM_TIMEOUT ?= 300
+FORMAL_SEEDS ?= 1 2
+
+# proof name, sby file and task
+FORMAL_RUNS := \
+  fifo-depth4:fifo/fifo.sby:depth4 \
+  fifo-depth3:fifo/fifo.sby:depth3 \
+  fifo-cover:fifo/fifo.sby:cover \
+  skid:skid/skid.sby:prove \
+  skid-cover:skid/skid.sby:cover \
+  rr-arb-num4:arb/arb.sby:num4 \
+  rr-arb-num3:arb/arb.sby:num3 \
+  rr-arb-cover:arb/arb.sby:cover \
+  mem-id-pool:id_pool/id_pool.sby:prove \
+  mem-id-pool-cover:id_pool/id_pool.sby:cover \
+  front-order:front_order/front_order.sby:prove \
+  front-order-cover:front_order/front_order.sby:cover \
+  tracker-lock:tracker_lock/tracker_lock.sby:prove \
+  tracker-lock-cover:tracker_lock/tracker_lock.sby:cover \
+  tracker-rob:tracker_rob/tracker_rob.sby:prove \
+  tracker-rob-cover:tracker_rob/tracker_rob.sby:cover
+
+# sizes that a proof reads from a package, as folder, file, name and value.
+# The proof runs on a copy of the sources with these values set
+FORMAL_SIZES := \
+  front_order:rtl/front/ang_front_pkg.sv:OrderEntries:8 \
+  front_order:rtl/front/ang_front_pkg.sv:OrderCountWidth:3 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockSets:2 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockWays:6 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockUserWays:3 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:NumUserReads:4 \
+  tracker_rob:rtl/pkg/ang_pkg.sv:RobDepth:2 \
+  tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8
+
+FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(run))))
+formal_sby = dv/formal/$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
+formal_task = $(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
+formal_folder = $(word 1,$(subst /, ,$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))))
+formal_sizes = $(subst :, ,$(patsubst $(call formal_folder,$(1)):%,%,$(filter $(call formal_folder,$(1)):%,$(FORMAL_SIZES))))
+
+# testbench name, file list and top module
+FORMAL_BENCHES := \
+  fifo:fifo/sim.f:tb_fifo \
+  skid:skid/sim.f:tb_skid \
+  rr-arb:arb/sim.f:tb_rr_arb \
+  mem-id-pool:id_pool/sim.f:tb_mem_id_pool \
+  front-order:front_order/sim.f:tb_front_order \
+  tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
+  tracker-rob:tracker_rob/sim.f:tb_tracker_rob
+
+FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
+  $(word 1,$(subst :, ,$(bench)))-seed$(seed)))
+formal_bench = $(filter $(1):%,$(FORMAL_BENCHES))
+
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
+
+# only a final PASS counts. A failure, an error, an undecided proof, a
+# time-out or a missing status all fail the step
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.result
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  result=$$(cat $(FORMAL_BUILD)/$$proof.result 2>/dev/null || echo "MISSING 0"); \
+	  set -- $$result; \
+	  printf '%-8s %-20s %4s s\n' "$$1" "$$proof" "$$2"; \
+	  [ "$$1" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	echo "formal: $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; \
+	[ $$failed -eq 0 ]
+
+# a size that does not take is an error, so that no proof runs at a size
+# other than the one listed
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.src $(FORMAL_BUILD)/$*.result
+	@mkdir -p $(FORMAL_BUILD)/$*.src/dv
+	@cp -r rtl $(FORMAL_BUILD)/$*.src/
+	@cp -r dv/formal $(FORMAL_BUILD)/$*.src/dv/
+	@set -- $(call formal_sizes,$*); \
+	while [ $$# -ge 3 ]; do \
+	  sed -i "s/\(localparam int unsigned $$2\) = [0-9]*;/\1 = $$3;/" $(FORMAL_BUILD)/$*.src/$$1; \
+	  grep -q "localparam int unsigned $$2 = $$3;" $(FORMAL_BUILD)/$*.src/$$1 \
+	    || { echo "ERROR 0" > $(FORMAL_BUILD)/$*.result; echo "$*: size $$2 not found in $$1"; exit 1; }; \
+	  shift 3; \
+	done
+	@start=$$(date +%s); \
+	(cd $(FORMAL_BUILD)/$*.src && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* \
+	  $(call formal_sby,$*) $(call formal_task,$*)) > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
+	verdict=$$(awk 'NR == 1 { print $$1 }' $(FORMAL_BUILD)/$*/status 2>/dev/null); \
+	[ $$status -eq 124 ] && verdict=TIMEOUT; \
+	[ -n "$$verdict" ] || verdict=ERROR; \
+	[ $$status -eq 0 ] || [ "$$verdict" != PASS ] || verdict=ERROR; \
+	echo "$$verdict $$(( $$(date +%s) - start ))" > $(FORMAL_BUILD)/$*.result; \
+	[ "$$verdict" = PASS ]
+
+# the same properties as concurrent assertions, on random stimulus. A run
+# passes on a clean exit with its pass line
+formal-sim:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.sim-result
+	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-sim-,$(FORMAL_SIMS))
+	@failed=0; for run in $(FORMAL_SIMS); do \
+	  verdict=$$(cat $(FORMAL_BUILD)/$$run.sim-result 2>/dev/null || echo MISSING); \
+	  printf '%-8s %s\n' "$$verdict" "$$run"; \
+	  [ "$$verdict" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	echo "formal-sim: $$failed of $(words $(FORMAL_SIMS)) runs did not pass"; \
+	[ $$failed -eq 0 ]
+
+$(addprefix formal-sim-,$(FORMAL_SIMS)): formal-sim-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@bench="$(call formal_bench,$(firstword $(subst -seed, ,$*)))"; \
+	set -- $$(echo "$$bench" | tr ':' ' '); \
+	timeout $(FORMAL_SIM_TIMEOUT) $(call sim_run,$$3,dv/formal/$$2,,$(lastword $(subst -seed, ,$*)),) \
+	  > $(FORMAL_BUILD)/$*.sim.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(FORMAL_BUILD)/$*.sim.log; then verdict=PASS; \
+	else verdict=FAIL; grep -m 5 -E '^(ERROR|%Error)' $(FORMAL_BUILD)/$*.sim.log; fi; \
+	echo $$verdict > $(FORMAL_BUILD)/$*.sim-result; \
+	[ $$verdict = PASS ]

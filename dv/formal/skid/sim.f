@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/common/ang_skid.sv
+dv/formal/skid/tb_skid.sv
