@@ -69,6 +69,8 @@ module ang_tracker_entry
     input logic                                             act_go_i,
     input logic     [TrackerIdxWidth-1:0]                   act_idx_i,
     input action_e                                          act_i,
+    input logic                                             keystream_go_i,
+    input logic     [TrackerIdxWidth-1:0]                   keystream_idx_i,
     input logic                                             merge_done_i,
     input logic     [TrackerIdxWidth-1:0]                   merge_idx_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -117,6 +119,8 @@ module ang_tracker_entry
     output logic                       port_ctr_ok_o,
     output action_e                    act_kind_o,
     output logic                       act_request_o,
+    output logic                       keystream_due_o,
+    output logic                       keystream_request_o,
     output slot_t                      slot_o,
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
@@ -226,16 +230,21 @@ module ang_tracker_entry
                          && !check_done_q && ctr_room_i
                          && (!IsWrite || (rmw && !merged_q && !merge_busy_q));
 
+  // keystream, launched on its own path
+  assign keystream_due_o = live_q && is_keyed_cw && ctr_done_q && !keystream_done_q
+                           && !keystream_busy_q;
+  assign keystream_request_o = keystream_due_o && lanes_up_i
+                               && (aes256_q ? long_free_i : short_free_i);
+
   // next step
   //
-  // a due keystream goes first, also on a line that has failed meanwhile,
-  // because a chosen step must still be due in the cycle it launches
+  // a due keystream holds back every other step, also on a line that has
+  // failed meanwhile, because a chosen step must still be due in the cycle it
+  // launches
   always_comb begin
     act_kind_o = ActNone;
-    if (live_q) begin
-      if (is_keyed_cw && ctr_done_q && !keystream_done_q && !keystream_busy_q) begin
-        act_kind_o = ActKeystream;
-      end else if (fail_q) begin
+    if (live_q && !keystream_due_o) begin
+      if (fail_q) begin
         if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
       end else if (counter_only || sweep_skip_q) begin
         // the answer leaves as a drop without a fault
@@ -278,7 +287,7 @@ module ang_tracker_entry
   // launch only what the shared resources take this cycle
   always_comb begin
     unique case (act_kind_o)
-      ActDeliverLane, ActMergeLane, ActKeystream: begin
+      ActDeliverLane, ActMergeLane: begin
         act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i);
       end
       ActCommitLane: begin
@@ -339,6 +348,7 @@ module ang_tracker_entry
   // events
 
   logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
+  logic keystream_launch;
   logic ctr_rsp, pad_rsp, keystream_rsp, result;
   logic port_drop, port_err;
   logic [LockWays-1:0] wait_release;
@@ -357,6 +367,7 @@ module ang_tracker_entry
   assign keystream_rsp = keystream_write_i && keystream_write_idx_i == Self;
   assign result = result_valid_i && result_idx_i == Self;
   assign launch = act_go_i && act_idx_i == Self;
+  assign keystream_launch = keystream_go_i && keystream_idx_i == Self;
   assign merged_now = merge_done_i && merge_idx_i == Self;
   assign port_drop = discard_q || fail_q;
   assign port_err = port_err_i && !port_drop;
@@ -583,7 +594,7 @@ module ang_tracker_entry
           pad_out_q  <= 1'b0;
           pad_done_q <= 1'b1;
         end
-        if (launch && act_i == ActKeystream) keystream_busy_q <= 1'b1;
+        if (keystream_launch) keystream_busy_q <= 1'b1;
         if (keystream_rsp) begin
           keystream_busy_q <= 1'b0;
           keystream_done_q <= 1'b1;
@@ -746,6 +757,8 @@ module ang_tracker_entry
   `ANG_ASSERT(entry_pad_expected, pad_rsp |-> live_q && pad_out_q)
   `ANG_ASSERT(entry_ctr_expected, ctr_rsp |-> live_q && ctr_out_q)
   `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> live_q && keystream_busy_q)
+  `ANG_ASSERT(entry_keystream_launch_due, keystream_launch |-> keystream_due_o)
+  `ANG_ASSERT(entry_one_launch, !(keystream_launch && launch))
   `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !ctr_out_q)
 
 endmodule

@@ -16,6 +16,7 @@ module ang_tracker_lanes
     input logic                        port_park_i,
     input logic                        port_short_i,
     input slot_t                       port_slot_i,
+    input logic  [     KeyIdWidth-1:0] port_key_i,
 
     // launch of one tracker step
     input logic  [TrackerIdxWidth-1:0] act_idx_i,
@@ -23,12 +24,17 @@ module ang_tracker_lanes
     input logic                        act_plain_i,
     input logic                        act_short_i,
     input logic                        act_encrypt_i,
-    input logic                        act_keystream_i,
-    input logic  [      DataWidth-1:0] act_keystream_input_i,
     input logic                        act_park_read_i,
     input logic                        act_buffer_read_i,
     input slot_t                       act_slot_i,
-    input logic  [     KeyIdWidth-1:0] lane_key_i,
+    input logic  [     KeyIdWidth-1:0] act_key_i,
+
+    // keystream launch, beside the step above
+    input logic                       keystream_i,
+    input logic [TrackerIdxWidth-1:0] keystream_idx_i,
+    input logic                       keystream_short_i,
+    input logic [      DataWidth-1:0] keystream_input_i,
+    input logic [     KeyIdWidth-1:0] keystream_key_i,
 
     output logic short_free_o,
     output logic long_free_o,
@@ -155,11 +161,14 @@ module ang_tracker_lanes
   // data lanes, the port first
 
   assign lane_idx = port_lane_i ? port_idx_i : act_idx_i;
-  assign lane_issue_valid_o = port_lane_i || act_lane_i;
+  assign lane_issue_valid_o = port_lane_i || act_lane_i || keystream_i;
+  // each key is read by its own index, so the late port decision only selects
   always_comb begin
-    lane_issue_o.key_id = lane_key_i;
+    if (port_lane_i) lane_issue_o.key_id = port_key_i;
+    else if (keystream_i) lane_issue_o.key_id = keystream_key_i;
+    else lane_issue_o.key_id = act_key_i;
     if (port_lane_i) lane_issue_o.op = LaneXtsDecrypt;
-    else if (act_keystream_i) lane_issue_o.op = LaneEcbEncrypt;
+    else if (keystream_i) lane_issue_o.op = LaneEcbEncrypt;
     else if (act_encrypt_i) lane_issue_o.op = LaneXtsEncrypt;
     else lane_issue_o.op = LaneXtsDecrypt;
   end
@@ -172,9 +181,9 @@ module ang_tracker_lanes
       if (port_lane_i) begin
         payload_source_q <= SrcPort;
         payload_tag_q <= LaneTagWidth'(port_idx_i);
-      end else if (act_keystream_i) begin
+      end else if (keystream_i) begin
         payload_source_q <= SrcCtr;
-        payload_tag_q <= LaneTagWidth'(act_idx_i);
+        payload_tag_q <= LaneTagWidth'(keystream_idx_i);
       end else if (act_encrypt_i) begin
         payload_source_q <= SrcBuffer;
         payload_tag_q <= {1'b1, act_slot_i.lock};
@@ -186,7 +195,7 @@ module ang_tracker_lanes
   end
 
   always_ff @(posedge clk_i) begin
-    if (act_keystream_i) keystream_input_q <= act_keystream_input_i;
+    if (keystream_i) keystream_input_q <= keystream_input_i;
   end
 
   always_comb begin
@@ -213,7 +222,7 @@ module ang_tracker_lanes
       slot_d[0] = port_slot_i;
     end
 
-    if (act_lane_i && !act_keystream_i) begin
+    if (act_lane_i) begin
       if (act_short_i) slot_d[ShortSlot-1] = act_slot_i;
       else slot_d[LongSlot-1] = act_slot_i;
     end else if (act_plain_i) begin
@@ -227,13 +236,13 @@ module ang_tracker_lanes
     keystream_valid_d = {1'b0, keystream_valid_q[SlotDepth-1:1]};
     for (int unsigned s = 0; s < SlotDepth - 1; s++) keystream_idx_d[s] = keystream_idx_q[s+1];
     keystream_idx_d[SlotDepth-1] = '0;
-    if (act_keystream_i) begin
-      if (act_short_i) begin
+    if (keystream_i) begin
+      if (keystream_short_i) begin
         keystream_valid_d[ShortSlot-1] = 1'b1;
-        keystream_idx_d[ShortSlot-1]   = act_idx_i;
+        keystream_idx_d[ShortSlot-1]   = keystream_idx_i;
       end else begin
         keystream_valid_d[LongSlot-1] = 1'b1;
-        keystream_idx_d[LongSlot-1]   = act_idx_i;
+        keystream_idx_d[LongSlot-1]   = keystream_idx_i;
       end
     end
   end
@@ -347,7 +356,7 @@ module ang_tracker_lanes
   );
 
   `ANG_ASSERT(lanes_issue_taken, lane_issue_valid_o |-> lane_issue_ready_i)
-  `ANG_ASSERT(lanes_one_issue, !(port_lane_i && act_lane_i))
+  `ANG_ASSERT(lanes_one_issue, $onehot0({port_lane_i, act_lane_i, keystream_i}))
   `ANG_ASSERT(lanes_one_plain, !(port_plain_i && act_plain_i))
   logic slot_lane_result;
   assign slot_lane_result = (slot_q[0].kind != EvNone) && (slot_q[0].source == SrcLane);
@@ -360,10 +369,12 @@ module ang_tracker_lanes
   `ANG_ASSERT(lanes_keystream_tag,
               keystream_valid_q[0] |-> lane_result_i.tag == LaneTagWidth'(keystream_idx_q[0]))
   `ANG_ASSERT(lanes_ctr_slot_free, ctr_insert_i |-> ctr_free_o && !port_plain_i && !act_plain_i)
-  `ANG_ASSERT(lanes_short_slot_free,
-              (port_lane_i && port_short_i) || (act_lane_i && act_short_i) |-> short_free_o)
-  `ANG_ASSERT(lanes_long_slot_free,
-              (port_lane_i && !port_short_i) || (act_lane_i && !act_short_i) |-> long_free_o)
+  `ANG_ASSERT(
+      lanes_short_slot_free,
+      (port_lane_i && port_short_i) || (act_lane_i && act_short_i) || (keystream_i && keystream_short_i) |-> short_free_o)
+  `ANG_ASSERT(
+      lanes_long_slot_free,
+      (port_lane_i && !port_short_i) || (act_lane_i && !act_short_i) || (keystream_i && !keystream_short_i) |-> long_free_o)
   `ANG_ASSERT(lanes_plain_slot_free, port_plain_i || act_plain_i |-> plain_free_o)
   `ANG_ASSERT(lanes_beat_merge_apart, !(buffer_busy_o && beat_take_o))
 

@@ -112,6 +112,7 @@ module ang_tracker_ops
   logic [MacWidth-1:0] mac_expected[Num];
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
+  logic [Num-1:0] keystream_due, keystream_request;
   logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain;
   ctr_op_e ctr_op[Num];
   logic [MajorWidth-1:0] major[Num];
@@ -135,6 +136,8 @@ module ang_tracker_ops
   logic act_grant_valid, act_go;
   logic [TrackerIdxWidth-1:0] act_idx;
   action_e act;
+  logic keystream_go;
+  logic [TrackerIdxWidth-1:0] keystream_idx;
 
   // port
   logic [TrackerIdxWidth-1:0] port_idx;
@@ -233,6 +236,8 @@ module ang_tracker_ops
         .act_go_i(act_go),
         .act_idx_i(act_idx),
         .act_i(act),
+        .keystream_go_i(keystream_go),
+        .keystream_idx_i(keystream_idx),
         .merge_done_i(buffer_busy_o),
         .merge_idx_i(slot_o.tracker),
         .beat_take_i(beat_take),
@@ -275,6 +280,8 @@ module ang_tracker_ops
         .port_ctr_ok_o(port_ctr_ok[i]),
         .act_kind_o(act_kind[i]),
         .act_request_o(act_request[i]),
+        .keystream_due_o(keystream_due[i]),
+        .keystream_request_o(keystream_request[i]),
         .slot_o(entry_slot[i]),
         .strb_o(entry_strb[i]),
         .contain_o(contain[i]),
@@ -289,7 +296,7 @@ module ang_tracker_ops
   assign port_idx = TrackerIdxWidth'(data_rd_rsp_i.tag);
   assign port_drop = drop[port_idx];
   assign port_err = data_rd_rsp_i.err && !port_drop;
-  assign port_lane = data_rd_rsp_valid_i && !port_drop && !port_err && !act_lane
+  assign port_lane = data_rd_rsp_valid_i && !port_drop && !port_err && !act_lane && !keystream_go
                      && port_lane_ok[port_idx];
   assign port_plain = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !act_plain
                       && port_plain_ok[port_idx];
@@ -495,7 +502,7 @@ module ang_tracker_ops
   assign pad_ctr_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCounter);
   assign pad_check_match = (trunc56(pad_rsp_i.block) == mac_expected[pad_idx]);
 
-  // one launch per cycle into the lanes, the timeline or the mac
+  // one step launch per cycle into the lanes, the timeline or the mac
 
   // the step is chosen a cycle ahead and launched from registers, after its
   // lane, slot or queue room is checked again. a launch owns its lane or slot,
@@ -541,7 +548,6 @@ module ang_tracker_ops
       ActCommitPlain: pick_feasible = plain_free && commit_room_i;
       ActFail: pick_feasible = plain_free && err_room_i;
       ActCheck: pick_feasible = check_room_i;
-      ActKeystream: pick_feasible = lanes_up && (pick_short_q ? short_free : long_free);
       ActCtrCheck: pick_feasible = ctr_room;
       ActCommitCtr: pick_feasible = ctr_room && commit_room_i;
       default: pick_feasible = 1'b0;
@@ -550,12 +556,45 @@ module ang_tracker_ops
 
   assign act_go = pick_valid_q && pick_feasible;
   assign act = act_go ? pick_kind_q : ActNone;
-  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane, ActKeystream};
+  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane};
   assign act_ctr_start = act inside {ActCtrCheck, ActCommitCtr};
   assign act_plain = act inside {ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail};
   assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
                                  ActCheck, ActCtrCheck};
   assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain, ActCommitCtr};
+
+  // keystreams launch on a path of their own, beside the step above, because
+  // every counter-mode line needs one ahead of its check or commit. they take
+  // the lanes only when the step above leaves them free
+  logic [TrackerIdxWidth-1:0] next_keystream_idx;
+  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q;
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_keystream_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(keystream_request),
+      .accept_i(keystream_grant_valid),
+      .grant_idx_o(next_keystream_idx),
+      .grant_valid_o(keystream_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keystream_pick_valid_q <= 1'b0;
+      keystream_short_q <= 1'b0;
+      keystream_idx <= '0;
+    end else begin
+      keystream_pick_valid_q <= keystream_grant_valid
+                                && !(keystream_go && next_keystream_idx == keystream_idx);
+      keystream_short_q <= short[next_keystream_idx];
+      keystream_idx <= next_keystream_idx;
+    end
+  end
+
+  assign keystream_go = keystream_pick_valid_q && lanes_up && !act_lane
+                        && (keystream_short_q ? short_free : long_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -658,12 +697,18 @@ module ang_tracker_ops
       .act_plain_i(act_plain),
       .act_short_i(pick_short_q),
       .act_encrypt_i(act == ActCommitLane),
-      .act_keystream_i(act == ActKeystream),
-      .act_keystream_input_i(keystream_input(line[act_idx], major[act_idx], minor[act_idx])),
+      .keystream_i(keystream_go),
+      .keystream_idx_i(keystream_idx),
+      .keystream_short_i(keystream_short_q),
+      .keystream_input_i(keystream_input(
+          line[keystream_idx], major[keystream_idx], minor[keystream_idx]
+      )),
+      .keystream_key_i(key[keystream_idx]),
       .act_park_read_i(park_read),
       .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain, ActCommitCtr}),
       .act_slot_i(act_slot),
-      .lane_key_i(key[port_lane?port_idx : act_idx]),
+      .port_key_i(key[port_idx]),
+      .act_key_i(key[act_idx]),
       .short_free_o(short_free),
       .long_free_o(long_free),
       .plain_free_o(plain_free),
@@ -717,6 +762,8 @@ module ang_tracker_ops
     port_ctr_slot.source = SrcCtr;
   end
 
+  // the port's and the launch's entries are read side by side, so the late
+  // port decision only selects between them
   assign ctr_start = port_ctr || act_ctr_start;
   assign ctr_start_idx = port_ctr ? port_idx : act_idx;
   assign ctr_start_slot = port_ctr ? port_ctr_slot : act_slot;
@@ -736,8 +783,8 @@ module ang_tracker_ops
         .start_idx_i(ctr_start_idx),
         .start_source_i(port_ctr ? SrcPort : (act == ActCommitCtr ? SrcBuffer : SrcPark)),
         .start_commit_i(!port_ctr && act == ActCommitCtr),
-        .start_plain_i(plain[ctr_start_idx]),
-        .start_expected_i(mac_expected[ctr_start_idx]),
+        .start_plain_i(port_ctr ? plain[port_idx] : plain[act_idx]),
+        .start_expected_i(port_ctr ? mac_expected[port_idx] : mac_expected[act_idx]),
         .start_slot_i(ctr_start_slot),
         .port_data_i(port_data_q),
         .park_data_i(park_read_data),
@@ -864,6 +911,7 @@ module ang_tracker_ops
   end
 
   `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind[act_idx] == pick_kind_q)
+  `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due[keystream_idx])
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)

@@ -91,7 +91,6 @@ package ang_tracker_pkg;
     ActCommitLane = 4'd6,
     ActCommitPlain = 4'd7,
     ActCheck = 4'd8,
-    ActKeystream = 4'd9,
     ActCtrCheck = 4'd10,
     ActCommitCtr = 4'd11
   } action_e;
