@@ -162,14 +162,14 @@ module ang_tracker_lanes
 
   assign lane_idx = port_lane_i ? port_idx_i : act_idx_i;
   assign lane_issue_valid_o = port_lane_i || act_lane_i || keystream_i;
-  // each key is read by its own index, so the late port decision only selects
+  // the port's issue is the default, chosen by the launches that exclude it,
+  // so the returning tag reaches the lanes through its key read alone
   always_comb begin
-    if (port_lane_i) lane_issue_o.key_id = port_key_i;
+    if (act_lane_i) lane_issue_o.key_id = act_key_i;
     else if (keystream_i) lane_issue_o.key_id = keystream_key_i;
-    else lane_issue_o.key_id = act_key_i;
-    if (port_lane_i) lane_issue_o.op = LaneXtsDecrypt;
+    else lane_issue_o.key_id = port_key_i;
+    if (act_lane_i) lane_issue_o.op = act_encrypt_i ? LaneXtsEncrypt : LaneXtsDecrypt;
     else if (keystream_i) lane_issue_o.op = LaneEcbEncrypt;
-    else if (act_encrypt_i) lane_issue_o.op = LaneXtsEncrypt;
     else lane_issue_o.op = LaneXtsDecrypt;
   end
 

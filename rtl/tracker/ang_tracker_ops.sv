@@ -171,6 +171,23 @@ module ang_tracker_ops
 
   // trackers
 
+  // lock releases reach the waiting trackers a cycle late, which keeps the
+  // lock table's reader count off the trackers' wait masks. the lock table
+  // itself frees the way at once, so no new operation waits for it
+  logic [NumLockRelease-1:0] wait_release_valid_q;
+  logic [NumLockRelease-1:0][LockSetWidth-1:0] wait_release_set_q;
+  logic [NumLockRelease-1:0][LockWayWidth-1:0] wait_release_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wait_release_valid_q <= '0;
+    else wait_release_valid_q <= lock_release_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_release_set_q <= lock_release_set_i;
+    wait_release_way_q <= lock_release_way_i;
+  end
+
   logic [2:0] meta_k;
 
   assign meta_k = line[meta_idx][2:0];
@@ -244,9 +261,9 @@ module ang_tracker_ops
         .beat_buffer_i(beat_buffer),
         .beat_strb_i(wr_beat_i.strb),
         .beat_last_i(wr_beat_i.last),
-        .lock_release_valid_i(lock_release_valid_i),
-        .lock_release_set_i(lock_release_set_i),
-        .lock_release_way_i(lock_release_way_i),
+        .lock_release_valid_i(wait_release_valid_q),
+        .lock_release_set_i(wait_release_set_q),
+        .lock_release_way_i(wait_release_way_q),
         .lanes_up_i(lanes_up),
         .short_free_i(short_free),
         .long_free_i(long_free),
