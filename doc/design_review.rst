@@ -214,9 +214,8 @@ or says that none does yet.
        that copy without a policy lookup, so containment never stops a sweep.
        Key retirement zeroizes the slot only when no context holds its key
        ID, counted from the cycle of the overflow.
-     - ``test-top-sweep-tamper-contain``; ``test-top-sweep-retire`` (its
-       checks of the wait pass, and its later log check fails on a race in
-       the testbench, see the README's known issues)
+     - ``test-top-sweep-retire``, ``test-top-sweep-tamper-contain`` and
+       ``test-top-sweep-table-write``
    * - 22
      - Page initialization runs while the page is under sweep. A sweep line
        that read the old counter commits under the page's new major with
@@ -228,7 +227,7 @@ or says that none does yet.
        context holds a page of its group, and no context starts in the group
        while that ``CtrInitFirst`` waits or its walk runs. Sweep lines do not
        wait for a page's initialization hold.
-     - ``test-top-sweep-page-init`` (``PAGE_INIT_NEXT``); no test of ``PAGE_INIT_FIRST`` on a sibling page under sweep yet
+     - ``test-top-sweep-page-init`` (``PAGE_INIT_NEXT``) and ``test-top-sweep-init-first`` (``PAGE_INIT_FIRST`` beside an overflowing sibling)
    * - 23
      - ``PAGE_INIT_FIRST`` races a sibling page's zero-counter walk over the
        same level-1 node, and the walk installs zeros over the fresh node.
