@@ -932,7 +932,11 @@ beats then go to ``m_axi`` without any engine beat between them. No AW of any
 class is issued while the port has no room for its first W beat, and the
 address channels are granted round robin over the four classes. A bypass AW
 that waits at the port, for room or for its turn, is therefore issued after
-at most three other AWs.
+at most three other AWs. The bypass and protected paths share one AW path in
+the engine, so a bypass AW accepted after a protected AW, and its W beats,
+wait until the protected AW has been taken by a write tracker. While every
+write tracker is busy, such a bypass write does not reach the port, and
+engine AWs are issued meanwhile.
 
 Protected reads
 ~~~~~~~~~~~~~~~
@@ -1462,8 +1466,9 @@ that is not refused clears it.
        before it is not waiting there, for example by the per-ID order of
        `Ordering`_, by a full tracker pool, behind an older protected read
        in the one ``s_axi`` AR path that feeds both the bypass and the
-       protected path, or, for a bypass write, until its first W beat is next
-       on ``s_axi`` W (see `Bypass`_). The two capped classes use idle slots freely and take
+       protected path, behind an older protected write in the one ``s_axi``
+       AW path, or, for a bypass write, until its first W beat is next on
+       ``s_axi`` W (see `Bypass`_). The two capped classes use idle slots freely and take
        turns with each other. A value of 0 is taken as 1, so both always
        progress. A re-encryption request held back by the share never holds
        up a data request
