@@ -9,7 +9,10 @@ reported only faults they could show with a failing case. Rows 1 to 13 come
 from that review. The revised plan was reviewed again in the same way, which
 gave rows 14 to 18. The contracts between the tracker, the tree, the sweep
 unit and the shared pad lane were reviewed in the same way before those units
-were wired, which gave rows 19 to 27. Every fix below has been adopted in the design, and the
+were wired, which gave rows 19 to 27. The later changes (sweeps run from the
+key kept in their context, sweep traffic on the re-encryption class, and the
+tracker's second launch path) were reviewed in the same way, which gave rows
+28 to 31. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -267,3 +270,36 @@ or says that none does yet.
      - Already fixed: the command's fence waits for every request accepted
        before it, and the page's new accesses wait while it runs.
      - ``test-top-page-init-xts``, ``test-top-page-init-write-once`` and ``test-top-page-init-counter`` (fence)
+   * - 28
+     - ``PAGE_INIT_FIRST`` waits for a sweep of a sibling page. A write to
+       another sibling overflows and waits for the ``CtrInitFirst``. The
+       sweep ends, the write is offered first and parks again, the walk then
+       resets the group, and nothing offers the write again, so it never
+       completes.
+     - high, deadlock
+     - Every operation parked on a context is offered again in the cycle
+       after the ``CtrInitFirst`` leaves its wait, and then waits for the
+       walk of its group. After a passed walk its page is uninitialized
+       (type 12). After a failed walk it takes the walk's fault.
+     - ``test-top-sweep-init-first`` (passed walk) and
+       ``test-top-sweep-init-first-fail`` (failed walk)
+   * - 29
+     - A table write overflows a table page. Its sweep copies a key ID that
+       table lines do not have, a metadata error during the sweep contains
+       that key ID, and ``KEY_RETIRE`` of it waits for the table sweep.
+     - medium, false containment
+     - A context started by a table line holds no key ID. Its failures are
+       logged as type 13 with no key ID and contain nothing, and
+       ``KEY_RETIRE`` never waits for it.
+     - ``test-top-sweep-table-write`` (a table page overflows beside two
+       sweeps); no test of a failure on a table page under sweep yet
+   * - 30
+     - A sweep line's data write gets an error B after its counter and MAC
+       have committed. Memory keeps the old ciphertext, and the tenant's next
+       read fails as tampering although none of its writes failed.
+     - medium, lost write
+     - The sweep write keeps its slot until its last B and is written once
+       more, with the same data, under the held line lock. A pass advances
+       ``RETRY_COUNT``. A second error is logged as type 5 with cause write
+       and contains nothing.
+     - ``test-top-sweep-write-error``
