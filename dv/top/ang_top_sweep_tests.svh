@@ -4,6 +4,44 @@
 longint moved_at[line_idx_t];
 bit watching;
 
+// data-line writes at m_axi, with the cycles of their AW and B
+typedef struct {
+  line_idx_t line;
+  longint aw;
+  longint b;
+} data_write_t;
+
+data_write_t data_writes[$];
+int open_writes[int];
+bit data_watch_running;
+
+task watch_data_writes();
+  int tag;
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.awvalid && m_vif.awready) begin
+      tag = int'((m_vif.awid >> sid_width) & 3);
+      if (tag == 1 || tag == 3) begin
+        open_writes[int'(m_vif.awid)] = data_writes.size();
+        data_writes.push_back('{line: line_idx_t'(m_vif.awaddr >> 6), aw: ctl.cycle, b: Never});
+      end
+    end
+    if (m_vif.bvalid && m_vif.bready && open_writes.exists(int'(m_vif.bid))) begin
+      data_writes[open_writes[int'(m_vif.bid)]].b = ctl.cycle;
+      open_writes.delete(int'(m_vif.bid));
+    end
+  end
+endtask
+
+task start_data_watch();
+  if (data_watch_running) return;
+  data_watch_running = 1'b1;
+  fork
+    watch_data_writes();
+  join_none
+endtask
+
 function int minor_of(addr_t line);
   line_idx_t index;
   index = line_idx_t'(line >> 6);
@@ -368,6 +406,12 @@ task test_sweep_tamper_contain();
   watching = 1'b0;
   $display("sweep tamper contain: %0d lines of the page rewritten under the new major",
            moved_lines(page));
+
+  // containment does not stop the sweep, whose lines make no policy check
+  if (moved_lines(page) != 63 || moved_at.exists(line_idx_t'(target >> 6))) begin
+    report.fail($sformatf("sweep over a tampered line under contain: %0d lines rewritten, expected every line but the tampered one",
+                          moved_lines(page)));
+  end
   model.expect_log(ErrDataMac, 1'b1, 1'b1, KeyCounterContain, target);
   model.contained[KeyCounterContain] = 1'b1;
   model.failfast_logged[KeyCounterContain] = 1'b0;
@@ -389,9 +433,9 @@ task test_sweep_retire();
   addr_t page;
   addr_t hot;
   addr_t pages[$];
-  bit [63:0] unused;
   line_t frozen[64];
   int moved_at_push;
+  bit [31:0] status;
   require_tree();
   bring_up();
   ddr.set_stress();
@@ -415,7 +459,22 @@ task test_sweep_retire();
   access_line(1'b1, hot, 3);
   moved_at_push = moved_lines(page);
   start_retire(KeyCounterRetire);
-  command(CmdKeyRetire, '0, '0, '0, KeyCounterRetire, 1'b0, CodeOk, unused);
+
+  // The generators stop at the push, and their last requests must be
+  // accepted before the command completes. A request failing fast after the
+  // engine completed the command but before the testbench saw it would be
+  // the logged first event of the retired state, which the model cannot place.
+  stop_generators = 1'b1;
+  apb.write(RegCmdArg, {18'h0, 6'(KeyCounterRetire), 8'h0});
+  apb.write(RegCmdPush, 32'(CmdKeyRetire));
+  while (port.ar_queue.size() > 0 || port.aw_queue.size() > 0 || port.ar_current != null ||
+         port.aw_current != null) begin
+    @(posedge ctl.clk);
+  end
+  apb.read(RegCmdStatus, status);
+  if (status[9]) report.fail("sweep retire: KEY_RETIRE completed before the last requests were accepted");
+  collect_result(CmdKeyRetire, "KEY_RETIRE");
+  stop_generators = 1'b0;
   if (moved_at_push >= 64) report.fail("sweep retire: the sweep ended before KEY_RETIRE was pushed");
   if (moved_lines(page) != 64) begin
     report.fail($sformatf("KEY_RETIRE completed with %0d lines of the page under the new major",
@@ -558,6 +617,974 @@ task test_sweep_page_init();
   monitor_summary("page init under sweep");
 endtask
 
+// Memory answers the sweep's read of one line with an error, once and then
+// twice. One error is retried and the line is swept like the others. After
+// two the line keeps its old counters, so it fails its next read, and no key
+// ID is contained.
+task sweep_read_error_run(addr_t page, addr_t hot, addr_t target, int errors);
+  addr_t pages[$];
+  line_idx_t line;
+  line_t stored;
+  bit [31:0] retries;
+  line = line_idx_t'(target >> 6);
+  send_and_wait(full_write(0, page, 64));
+  wait_idle();
+  raise_minors('{hot});
+  pages = '{page};
+  start_watch(pages);
+  apb.write(RegRetryCount, 32'h0);
+  stored = attacker.snapshot(target);
+  model.read_error_budget[line] = errors;
+  access_line(1'b1, hot, 1);
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the sweep");
+  wait_moved(page, errors < 2 ? 64 : 63, $sformatf("sweep with %0d read errors", errors));
+  watching = 1'b0;
+  if (model.read_errors_left(line) != 0) begin
+    report.fail($sformatf("sweep read error: %0d of %0d error responses for line %0h never sent",
+                          model.read_errors_left(line), errors, target));
+  end
+  model.read_error_budget.delete(line);
+  apb.read(RegRetryCount, retries);
+  $display("sweep read error: %0d error responses, %0d lines under the new major, RETRY_COUNT %0d",
+           errors, moved_lines(page), retries[15:0]);
+  if (retries[15:0] != (errors < 2 ? 16'd1 : 16'd0)) begin
+    report.fail($sformatf("sweep read error: RETRY_COUNT %0d after %0d error responses, expected %0d",
+                          retries[15:0], errors, errors < 2 ? 1 : 0));
+  end
+
+  if (errors < 2) begin
+    check_log("sweep read retried");
+    send_and_wait(make_txn(2, 1'b0, page, 63, 6, BurstIncr));
+    check_log("reads after a retried sweep read");
+    return;
+  end
+
+  // the line stays under its old counters and fails its next read
+  model.expect_log(ErrDataRead, 1'b1, 1'b1, KeyCounter, target);
+  check_log("sweep read failed twice");
+  expect_contained(64'h0, "sweep read failed twice");
+  if (attacker.snapshot(target) != stored || moved_at.exists(line)) begin
+    report.fail("sweep read failed twice: the line was rewritten");
+  end
+  model.line_bad[line] = 1'b1;
+  model.history.delete(line);
+  model.start_history(line, '0, '0);
+  access_line(1'b0, target);
+  send_and_wait(make_txn(2, 1'b0, page, 63, 6, BurstIncr));
+  check_log("reads after a failed sweep read");
+  expect_contained(64'h0, "reads after a failed sweep read");
+
+  // a full-line write needs no read, so it restores the line
+  access_line(1'b1, target, 3);
+  access_line(1'b0, target);
+  check_log("line written again");
+endtask
+
+task test_sweep_read_error();
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  sweep_read_error_run(page_addr(PageCounter + 2), page_addr(PageCounter + 2) + 12'h0c0,
+                       page_addr(PageCounter + 2) + 12'h9c0, 1);
+  sweep_read_error_run(page_addr(PageCounter + 4), page_addr(PageCounter + 4) + 12'h0c0,
+                       page_addr(PageCounter + 4) + 12'h9c0, 2);
+  check_image("sweep read errors");
+  monitor_summary("sweep read errors");
+endtask
+
+// Memory answers the sweep's write of one line with an error B, once and
+// then twice. One error is written again and passes. After two the line
+// keeps its old data in memory, so it fails its next read, and no key ID is
+// contained.
+task sweep_write_error_run(addr_t page, addr_t hot, addr_t target, int errors);
+  addr_t pages[$];
+  line_idx_t line;
+  line_t stored;
+  bit [31:0] retries;
+  line = line_idx_t'(target >> 6);
+  send_and_wait(full_write(0, page, 64));
+  wait_idle();
+  raise_minors('{hot});
+  pages = '{page};
+  start_watch(pages);
+  apb.write(RegRetryCount, 32'h0);
+  stored = attacker.snapshot(target);
+  model.write_error_budget[line] = errors;
+  access_line(1'b1, hot, 1);
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the sweep");
+  wait_moved(page, 64, $sformatf("sweep with %0d write errors", errors));
+  watching = 1'b0;
+  if (model.write_error_budget[line] != 0) begin
+    report.fail($sformatf("sweep write error: %0d of %0d error responses for line %0h never sent",
+                          model.write_error_budget[line], errors, target));
+  end
+  model.write_error_budget.delete(line);
+  apb.read(RegRetryCount, retries);
+  $display("sweep write error: %0d error responses, RETRY_COUNT %0d, line %s in memory", errors,
+           retries[15:0], attacker.snapshot(target) == stored ? "unchanged" : "rewritten");
+  if (retries[15:0] != (errors < 2 ? 16'd1 : 16'd0)) begin
+    report.fail($sformatf("sweep write error: RETRY_COUNT %0d after %0d error responses, expected %0d",
+                          retries[15:0], errors, errors < 2 ? 1 : 0));
+  end
+
+  if (errors < 2) begin
+    if (attacker.snapshot(target) == stored) begin
+      report.fail("sweep write error: the line was not written again");
+    end
+    check_log("sweep write retried");
+    send_and_wait(make_txn(2, 1'b0, page, 63, 6, BurstIncr));
+    check_log("reads after a retried sweep write");
+    return;
+  end
+
+  // memory keeps the line under its old counters, so its next read fails
+  model.expect_log(ErrDataWrite, 1'b1, 1'b1, KeyCounter, target);
+  check_log("sweep write failed twice");
+  expect_contained(64'h0, "sweep write failed twice");
+  if (attacker.snapshot(target) != stored) begin
+    report.fail("sweep write failed twice: the line changed in memory");
+  end
+  model.line_bad[line] = 1'b1;
+  model.history.delete(line);
+  model.start_history(line, '0, '0);
+  access_line(1'b0, target);
+  send_and_wait(make_txn(2, 1'b0, page, 63, 6, BurstIncr));
+  check_log("reads after a failed sweep write");
+  expect_contained(64'h0, "reads after a failed sweep write");
+
+  // a full-line write needs no read, so it restores the line
+  access_line(1'b1, target, 3);
+  access_line(1'b0, target);
+  check_log("line written again");
+endtask
+
+task test_sweep_write_error();
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  sweep_write_error_run(page_addr(PageCounter + 2), page_addr(PageCounter + 2) + 12'h0c0,
+                        page_addr(PageCounter + 2) + 12'h9c0, 1);
+  sweep_write_error_run(page_addr(PageCounter + 4), page_addr(PageCounter + 4) + 12'h0c0,
+                        page_addr(PageCounter + 4) + 12'h9c0, 2);
+  check_image("sweep write errors");
+  monitor_summary("sweep write errors");
+endtask
+
+// PAGE_INIT_FIRST on a page of a group whose other page is under sweep.
+// The sweep must end before the command clears the group, so the last B of
+// the sweep precedes the first write of the zero-fill.
+function void check_group_order(addr_t target, addr_t sibling, addr_t hot, longint since,
+                                string what, output longint sweep_end,
+                                output longint fill_start);
+  addr_t page;
+  sweep_end = -1;
+  fill_start = Never;
+  foreach (data_writes[n]) begin
+    if (data_writes[n].aw < since) continue;
+    page = (addr_t'(data_writes[n].line) << 6) & ~addr_t'(4095);
+    if (page == target && data_writes[n].aw < fill_start) fill_start = data_writes[n].aw;
+    if (page == sibling && data_writes[n].line != line_idx_t'(hot >> 6) &&
+        data_writes[n].b > sweep_end) begin
+      sweep_end = data_writes[n].b;
+    end
+  end
+  if (fill_start == Never) begin
+    report.fail($sformatf("%s: no zero-fill write of page %0h seen", what, target));
+  end else if (sweep_end >= fill_start) begin
+    report.fail($sformatf("%s: sweep of page %0h wrote until cycle %0d, zero-fill of page %0h began at %0d",
+                          what, sibling, sweep_end, target, fill_start));
+  end
+endfunction
+
+task stage_init_first(addr_t target);
+  apb.write(RegCmdAddrLo, target[31:0]);
+  apb.write(RegCmdAddrHi, 32'(target[47:32]));
+  apb.write(RegCmdDataLo, 32'h0);
+  apb.write(RegCmdDataHi, 32'h0);
+  apb.write(RegCmdArg, 32'h0);
+endtask
+
+task finish_init_first(addr_t target, string what);
+  bit [31:0] value;
+  poll(RegCmdStatus, 32'h200, 32'h200, 4000, what);
+  apb.read(RegCmdResult, value);
+  if (value[3:0] != CmdPageInitFirst || value[11:8] != CodeOk) begin
+    report.fail($sformatf("%s: result opcode %0d code %0d, expected %0d OK", what, value[3:0],
+                          value[11:8], CmdPageInitFirst));
+  end
+  apb.write(RegCmdPop, 32'h1);
+  model.page_init(target, 1'b1);
+endtask
+
+// the cleared page reads as zeros, and the sibling is uninitialized
+task check_after_init_first(addr_t target, addr_t sibling, string what);
+  send_and_wait(make_txn(2, 1'b0, target, 63, 6, BurstIncr));
+  access_line(1'b0, sibling + 12'h440, 3);
+  check_log(what);
+endtask
+
+// The sibling's sweep is kept running by holding its read of the last line,
+// so the command has to wait for it.
+task init_first_held(addr_t target, addr_t sibling, addr_t hot);
+  addr_t pages[$];
+  longint since;
+  longint sweep_end;
+  longint fill_start;
+  longint pushed;
+  bit [31:0] value;
+  send(full_write(0, target, 64));
+  send_and_wait(full_write(1, sibling, 64));
+  wait_idle();
+  raise_minors('{hot});
+  pages = '{sibling};
+  start_watch(pages);
+  since = ctl.cycle;
+  ddr.held_lines[line_idx_t'((sibling + 12'hfc0) >> 6)] = 1'b1;
+  access_line(1'b1, hot, 1);
+  wait_moved(sibling, 8, "sibling sweep before the command");
+
+  stage_init_first(target);
+  apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+  pushed = ctl.cycle;
+  cycles(600);
+  apb.read(RegCmdStatus, value);
+  if (value[9]) report.fail("init first: command completed while a sibling page was under sweep");
+  ddr.release_held(ctl.cycle);
+  finish_init_first(target, "init first beside a held sweep");
+  wait_idle();
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the command");
+  watching = 1'b0;
+  check_group_order(target, sibling, hot, since, "init first beside a held sweep", sweep_end,
+                    fill_start);
+  $display("init first: pushed at cycle %0d, sibling sweep with %0d lines ended at %0d, zero-fill from %0d",
+           pushed, moved_lines(sibling), sweep_end, fill_start);
+  if (moved_lines(sibling) != 64) begin
+    report.fail($sformatf("init first: %0d lines of the sibling swept before the command",
+                          moved_lines(sibling)));
+  end
+  check_after_init_first(target, sibling, "init first beside a held sweep");
+endtask
+
+// One run of the race: the overflowing write to the sibling is pushed
+// `offset` cycles after PAGE_INIT_FIRST (before it if negative).
+task init_first_race(addr_t target, addr_t sibling, addr_t hot, int offset,
+                     ref int outcomes[2], ref int failed[$]);
+  ang_axi_txn overflow;
+  longint since;
+  longint pushed;
+  longint sweep_end;
+  longint fill_start;
+  int errors;
+  string what;
+  what = $sformatf("init first race at offset %0d", offset);
+  errors = report.errors;
+  stage_init_first(target);
+  overflow = full_write(1, hot, 1);
+  overflow.either = 1'b1;
+  since = ctl.cycle;
+  fork
+    begin
+      if (offset > 0) cycles(offset);
+      port.push(overflow);
+    end
+    begin
+      if (offset < 0) cycles(-offset);
+      apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+      pushed = ctl.cycle;
+    end
+  join
+  while (overflow.done_time < 0) @(posedge ctl.clk);
+  finish_init_first(target, what);
+  wait_idle();
+  poll(RegStatus, 32'h4, 32'h4, 2000, {what, ": STATUS.IDLE"});
+
+  // A write ordered after the command finds its page uninitialized and
+  // leaves the line as it was.
+  if (overflow.bresp == RespSlvErr) begin
+    model.expect_log(ErrUninitialized, 1'b1, 1'b1, KeyCounter, hot);
+    model.history.delete(line_idx_t'(hot >> 6));
+    model.start_history(line_idx_t'(hot >> 6), '0, '0);
+  end
+  outcomes[overflow.bresp == RespSlvErr]++;
+  check_group_order(target, sibling, hot, since, what, sweep_end, fill_start);
+  check_after_init_first(target, sibling, what);
+  if (report.errors != errors) failed.push_back(offset);
+  $display("init first race: offset %0d, write accepted %0d cycles after the push, %s, last sibling B %0d, zero-fill from %0d, %0d errors",
+           offset, overflow.accept_time - pushed,
+           overflow.bresp == RespSlvErr ? "refused" : "written", sweep_end, fill_start,
+           report.errors - errors);
+endtask
+
+// Counter pages 64 to 255 under key 40 form 24 groups. Each group's first
+// page is initialized with PAGE_INIT_FIRST and its fourth with
+// PAGE_INIT_NEXT. The other pages stay uninitialized.
+task prepare_race_groups(output addr_t targets[$], output addr_t siblings[$]);
+  bit [63:0] data;
+  for (int page = 64; page < 256; page++) begin
+    data[8*(page%8)+:8] = {2'd2, 6'(KeyCounter)};
+    if (page % 8 == 7) table_write(table_base + addr_t'(page & ~7), data, 8'hff);
+  end
+  invalidate_pages();
+  for (int page = 64; page < 256; page += 8) begin
+    targets.push_back(page_addr(page));
+    siblings.push_back(page_addr(page + 3));
+    page_init(targets[$], 1'b1);
+    page_init(siblings[$], 1'b0);
+  end
+endtask
+
+task test_sweep_init_first();
+  addr_t targets[$];
+  addr_t siblings[$];
+  addr_t hots[$];
+  int offsets[$];
+  int outcomes[2];
+  int failed[$];
+  string listed;
+  longint start;
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  start_data_watch();
+  init_first_held(page_addr(PageCounter + 6), page_addr(PageCounter + 3),
+                  page_addr(PageCounter + 3) + 12'h0c0);
+
+  // One run in each group. The offsets place the write from before the
+  // command to well after it, one cycle apart where the outcome changes.
+  prepare_race_groups(targets, siblings);
+  foreach (siblings[group]) hots.push_back(siblings[group] + 12'h0c0);
+  offsets = '{-4, -2, 0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 18, 20, 22, 23, 24, 25, 26,
+              28, 32};
+  outcomes = '{0, 0};
+  foreach (targets[group]) send(full_write(group % 4, targets[group], 64));
+  wait_idle();
+  start = ctl.cycle;
+  max_outstanding = 96;
+  raise_minors(hots);
+  $display("init first race: %0d lines brought to minor 127 in %0d cycles", hots.size(),
+           ctl.cycle - start);
+  foreach (offsets[n]) begin
+    init_first_race(targets[n], siblings[n], hots[n], offsets[n], outcomes, failed);
+  end
+  foreach (failed[n]) listed = {listed, $sformatf(" %0d", failed[n])};
+  $display("init first race: %0d runs, overflowing write taken before the command in %0d, refused after it in %0d, failed at offsets%s",
+           offsets.size(), outcomes[0], outcomes[1], failed.size() > 0 ? listed : " none");
+  if (outcomes[0] == 0 || outcomes[1] == 0) begin
+    report.fail("init first race: the offsets did not reach both orders of write and command");
+  end
+  check_image("init first beside sweeps");
+  monitor_summary("init first beside sweeps");
+endtask
+
+// PAGE_INIT_FIRST whose counter step fails, because memory answers every
+// fetch of the group's level-2 node with an error, while a write that would
+// overflow a sibling page waits for that step. The command ends with MEMORY,
+// the write fails as its own path does, and nothing hangs.
+task test_sweep_init_first_fail();
+  localparam int CodeMemory = 5;
+  addr_t target;
+  addr_t sibling;
+  addr_t hot;
+  addr_t node;
+  ang_axi_txn overflow;
+  bit [31:0] value;
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  prepare_thrash();
+  target = page_addr(PageCounter);
+  sibling = page_addr(PageCounter + 3);
+  hot = sibling + 12'h0c0;
+  send_and_wait(full_write(0, target, 64));
+  raise_minors('{hot});
+
+  // the group's path leaves the metadata cache, and its level-2 node then
+  // fails every fetch
+  thrash(1);
+  node = model.node_addr(target, 2);
+  model.read_error[line_idx_t'(node >> 6)] = 1'b1;
+  model.watched[line_idx_t'(node >> 6)] = 1'b1;
+  for (int page = PageCounter; page < PageCounter + 8; page++) begin
+    model.meta_fail[page_addr(page) >> 12] = ErrMetaRead;
+  end
+
+  stage_init_first(target);
+  apb.write(RegCmdPush, 32'(CmdPageInitFirst));
+  cycles(20);
+  overflow = full_write(1, hot, 1);
+  send_and_wait(overflow);
+  poll(RegCmdStatus, 32'h200, 32'h200, 4000, "failed init first");
+  apb.read(RegCmdResult, value);
+  if (value[3:0] != CmdPageInitFirst || value[11:8] != CodeMemory) begin
+    report.fail($sformatf("failed init first: result opcode %0d code %0d, expected %0d MEMORY",
+                          value[3:0], value[11:8], CmdPageInitFirst));
+  end
+  apb.write(RegCmdPop, 32'h1);
+  model.expect_log(ErrMetaRead, 1'b1, 1'b1, KeyCounter, target);
+  wait_idle();
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the failed command");
+  $display("init first fail: overflowing write accepted at cycle %0d, B %0d at %0d", overflow.accept_time,
+           overflow.bresp, overflow.done_time);
+
+  // A write whose counter update fails contains its key ID, and the next
+  // access under it fails fast.
+  model.read_error.delete(line_idx_t'(node >> 6));
+  model.meta_fail.delete();
+  check_log_any("failed init first");
+  expect_contained(64'h1 << KeyCounter, "failed init first");
+  access_line(1'b0, page_addr(PageCounter + 5) + 12'h100);
+  check_log("access after the failed init first");
+  check_image("failed init first");
+  monitor_summary("failed init first");
+endtask
+
+// Table line of pages 0 to 63 and the entry of page 63 in it, which no test uses
+function addr_t table_entry_63();
+  return table_base + addr_t'(56);
+endfunction
+
+// lines of the table page seen written at m_axi since a cycle, apart from
+// the line that TABLE_WRITE itself writes
+function int table_page_writes(longint since);
+  int count;
+  count = 0;
+  foreach (data_writes[n]) begin
+    if (data_writes[n].aw >= since &&
+        ((addr_t'(data_writes[n].line) << 6) & ~addr_t'(4095)) == table_base &&
+        data_writes[n].line != line_idx_t'(table_base >> 6)) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// TABLE_WRITE to the page-table line of the swept pages, behind
+// INVALIDATE_PAGES or behind a first TABLE_WRITE that drops the cached line,
+// so that the sweeps have to walk for their page entries again
+task push_table_write(bit invalidate);
+  if (invalidate) begin
+    apb.write(RegCmdArg, 32'h1_0000);
+    apb.write(RegCmdPush, 32'(CmdInvalidatePages));
+  end
+  apb.write(RegCmdAddrLo, table_entry_63()[31:0]);
+  apb.write(RegCmdAddrHi, 32'(table_entry_63()[47:32]));
+  apb.write(RegCmdDataLo, 32'h0);
+  apb.write(RegCmdDataHi, 32'h0);
+  apb.write(RegCmdArg, 32'h80);
+  if (!invalidate) apb.write(RegCmdPush, 32'(CmdTableWrite));
+  apb.write(RegCmdPush, 32'(CmdTableWrite));
+endtask
+
+task collect_result(int opcode, string what);
+  bit [31:0] value;
+  poll(RegCmdStatus, 32'h200, 32'h200, 4000, what);
+  apb.read(RegCmdResult, value);
+  if (value[3:0] != opcode || value[11:8] != CodeOk) begin
+    report.fail($sformatf("%s: result opcode %0d code %0d, expected %0d OK", what, value[3:0],
+                          value[11:8], opcode));
+  end
+  apb.write(RegCmdPop, 32'h1);
+endtask
+
+// reads of these pages from line 8 on wait in memory
+function void hold_sweep_reads(addr_t pages[$]);
+  foreach (pages[p]) begin
+    for (int k = 8; k < 64; k++) ddr.held_lines[line_idx_t'((pages[p] >> 6) + k)] = 1'b1;
+  end
+endfunction
+
+function int held_reads();
+  int count;
+  count = 0;
+  foreach (ddr.reads[n]) count += ddr.reads[n].ready == Never;
+  foreach (ddr.arrived_ar[n]) count += ddr.arrived_ar[n].ready == Never;
+  return count;
+endfunction
+
+// Both sweeps and the table write complete, and the table write's change
+// is seen afterwards.
+task finish_table_write(addr_t pages[$], bit invalidate, string what);
+  bit [63:0] rdata;
+  collect_result(invalidate ? CmdInvalidatePages : CmdTableWrite, {what, ": first command"});
+  collect_result(CmdTableWrite, {what, ": TABLE_WRITE"});
+  model.table_write(table_entry_63(), 64'h0, 8'h80);
+  foreach (pages[p]) wait_moved(pages[p], 64, what);
+  poll(RegStatus, 32'h4, 32'h4, 2000, {what, ": STATUS.IDLE"});
+  command(CmdTableRead, table_entry_63(), '0, '0, 0, 1'b0, CodeOk, rdata);
+  if (rdata != model.table_read(table_entry_63())) begin
+    report.fail($sformatf("%s: TABLE_READ returned %016h, expected %016h", what, rdata,
+                          model.table_read(table_entry_63())));
+  end
+  foreach (pages[p]) send_and_wait(make_txn(p, 1'b0, pages[p], 63, 6, BurstIncr));
+  check_log(what);
+endtask
+
+// Sweeps of the given pages are started and kept running by held reads,
+// and the table write is pushed beside them.
+task table_write_beside(addr_t pages[$], int hot_line, bit invalidate, string what);
+  addr_t hots[$];
+  bit [31:0] value;
+  foreach (pages[p]) begin
+    hots.push_back(pages[p] + addr_t'(hot_line) * 64);
+    send(full_write(p, pages[p], 64));
+  end
+  wait_idle();
+  raise_minors(hots);
+  start_watch(pages);
+  hold_sweep_reads(pages);
+  foreach (hots[p]) send(full_write(p, hots[p], 1));
+  foreach (pages[p]) wait_moved(pages[p], 4, what);
+  push_table_write(invalidate);
+  cycles(600);
+  apb.read(RegCmdStatus, value);
+  $display("%s: %0d sweep reads held and %0d commands open 600 cycles after the push", what,
+           held_reads(), value[3:0]);
+  ddr.release_held(ctl.cycle);
+  finish_table_write(pages, invalidate, what);
+  watching = 1'b0;
+  wait_idle();
+endtask
+
+task test_sweep_table_write();
+  longint since;
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  start_data_watch();
+  ddr.set_ideal();
+  port.set_ideal();
+
+  // Bring-up wrote the page-table line five times since its page was
+  // initialized, and this is the sixth.
+  table_write_beside('{page_addr(PageCounter + 5)}, 1, 1'b1, "table write beside one sweep");
+
+  // 120 more writes take the table line to minor 126, and none may overflow
+  // its page
+  since = ctl.cycle;
+  for (int n = 0; n < 120; n++) table_write(table_entry_63(), 64'h0, 8'h80);
+  wait_idle();
+  if (table_page_writes(since) != 0) begin
+    report.fail($sformatf("table write: %0d lines of the table page rewritten before its line reached minor 127",
+                          table_page_writes(since)));
+  end
+
+  // Both contexts are busy when the second of two table writes overflows
+  // the table page. It waits for a context while it holds its line, and the
+  // first one has dropped the cached copy that the sweeps would walk for.
+  since = ctl.cycle;
+  table_write_beside('{page_addr(PageCounter + 1), page_addr(PageCounter256 + 1)}, 4, 1'b0,
+                     "overflowing table write beside two sweeps");
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the table page's sweep");
+  $display("table write: %0d lines of the table page rewritten after the overflowing table write",
+           table_page_writes(since));
+  if (table_page_writes(since) < 63) begin
+    report.fail($sformatf("table write: the overflowing table write left %0d lines of its page swept, expected 63",
+                          table_page_writes(since)));
+  end
+
+  // With the page cache emptied first, every sweep line left has to walk
+  // the line that the table write then takes.
+  table_write_beside('{page_addr(PageCounter + 2), page_addr(PageCounter256 + 2)}, 4, 1'b1,
+                     "table write after invalidation beside two sweeps");
+  check_log("table write beside sweeps");
+  check_image("table write beside sweeps");
+  monitor_summary("table write beside sweeps");
+endtask
+
+// Sweep traffic at m_axi under saturated user traffic. Bypass requests come
+// from initiators that send nothing else, so a bypass request is waiting at
+// the memory port from its idle-path latency after its s_axi handshake until
+// it appears on m_axi, as in test-top-mdcap-share. A waiting bypass AW is
+// held, not waiting, while m_axi W still owes beats of AWs already issued,
+// and no engine AW may leave then.
+int reenc_limit;
+bit reenc_running;
+int reenc_w_owed;
+int reenc_hold_cycles;
+int reenc_passed;
+int reenc_most_passed;
+longint reenc_protected_aw[$];
+line_idx_t reenc_protected_line[$];
+longint reenc_protected_left;
+bit reenc_stop;
+int reenc_busy;
+addr_t reenc_page;
+longint reenc_latency[2];
+longint reenc_fastest[2];
+longint reenc_pending[2][$];
+int reenc_first_beat[$];
+int reenc_beats;
+longint reenc_w_times[$];
+longint reenc_left[2];
+bit reenc_flags[2][$];
+string reenc_recent[2][$];
+int reenc_worst[2];
+int reenc_capped[2];
+int reenc_met[2];
+int reenc_tags[2][4];
+int reenc_page_tags[2][4];
+int reenc_bypass_done;
+longint reenc_bypass_slowest;
+
+function void reenc_clear();
+  for (int channel = 0; channel < 2; channel++) begin
+    reenc_pending[channel].delete();
+    reenc_flags[channel].delete();
+    reenc_left[channel] = 0;
+    reenc_worst[channel] = 0;
+    reenc_capped[channel] = 0;
+    reenc_met[channel] = 0;
+    for (int tag = 0; tag < 4; tag++) begin
+      reenc_tags[channel][tag] = 0;
+      reenc_page_tags[channel][tag] = 0;
+    end
+  end
+  reenc_first_beat.delete();
+  reenc_beats = 0;
+  reenc_w_times.delete();
+  reenc_bypass_done = 0;
+  reenc_bypass_slowest = 0;
+  reenc_hold_cycles = 0;
+  reenc_passed = 0;
+  reenc_most_passed = 0;
+  reenc_protected_aw.delete();
+  reenc_protected_line.delete();
+  reenc_protected_left = 0;
+endfunction
+
+// cycle from which the oldest bypass request waits at the port, or -1; a
+// bypass AW also waits for the W beat before its own
+function longint reenc_ready(int channel);
+  longint ready;
+  int first;
+  if (reenc_pending[channel].size() == 0) return -1;
+  ready = reenc_pending[channel][0] + reenc_latency[channel] + 1;
+  if (reenc_left[channel] + 2 > ready) ready = reenc_left[channel] + 2;
+  if (channel == 1) begin
+    // A protected AW accepted earlier holds the bypass AW until a write
+    // tracker takes it. That is not seen from outside, so the hold is taken
+    // to last until the protected write's own AW has left on m_axi.
+    if (reenc_protected_aw.size() > 0 && reenc_protected_aw[0] < reenc_pending[1][0]) return -1;
+    if (reenc_protected_left + reenc_latency[1] + 1 > ready) begin
+      ready = reenc_protected_left + reenc_latency[1] + 1;
+    end
+    first = reenc_first_beat[0];
+    if (first > 0) begin
+      if (reenc_w_times.size() < first) return -1;
+      if (reenc_w_times[first-1] + reenc_latency[1] + 1 > ready) begin
+        ready = reenc_w_times[first-1] + reenc_latency[1] + 1;
+      end
+    end
+    ready += ShareWriteMargin;
+  end
+  return ready;
+endfunction
+
+function void reenc_take(int channel, int tag, addr_t addr);
+  longint ready;
+  bit waiting;
+  bit held;
+  bit counted;
+  int in_window;
+  string name;
+  name = channel ? "AW" : "AR";
+  ready = reenc_ready(channel);
+  waiting = ready >= 0 && ctl.cycle >= ready;
+  held = channel == 1 && waiting && reenc_w_owed > 0;
+  counted = tag inside {2, 3} && waiting && !held;
+  if (held && tag != 0) begin
+    report.fail($sformatf("sweep share: class %0d AW to %0h at cycle %0d while a bypass AW waited for %0d W beats of earlier AWs",
+                          tag, addr, ctl.cycle, reenc_w_owed));
+  end
+  reenc_tags[channel][tag]++;
+  if (channel == 1 && tag == 1) begin
+    foreach (reenc_protected_line[k]) begin
+      if (reenc_protected_line[k] == line_idx_t'(addr >> 6)) begin
+        reenc_protected_aw.delete(k);
+        reenc_protected_line.delete(k);
+        reenc_protected_left = ctl.cycle;
+        break;
+      end
+    end
+  end
+  if ((addr & ~addr_t'(4095)) == reenc_page) reenc_page_tags[channel][tag]++;
+  if (tag == 3 && (addr & ~addr_t'(4095)) != reenc_page) begin
+    report.fail($sformatf("sweep share: re-encryption %s to %0h outside the page under sweep",
+                          name, addr));
+  end
+  // round robin over the four classes lets at most three AWs pass a
+  // waiting bypass AW
+  if (channel == 1 && tag != 0 && waiting) begin
+    reenc_passed++;
+    if (reenc_passed > reenc_most_passed) reenc_most_passed = reenc_passed;
+    if (reenc_passed == 4) begin
+      report.fail($sformatf("sweep share: fourth AW (class %0d to %0h) at cycle %0d while a bypass AW waited from %0d",
+                            tag, addr, ctl.cycle, ready));
+    end
+  end
+  if (counted) reenc_capped[channel]++;
+  if (counted && tag == 3) reenc_met[channel]++;
+  reenc_flags[channel].push_back(counted);
+  if (reenc_flags[channel].size() > 16) void'(reenc_flags[channel].pop_front());
+  reenc_recent[channel].push_back($sformatf("%0d class %0d to %0h%s%s", ctl.cycle, tag, addr,
+                                            waiting ? $sformatf(", bypass waiting from %0d", ready)
+                                                    : "",
+                                            held ? ", held for the W drain" : ""));
+  if (reenc_recent[channel].size() > 16) void'(reenc_recent[channel].pop_front());
+  in_window = 0;
+  foreach (reenc_flags[channel][k]) in_window += reenc_flags[channel][k];
+  if (in_window > reenc_limit && in_window > reenc_worst[channel]) begin
+    foreach (reenc_recent[channel][k]) begin
+      $display("sweep share: %s window, %s", name, reenc_recent[channel][k]);
+    end
+    report.fail($sformatf("sweep share: %0d metadata and re-encryption requests in 16 on %s while a bypass request waited, limit %0d, at cycle %0d",
+                          in_window, name, reenc_limit, ctl.cycle));
+  end
+  if (in_window > reenc_worst[channel]) reenc_worst[channel] = in_window;
+  if (tag != 0) return;
+  if (reenc_pending[channel].size() == 0) begin
+    report.fail($sformatf("sweep share: bypass %s to %0h that the monitor never saw accepted",
+                          name, addr));
+    return;
+  end
+  if (ctl.cycle - reenc_pending[channel][0] < reenc_fastest[channel]) begin
+    reenc_fastest[channel] = ctl.cycle - reenc_pending[channel][0];
+  end
+  void'(reenc_pending[channel].pop_front());
+  if (channel == 1) begin
+    void'(reenc_first_beat.pop_front());
+    reenc_passed = 0;
+  end
+  reenc_left[channel] = ctl.cycle;
+endfunction
+
+task reenc_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (!reenc_running) begin
+      if (m_vif.wvalid && m_vif.wready) reenc_w_owed--;
+      if (m_vif.awvalid && m_vif.awready) reenc_w_owed += int'(m_vif.awlen) + 1;
+      continue;
+    end
+    if (s_vif.arvalid && s_vif.arready && model.region_of(s_vif.araddr) == RegionBypass) begin
+      reenc_pending[0].push_back(ctl.cycle);
+    end
+    if (s_vif.awvalid && s_vif.awready) begin
+      if (model.region_of(s_vif.awaddr) == RegionBypass) begin
+        reenc_pending[1].push_back(ctl.cycle);
+        reenc_first_beat.push_back(reenc_beats);
+      end else if (model.region_of(s_vif.awaddr) == RegionProtected) begin
+        reenc_protected_aw.push_back(ctl.cycle);
+        reenc_protected_line.push_back(line_idx_t'(s_vif.awaddr >> 6));
+      end
+      reenc_beats += int'(s_vif.awlen) + 1;
+    end
+    if (s_vif.wvalid && s_vif.wready) reenc_w_times.push_back(ctl.cycle);
+    if (m_vif.wvalid && m_vif.wready) reenc_w_owed--;
+    if (reenc_ready(1) >= 0 && ctl.cycle >= reenc_ready(1) && reenc_w_owed > 0) begin
+      reenc_hold_cycles++;
+    end
+    if (m_vif.arvalid && m_vif.arready) begin
+      reenc_take(0, int'((m_vif.arid >> sid_width) & 3), m_vif.araddr);
+    end
+    if (m_vif.awvalid && m_vif.awready) begin
+      reenc_take(1, int'((m_vif.awid >> sid_width) & 3), m_vif.awaddr);
+      reenc_w_owed += int'(m_vif.awlen) + 1;
+    end
+  end
+endtask
+
+// one-line bypass requests, up to 24 in flight, until reenc_stop
+task reenc_bypass_stream(int initiator, bit write);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  int n;
+  n = 0;
+  while (!reenc_stop) begin
+    for (int k = txns.size() - 1; k >= 0; k--) begin
+      if (txns[k].done_time < 0) continue;
+      if (txns[k].done_time - txns[k].accept_time > reenc_bypass_slowest) begin
+        reenc_bypass_slowest = txns[k].done_time - txns[k].accept_time;
+      end
+      reenc_bypass_done++;
+      txns.delete(k);
+    end
+    if (txns.size() < 24) begin
+      txn = make_txn(initiator, write, BypassBase + addr_t'(initiator) * 48'h1_0000 +
+                     addr_t'(n % 256) * 64, 0, 6, BurstIncr);
+      if (write) txn.wstrb[0] = '1;
+      port.push(txn);
+      txns.push_back(txn);
+      n++;
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    if (txns[0].done_time >= 0) void'(txns.pop_front());
+    else @(posedge ctl.clk);
+  end
+  reenc_busy--;
+endtask
+
+// full-line counter-mode writes to pages beside the swept one, up to 16 in
+// flight, each line written a few times at most
+task reenc_counter_writes(int initiator, addr_t pages[$]);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  int n;
+  n = 0;
+  while (!reenc_stop) begin
+    for (int k = txns.size() - 1; k >= 0; k--) begin
+      if (txns[k].done_time >= 0) txns.delete(k);
+    end
+    if (txns.size() < 16) begin
+      txn = full_write(initiator, pages[n % pages.size()] +
+                       addr_t'((n / pages.size() * 7 + initiator * 32) % 64) * 64, 1);
+      port.push(txn);
+      txns.push_back(txn);
+      n++;
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    if (txns[0].done_time >= 0) void'(txns.pop_front());
+    else @(posedge ctl.clk);
+  end
+  reenc_busy--;
+endtask
+
+// The memory holds both address channels low now and then, so that every
+// class queues inside the engine, and takes half the requests otherwise.
+task reenc_ready_pulses();
+  while (!reenc_stop) begin
+    ddr.ar_ready_percent = 0;
+    ddr.aw_ready_percent = 0;
+    cycles(100);
+    ddr.ar_ready_percent = 50;
+    ddr.aw_ready_percent = 50;
+    cycles(150);
+  end
+  ddr.ar_ready_percent = 100;
+  ddr.aw_ready_percent = 100;
+endtask
+
+task sweep_share_phase(int share, addr_t page, addr_t hot, addr_t others[$], bit data);
+  addr_t pages[$];
+  longint span;
+  int done_before;
+  string label;
+  label = $sformatf("SHARE %0d%s", share, data ? " with data writes" : "");
+  apb.write(RegMdcap, share);
+  reenc_limit = share == 0 ? 1 : share;
+  reenc_page = page;
+  reenc_clear();
+  pages = '{page};
+  start_watch(pages);
+  reenc_running = 1'b1;
+  reenc_stop = 1'b0;
+  reenc_busy = data ? 7 : 5;
+  fork
+    reenc_bypass_stream(0, 1'b0);
+    reenc_bypass_stream(1, 1'b0);
+    reenc_bypass_stream(4, 1'b1);
+    reenc_bypass_stream(5, 1'b1);
+    reenc_ready_pulses();
+  join_none
+  if (data) begin
+    fork
+      reenc_counter_writes(2, others);
+      reenc_counter_writes(3, others);
+    join_none
+  end
+
+  // the page overflows once the traffic has filled the queues
+  cycles(600);
+  done_before = reenc_bypass_done;
+  access_line(1'b1, hot, 6);
+  wait_moved(page, 64, {"sweep under saturated traffic, ", label});
+  span = last_moved(page) - first_moved(page);
+  reenc_stop = 1'b1;
+  while (reenc_busy > 1) @(posedge ctl.clk);
+  wait_idle();
+  reenc_running = 1'b0;
+  watching = 1'b0;
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the sweep");
+
+  for (int channel = 0; channel < 2; channel++) begin
+    $display("measure: sweep share at m_axi %s, %s: requests by class %0d/%0d/%0d/%0d, to the swept page %0d/%0d/%0d/%0d, %0d capped requests while a bypass request waited (%0d re-encryption), at most %0d in any 16 (limit %0d)",
+             channel ? "AW" : "AR", label, reenc_tags[channel][0], reenc_tags[channel][1],
+             reenc_tags[channel][2], reenc_tags[channel][3], reenc_page_tags[channel][0],
+             reenc_page_tags[channel][1], reenc_page_tags[channel][2],
+             reenc_page_tags[channel][3], reenc_capped[channel], reenc_met[channel],
+             reenc_worst[channel], reenc_limit);
+  end
+  $display("measure: sweep share, %s: %0d cycles with a bypass AW held for the W drain, at most %0d AWs passed a waiting bypass AW",
+           label, reenc_hold_cycles, reenc_most_passed);
+  $display("measure: sweep share, %s: sweep took %0d cycles, %0d bypass requests completed meanwhile, slowest %0d cycles",
+           label, span, reenc_bypass_done - done_before, reenc_bypass_slowest);
+
+  // Sweep lines read and write under the re-encryption class and the
+  // overflowing write under the data class. The other lines of the page
+  // see no user traffic.
+  if (reenc_page_tags[0][3] < 63 || reenc_page_tags[1][3] < 63) begin
+    report.fail($sformatf("sweep share: %0d reads and %0d writes of the swept page under the re-encryption class, expected 63 each",
+                          reenc_page_tags[0][3], reenc_page_tags[1][3]));
+  end
+  if (reenc_page_tags[0][1] != 0 || reenc_page_tags[1][1] != 1) begin
+    report.fail($sformatf("sweep share: %0d reads and %0d writes of the swept page under the data class, expected 0 and 1",
+                          reenc_page_tags[0][1], reenc_page_tags[1][1]));
+  end
+  if (reenc_met[0] + reenc_met[1] == 0) begin
+    report.fail("sweep share: no re-encryption request met a waiting bypass request");
+  end
+  if (reenc_bypass_done == done_before) begin
+    report.fail("sweep share: no bypass request completed while the page was under sweep");
+  end
+endtask
+
+task test_sweep_share();
+  addr_t pages[$];
+  addr_t others[$];
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  ddr.set_ideal();
+  port.set_ideal();
+  pages = '{page_addr(PageCounter + 5), page_addr(PageCounter + 7), page_addr(PageCounter + 3)};
+  others = '{page_addr(PageCounter + 1), page_addr(PageCounter + 2), page_addr(PageCounter + 4),
+             page_addr(PageCounter + 6)};
+  foreach (pages[p]) send(full_write(p, pages[p], 64));
+  wait_idle();
+  raise_minors('{pages[0] + 12'h140, pages[1] + 12'h140, pages[2] + 12'h140});
+
+  // idle latency of the bypass path on each channel
+  reenc_clear();
+  reenc_limit = 16;
+  reenc_latency = '{0, 0};
+  reenc_fastest = '{1000, 1000};
+  reenc_running = 1'b1;
+  fork
+    reenc_monitor();
+  join_none
+  for (int n = 0; n < 4; n++) begin
+    send_and_wait(make_txn(0, 1'b0, BypassBase + addr_t'(n) * 64, 0, 6, BurstIncr));
+    send_and_wait(full_write(4, BypassBase + 48'h4_0000 + addr_t'(n) * 64, 1));
+  end
+  wait_idle();
+  reenc_running = 1'b0;
+  reenc_latency = reenc_fastest;
+  $display("sweep share: bypass path %0d cycles on AR and %0d on AW when idle", reenc_latency[0],
+           reenc_latency[1]);
+
+  sweep_share_phase(4, pages[0], pages[0] + 12'h140, others, 1'b0);
+  sweep_share_phase(0, pages[1], pages[1] + 12'h140, others, 1'b0);
+  sweep_share_phase(4, pages[2], pages[2] + 12'h140, others, 1'b1);
+  check_log("sweep share");
+  check_image("sweep share");
+  monitor_summary("sweep share");
+endtask
+
 // overflows a page at its line 0 and returns the cycles from the
 // overflowing write's B until every line is in memory under the new major
 task time_sweep(addr_t page, bit traffic, output longint span);
@@ -621,6 +1648,12 @@ task run_sweep_case(string name, output bit found);
     "sweep_random": test_sweep_random();
     "sweep_tamper_contain": test_sweep_tamper_contain();
     "sweep_page_init": test_sweep_page_init();
+    "sweep_read_error": test_sweep_read_error();
+    "sweep_init_first": test_sweep_init_first();
+    "sweep_table_write": test_sweep_table_write();
+    "sweep_share": test_sweep_share();
+    "sweep_write_error": test_sweep_write_error();
+    "sweep_init_first_fail": test_sweep_init_first_fail();
     default: found = 1'b0;
   endcase
 endtask
