@@ -540,6 +540,9 @@ module ang_tracker
       .data_rd_rsp_valid_i(line_rd_rsp_valid),
       .data_rd_rsp_ready_o(line_rd_rsp_ready),
       .data_rd_rsp_i(line_rd_rsp),
+      // sweep reads never take the lanes, so the lane key is read by the data
+      // class tag alone, away from the class select
+      .lane_rd_tag_i(data_rd_rsp_i.tag),
       .reenc_rd_req_valid_o(reenc_rd_req_valid_o),
       .reenc_rd_req_ready_i(reenc_rd_req_ready_i),
       .reenc_rd_req_o(reenc_rd_req_o),

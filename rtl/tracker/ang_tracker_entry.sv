@@ -120,7 +120,6 @@ module ang_tracker_entry
     output action_e                    act_kind_o,
     output logic                       act_request_o,
     output logic                       keystream_due_o,
-    output logic                       keystream_request_o,
     output slot_t                      slot_o,
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
@@ -236,8 +235,6 @@ module ang_tracker_entry
   // keystream, launched on its own path
   assign keystream_due_o = live_q && is_keyed_cw && ctr_done_q && !keystream_done_q
                            && !keystream_busy_q;
-  assign keystream_request_o = keystream_due_o && lanes_up_i
-                               && (aes256_q ? long_free_i : short_free_i);
 
   // next step
   //

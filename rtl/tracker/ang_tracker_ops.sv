@@ -33,6 +33,9 @@ module ang_tracker_ops
     input  logic        reenc_rd_req_ready_i,
     output mem_rd_req_t reenc_rd_req_o,
 
+    // tag of the data class alone, for the lane key
+    input logic [EngineTagWidth-1:0] lane_rd_tag_i,
+
     output logic     pol_req_valid_o,
     input  logic     pol_req_ready_i,
     output pol_req_t pol_req_o,
@@ -116,7 +119,7 @@ module ang_tracker_ops
   logic [MacWidth-1:0] mac_expected[Num];
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
-  logic [Num-1:0] keystream_due, keystream_request;
+  logic [Num-1:0] keystream_due;
   logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain;
   ctr_op_e ctr_op[Num];
   logic [MajorWidth-1:0] major[Num];
@@ -142,7 +145,7 @@ module ang_tracker_ops
   logic act_grant_valid, act_go;
   logic [TrackerIdxWidth-1:0] act_idx;
   action_e act;
-  logic keystream_go;
+  logic keystream_go, keystream_first_q, lanes_held;
   logic [TrackerIdxWidth-1:0] keystream_idx;
 
   // port
@@ -304,7 +307,6 @@ module ang_tracker_ops
         .act_kind_o(act_kind[i]),
         .act_request_o(act_request[i]),
         .keystream_due_o(keystream_due[i]),
-        .keystream_request_o(keystream_request[i]),
         .slot_o(entry_slot[i]),
         .strb_o(entry_strb[i]),
         .contain_o(contain[i]),
@@ -322,7 +324,7 @@ module ang_tracker_ops
   assign port_drop = drop[port_idx];
   assign port_err = data_rd_rsp_i.err && !port_drop;
   assign port_lane = data_rd_rsp_valid_i && !port_drop && !port_err && !act_lane && !keystream_go
-                     && port_lane_ok[port_idx];
+                     && !lanes_held && port_lane_ok[port_idx];
   assign port_plain = data_rd_rsp_valid_i && !port_drop && !port_err && !port_lane && !act_plain
                       && port_plain_ok[port_idx];
   // a counter-mode line goes to its tag check unless a launch holds the stores
@@ -615,10 +617,12 @@ module ang_tracker_ops
 
   always_comb begin
     unique case (pick_kind_q)
-      ActDeliverLane, ActMergeLane:
-      pick_feasible = lanes_up && (pick_short_q ? short_free : long_free);
+      ActDeliverLane, ActMergeLane: begin
+        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_free);
+      end
       ActCommitLane: begin
-        pick_feasible = lanes_up && (pick_short_q ? short_free : long_free) && commit_room_i;
+        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_free)
+                        && commit_room_i;
       end
       ActDeliverPlain, ActMergePlain: pick_feasible = plain_free;
       ActCommitPlain: pick_feasible = plain_free && commit_room_i;
@@ -641,27 +645,34 @@ module ang_tracker_ops
 
   // keystreams launch on a path of their own, beside the step above, because
   // every counter-mode line needs one ahead of its check or commit. they take
-  // the lanes only when the step above leaves them free
+  // the lanes when the step leaves them free, and a pick is held until it
+  // launches. a pick held for KeystreamWaitLimit cycles turns away the step's
+  // lane launches and the port's lane issue until it launches, because a
+  // stream of xts commits would otherwise keep a counter-mode line waiting
+  // for as long as the stream lasts
   logic [TrackerIdxWidth-1:0] next_keystream_idx;
-  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q;
+  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q, keystream_load;
+  logic [KeystreamWaitWidth-1:0] keystream_wait_q;
 
   ang_tracker_arb #(
       .Num(Num)
   ) u_keystream_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(keystream_request),
-      .accept_i(keystream_grant_valid),
+      .request_i(keystream_due),
+      .accept_i(keystream_load),
       .grant_idx_o(next_keystream_idx),
       .grant_valid_o(keystream_grant_valid)
   );
+
+  assign keystream_load = !keystream_pick_valid_q || keystream_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       keystream_pick_valid_q <= 1'b0;
       keystream_short_q <= 1'b0;
       keystream_idx <= '0;
-    end else begin
+    end else if (keystream_load) begin
       keystream_pick_valid_q <= keystream_grant_valid
                                 && !(keystream_go && next_keystream_idx == keystream_idx);
       keystream_short_q <= short[next_keystream_idx];
@@ -669,8 +680,59 @@ module ang_tracker_ops
     end
   end
 
+  // age of the held pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keystream_wait_q  <= '0;
+      keystream_first_q <= 1'b0;
+    end else if (keystream_load) begin
+      keystream_wait_q  <= '0;
+      keystream_first_q <= 1'b0;
+    end else if (lanes_up) begin
+      if (keystream_wait_q != '1) keystream_wait_q <= keystream_wait_q + 1'b1;
+      if (keystream_wait_q >= KeystreamWaitWidth'(KeystreamWaitLimit - 1)) begin
+        keystream_first_q <= 1'b1;
+      end
+    end
+  end
+
   assign keystream_go = keystream_pick_valid_q && lanes_up && !act_lane
                         && (keystream_short_q ? short_free : long_free);
+
+  // a finished counter-mode line enters slot 0 of the timeline only when slot
+  // 1 is empty, which lane issues in every cycle never leave. one that has
+  // waited CompletionWaitLimit cycles holds lane issues off until the aes-128
+  // result place is free, so that this place comes down the timeline empty.
+  // no other gap is made while it travels
+  logic [CompletionWaitWidth-1:0] completion_wait_q;
+  logic [GapTravelWidth-1:0] gap_travel_q;
+  logic completion_first_q, completion_hold, gap_made;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completion_wait_q  <= '0;
+      completion_first_q <= 1'b0;
+    end else if (!ctr_want || ctr_insert) begin
+      completion_wait_q  <= '0;
+      completion_first_q <= 1'b0;
+    end else begin
+      if (completion_wait_q != '1) completion_wait_q <= completion_wait_q + 1'b1;
+      if (completion_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) begin
+        completion_first_q <= 1'b1;
+      end
+    end
+  end
+
+  assign completion_hold = completion_first_q && (gap_travel_q == '0);
+  assign gap_made = completion_hold && short_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gap_travel_q <= '0;
+    else if (gap_made) gap_travel_q <= GapTravelWidth'(GapTravel);
+    else if (gap_travel_q != '0) gap_travel_q <= gap_travel_q - 1'b1;
+  end
+
+  assign lanes_held = keystream_first_q || completion_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -783,7 +845,7 @@ module ang_tracker_ops
       .act_park_read_i(park_read),
       .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain, ActCommitCtr}),
       .act_slot_i(act_slot),
-      .port_key_i(key[port_idx]),
+      .port_key_i(key[TrackerIdxWidth'(lane_rd_tag_i)]),
       .act_key_i(key[act_idx]),
       .short_free_o(short_free),
       .long_free_o(long_free),
@@ -991,7 +1053,14 @@ module ang_tracker_ops
 
   `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind[act_idx] == pick_kind_q)
   `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due[keystream_idx])
+  `ANG_ASSERT(ops_keystream_pick_due, keystream_pick_valid_q |-> keystream_due[keystream_idx])
+  `ANG_ASSERT(ops_keystream_first, keystream_first_q |-> !act_lane && !port_lane)
+  `ANG_ASSERT(ops_completion_hold, completion_hold |-> !act_lane && !port_lane)
+  `ANG_ASSERT(ops_completion_wait_bound,
+              completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
+  `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
+  `ANG_ASSERT(ops_lane_rd_tag, port_lane |-> lane_rd_tag_i == data_rd_rsp_i.tag)
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,

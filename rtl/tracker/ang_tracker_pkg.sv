@@ -25,6 +25,22 @@ package ang_tracker_pkg;
   // completion timeline, long enough for an aes-256 lane result
   localparam int unsigned SlotDepth = Aes256Rounds + 2;
 
+  // a keystream pick held this many cycles takes the data lanes from the step
+  // and the port. it then waits only for the result cycles of aes-256 lines
+  // launched before, so it launches within KeystreamWaitMax cycles of its pick
+  localparam int unsigned KeystreamWaitLimit = 4;
+  localparam int unsigned KeystreamWaitMax = KeystreamWaitLimit + Aes256Rounds - Aes128Rounds;
+  localparam int unsigned KeystreamWaitWidth = $clog2(KeystreamWaitMax + 2);
+
+  // a counter-mode line that has waited this many cycles for its completion
+  // slot leaves one lane issue cycle empty, and then waits only for that gap
+  // to reach the end of the timeline
+  localparam int unsigned CompletionWaitLimit = 2;
+  localparam int unsigned CompletionWaitMax = CompletionWaitLimit + Aes256Rounds;
+  localparam int unsigned CompletionWaitWidth = $clog2(CompletionWaitMax + 2);
+  localparam int unsigned GapTravel = Aes128Rounds;
+  localparam int unsigned GapTravelWidth = $clog2(GapTravel + 1);
+
   // an aes-256 lane holds fifteen commits in flight, all with a place reserved
   localparam int unsigned CommitFifoDepth = Aes256Rounds + 6;
   localparam int unsigned PadFifoDepth = 8;
