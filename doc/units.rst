@@ -8,6 +8,109 @@ without ready is a fixed-latency result that the receiver must take in the
 cycle it is valid. Byte ``k`` of a line, block or key is held in bits
 ``8k+7:8k`` everywhere, as on the AXI data bus.
 
+ang_tracker
+-----------
+
+The unit holds 112 trackers: 64 user reads, 8 internal reads, 32 user writes
+and 8 internal writes. A tracker holds one line, with its line lock and, for
+a user read, a reorder-buffer slot, from its allocation until the line's last
+step. A keystream neither takes nor frees either, but a line that waits for
+its keystream keeps both.
+
+=================================  =========  =============================================================
+group                              direction  peer and use
+=================================  =========  =============================================================
+``rd_line``, ``wr_line``           in         ``ang_front``, protected line operations
+``wr_beat``                        in         ``ang_front``, write data in ``s_axi`` W order
+``prot_r``, ``prot_b``             out        ``ang_front``, responses in AXI ID order
+``pol_req``/``pol_rsp``            out/in     ``ang_policy``, page policy of a line
+``walk_req``/``walk_rsp``          in/out     ``ang_policy``, table line reads
+``cmd_req``/``cmd_rsp``            in/out     ``ang_regs``, command and table line operations
+``sweep_req``/``sweep_rsp``        in/out     ``ang_reenc``, one swept line each
+``init_hold_*``, ``epoch_busy_o``  in/out     ``ang_regs``, page initialization and key retirement
+``contained_i``                    in         ``ang_err``, contained key IDs
+``lane_*``                         out/in     ``ang_aes`` data lanes
+``pad_req``/``pad_rsp``            out/in     pad lane, through ``ang_crypto_share``
+``mac_req``/``mac_rsp``            out/in     ``ang_mac``, through ``ang_crypto_share``
+``ctr_req``/``ctr_rsp``            out/in     ``ang_tree``, counter operations (idle without the tree)
+``mac_store``                      out        ``ang_tree``, a committed line's MAC
+``data_*``, ``reenc_*``            out/in     ``ang_mem``, data and re-encryption classes
+``meta_rd_*``, ``meta_wr_*``       out/in     ``ang_mem``, MAC lines of the minimal build
+``err_event``                      out        ``ang_err``, failed lines
+``retry_pass_o``                   out        ``ang_err``, one pulse for each line that passed on its retry
+=================================  =========  =============================================================
+
+Launches
+~~~~~~~~
+
+Work reaches the data lanes and ``ang_mac`` through two launch paths. The
+step launch takes one step of one tracker a cycle: an XTS delivery, merge or
+commit on the data lanes, a plain delivery, merge or commit, a MAC check, a
+counter-mode check or commit, or a failure. The keystream launch, beside it,
+takes one keystream a cycle. A keystream is due once a counter-mode data line
+(not a table line) has its counters, and the line's other steps wait for it.
+
+Both paths choose a tracker round robin one cycle ahead and launch from
+registers after checking the room again. A step choice that cannot launch is
+dropped and made again. A keystream choice is held until it launches.
+
+Returning read data goes straight to the data lanes when its tweak is known
+(an XTS read), to the counter-mode check when its keystream and pad are
+ready, or to a plain completion, and is otherwise parked for a later step. In each cycle the data lanes take one
+operation, in this order:
+
+#. a step launch on the lanes,
+#. the held keystream,
+#. returning read data.
+
+A keystream choice that has been held for 4 cycles (``KeystreamWaitLimit``)
+turns away the step's lane launches and the returning data, which is then
+parked. It launches once its result cycle is free, which an AES-256 operation
+issued before the turn can hold for 4 more cycles, so a keystream launches at
+most 8 cycles (``KeystreamWaitMax``) after it was chosen. While k keystreams
+are due, each of them launches within 9k cycles. The assertion
+``ops_keystream_wait_bound`` in ``ang_tracker_ops`` checks the 8 cycles.
+
+Lines complete one a cycle through a timeline of 16 places, in which a lane
+operation takes its place at issue and a finished counter-mode check or
+commit enters at the end, behind the place about to leave. A lane operation
+issued every cycle leaves no place free there, so a counter-mode line that has waited 2 cycles
+(``CompletionWaitLimit``) turns away the step's lane launches and the
+returning data until an AES-128 result place is free. That empty place
+reaches the end of the timeline 10 cycles later, and no other is made before.
+A finished counter-mode line therefore completes at most 16 cycles
+(``CompletionWaitMax``) after it finished, which the assertion
+``ops_completion_wait_bound`` checks. Plain completions wait while a
+counter-mode line waits.
+
+A lane step or returning data of an AES-128 key cannot issue exactly 4 cycles
+after an AES-256 operation, because the two results would meet in the same cycle
+(``ang_aes``, Data lanes). Neither path gives way to the other key size, so a
+stream of AES-256 operations can hold an AES-128 step back.
+
+=======================  ================  =================  ==============
+launch                   data lanes        pad lane           ``ang_mac``
+=======================  ================  =================  ==============
+keystream                LaneEcbEncrypt    none               none
+XTS delivery or merge    LaneXtsDecrypt    none               none
+XTS commit               LaneXtsEncrypt    write-once tag     write-once tag
+MAC check                none              the MAC value      one request
+counter check or commit  none              none               one request
+plain step or failure    none              none               none
+=======================  ================  =================  ==============
+
+The pad lane also takes the XTS tweak and the counter-mode pad (the block
+D20 of the interface specification) of every line. Both are requested on a
+channel of their own, round robin over the trackers, as soon as the line's
+policy or counters are known, so neither launch path carries them. A
+counter-mode check or commit waits for both its keystream and its pad, and an
+XTS step for its tweak. The tracker's pad register takes a MAC value ahead of a tweak or
+pad, and ``ang_crypto_share`` grants the pad lane and ``ang_mac`` round robin
+between the tracker and the tree. A counter-mode check or commit reads the
+keystream and the pad from the tracker's own stores and asks ``ang_mac``
+ahead of write-once tags waiting in the tracker. A write-once commit forms its
+tag after its encryption, from a copy of the committed line.
+
 ang_aes
 -------
 
