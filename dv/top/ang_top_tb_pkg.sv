@@ -3291,12 +3291,14 @@ package ang_top_tb_pkg;
         data = reader.rdata[k];
         zero_ok = 1'b1;
         new_ok = 1'b0;
+        // the new data is compared only where the write exists, because
+        // Verilator evaluates both operands of || and a missing entry is null
         if (init_write_list.exists(k)) begin
           if (init_write_list[k].accept_time >= rise) zero_ok = 1'b0;
-          new_ok = init_write_list[k].done_time >= push_time;
+          new_ok = (init_write_list[k].done_time >= push_time) &&
+              (data == init_write_list[k].wdata[0]);
         end
-        if (reader.rresp[k] != RespOkay ||
-            !((zero_ok && data == '0) || (new_ok && data == init_write_list[k].wdata[0]))) begin
+        if (reader.rresp[k] != RespOkay || !((zero_ok && data == '0) || new_ok)) begin
           report.fail($sformatf("%s: line %0d after the command reads resp %0d data %0h",
                                 label, k, reader.rresp[k], data));
         end
@@ -3316,13 +3318,15 @@ package ang_top_tb_pkg;
           int k;
           k = int'(((txn.addr + addr_t'(beat) * 64) >> 6) & 63);
           data = txn.rdata[beat];
-          old_ok = txn.accept_time <= rise - 1 && data == old_lines[k] &&
-                   !(init_write_list.exists(k) &&
-                     init_write_list[k].done_time < txn.accept_time &&
-                     init_write_list[k].done_time >= 0);
+          old_ok = txn.accept_time <= rise - 1 && data == old_lines[k];
           zero_ok = data == '0 && (old_lines[k] == '0 || txn.done_time >= rise - 2);
-          new_ok = init_write_list.exists(k) && init_write_list[k].accept_time <= txn.done_time &&
-                   data == init_write_list[k].wdata[0];
+          new_ok = 1'b0;
+          if (init_write_list.exists(k)) begin
+            if (init_write_list[k].done_time < txn.accept_time &&
+                init_write_list[k].done_time >= 0) old_ok = 1'b0;
+            new_ok = init_write_list[k].accept_time <= txn.done_time &&
+                     data == init_write_list[k].wdata[0];
+          end
           if (txn.rresp[beat] != RespOkay || !(old_ok || zero_ok || new_ok)) begin
             report.fail($sformatf("%s: read of line %0d accepted at %0d, done at %0d, resp %0d data %0h is neither old, cleared after completion nor written",
                                   label, k, txn.accept_time, txn.done_time, txn.rresp[beat],

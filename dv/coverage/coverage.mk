@@ -1,0 +1,104 @@
+# line, branch and cover point coverage of the top-level testbench in
+# Verilator; dv/top/top.mk is included first
+
+COV_BUILD := $(BUILD_DIR)/coverage
+COV_BUILDS := default minimal
+COV_RUN_JOBS ?= $(JOBS)
+COV_TIMEOUT ?= 3600
+COV_OPT ?= -O1
+
+# The generated C++ of the whole testbench is over 100 MB, so it is compiled
+# without optimization, as the cipher unit's Verilator build is. The build
+# runs its own make with TOP_JOBS jobs outside the calling make's job server,
+# which would otherwise hold it to one job.
+COV_VERILATOR_FLAGS = $(TOP_VERILATOR_FLAGS) --coverage-line --coverage-user \
+  -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0"
+COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/top/* dv/model/*.sv) \
+  dv/coverage/ang_cover_points.sv
+
+# Cases are name:case:seed from dv/top/top.mk, on their first seed. The
+# default build runs the tree cases and those base cases whose paths differ
+# with the tree, and the minimal build runs every base case. The cases of
+# TOP_TREE_SMALL are left out, because they need the 8 KiB metadata cache to
+# evict lines before the attacker acts, and fail at the shipped 32 KiB. Tests
+# listed as known failures are left out until they pass.
+COV_KNOWN := $(shell awk '{ print $$1 }' dv/known_failures.txt)
+COV_DEFAULT_BASE := errors read-errors write-error error-log write-once write-once-retry \
+  register-rules table-race random-state reset
+cov_cases_default := $(TOP_TREE) $(foreach t,$(TOP_TREE_SEEDED),$(t):1) \
+  $(filter $(addsuffix :%,$(COV_DEFAULT_BASE)),$(TOP_BASE))
+cov_cases_minimal := $(TOP_BASE) $(foreach t,$(TOP_SEEDED),$(t):1)
+
+COV_RUNS :=
+
+# $(call cov_run,BUILD,NAME,CASE,SEED)
+define cov_run
+COV_RUNS += $(COV_BUILD)/$(1)/$(2).dat
+$(COV_BUILD)/$(1)/$(2).dat: COV_CASE = $(3)
+$(COV_BUILD)/$(1)/$(2).dat: COV_SEED = $(4)
+endef
+
+cov_name_default = top-$(call top_name,$(1))
+cov_name_minimal = top-$(call top_name,$(1))-minimal
+$(foreach build,$(COV_BUILDS),$(foreach t,$(cov_cases_$(build)), \
+  $(if $(filter $(call cov_name_$(build),$(t)),$(COV_KNOWN)),, \
+    $(eval $(call cov_run,$(build),$(call cov_name_$(build),$(t)),$(call top_case,$(t)),$(call top_seed,$(t)))))))
+
+.PHONY: coverage coverage-builds coverage-report
+
+# the runs are made with COV_NO_BUILD set, so that an edit during the runs
+# cannot start a build, while a run older than its build is still repeated
+$(COV_BUILD)/%.obj/tb_top: $(if $(COV_NO_BUILD),,$(COV_SOURCES) $(TOP_DPI).so)
+	@mkdir -p $(COV_BUILD)
+	@echo "coverage build: $*"
+	@start=$$(date +%s); \
+	MAKEFLAGS= $(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb_top -f $(TOP_FILELIST) \
+	  dv/coverage/ang_cover_points.sv $(top_$*) --Mdir $(@D) -o tb_top \
+	  -LDFLAGS "$(abspath $(TOP_DPI).so) -lcrypto" > $(COV_BUILD)/$*.build.log 2>&1 \
+	  || { tail -n 20 $(COV_BUILD)/$*.build.log; echo "FAIL coverage build $*"; exit 1; }; \
+	echo "coverage build $*: $$(( $$(date +%s) - start )) s"
+
+# A run counts only with a clean exit, the pass line and its coverage data, so
+# a crash, a hang cut off by the time-out or a missing line fails it.
+cov_exec = mkdir -p $(@D); rm -f $@ $@.part; start=$$(date +%s); \
+  timeout --foreground $(COV_TIMEOUT) $< +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 \
+    +verilator+coverage+file+$@.part +test=$(COV_CASE) +name=$* > $(@D)/$*.log 2>&1; \
+  status=$$?; \
+  if [ $$status -eq 0 ] && grep -q '^TEST PASSED $*$$' $(@D)/$*.log && [ -s $@.part ]; then \
+    mv $@.part $@; echo "PASS $(1) $* ($$(( $$(date +%s) - start )) s)"; \
+  else \
+    grep -m 10 -E '^(ERROR|TEST)|%Error' $(@D)/$*.log; tail -n 3 $(@D)/$*.log; \
+    echo "FAIL $(1) $* (exit $$status, log $(@D)/$*.log)"; exit 1; \
+  fi
+
+$(COV_BUILD)/default/%.dat: $(COV_BUILD)/default.obj/tb_top
+	@$(call cov_exec,default)
+
+$(COV_BUILD)/minimal/%.dat: $(COV_BUILD)/minimal.obj/tb_top
+	@$(call cov_exec,minimal)
+
+coverage-builds:
+	@$(MAKE) --no-print-directory -j2 $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
+
+coverage: coverage-builds
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COV_RUN_JOBS) COV_NO_BUILD=1 $(COV_RUNS) || true; \
+	echo "coverage runs: $(words $(COV_RUNS)) in $$(( $$(date +%s) - start )) s"
+	@missing=0; for run in $(COV_RUNS); do \
+	  [ -f $$run ] || { echo "FAILED: $$run"; missing=$$((missing + 1)); }; \
+	done; \
+	[ $$missing -eq 0 ] || { echo "coverage: $$missing of $(words $(COV_RUNS)) runs failed"; exit 1; }
+	@$(MAKE) --no-print-directory coverage-report
+
+# merges the runs that are present, so that it can also be called by hand on a
+# partial set; coverage calls it only once every run has passed
+coverage-report:
+	@echo "coverage data: $(words $(wildcard $(COV_RUNS))) of $(words $(COV_RUNS)) runs"
+	@$(foreach build,$(COV_BUILDS),verilator_coverage --write $(COV_BUILD)/$(build).dat \
+	  $(filter $(COV_BUILD)/$(build)/%,$(wildcard $(COV_RUNS))) > /dev/null &&) true
+	@verilator_coverage --write $(COV_BUILD)/merged.dat \
+	  $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).dat) > /dev/null
+	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
+	  --exclusions dv/coverage/exclusions.txt \
+	  $(foreach build,$(COV_BUILDS),--build $(build)=$(COV_BUILD)/$(build).dat) \
+	  | tee $(COV_BUILD)/report.txt

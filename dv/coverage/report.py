@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+BRANCH_LINE_KINDS = {"case", "if", "elsif", "else"}
+
+
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for text in data:
+            match = re.match(r"C '(.*)' (\d+)\s*$", text)
+            if not match:
+                continue
+            fields = {}
+            for pair in match.group(1).split("\x01")[1:]:
+                key, _, value = pair.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def span(text, first):
+    lines = set()
+    if not text:
+        return {first}
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+            if not match:
+                sys.exit(f"{path}:{number}: expected file:line[-line] and a reason")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            exclusions.append([match.group(1), first, last, match.group(4), 0])
+    return exclusions
+
+
+def excluded(exclusions, name, line):
+    for entry in exclusions:
+        if entry[0] == name and entry[1] <= line <= entry[2]:
+            entry[4] += 1
+            return True
+    return False
+
+
+def unit_of(name):
+    parts = name.split("/")
+    return parts[1] if len(parts) > 2 else "."
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
+    parser.add_argument("--exclusions", required=True)
+    args = parser.parse_args()
+
+    exclusions = read_exclusions(args.exclusions)
+
+    # a line or branch counts as hit in any module specialization
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    for fields, count in read_points(args.merged):
+        name = fields.get("f", "")
+        if not name.startswith("rtl/"):
+            continue
+        kind = fields.get("t")
+        first = int(fields.get("l", "0"))
+        comment = fields.get("o", "")
+        if kind == "branch" or (kind == "line" and comment in BRANCH_LINE_KINDS):
+            if not excluded(exclusions, name, first):
+                key = (name, first, fields.get("n"), comment)
+                branches[key] = max(branches[key], count)
+        if kind == "line":
+            for line in span(fields.get("S"), first):
+                if not excluded(exclusions, name, line):
+                    lines[(name, line)] = max(lines[(name, line)], count)
+
+    table = defaultdict(lambda: [0, 0, 0, 0])
+    for (name, _), count in lines.items():
+        table[unit_of(name)][0] += count > 0
+        table[unit_of(name)][1] += 1
+    for (name, *_), count in branches.items():
+        table[unit_of(name)][2] += count > 0
+        table[unit_of(name)][3] += 1
+
+    print(f"{'unit':<12} {'lines':>20} {'branches':>20}")
+    totals = [0, 0, 0, 0]
+    for unit in sorted(table):
+        row = table[unit]
+        totals = [a + b for a, b in zip(totals, row)]
+        print(f"{'rtl/' + unit:<12} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):5.1f}%"
+              f" {row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):5.1f}%")
+    line_total = percent(totals[0], totals[1])
+    branch_total = percent(totals[2], totals[3])
+    print(f"{'total':<12} {totals[0]:>6}/{totals[1]:<6} {line_total:5.1f}%"
+          f" {totals[2]:>6}/{totals[3]:<6} {branch_total:5.1f}%")
+
+    unused = [entry for entry in exclusions if entry[4] == 0]
+    print(f"exclusions: {len(exclusions)} ranges, {len(unused)} matching no point")
+    for entry in unused:
+        print(f"  no point in {entry[0]}:{entry[1]}-{entry[2]}")
+
+    # cover points by build, named by their labels
+    covers = defaultdict(dict)
+    for build in args.build:
+        label, _, path = build.partition("=")
+        for fields, count in read_points(path):
+            if fields.get("t") != "user" or not fields.get("f", "").startswith("dv/"):
+                continue
+            point = fields.get("o", "?")
+            covers[point][label] = covers[point].get(label, 0) + count
+    labels = [build.partition("=")[0] for build in args.build]
+    missed = []
+    print(f"{'cover point':<30}" + "".join(f" {label:>9}" for label in labels))
+    for point in sorted(covers):
+        counts = covers[point]
+        print(f"{point:<30}" + "".join(
+            f" {counts[label] if label in counts else '-':>9}" for label in labels))
+        if sum(counts.values()) == 0:
+            missed.append(point)
+    print(f"cover points: {len(covers) - len(missed)} hit, {len(missed)} missed"
+          + (f" ({', '.join(missed)})" if missed else ""))
+
+    if line_total < TARGET or branch_total < TARGET:
+        print(f"TARGET MISSED: lines {line_total:.1f}%, branches {branch_total:.1f}%,"
+              f" target {TARGET:.0f}% each")
+    else:
+        print(f"target met: lines {line_total:.1f}%, branches {branch_total:.1f}%")
+
+
+if __name__ == "__main__":
+    main()
