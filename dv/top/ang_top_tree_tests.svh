@@ -1582,6 +1582,199 @@ task test_polled_line();
   monitor_summary("polled line");
 endtask
 
+// Review row 31: counter-mode reads, and a sweep, beside an XTS write stream
+// that keeps the data lanes busy in every cycle. The waits come from the
+// tracker's launch rules: a keystream launches within 9k cycles while k are
+// due, a finished line completes within CompletionWaitMax, and the pad
+// channel serves the trackers round robin, so a pad waits at most one turn
+// of every other tracker that asks, twice over when the tree shares the pad
+// lane. A read waits for the later of its keystream and its pad on top of
+// the first-beat figure and the memory latency. A read of a page under sweep
+// may also wait for the sweep line that holds its line: a read and check, a
+// write issued within one share window of AW slots after its keystream, and
+// a memory round trip. Served one line at a time, the sweep takes 64 such
+// lines.
+localparam int CounterFirstBeat = 8;
+localparam int KeystreamWaitMax = 8;
+localparam int CompletionWaitMax = 16;
+localparam int WriteTrackers = 32;
+localparam int SweepTags = 16;
+localparam int ShareWindow = 16;
+localparam int Aes128LaneCycles = 11;
+
+function longint launch_wait(int keystreams, int pad_turns);
+  longint keystream;
+  keystream = longint'(KeystreamWaitMax + 1) * keystreams;
+  return keystream > pad_turns ? keystream : longint'(pad_turns);
+endfunction
+
+bit streaming;
+
+// full-page XTS writes, four bursts in flight so W never idles
+task xts_write_stream(int initiator);
+  ang_axi_txn mine[$];
+  ang_axi_txn txn;
+  int page;
+  page = 0;
+  while (streaming) begin
+    share_prune(mine);
+    if (mine.size() < 4) begin
+      txn = full_write(initiator, page_addr(PageXts128 + page % 4), 64);
+      port.push(txn);
+      mine.push_back(txn);
+      page++;
+    end
+    @(posedge ctl.clk);
+  end
+  active_generators--;
+endtask
+
+task start_stream();
+  streaming = 1'b1;
+  active_generators = 1;
+  fork
+    xts_write_stream(0);
+  join_none
+  cycles(300);
+  port.clear_measurements();
+endtask
+
+task stop_stream(string what);
+  real rate;
+  rate = real'(port.w_beats) / real'(port.last_w - port.first_w + 1);
+  $display("measure: %s, XTS write stream %0.3f W beats per cycle over %0d beats", what, rate,
+           port.w_beats);
+  streaming = 1'b0;
+  while (active_generators > 0) @(posedge ctl.clk);
+  wait_idle();
+endtask
+
+// One line of the page, read alone. The latency runs from the AR handshake
+// to the R beat, and is -1 when the read is not accepted within the bound or
+// not answered within the limit.
+task timed_read(addr_t page, longint bound, longint limit, output longint latency);
+  ang_axi_txn txn;
+  longint pushed;
+  txn = make_txn(1, 1'b0, page + addr_t'($urandom_range(63, 0)) * 64, 0, 6, BurstIncr);
+  pushed = ctl.cycle;
+  port.push(txn);
+  latency = -1;
+  while (txn.accept_time < 0 && ctl.cycle - pushed <= bound) @(posedge ctl.clk);
+  if (txn.accept_time < 0) begin
+    report.fail($sformatf("keystream bound: read of %0h pushed at %0d not accepted within %0d cycles",
+                          txn.addr, pushed, bound));
+    return;
+  end
+  while (txn.done_time < 0 && ctl.cycle - txn.accept_time <= limit) @(posedge ctl.clk);
+  if (txn.done_time >= 0) latency = txn.done_time - txn.accept_time;
+  else report.fail($sformatf("keystream bound: read of %0h accepted at %0d has no R beat after %0d cycles",
+                             txn.addr, txn.accept_time, limit));
+endtask
+
+task test_keystream_bound();
+  addr_t read_page;
+  addr_t sweep_page;
+  addr_t hot;
+  addr_t pages[$];
+  ang_axi_txn overflow;
+  longint read_bound;
+  longint sweep_wait;
+  longint sweep_own;
+  longint sweep_line;
+  longint sweep_read_bound;
+  longint sweep_bound;
+  longint latency;
+  longint worst;
+  longint start;
+  int reads;
+  require_tree();
+  bring_up();
+  read_page = page_addr(PageCounter + 1);
+  sweep_page = page_addr(PageCounter + 3);
+  hot = sweep_page + 12'h140;
+
+  // data on both pages, the overflow line at minor 127, metadata cached
+  send_and_wait(full_write(0, sweep_page, 64));
+  raise_minors('{hot});
+  send_and_wait(make_txn(1, 1'b0, read_page, 63, 6, BurstIncr));
+  send_and_wait(make_txn(1, 1'b0, sweep_page, 63, 6, BurstIncr));
+  wait_idle();
+  check_log("keystream bound set-up");
+
+  ddr.set_ideal();
+  port.set_ideal();
+  read_bound = ddr.latency + CounterFirstBeat + launch_wait(1, WriteTrackers) +
+               CompletionWaitMax;
+  sweep_wait = launch_wait(SweepTags + 1, 2 * (WriteTrackers + SweepTags));
+  sweep_own = ddr.latency + CounterFirstBeat + sweep_wait + CompletionWaitMax;
+  sweep_line = sweep_own + ShareWindow + sweep_wait + Aes128LaneCycles + CompletionWaitMax +
+               ddr.latency;
+  sweep_read_bound = sweep_line + sweep_own;
+  sweep_bound = 64 * sweep_line;
+
+  // counter-mode reads beside the stream
+  start_stream();
+  worst = 0;
+  reads = 0;
+  for (int n = 0; n < 16; n++) begin
+    cycles($urandom_range(200, 100));
+    timed_read(read_page, read_bound, 20 * read_bound, latency);
+    if (latency < 0) break;
+    reads++;
+    if (latency > worst) worst = latency;
+    if (latency > read_bound) begin
+      report.fail($sformatf("keystream bound: counter-mode read took %0d cycles beside the stream, bound %0d",
+                            latency, read_bound));
+    end
+  end
+  if (port.w_beats < 0.95 * real'(port.last_w - port.first_w + 1)) begin
+    report.fail("keystream bound: the XTS write stream fell below 0.95 W beats per cycle, so the lanes were not kept busy");
+  end
+  $display("measure: keystream bound, %0d counter-mode reads beside the XTS write stream, slowest %0d cycles from AR to R (bound %0d)",
+           reads, worst, read_bound);
+  stop_stream("keystream bound, reads");
+  check_log("keystream bound, reads");
+
+  // the same beside a sweep of another page, started by an overflow
+  pages = '{sweep_page};
+  start_watch(pages);
+  start_stream();
+  overflow = full_write(2, hot, 1);
+  port.push(overflow);
+  while (overflow.accept_time < 0) @(posedge ctl.clk);
+  start = overflow.accept_time;
+  worst = 0;
+  reads = 0;
+  while (moved_lines(sweep_page) < 64 && ctl.cycle - start <= sweep_bound) begin
+    cycles($urandom_range(120, 60));
+    timed_read(sweep_page, read_bound, 20 * sweep_read_bound, latency);
+    if (latency < 0) break;
+    reads++;
+    if (latency > worst) worst = latency;
+    if (latency > sweep_read_bound) begin
+      report.fail($sformatf("keystream bound: read of the page under sweep took %0d cycles beside the stream, bound %0d",
+                            latency, sweep_read_bound));
+    end
+  end
+  while (moved_lines(sweep_page) < 64 && ctl.cycle - start <= sweep_bound) @(posedge ctl.clk);
+  $display("measure: keystream bound, %0d reads of the page under sweep, slowest %0d cycles from AR to R (bound %0d); sweep from the overflow's AW at %0d to its last line at %0d, %0d lines moved (bound %0d cycles)",
+           reads, worst, sweep_read_bound, start, last_moved(sweep_page),
+           moved_lines(sweep_page), sweep_bound);
+  if (moved_lines(sweep_page) < 64) begin
+    report.fail($sformatf("keystream bound: sweep moved %0d lines in %0d cycles beside the stream, bound %0d",
+                          moved_lines(sweep_page), ctl.cycle - start, sweep_bound));
+  end
+  stop_stream("keystream bound, sweep");
+  watching = 1'b0;
+  poll(RegStatus, 32'h4, 32'h4, 2000, "STATUS.IDLE after the sweep");
+
+  send_and_wait(make_txn(3, 1'b0, read_page, 63, 6, BurstIncr));
+  send_and_wait(make_txn(3, 1'b0, sweep_page, 63, 6, BurstIncr));
+  check_log("keystream bound, sweep");
+  check_image("keystream bound");
+  monitor_summary("keystream bound");
+endtask
+
 task run_tree_case(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1610,6 +1803,7 @@ task run_tree_case(string name, output bit found);
     "writeback_buffer_full": test_writeback_buffer_full();
     "mac_fill_corrupt": test_mac_fill_corrupt();
     "polled_line": test_polled_line();
+    "keystream_bound": test_keystream_bound();
     default: found = 1'b0;
   endcase
 endtask

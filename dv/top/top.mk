@@ -47,13 +47,19 @@ TOP_TREE := counter-smoke:counter_smoke:1 counter-random:counter_random:1 \
   sweep-two-pages:sweep_two_pages:1 sweep-tamper:sweep_tamper:1 sweep-retire:sweep_retire:1 \
   sweep-time:sweep_time:1 sweep-overflow-again:sweep_overflow_again:1 \
   sweep-random:sweep_random:1 sweep-tamper-contain:sweep_tamper_contain:1 \
-  sweep-page-init:sweep_page_init:1
+  sweep-page-init:sweep_page_init:1 sweep-read-error:sweep_read_error:1 \
+  sweep-init-first:sweep_init_first:1 sweep-table-write:sweep_table_write:1 \
+  sweep-share:sweep_share:1 sweep-write-error:sweep_write_error:1 \
+  counter-retry-write:counter_retry_write:1 \
+  polled-line:polled_line:1 keystream-bound:keystream_bound:1
 TOP_TREE_SMALL := mcache-thrash:mcache_thrash:1 mdcap-share:mdcap_share:1 \
   counter-tamper:counter_tamper:1 counter-splice:counter_splice:1 \
   counter-replay-data:counter_replay_data:1 counter-replay-block:counter_replay_block:1 \
   counter-replay-subtree:counter_replay_subtree:1 sibling-miss:sibling_miss:1 \
   dirty-evict:dirty_evict:1 writeback-error:writeback_error:1 \
-  meta-read-error:meta_read_error:1 write-verify-fail:write_verify_fail:1
+  meta-read-error:meta_read_error:1 write-verify-fail:write_verify_fail:1 \
+  block-mac-fill:block_mac_fill:1 writeback-buffer-full:writeback_buffer_full:1 \
+  mac-fill-corrupt:mac_fill_corrupt:1 sweep-init-first-fail:sweep_init_first_fail:1
 TOP_TREE_SEEDED := page-init-counter:page_init_counter key-retire-counter:key_retire_counter
 
 # random tests of the seeded regression, outside the per-landing run
@@ -86,14 +92,10 @@ $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MI
 $(foreach t,$(TOP_RANDOM),$(foreach seed,$(REGRESS_SEEDS),$(eval $(call top_test,regress-$(call top_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(word 3,$(subst :, ,$(t)))),TOP_REGRESS_TESTS))))
 
 TOP_SIM_TESTS := $(TOP_DEFAULT_TESTS) $(TOP_MINIMAL_TESTS)
-TOP_VERILATOR_TESTS := top-xts-random-verilator
 TOP_TESTS += $(TOP_SIM_TESTS)
-# the Verilator build of the whole testbench takes over 20 minutes, so it runs
-# with coverage, outside the per-landing tests
-COVERAGE_TESTS += $(TOP_VERILATOR_TESTS)
 
-.PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS) $(TOP_REGRESS_TESTS))
-top-tests: $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_VERILATOR_TESTS))
+.PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS))
+top-tests: $(addprefix test-,$(TOP_SIM_TESTS))
 
 $(TOP_DPI).so: dv/model/ang_crypto_dpi.c
 	@mkdir -p $(@D)
@@ -113,9 +115,6 @@ top_verdict = status=$$?; \
 
 top_start = mkdir -p $(TOP_RESULTS) $(TOP_BUILD); rm -f $(TOP_RESULTS)/$(1).result
 
-test-top-xts-random-verilator: TOP_CASE = xts_random
-test-top-xts-random-verilator: TOP_SEED = 1
-test-top-xts-random-verilator: TOP_PARAMS = $(top_minimal)
 test-top-random-state test-top-random-state-minimal: TOP_EXTRA = $(call sim_random_state,3,ang_top)
 
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
@@ -124,20 +123,13 @@ $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA)) \
 	  > $(TOP_BUILD)/$*.log 2>&1; $(call top_verdict,$*)
 
-# Verilator build, which later gives line and branch coverage. Variables
-# start from random values.
+# Verilator builds of the testbench, one per shipped build, run the top-level
+# cases for coverage (dv/coverage/coverage.mk). Variables start from random
+# values.
 # Waived warnings:
 #   DECLFILENAME  the testbench interfaces share one file
 TOP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME \
-  --x-assign unique --x-initial unique -j $(TOP_JOBS)
-
-$(addprefix test-,$(TOP_VERILATOR_TESTS)): test-%: $(TOP_DPI).so
-	@$(call top_start,$*)
-	@echo "top test $* (Verilator, $(TOP_CASE), seed $(TOP_SEED))"
-	@{ $(VERILATOR) $(TOP_VERILATOR_FLAGS) --top-module tb_top -f $(TOP_FILELIST) $(TOP_PARAMS) \
-	    --Mdir $(TOP_BUILD)/$*.obj -o tb_top -LDFLAGS "$(abspath $(TOP_DPI).so) -lcrypto" && \
-	  $(TOP_BUILD)/$*.obj/tb_top +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-	    +test=$(TOP_CASE) +name=$*; } > $(TOP_BUILD)/$*.log 2>&1; $(call top_verdict,$*)
+  --x-assign unique --x-initial unique
 
 # seeded random regression of the default build
 regress:
