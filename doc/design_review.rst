@@ -303,3 +303,22 @@ or says that none does yet.
        ``RETRY_COUNT``. A second error is logged as type 5 with cause write
        and contains nothing.
      - ``test-top-sweep-write-error``
+   * - 31
+     - One initiator streams full-line AES-128 XTS writes at one beat a
+       cycle, so the tracker's step launch issues on the data lanes in every
+       cycle. A counter-mode read from another initiator never finds a free
+       lane cycle for its keystream and holds its tracker, line lock and
+       reorder-buffer slot while the stream runs. A sweep of a counter page
+       stops the same way, and with it the writes and commands that wait for
+       it. A finished counter-mode line can also wait for ever for a slot in
+       the completion timeline.
+     - medium, starvation
+     - A chosen keystream is held until it launches. After 4 cycles of
+       waiting it turns away the step's lane launches and returning XTS
+       read data, so it launches within 8 cycles of being chosen, and
+       choices rotate among the keystreams that are due. A finished line that
+       has waited 2 cycles holds off lane issues until a completion slot is
+       free, so it completes within 16 cycles. Assertions
+       ``ops_keystream_wait_bound`` and ``ops_completion_wait_bound`` check
+       both bounds.
+     - ``test-top-keystream-bound``
