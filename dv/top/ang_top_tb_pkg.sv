@@ -3291,8 +3291,9 @@ package ang_top_tb_pkg;
         data = reader.rdata[k];
         zero_ok = 1'b1;
         new_ok = 1'b0;
-        // the new data is compared only where the write exists, because
-        // Verilator evaluates both operands of || and a missing entry is null
+        // the new data is compared only where the write exists, because both
+        // operands of || are evaluated in some simulators and a missing entry
+        // is null
         if (init_write_list.exists(k)) begin
           if (init_write_list[k].accept_time >= rise) zero_ok = 1'b0;
           new_ok = (init_write_list[k].done_time >= push_time) &&
