@@ -16,6 +16,7 @@ and runs on one clock (425 MHz target on ASAP7).
                  |   |  |  |        counters, walks,     ang_mcache          |    |
                  |   |  |  |        write-backs          (metadata cache)    |    |
                  |   |  |  |  sweep lines <-- ang_reenc <-- overflow         |    |
+                 |   |  |  |  (sweep data on the re-encryption class) -------+    |
                  |   |  |  +-- MAC lines (minimal build) ---------------------+    |
                  |   |  +----- ang_aes  (4 data lanes, pad lane, keys)            |
                  |   +-------- ang_mac  (GHASH, tags)  shared with the tree       |
@@ -39,6 +40,9 @@ engine with write-once MACs.
   cover them.
 - `doc/metadata_protocol.rst`: the rules of the metadata protocol as the
   models check them.
+- `doc/formal.rst`: the formal proofs and what they leave out.
+- `doc/coverage.rst`: how line and branch coverage and the cover points are
+  collected, and the results.
 - `doc/layout.rst`: the layout flow and its results.
 - `sw/ang_ime_regs.h`: the register header for software.
 - `tools/README.rst`: which tool runs each step, and their versions.
@@ -50,23 +54,28 @@ The test command, which continuous integration runs, is
     make ci
 
 It runs `make lint` (Verilator -Wall and slang on both shipped builds),
-`make test` (unit and top-level tests in the simulator and in Verilator,
-default build first, then the minimal build), `make elab` (no latch,
-combinational loop, undriven or multiply driven net) and `make mutants` (30
-one-line faults over every unit, each against the test named in
-`dv/mutants/mutants.tsv`; 29 are killed and one is waived as equivalent).
-Tests listed in `dv/known_failures.txt` are reported and do not fail the
-run. It took 22 minutes on 8 cores shared with other work (150 tests
-passed, 4 listed failures).
+`make test` (unit and top-level tests in the simulator, default build first,
+then the minimal build), `make elab` (no latch, combinational loop, undriven
+or multiply driven net), `make mutants` (30 one-line faults over every unit,
+each against the test named in `dv/mutants/mutants.tsv`; 29 are killed and
+one is waived as equivalent), `make formal` (16 SymbiYosys proofs and
+reachability checks of the FIFO, skid buffer, arbiter, write ID pool,
+front-end order table, line-lock table and reorder buffer) and `make
+formal-sim` (the same properties as concurrent assertions in the
+simulator). Tests listed in `dv/known_failures.txt` are reported and do not
+fail the run.
 
-Outside CI, `make regress` runs the random top-level tests of the default
+Outside CI, `make coverage` builds the top-level testbench in Verilator for
+both shipped builds and reports line and branch coverage and the cover points
+(`doc/coverage.rst`); its two builds take about 40 minutes each, so it is
+not part of CI. `make regress` runs the random top-level tests of the default
 build over 20 seeds each (xts-random, bypass-random and counter-random; all
-60 runs passed at their last run), `make model` checks the two Murphi
-models of the metadata protocol and the tracker pipeline (Debian package
-rumur, `doc/metadata_protocol.rst`),
-`make pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to
-its RTL (`doc/layout.rst`), and `make synth-unit` synthesizes and times one
-unit or the whole top.
+60 runs passed on the current RTL),
+`make model` checks the two Murphi models of the metadata protocol and the
+tracker pipeline (Debian package rumur, `doc/metadata_protocol.rst`), `make
+pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to its RTL
+(`doc/layout.rst`), and `make synth-unit` synthesizes and times one unit or
+the whole top.
 
 ## Features
 
@@ -87,18 +96,23 @@ Built and exercised by the top-level tests:
 - a 32 KiB, 8-way, write-back metadata cache in SRAM macros with two banks,
   16 MSHRs, per-field dirty bits on MAC lines and a failed-write-back buffer;
 - re-encryption sweeps of overflowed pages in two contexts, served against
-  the sweep's progress;
+  the sweep's progress, run under the key ID and key size kept in their
+  context, with their memory traffic on the re-encryption class under the
+  metadata share, and with sweep reads and writes retried once after a
+  memory error;
 - default-build write-once lines whose written state is their minor, and
   table lines under a counter-mode tag;
 - read-modify-write of partial and narrow writes, the line-lock table with
   reserved ways for walks, sweeps and commands and one shared entry for the
   reads of a line, a 96-line reorder buffer and B only after every line's
   memory B;
+- two launch paths in the tracker (one step a cycle, and counter-mode
+  keystreams beside it), each with a bounded wait for the data lanes;
 - page and policy caches with a four-walk table walker;
 - the register block with write-only key slots, the integrity key, the
   command queue (page initialization, table reads and writes, invalidation,
-  key retirement), the 16-entry error log, containment, fail fast, the
-  counter source and the interrupt;
+  key retirement that waits for sweeps of its key), the 16-entry error log,
+  containment, fail fast, the counter source and the interrupt;
 - MAC and metadata checks retried once, poison on `RUSER[0]`, memory error
   handling, metadata write-backs retried once.
 
@@ -116,10 +130,10 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 7 | `make test-top-counter-perf` |
-| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.500 (missed) | `make test-top-counter-perf` |
+| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.664 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
 | write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.529 | `make test-top-write-once-perf` |
-| whole-page sweep, idle page / under traffic on the page | none stated | 969 / 1,068 cycles | `make test-top-sweep-time` |
+| whole-page sweep, idle page / under traffic on the page | none stated | 962 / 1,061 cycles | `make test-top-sweep-time` |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
@@ -145,48 +159,79 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
 an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has not been laid out.
 Units whose RTL changed after their layout run (`ang_aes`, `ang_policy`,
-`ang_regs`, `ang_err`, and `ang_tree` after its last pipeline
-change) have not been laid out again.
+`ang_regs`, `ang_err`, `ang_mem`, `ang_tree` and `ang_reenc`) have not been
+laid out again.
 
 The whole top, synthesized against the slow corner and timed before layout
 (`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`, default parameters,
-1,114,093 cells) meets 425 MHz with +52 ps of setup slack, the worst path
-running from the `m_axi` read ID into the tracker's counter path. Hold shows
+1,133,274 cells) meets 425 MHz with +82 ps of setup slack, the worst path
+running from the `m_axi` read ID into the tracker's read entries. Hold shows
 -0.23 ps at one place, the pipeline register of the 32 KiB cache's MAC-bank
 tag row that drives its macro's write-data pin directly. Hold is repaired
 after the clock tree in layout, where the 8 KiB build of the same unit met
-hold, but the 32 KiB build has not been laid out. The minimal build was not
-synthesized again after the counter-mode changes.
+hold, but the 32 KiB build has not been laid out.
+
+Line and branch coverage (`make coverage`, `doc/coverage.rst`) has not yet
+completed a full pass. On 39 of its 65 runs, made on the RTL before the
+sweep write retry and the bounded lane waits, it counted 97.1 % of lines and
+94.4 % of branches, with the metadata cache at 85.5 % and the tree at 87.9 %
+of branches, and 30 of the 40 cover points hit.
 
 ## Known issues
 
-- Counter-mode page streams reach 0.500 user beats per cycle against the
-  0.60 target (`test-top-counter-perf`). The tracker launches one action a
-  cycle and a counter-mode line needs two (keystream and check or commit),
-  so read trackers are held long after their data returns.
-- `test-top-mdcap-share` fails because of the test: it counts bypass reads
-  that wait in the front end behind protected reads, which the specification
-  does not count as waiting at the memory port. The memory port's own
-  assertion of the share passes. The test has to drive the metadata load
-  without protected reads on AR before it can show the share at the port.
-- Sweeps: sweep lines look their policy up like user lines instead of
-  taking the key ID from the sweep context (review row 21), so
-  `KEY_RETIRE` can complete while its key's page is half swept
-  (`test-top-sweep-retire`) and a contained key ID stops its own sweep
-  (`test-top-sweep-tamper-contain`). `test-top-sweep-random` failed on two
-  tracker assertions under random bursts to a page under sweep before the
-  last tracker changes and passes since, but the cause was not traced. Sweep memory traffic uses the data class of the memory port, not
-  the re-encryption class. Page initialization waits for a sweep of its
-  page (or group), but for `PAGE_INIT_FIRST` a write to a sibling page that
-  overflows in the few cycles between that check and the counter step can
-  still start a sweep just before the group's counters are reset. No test
-  covers that window.
-- Review row 25 has no test of its own yet, row 20 is covered only by hot
-  reads mixed with writes, and the pipeline model has one reader, so shared
-  read entries of the line-lock table are checked only in simulation.
-- Line and branch coverage and formal proofs are not set up. The Verilator
-  builds of the AES, tree and top-level testbenches run only under
-  `make coverage-runs`. The gate-level test of the synthesized netlist and
-  `ang_tracker`'s layout have not been run.
+One test is listed as failing in `dv/known_failures.txt`, and it shows a
+hang:
+
+- `test-top-writeback-buffer-full` (8 KiB cache) hangs in its last step,
+  six whole-page counter-mode reads of pages whose counter blocks failed
+  their write-backs. Two sets of the MAC bank hold seven dirty MAC lines
+  that carry only stored MAC fields and were never filled, plus one clean
+  way. The victim choice prefers the clean way, so every MAC-line fill
+  replaces the previous one before the counter reads parked on it replay,
+  and the dirty lines are never written back to make room. The tree's
+  victim choice must protect a fresh fill until a waiting read has used
+  it, or pick a dirty way. The fault is in the tree and was exposed when
+  the tracker's keystream launch path changed the timing of the reads.
+
+Other known weaknesses and checks not yet run:
+
+- `make coverage` is outside CI because its two Verilator builds take about
+  40 minutes each. Its cases leave out the tests that need the 8 KiB metadata
+  cache, so the cover points of metadata read errors, refetches, a full MSHR
+  file and the failed-write-back buffer are not reached there (those
+  behaviours are exercised by `test-top-meta-read-error`,
+  `test-top-writeback-buffer-full` and `test-top-mcache-thrash` in the
+  simulator).
+- An AES-128 step of the tracker that meets AES-256 keystreams or returning
+  AES-256 reads on the same result cycle of the data lanes has no stated
+  bound on its wait (Unit interfaces, ang_tracker).
+- The counter-mode stream is now limited by the tree's pipeline, which takes
+  one operation a cycle, so most reads still wait for their counter after
+  their data has returned.
+- `ang_tracker` alone has +2 ps of setup slack before layout (`make
+  synth-unit UNIT=ang_tracker FILES=rtl/tracker/tracker.f`), on the path
+  from the re-encryption class's read response into the lane request, and
+  it has never been laid out.
+- `test-top-sweep-random` once failed on two tracker assertions, before the
+  tracker changes of an earlier revision. It has passed at seeds 1 to 20
+  since and the failure was never reproduced, so its cause was not traced.
+- The metadata share on `m_axi` AW is checked only while the user traffic is
+  bypass only (`test-top-sweep-share`, `test-top-mdcap-share`). The second
+  test counts a bypass write as waiting 4 cycles later than its latencies
+  alone give, because the hold of a bypass AW until its W beats are next is
+  not visible at the ports.
+- No test makes a line of a table page fail while the page is under sweep
+  (review row 29).
+- The formal proofs of the order table, the line-lock table and the reorder
+  buffer run at reduced sizes, and the tracker's use of the lock table is
+  assumed there, not proved (`doc/formal.rst`).
+- The gate-level test of the synthesized netlist has not been run, and the
+  minimal build was not synthesized again after the counter-mode changes.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
-  unit testbench of their own; they are tested at the top level.
+  unit testbench of their own; they are tested at the top level and, in
+  parts, by the formal proofs.
+- A MAC line whose write-back fails twice goes back into the cache dirty, so
+  a line that keeps failing logs a new type 6 at every later eviction.
+- `make test` runs about 170 tests; on a 2-core machine CI may take over an
+  hour. `ang_tree_pipe` and `ang_tree_walk` are each just over 600 lines of
+  logic.
