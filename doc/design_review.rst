@@ -181,7 +181,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full``
+     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full`` (its last step hangs on a livelock of the cache's victim choice, see the README's known issues)
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and

@@ -63,7 +63,10 @@ reachability checks of the FIFO, skid buffer, arbiter, write ID pool,
 front-end order table, line-lock table and reorder buffer) and `make
 formal-sim` (the same properties as concurrent assertions in the
 simulator). Tests listed in `dv/known_failures.txt` are reported and do not
-fail the run.
+fail the run. Its last run, on a fresh clone, took 28 minutes on 8 cores
+shared with a coverage run: 165 tests passed and the one listed test failed,
+29 mutants were killed and one waived, and every proof and simulator run of
+the formal properties passed.
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
 both shipped builds and reports line and branch coverage and the cover points
