@@ -60,34 +60,37 @@ module fv_fifo #(
   assign take_first  = pick_first_i && push && !first_q && !second_q;
   assign take_second = pick_second_i && push && first_q && !second_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_q <= 1'b0;
-      second_q <= 1'b0;
-      first_ahead_q <= '0;
-      second_ahead_q <= '0;
-    end else if (clear_i) begin
-      first_q  <= 1'b0;
-      second_q <= 1'b0;
-    end else begin
-      if (take_first) begin
-        first_q <= 1'b1;
-        first_data_q <= push_data_i;
-        first_ahead_q <= held_q - pop;
-      end else if (first_q && pop) begin
-        if (first_ahead_q == 0) first_q <= 1'b0;
-        else first_ahead_q <= first_ahead_q - 1'b1;
-      end
-      if (take_second) begin
-        second_q <= 1'b1;
-        second_data_q <= push_data_i;
-        second_ahead_q <= held_q - pop;
-      end else if (second_q && pop) begin
-        if (second_ahead_q == 0) second_q <= 1'b0;
-        else second_ahead_q <= second_ahead_q - 1'b1;
-      end
-    end
-  end
+  fv_queue_watch #(
+      .Width(Width),
+      .AheadWidth(CountWidth + 1)
+  ) u_first (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .take_i    (take_first),
+      .data_i    (push_data_i),
+      .ahead_i   (held_q - pop),
+      .pop_i     (pop),
+      .watching_o(first_q),
+      .data_o    (first_data_q),
+      .ahead_o   (first_ahead_q)
+  );
+
+  fv_queue_watch #(
+      .Width(Width),
+      .AheadWidth(CountWidth + 1)
+  ) u_second (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .take_i    (take_second),
+      .data_i    (push_data_i),
+      .ahead_i   (held_q - pop),
+      .pop_i     (pop),
+      .watching_o(second_q),
+      .data_o    (second_data_q),
+      .ahead_o   (second_ahead_q)
+  );
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !initial_q) begin
