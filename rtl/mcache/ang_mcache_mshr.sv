@@ -241,4 +241,16 @@ module ang_mcache_mshr
   `ANG_ASSERT(mshr_walk_fits, walk_alloc_i && walk_alloc_ready_o |-> $countones(walk_alloc_need_i)
                               <= int'(free_count))
 
+`ifndef ANG_SYNTHESIS
+  // one fill a line
+  logic fill_line_held;
+  always_comb begin
+    fill_line_held = 1'b0;
+    for (int unsigned entry = 0; entry < NumMshrs; entry++) begin
+      if (valid_o[entry] && (line_o[entry] == fill_alloc_line_i)) fill_line_held = 1'b1;
+    end
+  end
+  `ANG_ASSERT(mshr_fill_line_unique, fill_alloc_i |-> !fill_line_held)
+`endif
+
 endmodule

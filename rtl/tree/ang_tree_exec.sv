@@ -148,7 +148,8 @@ module ang_tree_exec
   logic [(1 << MacGroupShift)-1:0] line_fields;
   assign line_fields = mac_hit_state.fields[(1<<MacGroupShift)-1:0];
   logic unused_victim_fields;
-  assign unused_victim_fields = ^mac_victim_state.fields;
+  assign unused_victim_fields = ^{mac_victim_state.fields, mac_victim_state.unread,
+                                  victim_state.unread};
   assign tree_hit = tree_hit_i && hit_state.valid;
   assign mac_hit = mac_hit_i && mac_hit_state.valid;
   assign victim_id = tree_tags_i[tree_victim_i];
@@ -299,6 +300,10 @@ module ang_tree_exec
       unique case (op_i.kind)
         PipeUser: begin
           park_o.valid = 1'b1;
+          if (tree_hit) begin
+            tree_line_write_o = hit_state.unread;
+            tree_line_state_o.unread = 1'b0;
+          end
           rsp_o.major = unswept ? ctx_i[ctx_match].major : major;
           rsp_o.minor = unswept ? ctx_i[ctx_match].minors[MinorWidth*op_i.line+:MinorWidth] : minor;
           if (op_i.fault != ErrNone) begin
@@ -337,6 +342,8 @@ module ang_tree_exec
                 end else if (mac_hit && line_fields[field[MacGroupShift-1:0]] && !op_i.retry) begin
                   served = 1'b1;
                   mac_value = mac_field(mac_data_i, field);
+                  mac_line_write_o = mac_hit_state.unread;
+                  mac_line_state_o.unread = 1'b0;
                 end else if (mac_mshr_hit_i) begin
                   park_o.wait_kind = WaitMshr;
                   park_o.wait_id = mac_mshr_idx_i;
@@ -524,6 +531,7 @@ module ang_tree_exec
             mac_line_write_o = 1'b1;
             mac_line_state_o.fields = '1;
             mac_line_state_o.filling = 1'b0;
+            mac_line_state_o.unread = 1'b1;
             result_o.ok = 1'b1;
           end else if (mac_room) begin
             if (mac_victim_dirty) begin
@@ -546,6 +554,7 @@ module ang_tree_exec
             mac_line_state_o.fields = op_i.reserve ? NumFields'(op_i.mac) : '1;
             mac_line_state_o.dirty = op_i.reserve ? NumFields'(op_i.mac) : '0;
             mac_line_state_o.filling = op_i.reserve && mac_mshr_hit_i;
+            mac_line_state_o.unread = !op_i.reserve;
             result_o.ok = 1'b1;
           end
         end
@@ -603,6 +612,7 @@ module ang_tree_exec
             tree_line_state_o.valid = 1'b1;
             tree_line_state_o.children = ChildWidth'(op_i.reserve);
             tree_line_state_o.parent_way = op_i.way;
+            tree_line_state_o.unread = (op_i.tree_id.level == '0);
             // a line back from the failed-write-back buffer is dirty again under a
             // fresh parent counter, because its content already went out on the bus
             if (fwb_hit_i) begin

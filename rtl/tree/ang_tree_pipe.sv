@@ -480,7 +480,7 @@ module ang_tree_pipe
   assign mac_set1  = mac_set(op_q[1].mac_id);
 
   always_comb begin
-    logic [Ways-1:0] empty, clean, dirty, mac_empty, mac_clean, mac_dirty;
+    logic [Ways-1:0] empty, unread, clean, dirty, mac_empty, mac_unread, mac_clean, mac_dirty;
     logic [WayWidth-1:0] ptr, mac_ptr;
     tree_way1 = '0;
     mac_way1  = '0;
@@ -492,15 +492,21 @@ module ang_tree_pipe
       if (tree_match[way]) tree_way1 = WayWidth'(way);
       if (mac_match[way]) mac_way1 = WayWidth'(way);
       empty[way] = !tree_state_i[tree_set1][way].valid;
+      unread[way] = tree_state_i[tree_set1][way].valid
+          && (tree_state_i[tree_set1][way].children == '0) && tree_state_i[tree_set1][way].unread;
       clean[way] = tree_state_i[tree_set1][way].valid
-          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].dirty;
+          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].unread
+          && !tree_state_i[tree_set1][way].dirty;
       dirty[way] = tree_state_i[tree_set1][way].valid
-          && (tree_state_i[tree_set1][way].children == '0) && tree_state_i[tree_set1][way].dirty;
+          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].unread
+          && tree_state_i[tree_set1][way].dirty;
       mac_empty[way] = !mac_state_i[mac_set1][way].valid;
+      mac_unread[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
+          && mac_state_i[mac_set1][way].unread;
       mac_clean[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
-          && (mac_state_i[mac_set1][way].dirty == '0);
+          && !mac_state_i[mac_set1][way].unread && (mac_state_i[mac_set1][way].dirty == '0);
       mac_dirty[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
-          && (mac_state_i[mac_set1][way].dirty != '0);
+          && !mac_state_i[mac_set1][way].unread && (mac_state_i[mac_set1][way].dirty != '0);
     end
     tree_hit1 = (tree_match != '0);
     mac_hit1 = (mac_match != '0);
@@ -510,6 +516,15 @@ module ang_tree_pipe
     mac_ptr = mac_victim_ptr_i[mac_set1];
     tree_victim1 = ptr;
     mac_victim1 = mac_ptr;
+
+    // a line installed for parked operations goes last, even behind a dirty
+    // line, because an install that replaces the previous one before its
+    // operations replay can repeat for ever while no dirty line is written back
+    for (int unsigned step = Ways; step > 0; step--) begin
+      logic [WayWidth-1:0] way;
+      way = ptr + WayWidth'(step - 1);
+      if (unread[way]) tree_victim1 = way;
+    end
     for (int unsigned step = Ways; step > 0; step--) begin
       logic [WayWidth-1:0] way;
       way = ptr + WayWidth'(step - 1);
@@ -524,6 +539,11 @@ module ang_tree_pipe
       logic [WayWidth-1:0] way;
       way = ptr + WayWidth'(step - 1);
       if (empty[way]) tree_victim1 = way;
+    end
+    for (int unsigned step = Ways; step > 0; step--) begin
+      logic [WayWidth-1:0] way;
+      way = mac_ptr + WayWidth'(step - 1);
+      if (mac_unread[way]) mac_victim1 = way;
     end
     for (int unsigned step = Ways; step > 0; step--) begin
       logic [WayWidth-1:0] way;
@@ -865,6 +885,11 @@ module ang_tree_pipe
   assign restore_owner_o = op_q[3].owner;
   assign ctx_line_o = op_q[3].line;
   assign fill_alloc_o = fill_alloc3;
+
+  // the stage-2 lookup does not see the fill allocated beside it, so a read of
+  // the same MAC line one cycle behind would start a second fill
+  logic mac_fill_follows;
+  assign mac_fill_follows = fill_alloc3 && valid_q[2] && (op_q[2].mac_id == op_q[3].mac_id);
   assign fill_alloc_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
   assign tree_line_write_o = tree_line_write3;
   assign tree_line_set_o = tree_set3;
@@ -930,8 +955,8 @@ module ang_tree_pipe
       stale_walk_o <= mshr_walk_i[mshr_find_idx_i[2]];
       tree_mshr_walk_q <= mshr_walk_owned_i[mshr_find_idx_i[0]];
       tree_mshr_owner_q <= mshr_walk_i[mshr_find_idx_i[0]];
-      mac_mshr_hit_q <= mshr_find_hit_i[1];
-      mac_mshr_idx_q <= mshr_find_idx_i[1];
+      mac_mshr_hit_q <= mshr_find_hit_i[1] || mac_fill_follows;
+      mac_mshr_idx_q <= mac_fill_follows ? fill_alloc_idx_i : mshr_find_idx_i[1];
       tree_in_wb_q <= tree_in_wb2;
       mac_in_wb_q <= mac_in_wb2;
       tree_write4_q <= tree_write3;

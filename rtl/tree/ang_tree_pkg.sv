@@ -62,6 +62,7 @@ package ang_tree_pkg;
   typedef struct packed {
     logic valid;
     logic dirty;
+    logic unread;
     logic [ChildWidth-1:0] children;
     logic [WayWidth-1:0] parent_way;
   } tree_state_t;
@@ -69,6 +70,7 @@ package ang_tree_pkg;
   typedef struct packed {
     logic valid;
     logic filling;
+    logic unread;
     logic [NumFields-1:0] fields;
     logic [NumFields-1:0] dirty;
   } mac_state_t;
