@@ -181,7 +181,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full`` (its last step hangs on a livelock of the cache's victim choice, see the README's known issues)
+     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full``
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and
@@ -322,3 +322,34 @@ or says that none does yet.
        ``ops_keystream_wait_bound`` and ``ops_completion_wait_bound`` check
        both bounds.
      - ``test-top-keystream-bound``
+   * - 32
+     - Counter-mode reads of six pages park on MAC-line fills into two sets
+       of the 8 KiB cache that hold seven dirty MAC lines each, written by
+       stores and never filled, and one clean way. Victim choice takes a clean
+       way before a dirty one, so each fill replaces the fill before it
+       while that fill's reads still wait to replay. The reads replay, miss
+       and fetch again for ever, and the dirty lines are never written back.
+       A walk that installs a counter block has the same shape in the tree
+       bank.
+     - high, livelock
+     - A line installed by a fill or a walk for parked operations is marked
+       unread until a user operation hits it (a CtrRead served from the MAC
+       line, or any user operation on the counter block). Victim choice takes
+       an empty way, then a clean way, then a dirty way, which starts a
+       write-back, and an unread line only when no other way qualifies.
+     - ``test-top-writeback-buffer-full``
+   * - 33
+     - Two CtrReads of one MAC line reach the pipeline's last stage in
+       consecutive cycles and miss the line's field. The second looked up
+       the MSHRs a cycle before the first allocated its fill, so it
+       allocates a second fill. The first fill completes, a store dirties the
+       line, and the line is evicted and written back while the second read
+       is still in flight. That read returns memory from before the
+       write-back and installs stale MACs.
+     - high, false integrity failure
+     - A fill allocated in the last stage is forwarded to the MSHR lookup of
+       the operation one stage behind, which then waits on that fill. The
+       MSHR file asserts that a fill never names a line that an entry
+       already holds (``mshr_fill_line_unique``).
+     - ``test-tree-range25`` (failed with the victim order of row 32 before
+       the forwarding)

@@ -421,19 +421,28 @@ when it is newer than the array. A stage-1 hit on the line that the buffer
 holds after that cycle does not read the array at all, so the buffer can
 drain in the same cycle.
 
+Victim choice is the same in both banks. It starts at the set's rotating
+pointer and takes an empty way first, then a clean way, then a dirty way,
+which starts a write-back. A line that a fill or a walk installed for
+parked operations is unread until a user operation hits it, and it is taken
+only when no other way qualifies. The parked operations replay some cycles
+after the install, and a later install that took the unread line first
+could otherwise repeat the same miss for ever.
+
 ======================  ==================================================
 group                   use
 ======================  ==================================================
 ``tree_tag_*``          stage-0 tag read and stage-4 tag-word write
 ``tree_data_*``         stage-1 line read, stage-4 line write
-``tree_state_o``        valid, dirty, children and parent way of every line
+``tree_state_o``        valid, dirty, unread, children and parent way of
+                        every line
 ``tree_line_*``         stage-3 write of one line's bits
 ``tree_child_inc/dec``  stage-3 change of one line's children count
 ``tree_release_*``      children count decrement when a write-back is done
 ``mac_*``               the same groups for the MAC-line bank, whose bits
-                        are valid, filling, and a valid and a dirty bit for
-                        each of the nine fields (eight line MACs and the
-                        block MAC)
+                        are valid, filling, unread, and a valid and a dirty
+                        bit for each of the nine fields (eight line MACs
+                        and the block MAC)
 ``fill_alloc_*``        one MSHR for a MAC-line fill
 ``walk_alloc_*``        the MSHRs of a whole walk, taken in one cycle
 ``mshr_find_*``         lookup of a line among the MSHRs (three ports)
@@ -480,10 +489,11 @@ MSHRs
 
 The 16 MSHRs hold the lines of verify walks and MAC-line fills, with their
 fetched data in a register file. Operations that miss on one counter block
-join that block's walk, and reads that miss on one MAC line join its fill. A
-walk is admitted only when MSHRs for all its lines are free and none of them
-has an MSHR or a write-back in flight. A read that gets an error response is
-issued once more.
+join that block's walk, and reads that miss on one MAC line join its fill,
+including a fill allocated by the operation one stage ahead in the previous
+cycle. A walk is admitted only when MSHRs for all its lines are free and
+none of them has an MSHR or a write-back in flight. A read that gets an
+error response is issued once more.
 
 A walk fetches all its missing lines at once when the parent counter of its
 topmost line is not zero, and fetches nothing when it is zero. A lower line
