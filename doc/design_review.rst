@@ -33,7 +33,7 @@ or says that none does yet.
      - high, deadlock
      - A verify walk is admitted only when MSHRs for its whole missing path
        are free, and it keeps them until it completes.
-     - protocol model (``make model``); ``test-tree-mshr-full`` (16 metadata reads outstanding); top level: ``test-top-mcache-thrash``
+     - protocol model (``make model``); ``test-tree-mshr-full`` (16 metadata reads outstanding); top level: ``test-top-mcache-thrash`` and ``test-top-metadata-pressure`` (16 metadata reads in flight at ``m_axi``)
    * - 2
      - The only victim in a set is a dirty counter block whose parent and
        grandparent were evicted. Its write-back needs a walk over several
@@ -43,7 +43,7 @@ or says that none does yet.
        up to the first dirty ancestor. A parent with dirty children stays
        cached until their write-backs return OKAY, so a write-back never needs
        a fill.
-     - protocol model (``make model``); ``test-tree-dirty-set`` and ``test-tree-evict-parent`` (1 KiB cache); top level: ``test-top-dirty-evict``
+     - protocol model (``make model``); ``test-tree-dirty-set`` and ``test-tree-evict-parent`` (1 KiB cache); top level: ``test-top-dirty-evict`` and ``test-top-metadata-pressure`` (counter blocks and nodes written back while a write under their parent is in flight)
    * - 3
      - Protected write bursts from one initiator and a bypass write from
        another. The bypass AW reaches memory first, and its W beats sit on
@@ -88,7 +88,7 @@ or says that none does yet.
        by the tree and bound into its tag. Minimal build: bypass pages are
        refused inside the protected range, and the specification states that
        this build does not catch replay.
-     - minimal build: ``test-top-replay-minimal`` and ``test-top-attacker-minimal``. Default build: ``test-top-replay``, ``test-top-attacker`` and ``test-top-counter-replay-data``, ``-block`` and ``-subtree``
+     - minimal build: ``test-top-replay-minimal`` and ``test-top-attacker-minimal``. Default build: ``test-top-replay``, ``test-top-attacker`` and ``test-top-counter-replay-data``, ``-block`` and ``-subtree``, and ``test-top-replay-subtree-root`` (the replayed top-level node is fetched, so only the root can catch it)
    * - 8
      - A top-level node's write-back gets an error B, the root's update
        commits anyway, and every later walk through that node fails as
@@ -96,7 +96,7 @@ or says that none does yet.
      - high, requirement unmet
      - A write-back entry and its parent's pin are held until an OKAY B. An
        error B is retried once, and a second failure is handled as in row 17.
-     - protocol model (``make model``); ``test-tree-write-errors`` (a counter block and a level-3 node); top level: ``test-top-writeback-error`` (a counter block only)
+     - protocol model (``make model``); ``test-tree-write-errors`` (a counter block and a level-3 node); top level: ``test-top-writeback-error`` (a counter block) and ``test-top-node-meta-errors`` (a level-1 node)
    * - 9
      - XTS writes at 0.95 lines per cycle need a read and a write in the same
        cycle on single-port write-buffer and key macros.
@@ -181,7 +181,7 @@ or says that none does yet.
        it has to change. When the buffer is full the line is dropped, a
        metadata write error is logged, and its stale copy fails its next
        check and is reported. Row 8 stays fixed while the buffer has room.
-     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full`` (its last step hangs on a livelock of the cache's victim choice, see the README's known issues)
+     - protocol model (``make model``); ``test-tree-write-errors`` and ``test-tree-write-errors-full``; top level: ``test-top-writeback-buffer-full`` (its last step hangs on a livelock of the cache's victim choice, see the README's known issues) and ``test-top-node-meta-errors`` (a level-1 node served from the buffer and taken back into the cache)
    * - 18
      - A MAC line is corrupted on its way into the cache. The retry after the
        MAC mismatch reuses the cached bad MAC, so the retry fails as well and
@@ -238,7 +238,7 @@ or says that none does yet.
      - ``CtrInitFirst`` waits until no walk of its node's group and no
        write-back of the node or its counter blocks is in flight, and every
        operation on a page of the group waits while it runs.
-     - ``test-tree-init-first``
+     - ``test-tree-init-first``; top level: ``test-top-init-first-race``
    * - 24
      - A sweep line fails its check, and a tracker that marks it swept with
        ``CtrSweepCommit`` must then store a MAC over the tampered line.
@@ -261,7 +261,7 @@ or says that none does yet.
      - A MAC line whose write-back fails twice stays in the cache with its
        fields dirty, so a retry's refetch keeps them. A retry never refreshes
        a line held in the failed-write-back buffer.
-     - ``test-tree-write-errors``
+     - ``test-tree-write-errors``; top level: ``test-top-mac-buffer-retry``
    * - 27
      - A write accepted before ``PAGE_INIT_NEXT`` takes its counter after the
        new major is installed, and the zero-fill then writes the line under
@@ -292,7 +292,8 @@ or says that none does yet.
        logged as type 13 with no key ID and contain nothing, and
        ``KEY_RETIRE`` never waits for it.
      - ``test-top-sweep-table-write`` (a table page overflows beside two
-       sweeps); no test of a failure on a table page under sweep yet
+       sweeps) and ``test-top-table-sweep-fail`` (a tampered line of a table
+       page under sweep)
    * - 30
      - A sweep line's data write gets an error B after its counter and MAC
        have committed. Memory keeps the old ciphertext, and the tenant's next
