@@ -82,7 +82,6 @@ module ang_mcache_tree_state
       `ANG_ASSERT(tree_children_only_valid,
                   !state_q[set][way].valid |-> state_q[set][way].children == '0)
       `ANG_ASSERT(tree_dirty_only_valid, state_q[set][way].dirty |-> state_q[set][way].valid)
-      `ANG_ASSERT(tree_unread_only_valid, state_q[set][way].unread |-> state_q[set][way].valid)
     end
   end
 

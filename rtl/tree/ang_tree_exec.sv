@@ -148,8 +148,7 @@ module ang_tree_exec
   logic [(1 << MacGroupShift)-1:0] line_fields;
   assign line_fields = mac_hit_state.fields[(1<<MacGroupShift)-1:0];
   logic unused_victim_fields;
-  assign unused_victim_fields = ^{mac_victim_state.fields, mac_victim_state.unread,
-                                  victim_state.unread};
+  assign unused_victim_fields = ^{mac_victim_state.fields, mac_victim_state.unread};
   assign tree_hit = tree_hit_i && hit_state.valid;
   assign mac_hit = mac_hit_i && mac_hit_state.valid;
   assign victim_id = tree_tags_i[tree_victim_i];
@@ -300,10 +299,6 @@ module ang_tree_exec
       unique case (op_i.kind)
         PipeUser: begin
           park_o.valid = 1'b1;
-          if (tree_hit) begin
-            tree_line_write_o = hit_state.unread;
-            tree_line_state_o.unread = 1'b0;
-          end
           rsp_o.major = unswept ? ctx_i[ctx_match].major : major;
           rsp_o.minor = unswept ? ctx_i[ctx_match].minors[MinorWidth*op_i.line+:MinorWidth] : minor;
           if (op_i.fault != ErrNone) begin
@@ -612,7 +607,6 @@ module ang_tree_exec
             tree_line_state_o.valid = 1'b1;
             tree_line_state_o.children = ChildWidth'(op_i.reserve);
             tree_line_state_o.parent_way = op_i.way;
-            tree_line_state_o.unread = (op_i.tree_id.level == '0);
             // a line back from the failed-write-back buffer is dirty again under a
             // fresh parent counter, because its content already went out on the bus
             if (fwb_hit_i) begin

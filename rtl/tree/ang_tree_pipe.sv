@@ -480,8 +480,10 @@ module ang_tree_pipe
   assign mac_set1  = mac_set(op_q[1].mac_id);
 
   always_comb begin
-    logic [Ways-1:0] empty, unread, clean, dirty, mac_empty, mac_unread, mac_clean, mac_dirty;
+    logic [Ways-1:0] empty, clean, dirty, mac_empty, mac_unread, mac_clean, mac_dirty;
     logic [WayWidth-1:0] ptr, mac_ptr;
+    logic mac_fill1;
+    mac_fill1 = (op_q[1].kind == PipeMacFill);
     tree_way1 = '0;
     mac_way1  = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
@@ -492,21 +494,17 @@ module ang_tree_pipe
       if (tree_match[way]) tree_way1 = WayWidth'(way);
       if (mac_match[way]) mac_way1 = WayWidth'(way);
       empty[way] = !tree_state_i[tree_set1][way].valid;
-      unread[way] = tree_state_i[tree_set1][way].valid
-          && (tree_state_i[tree_set1][way].children == '0) && tree_state_i[tree_set1][way].unread;
       clean[way] = tree_state_i[tree_set1][way].valid
-          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].unread
-          && !tree_state_i[tree_set1][way].dirty;
+          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].dirty;
       dirty[way] = tree_state_i[tree_set1][way].valid
-          && (tree_state_i[tree_set1][way].children == '0) && !tree_state_i[tree_set1][way].unread
-          && tree_state_i[tree_set1][way].dirty;
+          && (tree_state_i[tree_set1][way].children == '0) && tree_state_i[tree_set1][way].dirty;
       mac_empty[way] = !mac_state_i[mac_set1][way].valid;
       mac_unread[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
-          && mac_state_i[mac_set1][way].unread;
+          && mac_state_i[mac_set1][way].unread && mac_fill1;
       mac_clean[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
-          && !mac_state_i[mac_set1][way].unread && (mac_state_i[mac_set1][way].dirty == '0);
+          && !mac_unread[way] && (mac_state_i[mac_set1][way].dirty == '0);
       mac_dirty[way] = mac_state_i[mac_set1][way].valid && !mac_state_i[mac_set1][way].filling
-          && !mac_state_i[mac_set1][way].unread && (mac_state_i[mac_set1][way].dirty != '0);
+          && !mac_unread[way] && (mac_state_i[mac_set1][way].dirty != '0);
     end
     tree_hit1 = (tree_match != '0);
     mac_hit1 = (mac_match != '0);
@@ -516,15 +514,6 @@ module ang_tree_pipe
     mac_ptr = mac_victim_ptr_i[mac_set1];
     tree_victim1 = ptr;
     mac_victim1 = mac_ptr;
-
-    // a line installed for parked operations goes last, even behind a dirty
-    // line, because an install that replaces the previous one before its
-    // operations replay can repeat for ever while no dirty line is written back
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = ptr + WayWidth'(step - 1);
-      if (unread[way]) tree_victim1 = way;
-    end
     for (int unsigned step = Ways; step > 0; step--) begin
       logic [WayWidth-1:0] way;
       way = ptr + WayWidth'(step - 1);
@@ -540,6 +529,12 @@ module ang_tree_pipe
       way = ptr + WayWidth'(step - 1);
       if (empty[way]) tree_victim1 = way;
     end
+
+    // a fill takes a mac line filled for parked reads last, even behind a
+    // dirty line, because a fill that replaces the previous fill before its
+    // reads replay can repeat for ever while no dirty line is written back.
+    // a store takes it as a clean line, so a counter block's write-back never
+    // waits for a mac write-back slot when a clean way is there
     for (int unsigned step = Ways; step > 0; step--) begin
       logic [WayWidth-1:0] way;
       way = mac_ptr + WayWidth'(step - 1);
@@ -886,11 +881,12 @@ module ang_tree_pipe
   assign ctx_line_o = op_q[3].line;
   assign fill_alloc_o = fill_alloc3;
 
+  assign fill_alloc_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
+
   // the stage-2 lookup does not see the fill allocated beside it, so a read of
   // the same MAC line one cycle behind would start a second fill
   logic mac_fill_follows;
   assign mac_fill_follows = fill_alloc3 && valid_q[2] && (op_q[2].mac_id == op_q[3].mac_id);
-  assign fill_alloc_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
   assign tree_line_write_o = tree_line_write3;
   assign tree_line_set_o = tree_set3;
   assign tree_line_way_o = tree_line_way3;

@@ -62,7 +62,6 @@ package ang_tree_pkg;
   typedef struct packed {
     logic valid;
     logic dirty;
-    logic unread;
     logic [ChildWidth-1:0] children;
     logic [WayWidth-1:0] parent_way;
   } tree_state_t;
