@@ -1220,7 +1220,6 @@ package ang_ref_pkg;
       page = pbase + (((block_addr - counter_block_addr(pbase)) >> 6) << 12);
       content = image.peek(line_idx_t'(block_addr >> 6));
       mac_line = image.peek(line_idx_t'(mac_line_addr(page) >> 6));
-      note_counter(longint'(content[63:0]));
       void'(pair_meta(line_idx_t'(block_addr >> 6), content, mac_line[8*56+:MacWidth]));
     endfunction
 
@@ -1255,6 +1254,9 @@ package ang_ref_pkg;
           end
         end
       end else if (level == 0) begin
+        // only a block that memory has taken holds a counter; the block of a
+        // MAC line written first may still be the memory's initial content
+        note_counter(longint'(content[63:0]));
         pair_counter_block(addr);
       end else if (level <= node_levels()) begin
         if (content[8*63+:8] != 0) begin
