@@ -330,14 +330,17 @@ or says that none does yet.
        way before a dirty one, so each fill replaces the fill before it
        while that fill's reads still wait to replay. The reads replay, miss
        and fetch again for ever, and the dirty lines are never written back.
-       A walk that installs a counter block has the same shape in the tree
-       bank.
      - high, livelock
-     - A line installed by a fill or a walk for parked operations is marked
-       unread until a user operation hits it (a CtrRead served from the MAC
-       line, or any user operation on the counter block). Victim choice takes
-       an empty way, then a clean way, then a dirty way, which starts a
-       write-back, and an unread line only when no other way qualifies.
+     - A MAC line installed by a fill is marked unread until a CtrRead is
+       served from it. A fill's victim choice takes an empty way, then a
+       clean way, then a dirty way, which starts a write-back, and an
+       unread line only when no other way qualifies. A store takes an
+       unread line as a clean one: with the fill's order, a counter
+       block's write-back waited for a MAC write-back slot and stopped
+       the walks behind it (``test-tree-evict-parent`` hung). A walk
+       that installs a counter block has the same shape in the tree
+       bank, where it has not been seen, and the tree bank keeps its
+       order (listed as a known issue).
      - ``test-top-writeback-buffer-full``
    * - 33
      - Two CtrReads of one MAC line reach the pipeline's last stage in
@@ -352,5 +355,5 @@ or says that none does yet.
        the operation one stage behind, which then waits on that fill. The
        MSHR file asserts that a fill never names a line that an entry
        already holds (``mshr_fill_line_unique``).
-     - ``test-tree-range25`` (failed with the victim order of row 32 before
-       the forwarding)
+     - ``test-tree-range25`` (failed with the victim order of row 32 in
+       both banks before the forwarding)

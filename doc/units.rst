@@ -421,21 +421,22 @@ when it is newer than the array. A stage-1 hit on the line that the buffer
 holds after that cycle does not read the array at all, so the buffer can
 drain in the same cycle.
 
-Victim choice is the same in both banks. It starts at the set's rotating
-pointer and takes an empty way first, then a clean way, then a dirty way,
-which starts a write-back. A line that a fill or a walk installed for
-parked operations is unread until a user operation hits it, and it is taken
-only when no other way qualifies. The parked operations replay some cycles
-after the install, and a later install that took the unread line first
-could otherwise repeat the same miss for ever.
+Victim choice starts at the set's rotating pointer and takes an empty way
+first, then a clean way, then a dirty way, which starts a write-back. In the
+MAC bank a line that a fill installed for parked reads is unread until a
+CtrRead is served from it. Another fill takes an unread line only when no
+other way qualifies, because the parked reads replay some cycles after the
+fill, and a later fill that took the unread line first could otherwise
+repeat the same miss for ever. A store takes an unread line as a clean one,
+so that a counter block's write-back does not wait for a MAC write-back
+slot while a clean way is there. The tree bank has no unread state.
 
 ======================  ==================================================
 group                   use
 ======================  ==================================================
 ``tree_tag_*``          stage-0 tag read and stage-4 tag-word write
 ``tree_data_*``         stage-1 line read, stage-4 line write
-``tree_state_o``        valid, dirty, unread, children and parent way of
-                        every line
+``tree_state_o``        valid, dirty, children and parent way of every line
 ``tree_line_*``         stage-3 write of one line's bits
 ``tree_child_inc/dec``  stage-3 change of one line's children count
 ``tree_release_*``      children count decrement when a write-back is done
