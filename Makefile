@@ -46,6 +46,7 @@ lint-slang-%:
 -include model/model.mk
 -include dv/formal/formal.mk
 -include dv/coverage/coverage.mk
+include tools/gls.mk
 
 test:
 	@mkdir -p $(BUILD_DIR)/results
