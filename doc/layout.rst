@@ -175,20 +175,22 @@ unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  r
 ang_aes     333,376  373,498  12      50,164  74.3   6.1   394.3    6.0   0    all
 ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    all
 ang_front   23,106   35,188   0       4,378   434.1  18.7  641.2    9.5   0    all
-ang_mem     25,526   43,521   0       5,255   137.8  18.8  478.5    8.9   0    all
-ang_policy  24,000   30,865   4       5,215   494.6  19.9  1,178.1  9.3   0    all
-ang_regs    14,111   21,005   0       2,777   168.4  24.2  565.4    9.6   0    all
+ang_mem     25,632   43,774   0       5,272   201.5  20.1  506.4    8.5   0    all
+ang_policy  24,245   31,256   4       5,256   309.1  18.3  1,158.4  9.8   0    all
+ang_regs    14,367   21,431   0       2,831   249.6  23.3  627.3    8.3   0    all
 ang_err     4,259    6,130    0       791     928.5  50.7  1,275.5  9.9   0    all
 ang_tree    158,499  226,330  12      37,418  261.3  23.2  496.0    5.3   0    all
 ang_mcache  36,878   73,110   12      16,599  100.2  28.9  444.7    8.7   0    all
-ang_reenc   1,930    2,489    0       236     456.8  49.5  775.1    9.3   0    all
+ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
-violation. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
-7,866 um² (``ang_front``), 8,819 um² (``ang_mem``), 10,593 um²
-(``ang_policy``), 5,176 um² (``ang_regs``), 1,535 um² (``ang_err``),
-79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 545 um²
+violation. The rows of ``ang_aes``, ``ang_front``, ``ang_err`` and
+``ang_tree`` were measured before later changes to the RTL of those units,
+and these units have not been laid out again. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
+7,866 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
+(``ang_policy``), 5,249 um² (``ang_regs``), 1,535 um² (``ang_err``),
+79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
 (``ang_reenc``).
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
 three worst setup paths at the slow corner run from the direction flag of
@@ -198,7 +200,10 @@ worst setup paths of ``ang_mac`` at the slow corner run from
 ``product_q``. Those of ``ang_front`` are port paths, from the write and
 address channel inputs into the skid buffers and from the write router to
 ``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
-request line.
+request line. In ``ang_mem`` the worst path runs from the head of the write
+ID pool (``u_id_pool.head_valid_q``) into its next head, and in ``ang_regs``
+from the configuration registers into the table offset of the command queue
+(``u_cmd.table_offset_q``).
 
 The worst setup paths of ``ang_mcache`` at the slow corner run from
 ``walk_alloc_need_i`` through the MSHR allocation to ``walk_alloc_idx_o``.
@@ -226,8 +231,11 @@ in every unit, no clock crossing is involved. The checker rechecks each
 certificate before it reports a pass, and only exit status 0 counts as one.
 
 Every figure in the table below was measured by ``make eq-<unit>`` for the
-unit of its row, on the routed netlist of the run above. ``ang_tree``,
-``ang_mcache`` and ``ang_reenc`` were laid out and proved on three threads.
+unit of its row, on the routed netlist of the run above. ``ang_tree`` and
+``ang_mcache`` were laid out and proved on three threads, and ``ang_mem``,
+``ang_policy``, ``ang_regs`` and ``ang_reenc`` were laid out on three threads
+and proved on two. Run times depend on the load of the machine, which was
+high for the last four.
 
 ==========  ===========  ==========
 unit        exit status  run time
@@ -236,13 +244,13 @@ unit        exit status  run time
 ang_aes     0            157
 ang_mac     0            41
 ang_front   0            15
-ang_mem     0            12
-ang_policy  0            16
-ang_regs    0            10
+ang_mem     0            27
+ang_policy  0            27
+ang_regs    0            217
 ang_err     0            4
 ang_tree    0            324
 ang_mcache  0            33
-ang_reenc   0            4
+ang_reenc   0            5
 ==========  ===========  ==========
 
 Not run
