@@ -215,6 +215,34 @@ walk's copy of them (``u_walk.mshr_q``). Those of ``ang_reenc`` run from
 up a third of the cells of ``ang_mcache`` after layout (24,285), because
 nearly every port bit of the cache ends at a register or a macro pin.
 
+Placement of ang_tracker
+------------------------
+
+``make pnr-ang_tracker`` synthesizes the tracker to 436,880 cells and 63
+macros (28 ``fakeregfile_128x64`` and 35 ``fakeregfile_64x64``) on a die of
+177,896 um². The run was stopped in the setup repair after the clock tree,
+because the unit was far from closing. That repair started from a worst setup
+slack of -916 ps at the slow corner, with 9,906 failing endpoints, and
+reached -680 ps and 8,608 endpoints after five passes. The tracker fails the
+setup check, and the fix is in its RTL.
+
+The worst paths of the placed design fall into these groups:
+
+* from ``reenc_rd_rsp_valid_i``, which selects between the two classes of
+  read data, through the decode of the response tag into the readers of the
+  line-lock table (``u_lock.readers_q``) and the wait masks and
+  ``discard_q`` of the entries. The same paths start from the tag bits more
+  than 400 ps later, so the select and its fanout over the data bits cost
+  most of the time.
+* from ``wr_line_i`` through the page compare against the held
+  initialization and the source arbiter, into the write buffer macros, the
+  beat flags of the entries and the ready outputs.
+* from ``pad_rsp_i`` into the metadata FIFO of the crypto stage.
+* from the entry state (``op_q``, ``beats_done_q``, ``live_q``) through the
+  request picks to ``data_rd_req_o``, ``pol_req_o`` and ``ctr_req_o``, and
+  from the policy pick (``u_ops.u_pol_pick.stuck_idx_q``) through about 60
+  levels of logic into ``u_crypto.pad_q``.
+
 Equivalence
 -----------
 
@@ -256,9 +284,9 @@ ang_reenc   0            5
 Not run
 -------
 
-``ang_tracker`` has a configuration but has not been run through the flow.
-``make pnr`` and ``make eq`` over every unit have not been run as one
-command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
+``ang_tracker`` has been placed but not routed, and its equivalence has not
+been checked. ``make pnr`` and ``make eq`` over every unit have not been run
+as one command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
 of 8 KiB only, not at the default of 32 KiB, where the tag rows map to
 macros as well. The gate-level test of the synthesized netlist, and its
 start from unknown values, have not been run.
