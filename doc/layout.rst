@@ -187,7 +187,9 @@ ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    a
 Every unit in the table passes the sign-off checks, and none has an antenna
 violation. The rows of ``ang_aes``, ``ang_front``, ``ang_err`` and
 ``ang_tree`` were measured before later changes to the RTL of those units,
-and these units have not been laid out again. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
+and these units have not been laid out again.
+
+The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
 7,866 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
 (``ang_policy``), 5,249 um² (``ang_regs``), 1,535 um² (``ang_err``),
 79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
@@ -200,8 +202,8 @@ worst setup paths of ``ang_mac`` at the slow corner run from
 ``product_q``. Those of ``ang_front`` are port paths, from the write and
 address channel inputs into the skid buffers and from the write router to
 ``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
-request line. In ``ang_mem`` the worst path runs from the head of the write
-ID pool (``u_id_pool.head_valid_q``) into its next head, and in ``ang_regs``
+request line. In ``ang_mem`` the worst path runs from the head of the engine
+write ID pool (``u_id_pool.head_valid_q``) into its next head, and in ``ang_regs``
 from the configuration registers into the table offset of the command queue
 (``u_cmd.table_offset_q``).
 
