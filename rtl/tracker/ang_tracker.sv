@@ -515,7 +515,15 @@ module ang_tracker
   mem_rd_rsp_t line_rd_rsp;
 
   assign line_rd_rsp_valid = data_rd_rsp_valid_i || reenc_rd_rsp_valid_i;
-  assign line_rd_rsp = reenc_rd_rsp_valid_i ? reenc_rd_rsp_i : data_rd_rsp_i;
+
+  // the tag and error are selected by the data class valid, so the select of
+  // the wide data stays off the tag decode of every entry
+  always_comb begin
+    line_rd_rsp = reenc_rd_rsp_valid_i ? reenc_rd_rsp_i : data_rd_rsp_i;
+    line_rd_rsp.tag = data_rd_rsp_valid_i ? data_rd_rsp_i.tag : reenc_rd_rsp_i.tag;
+    line_rd_rsp.err = data_rd_rsp_valid_i ? data_rd_rsp_i.err : reenc_rd_rsp_i.err;
+  end
+
   assign data_rd_rsp_ready_o = line_rd_rsp_ready;
   assign reenc_rd_rsp_ready_o = line_rd_rsp_ready;
 
