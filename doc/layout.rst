@@ -245,6 +245,10 @@ The worst paths of the placed design fall into these groups:
   from the policy pick (``u_ops.u_pol_pick.stuck_idx_q``) through about 60
   levels of logic into ``u_crypto.pad_q``.
 
+After that run, the tag and error of the read response were given the data
+class valid as their select, which takes the first group off the wide data
+select. The tracker has not been placed again since.
+
 Equivalence
 -----------
 
