@@ -292,7 +292,9 @@ or says that none does yet.
        logged as type 13 with no key ID and contain nothing, and
        ``KEY_RETIRE`` never waits for it.
      - ``test-top-sweep-table-write`` (a table page overflows beside two
-       sweeps); no test of a failure on a table page under sweep yet
+       sweeps) and ``test-top-sweep-table-fail`` (a corrupted line of the
+       table page under sweep; failing, because ``KEY_RETIRE`` waits for the
+       sweep, see the README's known issues)
    * - 30
      - A sweep line's data write gets an error B after its counter and MAC
        have committed. Memory keeps the old ciphertext, and the tenant's next

@@ -1622,6 +1622,7 @@ package ang_top_tb_pkg;
           bit found;
           run_tree_case(name, found);
           if (!found) run_sweep_case(name, found);
+          if (!found) run_extra_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3749,6 +3750,8 @@ package ang_top_tb_pkg;
     `include "ang_top_tree_tests.svh"
 
     `include "ang_top_sweep_tests.svh"
+
+    `include "ang_top_extra_tests.svh"
   endclass
 
 endpackage

@@ -51,7 +51,8 @@ TOP_TREE := counter-smoke:counter_smoke:1 counter-random:counter_random:1 \
   sweep-init-first:sweep_init_first:1 sweep-table-write:sweep_table_write:1 \
   sweep-share:sweep_share:1 sweep-write-error:sweep_write_error:1 \
   counter-retry-write:counter_retry_write:1 \
-  polled-line:polled_line:1 keystream-bound:keystream_bound:1
+  polled-line:polled_line:1 keystream-bound:keystream_bound:1 \
+  sweep-table-fail:sweep_table_fail:1
 TOP_TREE_SMALL := mcache-thrash:mcache_thrash:1 mdcap-share:mdcap_share:1 \
   counter-tamper:counter_tamper:1 counter-splice:counter_splice:1 \
   counter-replay-data:counter_replay_data:1 counter-replay-block:counter_replay_block:1 \
