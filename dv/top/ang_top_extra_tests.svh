@@ -2,7 +2,6 @@
 
 // sweep reads of table-page lines at m_axi, by line
 longint table_sweep_reads[line_idx_t];
-bit table_read_watch_running;
 
 task watch_table_sweep_reads();
   line_idx_t line;
@@ -221,10 +220,374 @@ task test_sweep_table_fail();
   monitor_summary("table fail");
 endtask
 
+// Metadata share on m_axi AW with protected and bypass writes. A bypass
+// AW counts as waiting at the memory port from its idle-path latency after
+// the last of its holds: its own handshake, the last W beat of the burst
+// before it on s_axi W, and the m_axi AW of every older protected write,
+// which is the latest point at which a write tracker took that write. Each
+// window is also counted with later starts, and with the cycles left out in
+// which m_axi W still owes beats, so that the report shows how far the port
+// is from the rule.
+localparam int WsMargins = 9;
+
+int ws_limit;
+bit ws_running;
+bit ws_saturated;
+bit ws_stop;
+int ws_busy;
+longint ws_latency = -1;
+longint ws_fastest;
+longint ws_bypass[$];
+int ws_first_beat[$];
+int ws_beats;
+longint ws_w_times[$];
+longint ws_protected_accept[$];
+line_idx_t ws_protected_line[$];
+longint ws_protected_issue[$];
+longint ws_release_floor;
+int ws_w_owed;
+longint ws_left;
+bit ws_flags[2][WsMargins][$];
+int ws_worst[2][WsMargins];
+string ws_recent[$];
+int ws_tags[4];
+int ws_saturated_tags[4];
+int ws_capped;
+int ws_passed;
+int ws_most_passed;
+int ws_since_meta;
+int ws_meta_gap;
+longint ws_bypass_slowest;
+
+function void ws_clear();
+  ws_bypass.delete();
+  ws_first_beat.delete();
+  ws_beats = 0;
+  ws_w_times.delete();
+  ws_protected_accept.delete();
+  ws_protected_line.delete();
+  ws_protected_issue.delete();
+  ws_release_floor = 0;
+  ws_left = 0;
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int margin = 0; margin < WsMargins; margin++) begin
+      ws_flags[variant][margin].delete();
+      ws_worst[variant][margin] = 0;
+    end
+  end
+  ws_recent.delete();
+  for (int tag = 0; tag < 4; tag++) begin
+    ws_tags[tag] = 0;
+    ws_saturated_tags[tag] = 0;
+  end
+  ws_capped = 0;
+  ws_passed = 0;
+  ws_most_passed = 0;
+  ws_since_meta = 0;
+  ws_meta_gap = 0;
+  ws_bypass_slowest = 0;
+endfunction
+
+// first cycle at which the oldest bypass AW waits at the port, or -1
+function longint ws_ready();
+  longint accept;
+  longint ready;
+  longint freed;
+  int first;
+  if (ws_bypass.size() == 0 || ws_latency < 0) return -1;
+  accept = ws_bypass[0];
+  first = ws_first_beat[0];
+  ready = accept + ws_latency + 1;
+  if (ws_left + 2 > ready) ready = ws_left + 2;
+
+  // an older protected AW holds it until a write tracker takes that AW,
+  // which is seen only when the protected write's own AW leaves
+  freed = ws_release_floor;
+  foreach (ws_protected_accept[k]) begin
+    if (ws_protected_accept[k] >= accept) break;
+    if (ws_protected_issue[k] < 0) return -1;
+    if (ws_protected_issue[k] > freed) freed = ws_protected_issue[k];
+  end
+  if (freed + ws_latency + 1 > ready) ready = freed + ws_latency + 1;
+
+  if (first > 0) begin
+    if (ws_w_times.size() < first) return -1;
+    if (ws_w_times[first-1] + ws_latency + 1 > ready) ready = ws_w_times[first-1] + ws_latency + 1;
+  end
+  return ready;
+endfunction
+
+// issued protected writes older than every bypass AW still to come
+function void ws_prune();
+  while (ws_protected_issue.size() > 0 && ws_protected_issue[0] >= 0 &&
+         (ws_bypass.size() == 0 || ws_protected_accept[0] < ws_bypass[0])) begin
+    if (ws_protected_issue[0] > ws_release_floor) ws_release_floor = ws_protected_issue[0];
+    void'(ws_protected_accept.pop_front());
+    void'(ws_protected_line.pop_front());
+    void'(ws_protected_issue.pop_front());
+  end
+endfunction
+
+function void ws_take(int tag, addr_t addr);
+  longint ready;
+  bit held;
+  bit waiting;
+  bit counted;
+  int in_window;
+  ready = ws_ready();
+  held = ws_w_owed > 0;
+  waiting = ready >= 0 && ctl.cycle >= ready;
+  ws_tags[tag]++;
+  if (ws_saturated) ws_saturated_tags[tag]++;
+
+  // windows of 16, strict first
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int margin = 0; margin < WsMargins; margin++) begin
+      counted = tag inside {2, 3} && ready >= 0 && ctl.cycle >= ready + margin &&
+                !(variant == 1 && held);
+      ws_flags[variant][margin].push_back(counted);
+      if (ws_flags[variant][margin].size() > 16) void'(ws_flags[variant][margin].pop_front());
+      in_window = 0;
+      foreach (ws_flags[variant][margin][k]) in_window += ws_flags[variant][margin][k];
+      if (variant == 0 && margin == 0) begin
+        if (counted) ws_capped++;
+        if (in_window > ws_limit && in_window > ws_worst[0][0]) begin
+          foreach (ws_recent[k]) $display("write share: AW window, %s", ws_recent[k]);
+          report.fail($sformatf("write share: %0d metadata AWs in 16 while a bypass AW waited, limit %0d, at cycle %0d (bypass accepted at %0d, waiting from %0d)",
+                                in_window, ws_limit, ctl.cycle, ws_bypass[0], ready));
+        end
+      end
+      if (in_window > ws_worst[variant][margin]) ws_worst[variant][margin] = in_window;
+    end
+  end
+  ws_recent.push_back($sformatf("%0d class %0d to %0h%s%s", ctl.cycle, tag, addr,
+                                waiting ? $sformatf(", bypass waiting from %0d", ready) : "",
+                                held ? $sformatf(", %0d W beats owed", ws_w_owed) : ""));
+  if (ws_recent.size() > 16) void'(ws_recent.pop_front());
+
+  // round robin over the four classes
+  if (tag != 0 && waiting) begin
+    ws_passed++;
+    if (ws_passed > ws_most_passed) ws_most_passed = ws_passed;
+    if (ws_passed == 4) begin
+      report.fail($sformatf("write share: fourth AW (class %0d to %0h) at cycle %0d while a bypass AW waited from %0d",
+                            tag, addr, ctl.cycle, ready));
+    end
+  end
+
+  if (tag == 2) ws_since_meta = 0;
+  else ws_since_meta++;
+  if (ws_saturated && ws_since_meta > ws_meta_gap) ws_meta_gap = ws_since_meta;
+
+  if (tag == 1) begin
+    foreach (ws_protected_line[k]) begin
+      if (ws_protected_issue[k] < 0 && ws_protected_line[k] == line_idx_t'(addr >> 6)) begin
+        ws_protected_issue[k] = ctl.cycle;
+        break;
+      end
+    end
+  end
+  if (tag == 0) begin
+    if (ws_bypass.size() == 0) begin
+      report.fail($sformatf("write share: bypass AW to %0h on m_axi that the monitor never saw accepted",
+                            addr));
+      return;
+    end
+    if (ctl.cycle - ws_bypass[0] < ws_fastest) ws_fastest = ctl.cycle - ws_bypass[0];
+    if (ctl.cycle - ws_bypass[0] > ws_bypass_slowest) ws_bypass_slowest = ctl.cycle - ws_bypass[0];
+    void'(ws_bypass.pop_front());
+    void'(ws_first_beat.pop_front());
+    ws_left = ctl.cycle;
+    ws_passed = 0;
+  end
+  ws_prune();
+endfunction
+
+// s_axi handshakes are taken before m_axi ones of the same edge
+task ws_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.wvalid && m_vif.wready) ws_w_owed--;
+    if (!ws_running) begin
+      if (m_vif.awvalid && m_vif.awready) ws_w_owed += int'(m_vif.awlen) + 1;
+      continue;
+    end
+    if (s_vif.awvalid && s_vif.awready) begin
+      if (model.region_of(s_vif.awaddr) == RegionBypass) begin
+        ws_bypass.push_back(ctl.cycle);
+        ws_first_beat.push_back(ws_beats);
+      end else if (model.region_of(s_vif.awaddr) == RegionProtected) begin
+        ws_protected_accept.push_back(ctl.cycle);
+        ws_protected_line.push_back(line_idx_t'(s_vif.awaddr >> 6));
+        ws_protected_issue.push_back(-1);
+      end
+      ws_beats += int'(s_vif.awlen) + 1;
+    end
+    if (s_vif.wvalid && s_vif.wready) ws_w_times.push_back(ctl.cycle);
+    if (m_vif.awvalid && m_vif.awready) begin
+      ws_take(int'((m_vif.awid >> sid_width) & 3), m_vif.awaddr);
+      ws_w_owed += int'(m_vif.awlen) + 1;
+    end
+  end
+endtask
+
+// full-line XTS writes, one line each, up to 16 in flight, on four pages
+// of the initiator's own key
+task ws_xts_writes(int initiator, int first_page);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  int n;
+  n = 0;
+  while (!ws_stop) begin
+    share_prune(txns);
+    if (txns.size() < 16) begin
+      txn = full_write(initiator, page_addr(first_page + (n / 64) % 4) + addr_t'(n % 64) * 64, 1);
+      port.push(txn);
+      txns.push_back(txn);
+      n++;
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    share_prune(txns);
+    @(posedge ctl.clk);
+  end
+  ws_busy--;
+endtask
+
+// Counter-mode writes dirty the metadata of half the thrash pages, and
+// reads of every thrash page then evict it from the 8 KiB cache, so that
+// write-backs also leave on AW while no counter-mode write is in flight.
+task ws_counter_rounds(int rounds);
+  ang_axi_txn txns[$];
+  int half;
+  for (int round = 0; round < rounds; round++) begin
+    half = (ThrashPages / 2) * (round % 2);
+    for (int k = 0; k < ThrashPages / 2; k++) begin
+      while (txns.size() >= 16) begin
+        @(posedge ctl.clk);
+        share_prune(txns);
+      end
+      txns.push_back(full_write(2 + k % 2,
+                                counter_line(ThrashFirst + half + k, (round * 11 + k) % 64), 1));
+      port.push(txns[$]);
+    end
+    for (int k = 0; k < ThrashPages; k++) begin
+      while (txns.size() >= 16) begin
+        @(posedge ctl.clk);
+        share_prune(txns);
+      end
+      txns.push_back(make_txn(2 + k % 2, 1'b0,
+                              counter_line(ThrashFirst + (half + ThrashPages / 2 + k) % ThrashPages,
+                                           (round * 7 + k * 3) % 64), 0, 6, BurstIncr));
+      port.push(txns[$]);
+    end
+  end
+  while (txns.size() > 0) begin
+    share_prune(txns);
+    @(posedge ctl.clk);
+  end
+  ws_busy--;
+endtask
+
+// XTS, counter-mode and bypass writes on AW, with the memory's AW ready
+// pulsed so that every class queues at the port
+task ws_phase(int share, int rounds);
+  string label;
+  label = $sformatf("SHARE %0d", share);
+  apb.write(RegMdcap, share);
+  ws_limit = share == 0 ? 1 : share;
+  ws_clear();
+  ws_running = 1'b1;
+  ws_saturated = 1'b1;
+  ws_stop = 1'b0;
+  share_stop = 1'b0;
+  share_busy = 2;
+  ws_busy = 1;
+  fork
+    ws_counter_rounds(rounds);
+    ws_xts_writes(0, PageXts128);
+    ws_xts_writes(1, PageXts256);
+    share_bypass_stream(4, 1'b1);
+    share_bypass_stream(5, 1'b1);
+    share_ready_pulses();
+  join_none
+  while (ws_busy > 0) @(posedge ctl.clk);
+  ws_saturated = 1'b0;
+  ws_busy = 2;
+  ws_stop = 1'b1;
+  share_stop = 1'b1;
+  while (share_busy > 0 || ws_busy > 0) @(posedge ctl.clk);
+  wait_idle();
+  ws_running = 1'b0;
+
+  $display("measure: write share at m_axi AW, %s: AWs by class %0d/%0d/%0d/%0d, while the counter traffic ran %0d/%0d/%0d/%0d, %0d metadata AWs issued while a bypass AW waited, at most %0d of those in any 16 (limit %0d), at most %0d AWs passed a waiting bypass AW",
+           label, ws_tags[0], ws_tags[1], ws_tags[2], ws_tags[3], ws_saturated_tags[0],
+           ws_saturated_tags[1], ws_saturated_tags[2], ws_saturated_tags[3], ws_capped,
+           ws_worst[0][0], ws_limit, ws_most_passed);
+  for (int variant = 0; variant < 2; variant++) begin
+    $display("measure: write share at m_axi AW, %s, worst window by cycles added to the wait start (0 to %0d)%s: %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+             label, WsMargins - 1, variant ? ", cycles with m_axi W beats owed left out" : "",
+             ws_worst[variant][0], ws_worst[variant][1], ws_worst[variant][2],
+             ws_worst[variant][3], ws_worst[variant][4], ws_worst[variant][5],
+             ws_worst[variant][6], ws_worst[variant][7], ws_worst[variant][8]);
+  end
+  $display("measure: write share at m_axi AW, %s: longest run of %0d AWs without a metadata AW while the counter traffic ran, slowest bypass AW %0d cycles from s_axi to m_axi",
+           label, ws_meta_gap, ws_bypass_slowest);
+
+  // every class progressed while AW was saturated
+  for (int tag = 0; tag < 3; tag++) begin
+    if (ws_saturated_tags[tag] == 0) begin
+      report.fail($sformatf("write share, %s: no class %0d AW while the counter traffic ran", label,
+                            tag));
+    end
+  end
+  if (ws_capped == 0) begin
+    report.fail($sformatf("write share, %s: no metadata AW met a waiting bypass AW", label));
+  end
+  if (ws_protected_issue.size() > 0) begin
+    report.fail($sformatf("write share, %s: %0d protected writes never seen on m_axi AW", label,
+                          ws_protected_issue.size()));
+  end
+endtask
+
+task test_mdcap_share_writes();
+  require_tree();
+  bring_up();
+  check_log("bring-up");
+  prepare_thrash();
+  ddr.set_ideal();
+  port.set_ideal();
+  max_outstanding = 128;
+
+  // idle latency of the bypass AW path
+  ws_clear();
+  ws_latency = -1;
+  ws_fastest = 1000;
+  ws_running = 1'b1;
+  fork
+    ws_monitor();
+  join_none
+  for (int n = 0; n < 4; n++) send_and_wait(full_write(4, BypassBase + addr_t'(n) * 64, 1));
+  wait_idle();
+  ws_running = 1'b0;
+  ws_latency = ws_fastest;
+  $display("write share: bypass AW path %0d cycles when idle", ws_latency);
+
+  ws_phase(4, 4);
+  ws_phase(0, 2);
+  ws_phase(8, 2);
+  check_image("write share");
+  check_log("write share");
+  monitor_summary("write share");
+endtask
+
 task run_extra_case(string name, output bit found);
   found = 1'b1;
   case (name)
     "sweep_table_fail": test_sweep_table_fail();
+    "mdcap_share_writes": test_mdcap_share_writes();
     default: found = 1'b0;
   endcase
 endtask

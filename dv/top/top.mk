@@ -60,7 +60,8 @@ TOP_TREE_SMALL := mcache-thrash:mcache_thrash:1 mdcap-share:mdcap_share:1 \
   dirty-evict:dirty_evict:1 writeback-error:writeback_error:1 \
   meta-read-error:meta_read_error:1 write-verify-fail:write_verify_fail:1 \
   block-mac-fill:block_mac_fill:1 writeback-buffer-full:writeback_buffer_full:1 \
-  mac-fill-corrupt:mac_fill_corrupt:1 sweep-init-first-fail:sweep_init_first_fail:1
+  mac-fill-corrupt:mac_fill_corrupt:1 sweep-init-first-fail:sweep_init_first_fail:1 \
+  mdcap-share-writes:mdcap_share_writes:1
 TOP_TREE_SEEDED := page-init-counter:page_init_counter key-retire-counter:key_retire_counter
 
 # random tests of the seeded regression, outside the per-landing run
