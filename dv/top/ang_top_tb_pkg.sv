@@ -1623,6 +1623,7 @@ package ang_top_tb_pkg;
           run_tree_case(name, found);
           if (!found) run_sweep_case(name, found);
           if (!found) run_plan_case(name, found);
+          if (!found) run_extra_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3752,6 +3753,7 @@ package ang_top_tb_pkg;
     `include "ang_top_sweep_tests.svh"
 
     `include "ang_top_plan_tests.svh"
+    `include "ang_top_extra_tests.svh"
   endclass
 
 endpackage
