@@ -292,8 +292,11 @@ or says that none does yet.
        logged as type 13 with no key ID and contain nothing, and
        ``KEY_RETIRE`` never waits for it.
      - ``test-top-sweep-table-write`` (a table page overflows beside two
-       sweeps) and ``test-top-table-sweep-fail`` (a tampered line of a table
-       page under sweep)
+       sweeps), ``test-top-table-sweep-fail`` (a tampered line of a table
+       page under sweep) and ``test-top-sweep-table-fail`` (the same with
+       the sweep's reads held while ``KEY_RETIRE`` runs; failing, because
+       ``KEY_RETIRE`` waits for the sweep's line operations in flight, see
+       the README's known issues)
    * - 30
      - A sweep line's data write gets an error B after its counter and MAC
        have committed. Memory keeps the old ciphertext, and the tenant's next

@@ -175,20 +175,24 @@ unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  r
 ang_aes     333,376  373,498  12      50,164  74.3   6.1   394.3    6.0   0    all
 ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    all
 ang_front   23,106   35,188   0       4,378   434.1  18.7  641.2    9.5   0    all
-ang_mem     25,526   43,521   0       5,255   137.8  18.8  478.5    8.9   0    all
-ang_policy  24,000   30,865   4       5,215   494.6  19.9  1,178.1  9.3   0    all
-ang_regs    14,111   21,005   0       2,777   168.4  24.2  565.4    9.6   0    all
+ang_mem     25,632   43,774   0       5,272   201.5  20.1  506.4    8.5   0    all
+ang_policy  24,245   31,256   4       5,256   309.1  18.3  1,158.4  9.8   0    all
+ang_regs    14,367   21,431   0       2,831   249.6  23.3  627.3    8.3   0    all
 ang_err     4,259    6,130    0       791     928.5  50.7  1,275.5  9.9   0    all
 ang_tree    158,499  226,330  12      37,418  261.3  23.2  496.0    5.3   0    all
 ang_mcache  36,878   73,110   12      16,599  100.2  28.9  444.7    8.7   0    all
-ang_reenc   1,930    2,489    0       236     456.8  49.5  775.1    9.3   0    all
+ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
-violation. The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
-7,866 um² (``ang_front``), 8,819 um² (``ang_mem``), 10,593 um²
-(``ang_policy``), 5,176 um² (``ang_regs``), 1,535 um² (``ang_err``),
-79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 545 um²
+violation. The rows of ``ang_aes``, ``ang_front``, ``ang_err`` and
+``ang_tree`` were measured before later changes to the RTL of those units,
+and these units have not been laid out again.
+
+The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
+7,866 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
+(``ang_policy``), 5,249 um² (``ang_regs``), 1,535 um² (``ang_err``),
+79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
 (``ang_reenc``).
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
 three worst setup paths at the slow corner run from the direction flag of
@@ -198,7 +202,10 @@ worst setup paths of ``ang_mac`` at the slow corner run from
 ``product_q``. Those of ``ang_front`` are port paths, from the write and
 address channel inputs into the skid buffers and from the write router to
 ``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
-request line.
+request line. In ``ang_mem`` the worst path runs from the head of the engine
+write ID pool (``u_id_pool.head_valid_q``) into its next head, and in ``ang_regs``
+from the configuration registers into the table offset of the command queue
+(``u_cmd.table_offset_q``).
 
 The worst setup paths of ``ang_mcache`` at the slow corner run from
 ``walk_alloc_need_i`` through the MSHR allocation to ``walk_alloc_idx_o``.
@@ -209,6 +216,38 @@ walk's copy of them (``u_walk.mshr_q``). Those of ``ang_reenc`` run from
 ``sweep_swept_i`` into the next-line pointer (``next_q``). Hold buffers make
 up a third of the cells of ``ang_mcache`` after layout (24,285), because
 nearly every port bit of the cache ends at a register or a macro pin.
+
+Placement of ang_tracker
+------------------------
+
+``make pnr-ang_tracker`` synthesizes the tracker to 436,880 cells and 63
+macros (28 ``fakeregfile_128x64`` and 35 ``fakeregfile_64x64``) on a die of
+177,896 um². The run was stopped in the setup repair after the clock tree,
+because the unit was far from closing. That repair started from a worst setup
+slack of -916 ps at the slow corner, with 9,906 failing endpoints, and
+reached -680 ps and 8,608 endpoints after five passes. The tracker fails the
+setup check, and the fix is in its RTL.
+
+The worst paths of the placed design fall into these groups:
+
+* from ``reenc_rd_rsp_valid_i``, which selects between the two classes of
+  read data, through the decode of the response tag into the readers of the
+  line-lock table (``u_lock.readers_q``) and the wait masks and
+  ``discard_q`` of the entries. The same paths start from the tag bits more
+  than 400 ps later, so the select and its fanout over the data bits cost
+  most of the time.
+* from ``wr_line_i`` through the page compare against the held
+  initialization and the source arbiter, into the write buffer macros, the
+  beat flags of the entries and the ready outputs.
+* from ``pad_rsp_i`` into the metadata FIFO of the crypto stage.
+* from the entry state (``op_q``, ``beats_done_q``, ``live_q``) through the
+  request picks to ``data_rd_req_o``, ``pol_req_o`` and ``ctr_req_o``, and
+  from the policy pick (``u_ops.u_pol_pick.stuck_idx_q``) through about 60
+  levels of logic into ``u_crypto.pad_q``.
+
+After that run, the tag and error of the read response were given the data
+class valid as their select, which takes the first group off the wide data
+select. The tracker has not been placed again since.
 
 Equivalence
 -----------
@@ -226,8 +265,11 @@ in every unit, no clock crossing is involved. The checker rechecks each
 certificate before it reports a pass, and only exit status 0 counts as one.
 
 Every figure in the table below was measured by ``make eq-<unit>`` for the
-unit of its row, on the routed netlist of the run above. ``ang_tree``,
-``ang_mcache`` and ``ang_reenc`` were laid out and proved on three threads.
+unit of its row, on the routed netlist of the run above. ``ang_tree`` and
+``ang_mcache`` were laid out and proved on three threads, and ``ang_mem``,
+``ang_policy``, ``ang_regs`` and ``ang_reenc`` were laid out on three threads
+and proved on two. Run times depend on the load of the machine, which was
+high for the last four.
 
 ==========  ===========  ==========
 unit        exit status  run time
@@ -236,21 +278,21 @@ unit        exit status  run time
 ang_aes     0            157
 ang_mac     0            41
 ang_front   0            15
-ang_mem     0            12
-ang_policy  0            16
-ang_regs    0            10
+ang_mem     0            27
+ang_policy  0            27
+ang_regs    0            217
 ang_err     0            4
 ang_tree    0            324
 ang_mcache  0            33
-ang_reenc   0            4
+ang_reenc   0            5
 ==========  ===========  ==========
 
 Not run
 -------
 
-``ang_tracker`` has a configuration but has not been run through the flow.
-``make pnr`` and ``make eq`` over every unit have not been run as one
-command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
+``ang_tracker`` has been placed but not routed, and its equivalence has not
+been checked. ``make pnr`` and ``make eq`` over every unit have not been run
+as one command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
 of 8 KiB only, not at the default of 32 KiB, where the tag rows map to
 macros as well. The gate-level test of the synthesized netlist, and its
 start from unknown values, have not been run.
