@@ -90,122 +90,39 @@ module ang_tree_walk
   output logic busy_o
 );
 
-  localparam int unsigned RetryDelay = 8;
-
-  typedef enum logic [3:0] {
-    PhaseIdle = 4'd0,
-    PhaseDrop = 4'd1,
-    PhaseProbe = 4'd2,
-    PhaseAdmit = 4'd3,
-    PhaseFetch = 4'd4,
-    PhaseVerify = 4'd5,
-    PhaseCheck = 4'd6,
-    PhaseInstall = 4'd7,
-    PhaseMacFill = 4'd8,
-    PhasePin = 4'd9,
-    PhaseDone = 4'd10,
-    PhaseRestart = 4'd11,
-    PhaseUnpin = 4'd12
-  } phase_e;
-
-  typedef struct packed {
-    phase_e phase;
-    walk_kind_e kind;
-    logic [PageRelWidth-1:0] page;
-    logic [LevelWidth:0] level;
-    logic [LevelWidth-1:0] top;
-    logic [LevelWidth-1:0] first;
-    logic waiting;
-    logic [3:0] delay;
-    logic parent_root;
-    logic [WayWidth-1:0] parent_way;
-    logic [NodeCounterWidth-1:0] parent_counter;
-    logic reserved;
-    logic mac_need;
-    logic [MacWidth-1:0] block_mac;
-    logic refetched;
-    logic stale;
-    logic restarted;
-    err_type_e fault;
-    logic [NumLevels-1:0] issued;
-    logic [NumLevels-1:0] checked;
-    logic [NumLevels-1:0] passed;
-    logic [WayWidth-1:0] child_way;
-  } slot_t;
-
-  slot_t [NumWalkSlots-1:0] slot_d, slot_q;
+  logic [NumWalkSlots-1:0] slot_idle;
+  logic [NumWalkSlots-1:0] slot_drop;
+  logic [NumWalkSlots-1:0] slot_admit;
+  logic [NumWalkSlots-1:0] slot_pin;
+  logic [NumWalkSlots-1:0] slot_verify;
+  logic [NumWalkSlots-1:0] slot_finish;
+  logic [NumWalkSlots-1:0] slot_restart;
+  logic [NumWalkSlots-1:0] slot_restarted;
+  logic [NumWalkSlots-1:0] slot_mac_need;
+  logic [NumWalkSlots-1:0] slot_retry_pass;
+  logic [NumWalkSlots-1:0][LevelWidth-1:0] slot_first;
+  logic [NumWalkSlots-1:0][LevelWidth-1:0] slot_top;
+  logic [NumWalkSlots-1:0][NodeCounterWidth-1:0] slot_parent_counter;
+  logic [NumWalkSlots-1:0][NumLevels-1:0] level_live;
+  logic [NumWalkSlots-1:0][NumLevels-1:0] slot_issued;
+  logic [NumWalkSlots-1:0][NumLevels-1:0][NodeCounterWidth-1:0] level_counter;
+  logic [NumWalkSlots-1:0][WalkLines-1:0][MshrIdxWidth-1:0] slot_mshr;
   logic token_valid_q;
   logic [WalkIdxWidth-1:0] token_slot_q;
-  logic [NumWalkSlots-1:0][WalkLines-1:0][MshrIdxWidth-1:0] mshr_q;
-  logic [NumWalkSlots-1:0][NumLevels-1:0][NodeCounterWidth-1:0] counter_q;
-  logic [NumWalkSlots-1:0][NumLevels-1:0][MacWidth-1:0] stored_mac_q;
-
-  // the extra level bit only counts the drops of an initialization
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic tree_id_t path(input logic [PageRelWidth-1:0] page,
-                                    input logic [LevelWidth:0] level);
-    return path_id(page, LevelWidth'(level));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // slot bookkeeping seen by the pipeline
   always_comb begin
     free_o = 1'b0;
     free_idx_o = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      active_o[w] = (slot_q[w].phase != PhaseIdle);
-      page_o[w]   = slot_q[w].page;
-      if (slot_q[w].phase == PhaseIdle) begin
+      if (slot_idle[w]) begin
         free_o = 1'b1;
         free_idx_o = WalkIdxWidth'(w);
       end
     end
   end
 
-  // per-level parent counters and the zero chain below a zero counter
-  logic [NumWalkSlots-1:0][NumLevels-1:0][NodeCounterWidth-1:0] level_counter;
-  logic [NumWalkSlots-1:0][NumLevels-1:0] level_live;
-  always_comb begin
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      logic live;
-      live = 1'b1;
-      level_counter[w] = '0;
-      level_live[w] = '0;
-      for (int l = NumLevels - 1; l >= 0; l--) begin
-        if (LevelWidth'(l) == slot_q[w].top) begin
-          level_counter[w][l] = slot_q[w].parent_counter;
-        end else if (LevelWidth'(l) < slot_q[w].top) begin
-          level_counter[w][l] = counter_q[w][l+1];
-        end
-        if (LevelWidth'(l) <= slot_q[w].top) begin
-          live = live && (level_counter[w][l] != '0);
-          level_live[w][l] = live && (LevelWidth'(l) >= slot_q[w].first);
-        end
-      end
-    end
-  end
-
-  // fetched lines, lines of the slot and their fetch state
-  logic [NumWalkSlots-1:0] fetch_done, fetch_failed;
-  always_comb begin
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      fetch_done[w]   = 1'b1;
-      fetch_failed[w] = 1'b0;
-      for (int unsigned l = 0; l < NumLevels; l++) begin
-        if ((LevelWidth'(l) >= slot_q[w].first) && (LevelWidth'(l) <= slot_q[w].top)
-            && (slot_q[w].top >= slot_q[w].first)) begin
-          if (!mshr_done_i[mshr_q[w][l]] && !mshr_failed_i[mshr_q[w][l]]) fetch_done[w] = 1'b0;
-          if (mshr_failed_i[mshr_q[w][l]] && level_live[w][l]) fetch_failed[w] = 1'b1;
-        end
-      end
-      if (slot_q[w].mac_need) begin
-        if (!mshr_done_i[mshr_q[w][NumLevels]] && !mshr_failed_i[mshr_q[w][NumLevels]]) begin
-          fetch_done[w] = 1'b0;
-        end
-        if (mshr_failed_i[mshr_q[w][NumLevels]] && level_live[w][0]) fetch_failed[w] = 1'b1;
-      end
-    end
-  end
+  assign active_o = ~slot_idle;
 
   // admission, one walk a cycle, never over a line being written back
   logic [NumWalkSlots-1:0] admit_ok;
@@ -225,17 +142,17 @@ module ang_tree_walk
       want[w] = '0;
       want_zero[w] = '0;
       for (int unsigned l = 0; l < WalkLines; l++) begin
-        want_line[w][l] = '{is_mac: 1'b0, id: path(slot_q[w].page, (LevelWidth + 1)'(l))};
+        want_line[w][l] = '{is_mac: 1'b0, id: path_id(page_o[w], LevelWidth'(l))};
       end
-      want_line[w][NumLevels] = '{is_mac: 1'b1, id: MetaIdWidth'({slot_q[w].page, 3'b000})};
+      want_line[w][NumLevels] = '{is_mac: 1'b1, id: MetaIdWidth'({page_o[w], 3'b000})};
       for (int unsigned l = 0; l < NumLevels; l++) begin
-        if ((LevelWidth'(l) >= slot_q[w].first) && (LevelWidth'(l) <= slot_q[w].top)
-            && (slot_q[w].top >= slot_q[w].first)) begin
+        if ((LevelWidth'(l) >= slot_first[w]) && (LevelWidth'(l) <= slot_top[w])
+            && (slot_top[w] >= slot_first[w])) begin
           want[w][l] = 1'b1;
-          want_zero[w][l] = (slot_q[w].parent_counter == '0);
+          want_zero[w][l] = (slot_parent_counter[w] == '0);
         end
       end
-      want[w][NumLevels] = slot_q[w].mac_need && (slot_q[w].parent_counter != '0);
+      want[w][NumLevels] = slot_mac_need[w] && (slot_parent_counter[w] != '0);
       for (int unsigned l = 0; l < WalkLines; l++) begin
         need += (LevelWidth + 2)'(want[w][l]);
         for (int unsigned b = 0; b < NumWb; b++) begin
@@ -247,8 +164,7 @@ module ang_tree_walk
           end
         end
       end
-      admit_ok[w] = (slot_q[w].phase == PhaseAdmit) && (slot_q[w].delay == '0) && !conflict
-          && (!slot_q[w].restarted || !token_valid_q)
+      admit_ok[w] = slot_admit[w] && !conflict && (!slot_restarted[w] || !token_valid_q)
           && ((MshrIdxWidth + 1)'(need) <= mshr_free_count_i);
       if (admit_ok[w]) begin
         admit = 1'b1;
@@ -271,16 +187,30 @@ module ang_tree_walk
     token_take = 1'b0;
     token_take_slot = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      if (slot_q[w].phase == PhasePin) begin
+      if (slot_pin[w]) begin
         token_take = !token_valid_q;
         token_take_slot = WalkIdxWidth'(w);
       end
     end
     // a walk that had to start over takes the token when it is admitted and
     // keeps it to the end, so that no other install can push its lines out
-    if (mshr_alloc_o && slot_q[admit_idx].restarted) begin
+    if (mshr_alloc_o && slot_restarted[admit_idx]) begin
       token_take = 1'b1;
       token_take_slot = admit_idx;
+    end
+  end
+
+  assign token_drop = token_valid_q && (slot_idle[token_slot_q] || slot_restart[token_slot_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q <= 1'b0;
+      token_slot_q  <= '0;
+    end else if (token_take) begin
+      token_valid_q <= 1'b1;
+      token_slot_q  <= token_take_slot;
+    end else if (token_drop) begin
+      token_valid_q <= 1'b0;
     end
   end
 
@@ -291,14 +221,10 @@ module ang_tree_walk
   always_comb begin
     for (int unsigned w = 0; w < NumWalkSlots; w++) begin
       logic [PageRelWidth-1:0] group;
-      group = slot_q[w].page >> 3;
-      init_first_o[w] = (slot_q[w].phase != PhaseIdle) && (slot_q[w].kind == WalkInitFirst);
-
+      group = page_o[w] >> 3;
       group_clear[w] = 1'b1;
       for (int unsigned v = 0; v < NumWalkSlots; v++) begin
-        if ((v != w) && (slot_q[v].phase != PhaseIdle) && ((slot_q[v].page >> 3) == group)) begin
-          group_clear[w] = 1'b0;
-        end
+        if ((v != w) && !slot_idle[v] && ((page_o[v] >> 3) == group)) group_clear[w] = 1'b0;
       end
       for (int unsigned b = 0; b < NumWb; b++) begin
         tree_id_t line;
@@ -312,9 +238,7 @@ module ang_tree_walk
     end
   end
 
-  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_init_drop
-    assign init_drop_o[w] = (slot_q[w].phase == PhaseDrop) && group_clear[w];
-  end
+  assign init_drop_o = slot_drop & group_clear;
 
   // one slot a cycle returns its mshrs
   logic free_port;
@@ -323,12 +247,17 @@ module ang_tree_walk
     free_port = 1'b0;
     free_slot = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      if ((slot_q[w].phase == PhaseDone) || (slot_q[w].phase == PhaseRestart)) begin
+      if (slot_finish[w]) begin
         free_port = 1'b1;
         free_slot = WalkIdxWidth'(w);
       end
     end
   end
+
+  assign mshr_free_walk_o = free_port;
+  assign mshr_free_walk_idx_o = free_slot;
+  assign mshr_refetch_o = 1'b0;
+  assign mshr_refetch_walk_o = '0;
 
   // pipeline operations, lowest slot first, then the single fills; a slot
   // with an operation in the output register or the pipeline waits for its result
@@ -338,65 +267,6 @@ module ang_tree_walk
   pipe_op_t fill_op;
   logic [WalkIdxWidth-1:0] op_slot;
   logic op_from_slot;
-
-  always_comb begin
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      pipe_op_t op;
-      logic [LevelWidth-1:0] level;
-      level = LevelWidth'(slot_q[w].level);
-      op = '0;
-      op.fault = ErrNone;
-      op.owner = OwnerWidth'(w);
-      op.level = level;
-      op.page = slot_q[w].page;
-      op.tree_id = path(slot_q[w].page, slot_q[w].level);
-      op.mac_id = MacIdWidth'({slot_q[w].page, 3'b000});
-      op.mshr = mshr_q[w][level];
-      wants_op[w] = !slot_q[w].waiting && (slot_q[w].delay == '0);
-      unique case (slot_q[w].phase)
-        PhaseDrop: begin
-          op.kind = PipeDrop;
-          wants_op[w] = wants_op[w] && group_clear[w];
-          if (slot_q[w].level < (LevelWidth + 1)'(NumLevels)) begin
-            op.tree_id = '{level: '0, index: {slot_q[w].page[PageRelWidth-1:3], level}};
-          end else begin
-            op.tree_id = path(slot_q[w].page, 1);
-          end
-        end
-        PhaseProbe: begin
-          op.kind = PipeProbe;
-          op.slot = (level == '0) ? '0 : child_slot(path(slot_q[w].page, slot_q[w].level - 1'b1));
-        end
-        PhasePin: begin
-          op.kind = PipeProbe;
-          op.reserve = 1'b1;
-          op.tree_id = path(slot_q[w].page, slot_q[w].top + 1'b1);
-          op.level = slot_q[w].top + 1'b1;
-          op.slot = child_slot(path(slot_q[w].page, (LevelWidth + 1)'(slot_q[w].top)));
-          wants_op[w] = wants_op[w] && token_valid_q && (token_slot_q == WalkIdxWidth'(w))
-              && !slot_q[w].parent_root;
-        end
-        PhaseInstall: begin
-          op.kind = PipeInstall;
-          op.zero = !level_live[w][level];
-          op.reserve = (level != '0);
-          op.root = (level == slot_q[w].top) && slot_q[w].parent_root;
-          op.way = (level == slot_q[w].top) ? slot_q[w].parent_way : slot_q[w].child_way;
-        end
-        PhaseMacFill: begin
-          op.kind = PipeMacFill;
-          op.mshr = mshr_q[w][NumLevels];
-        end
-        PhaseUnpin: begin
-          op.kind = PipeUnpin;
-          op.tree_id = path(slot_q[w].page, slot_q[w].top + 1'b1);
-          op.way = slot_q[w].parent_way;
-        end
-        default: wants_op[w] = 1'b0;
-      endcase
-      slot_op[w] = op;
-    end
-  end
 
   always_comb begin
     op_slot = '0;
@@ -474,8 +344,7 @@ module ang_tree_walk
     read_level = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       for (int l = NumLevels - 1; l >= 0; l--) begin
-        if ((slot_q[w].phase == PhaseVerify) && level_live[w][l] && !slot_q[w].issued[l]
-            && !read_pick) begin
+        if (slot_verify[w] && level_live[w][l] && !slot_issued[w][l] && !read_pick) begin
           read_pick  = 1'b1;
           read_slot  = WalkIdxWidth'(w);
           read_level = LevelWidth'(l);
@@ -487,7 +356,7 @@ module ang_tree_walk
   logic read_go;
   assign read_go = read_pick && !mshr_read_busy_i && !read_pending_q && !job_valid_q;
   assign mshr_read_o = read_go;
-  assign mshr_read_idx_o = mshr_q[read_slot][read_level];
+  assign mshr_read_idx_o = slot_mshr[read_slot][read_level];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,11 +379,7 @@ module ang_tree_walk
         job_level_q <= read_level_q;
         job_block_q <= meta_pad_block(
             meta_line(
-                '{
-                    is_mac: 1'b0,
-                    id: path(slot_q[read_slot_q].page, (LevelWidth + 1)'(read_level_q))
-                },
-                bases_i
+                '{is_mac: 1'b0, id: path_id(page_o[read_slot_q], read_level_q)}, bases_i
             ),
             level_counter[read_slot_q][read_level_q]
         );
@@ -539,294 +404,68 @@ module ang_tree_walk
   assign job_owner_o = job_owner_q;
   assign job_level_o = job_level_q;
 
-  // root counter of the top-level node on each path
-  logic [NumWalkSlots-1:0][SlotWidth-1:0] top_slot;
-  always_comb begin
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      top_slot[w] = SlotWidth'(slot_q[w].page >> (3 * top_level_i));
-    end
+  // walk slots
+  logic op_taken;
+  assign op_taken = load && op_from_slot;
+
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_slot
+    ang_tree_walk_slot #(
+      .Index(w)
+    ) u_slot (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .top_level_i(top_level_i),
+      .root_i(root_i),
+      .start_i(start_i && (free_idx_o == WalkIdxWidth'(w))),
+      .start_kind_i(start_kind_i),
+      .start_page_i(start_page_i),
+      .stale_i(stale_i && (stale_walk_i == WalkIdxWidth'(w))),
+      .idle_o(slot_idle[w]),
+      .drop_o(slot_drop[w]),
+      .admit_o(slot_admit[w]),
+      .pin_o(slot_pin[w]),
+      .verify_o(slot_verify[w]),
+      .finish_o(slot_finish[w]),
+      .restart_o(slot_restart[w]),
+      .init_first_o(init_first_o[w]),
+      .restarted_o(slot_restarted[w]),
+      .page_o(page_o[w]),
+      .first_o(slot_first[w]),
+      .top_o(slot_top[w]),
+      .parent_counter_o(slot_parent_counter[w]),
+      .mac_need_o(slot_mac_need[w]),
+      .live_o(level_live[w]),
+      .issued_o(slot_issued[w]),
+      .level_counter_o(level_counter[w]),
+      .mshr_o(slot_mshr[w]),
+      .alloc_i(mshr_alloc_o && (admit_idx == WalkIdxWidth'(w))),
+      .alloc_idx_i(mshr_alloc_idx_i),
+      .token_i(token_valid_q && (token_slot_q == WalkIdxWidth'(w))),
+      .group_clear_i(group_clear[w]),
+      .read_i(read_go && (read_slot == WalkIdxWidth'(w))),
+      .read_level_i(read_level),
+      .release_i(free_port && (free_slot == WalkIdxWidth'(w))),
+      .op_valid_o(wants_op[w]),
+      .op_o(slot_op[w]),
+      .op_taken_i(op_taken && (op_slot == WalkIdxWidth'(w))),
+      .result_i(result_i),
+      .mshr_done_i(mshr_done_i),
+      .mshr_failed_i(mshr_failed_i),
+      .fill_valid_i(fill_valid_i),
+      .fill_idx_i(fill_idx_i),
+      .fill_data_i(fill_data_i),
+      .fill_err_i(fill_err_i),
+      .job_result_valid_i(job_result_valid_i),
+      .job_result_owner_i(job_result_owner_i),
+      .job_result_level_i(job_result_level_i),
+      .job_result_tag_i(job_result_tag_i),
+      .done_o(done_o[w]),
+      .fault_o(fault_o[w]),
+      .retry_pass_o(slot_retry_pass[w])
+    );
   end
 
-  // slot sequencing
-  always_comb begin
-    mshr_refetch_o = 1'b0;
-    retry_pass_o = 1'b0;
-    mshr_refetch_walk_o = '0;
-    mshr_free_walk_o = 1'b0;
-    mshr_free_walk_idx_o = '0;
-    done_o = '0;
-    for (int unsigned w = 0; w < NumWalkSlots; w++) fault_o[w] = slot_q[w].fault;
-
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      logic mine, issued_now;
-      slot_d[w] = slot_q[w];
-      mine = result_i.valid && (result_i.owner == OwnerWidth'(w)) && (result_i.kind != PipeMacWrite)
-          && (result_i.kind != PipeParentRead);
-      issued_now = load && op_from_slot && (op_slot == WalkIdxWidth'(w));
-      if (slot_q[w].delay != '0) slot_d[w].delay = slot_q[w].delay - 1'b1;
-      if (issued_now) slot_d[w].waiting = 1'b1;
-
-      unique case (slot_q[w].phase)
-        PhaseIdle: begin
-          if (start_i && (free_idx_o == WalkIdxWidth'(w))) begin
-            slot_d[w] = '0;
-            slot_d[w].kind = start_kind_i;
-            slot_d[w].page = start_page_i;
-            slot_d[w].fault = ErrNone;
-            unique case (start_kind_i)
-              WalkInitFirst: begin
-                slot_d[w].phase = PhaseDrop;
-                slot_d[w].first = 3'd2;
-              end
-              WalkInitNext: begin
-                slot_d[w].phase = PhaseProbe;
-                slot_d[w].first = 3'd1;
-                slot_d[w].level = 4'd1;
-              end
-              default: slot_d[w].phase = PhaseProbe;
-            endcase
-          end
-        end
-
-        PhaseDrop: begin
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            if (!result_i.ok) begin
-              slot_d[w].delay = 4'(RetryDelay);
-            end else if (slot_q[w].level == (LevelWidth + 1)'(NumLevels)) begin
-              slot_d[w].phase = PhaseProbe;
-              slot_d[w].level = 4'd2;
-            end else begin
-              slot_d[w].level = slot_q[w].level + 1'b1;
-            end
-          end
-        end
-
-        PhaseProbe: begin
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            if (result_i.conflict || ((slot_q[w].level == '0) && !result_i.hit
-                                      && !result_i.mac_hit && result_i.mac_conflict)) begin
-              slot_d[w].delay = 4'(RetryDelay);
-              slot_d[w].level = (LevelWidth + 1)'(slot_q[w].first);
-              slot_d[w].mac_need = 1'b0;
-            end else if (result_i.hit && (slot_q[w].level == '0)) begin
-              slot_d[w].phase = PhaseDone;
-            end else if (result_i.hit) begin
-              slot_d[w].parent_root = 1'b0;
-              slot_d[w].parent_way = result_i.way;
-              slot_d[w].parent_counter = result_i.counter;
-              slot_d[w].top = LevelWidth'(slot_q[w].level - 1'b1);
-              slot_d[w].phase = PhaseAdmit;
-            end else begin
-              if (slot_q[w].level == '0) begin
-                slot_d[w].mac_need  = !result_i.mac_hit;
-                slot_d[w].block_mac = result_i.mac;
-              end
-              if (LevelWidth'(slot_q[w].level) == top_level_i) begin
-                slot_d[w].parent_root = 1'b1;
-                slot_d[w].parent_counter = root_i[top_slot[w]];
-                slot_d[w].top = top_level_i;
-                slot_d[w].phase = PhaseAdmit;
-              end else begin
-                slot_d[w].level = slot_q[w].level + 1'b1;
-              end
-            end
-          end
-        end
-
-        PhaseAdmit: begin
-          // a block under a zero counter is all zero and needs no mac line
-          if (slot_q[w].parent_counter == '0) slot_d[w].mac_need = 1'b0;
-          if (mshr_alloc_o && (admit_idx == WalkIdxWidth'(w))) begin
-            slot_d[w].phase = PhaseFetch;
-          end
-        end
-
-        PhaseFetch: begin
-          if (fetch_done[w]) begin
-            slot_d[w].issued  = '0;
-            slot_d[w].checked = '0;
-            slot_d[w].passed  = '0;
-            if (fetch_failed[w]) begin
-              slot_d[w].fault = ErrMetaRead;
-              slot_d[w].phase = PhaseDone;
-            end else begin
-              slot_d[w].phase = PhaseVerify;
-            end
-          end
-        end
-
-        PhaseVerify: begin
-          if (read_go && (read_slot == WalkIdxWidth'(w))) slot_d[w].issued[read_level] = 1'b1;
-          if ((slot_d[w].issued & level_live[w][NumLevels-1:0]) == level_live[w][NumLevels-1:0]) begin
-            slot_d[w].phase = PhaseCheck;
-          end
-        end
-
-        PhaseCheck: begin
-          if ((slot_q[w].checked & level_live[w][NumLevels-1:0]) == level_live[w][NumLevels-1:0]) begin
-            if ((slot_q[w].passed & level_live[w][NumLevels-1:0]) == level_live[w][NumLevels-1:0]) begin
-              retry_pass_o = retry_pass_o || slot_q[w].refetched;
-              slot_d[w].phase = PhasePin;
-              slot_d[w].level = (LevelWidth + 1)'(slot_q[w].top);
-            end else if (slot_q[w].stale) begin
-              slot_d[w].phase = PhaseRestart;
-            end else if (!slot_q[w].refetched) begin
-              // the retry probes again as well, in case a parent counter moved on
-              slot_d[w].refetched = 1'b1;
-              slot_d[w].phase = PhaseRestart;
-            end else begin
-              slot_d[w].fault = ErrTree;
-              slot_d[w].phase = PhaseDone;
-            end
-          end
-        end
-
-        PhaseInstall: begin
-          if (slot_q[w].stale && !slot_q[w].waiting && !issued_now) begin
-            slot_d[w].phase = ((LevelWidth'(slot_q[w].level) == slot_q[w].top) && slot_q[w].reserved)
-                ? PhaseUnpin : PhaseRestart;
-          end
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            if (!result_i.ok) begin
-              slot_d[w].delay = 4'(RetryDelay);
-            end else if (slot_q[w].level == '0) begin
-              slot_d[w].phase = slot_q[w].mac_need && level_live[w][0] ? PhaseMacFill : PhaseDone;
-            end else begin
-              slot_d[w].child_way = result_i.way;
-              slot_d[w].level = slot_q[w].level - 1'b1;
-            end
-          end
-        end
-
-        PhaseMacFill: begin
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            if (!result_i.ok) slot_d[w].delay = 4'(RetryDelay);
-            else slot_d[w].phase = PhaseDone;
-          end
-        end
-
-        // the parent is looked up again and reserved before the first install
-        PhasePin: begin
-          if (token_valid_q && (token_slot_q == WalkIdxWidth'(w)) && slot_q[w].parent_root) begin
-            slot_d[w].phase = PhaseInstall;
-          end
-          if (slot_q[w].stale && !slot_q[w].waiting && !issued_now) slot_d[w].phase = PhaseRestart;
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            slot_d[w].parent_way = result_i.way;
-            if (result_i.hit && !result_i.conflict
-                && (result_i.counter == slot_q[w].parent_counter)) begin
-              slot_d[w].reserved = 1'b1;
-              slot_d[w].parent_way = result_i.way;
-              slot_d[w].phase = PhaseInstall;
-            end else begin
-              // a reservation taken on a parent whose counter moved on is given back
-              slot_d[w].phase = (result_i.hit && !result_i.conflict) ? PhaseUnpin : PhaseRestart;
-            end
-          end
-        end
-
-        PhaseUnpin: begin
-          if (mine) begin
-            slot_d[w].waiting = 1'b0;
-            slot_d[w].phase   = PhaseRestart;
-          end
-        end
-
-        PhaseDone: begin
-          if (free_port && (free_slot == WalkIdxWidth'(w))) begin
-            done_o[w] = 1'b1;
-            mshr_free_walk_o = 1'b1;
-            mshr_free_walk_idx_o = WalkIdxWidth'(w);
-            slot_d[w].phase = PhaseIdle;
-          end
-        end
-
-        // the parent left the cache, so the walk starts over
-        PhaseRestart: begin
-          if (free_port && (free_slot == WalkIdxWidth'(w))) begin
-            mshr_free_walk_o = 1'b1;
-            mshr_free_walk_idx_o = WalkIdxWidth'(w);
-            slot_d[w].phase = PhaseProbe;
-            slot_d[w].level = (LevelWidth + 1)'(slot_q[w].first);
-            slot_d[w].mac_need = 1'b0;
-            slot_d[w].reserved = 1'b0;
-            slot_d[w].stale = 1'b0;
-            slot_d[w].restarted = 1'b1;
-            slot_d[w].delay = 4'(RetryDelay);
-          end
-        end
-
-        default: slot_d[w].phase = PhaseIdle;
-      endcase
-
-      if (stale_i && (stale_walk_i == WalkIdxWidth'(w)) && (slot_q[w].phase != PhaseIdle)) begin
-        slot_d[w].stale = 1'b1;
-      end
-
-      // tag results of verify jobs
-      if (job_result_valid_i && (job_result_owner_i == OwnerWidth'(w))) begin
-        logic [MacWidth-1:0] expected;
-        expected = (job_result_level_i == '0) ? slot_q[w].block_mac
-            : stored_mac_q[w][job_result_level_i];
-        slot_d[w].checked[job_result_level_i] = 1'b1;
-        slot_d[w].passed[job_result_level_i] = (job_result_tag_i == expected);
-      end
-    end
-  end
-
-  assign token_drop = token_valid_q && ((slot_q[token_slot_q].phase == PhaseIdle)
-      || (slot_q[token_slot_q].phase == PhaseRestart));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      token_valid_q <= 1'b0;
-      token_slot_q  <= '0;
-    end else if (token_take) begin
-      token_valid_q <= 1'b1;
-      token_slot_q  <= token_take_slot;
-    end else if (token_drop) begin
-      token_valid_q <= 1'b0;
-    end
-  end
-
-  // counters, stored macs and the block mac, captured as lines arrive
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q <= '0;
-      mshr_q <= '0;
-    end else begin
-      slot_q <= slot_d;
-      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-        if (mshr_alloc_o && (admit_idx == WalkIdxWidth'(w))) mshr_q[w] <= mshr_alloc_idx_i;
-        if (fill_valid_i && !fill_err_i && (slot_q[w].phase == PhaseFetch)
-            && (fill_idx_i == mshr_q[w][NumLevels]) && slot_q[w].mac_need) begin
-          slot_q[w].block_mac <= mac_field(fill_data_i, FieldWidth'(BlockField));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      for (int unsigned l = 1; l < NumLevels; l++) begin
-        if (fill_valid_i && !fill_err_i && (slot_q[w].phase == PhaseFetch)
-            && (fill_idx_i == mshr_q[w][l])) begin
-          counter_q[w][l] <= node_counter(
-              fill_data_i, child_slot(path(slot_q[w].page, (LevelWidth + 1)'(l - 1)))
-          );
-          stored_mac_q[w][l] <= mac_field(fill_data_i, FieldWidth'(BlockField));
-        end
-      end
-      counter_q[w][0] <= '0;
-      stored_mac_q[w][0] <= '0;
-    end
-  end
-
+  assign retry_pass_o = (slot_retry_pass != '0);
   assign busy_o = (active_o != '0) || fill_busy;
 
   `ANG_ASSERT_HANDSHAKE(walk_op, op_valid_o, op_ready_i, op_o)

@@ -4,6 +4,7 @@ rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_pipe.sv
 rtl/tree/ang_tree_park.sv
 rtl/tree/ang_tree_walk_fill.sv
+rtl/tree/ang_tree_walk_slot.sv
 rtl/tree/ang_tree_walk.sv
 rtl/tree/ang_tree_wb.sv
 rtl/tree/ang_tree_crypto.sv
