@@ -53,6 +53,10 @@ rtl/mcache/ang_mcache_fwb.sv
 rtl/mcache/ang_mcache.sv
 rtl/tree/ang_tree_layout.sv
 rtl/tree/ang_tree_exec.sv
+rtl/tree/ang_tree_pipe_issue.sv
+rtl/tree/ang_tree_pipe_lookup.sv
+rtl/tree/ang_tree_pipe_store.sv
+rtl/tree/ang_tree_pipe_wbuf.sv
 rtl/tree/ang_tree_pipe.sv
 rtl/tree/ang_tree_park.sv
 rtl/tree/ang_tree_walk_fill.sv
