@@ -212,7 +212,8 @@ The worst setup paths of ``ang_mcache`` at the slow corner run from
 Such a path runs from input to output and has only 40 % of the period left
 after the two port delays. In ``ang_tree`` that path is internal, and the
 worst paths run from the MSHR lines (``u_mcache.u_mshr.line_q``) into the
-walk's copy of them (``u_walk.mshr_q``). Those of ``ang_reenc`` run from
+walk's copy of them (``u_walk.mshr_q`` in that run, now
+``u_walk.gen_slot[w].u_slot.mshr_q``). Those of ``ang_reenc`` run from
 ``sweep_swept_i`` into the next-line pointer (``next_q``). Hold buffers make
 up a third of the cells of ``ang_mcache`` after layout (24,285), because
 nearly every port bit of the cache ends at a register or a macro pin.
