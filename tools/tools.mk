@@ -8,7 +8,9 @@ EQ_BIN ?= eqcheck
 
 # $(call sim_run,TOP,FILELIST,DPI_LIBRARY,SEED,EXTRA)
 # the dpi library is given without its .so suffix, or left empty
-SIM_THREADS ?= 2
+# one thread a run, because the threaded mode restarts itself slower, and at
+# times stalls, when the machine is loaded by runs side by side
+SIM_THREADS ?= 1
 sim_run = $(SIM_BIN) sim --threads $(SIM_THREADS) -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
 
 # $(call sim_random_state,SEED,DUT_MODULE)
