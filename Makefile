@@ -20,7 +20,7 @@ all: lint test elab
 
 # the per-landing checks, run by continuous integration; each step runs its
 # own parts side by side
-CI_JOBS ?= 6
+CI_JOBS ?= $(shell nproc)
 ci:
 	$(MAKE) --no-print-directory -j4 lint
 	$(MAKE) --no-print-directory test JOBS=$(CI_JOBS)

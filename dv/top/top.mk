@@ -70,9 +70,6 @@ TOP_TREE_SMALL += node-tamper:node_tamper:1 node-meta-errors:node_meta_errors:1 
   sibling-miss-held:sibling_miss_held:1 replay-subtree-root:replay_subtree_root:1 \
   metadata-pressure:metadata_pressure:1 init-first-race:init_first_race:1 \
   mac-buffer-retry:mac_buffer_retry:1 large-range-evict:large_range_evict:1
-TOP_PLAN_TESTS := mixed-checked node-tamper node-meta-errors sibling-miss-held \
-  replay-subtree-root metadata-pressure init-first-race mac-buffer-retry large-range-evict \
-  table-sweep-fail
 
 # random tests of the seeded regression, outside the per-landing run
 TOP_RANDOM := xts-random:xts_random:default bypass-random:bypass_random:default \
@@ -128,10 +125,6 @@ top_verdict = status=$$?; \
 top_start = mkdir -p $(TOP_RESULTS) $(TOP_BUILD); rm -f $(TOP_RESULTS)/$(1).result
 
 test-top-random-state test-top-random-state-minimal: TOP_EXTRA = $(call sim_random_state,3,ang_top)
-
-# Some of these stopped making progress in the simulator's threaded mode and
-# finish in minutes on one thread, so all of them run on one.
-$(addprefix test-top-,$(TOP_PLAN_TESTS)): SIM_THREADS = 1
 
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 	@$(call top_start,$*)
