@@ -2,7 +2,7 @@
 # Verilator; dv/top/top.mk is included first
 
 COV_BUILD := $(BUILD_DIR)/coverage
-COV_BUILDS := default minimal
+COV_BUILDS := default minimal small_cache
 COV_RUN_JOBS ?= $(JOBS)
 COV_TIMEOUT ?= 3600
 COV_OPT ?= -O1
@@ -19,15 +19,16 @@ COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/top/* dv/model/*.sv)
 # Cases are name:case:seed from dv/top/top.mk, on their first seed. The
 # default build runs the tree cases and those base cases whose paths differ
 # with the tree, and the minimal build runs every base case. The cases of
-# TOP_TREE_SMALL are left out, because they need the 8 KiB metadata cache to
-# evict lines before the attacker acts, and fail at the shipped 32 KiB. Tests
-# listed as known failures are left out until they pass.
+# TOP_TREE_SMALL run in a third build with the 8 KiB metadata cache, as they do
+# in the simulator, because they need metadata evicted before the attacker
+# acts. Known failures are left out until they pass, and the report names them.
 COV_KNOWN := $(shell awk '{ print $$1 }' dv/known_failures.txt)
 COV_DEFAULT_BASE := errors read-errors write-error error-log write-once write-once-retry \
   register-rules table-race random-state reset
 cov_cases_default := $(TOP_TREE) $(foreach t,$(TOP_TREE_SEEDED),$(t):1) \
   $(filter $(addsuffix :%,$(COV_DEFAULT_BASE)),$(TOP_BASE))
 cov_cases_minimal := $(TOP_BASE) $(foreach t,$(TOP_SEEDED),$(t):1)
+cov_cases_small_cache := $(TOP_TREE_SMALL)
 
 COV_RUNS :=
 
@@ -38,10 +39,13 @@ $(COV_BUILD)/$(1)/$(2).dat: COV_CASE = $(3)
 $(COV_BUILD)/$(1)/$(2).dat: COV_SEED = $(4)
 endef
 
+COV_LEFT_OUT :=
 cov_name_default = top-$(call top_name,$(1))
 cov_name_minimal = top-$(call top_name,$(1))-minimal
+cov_name_small_cache = top-$(call top_name,$(1))
 $(foreach build,$(COV_BUILDS),$(foreach t,$(cov_cases_$(build)), \
-  $(if $(filter $(call cov_name_$(build),$(t)),$(COV_KNOWN)),, \
+  $(if $(filter $(call cov_name_$(build),$(t)),$(COV_KNOWN)), \
+    $(eval COV_LEFT_OUT += $(build)/$(call cov_name_$(build),$(t))), \
     $(eval $(call cov_run,$(build),$(call cov_name_$(build),$(t)),$(call top_case,$(t)),$(call top_seed,$(t)))))))
 
 .PHONY: coverage coverage-builds coverage-report
@@ -77,8 +81,11 @@ $(COV_BUILD)/default/%.dat: $(COV_BUILD)/default.obj/tb_top
 $(COV_BUILD)/minimal/%.dat: $(COV_BUILD)/minimal.obj/tb_top
 	@$(call cov_exec,minimal)
 
+$(COV_BUILD)/small_cache/%.dat: $(COV_BUILD)/small_cache.obj/tb_top
+	@$(call cov_exec,small_cache)
+
 coverage-builds:
-	@$(MAKE) --no-print-directory -j2 $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
+	@$(MAKE) --no-print-directory -j$(words $(COV_BUILDS)) $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
 
 coverage: coverage-builds
 	@start=$$(date +%s); \
@@ -101,4 +108,5 @@ coverage-report:
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt \
 	  $(foreach build,$(COV_BUILDS),--build $(build)=$(COV_BUILD)/$(build).dat) \
+	  $(foreach run,$(COV_LEFT_OUT),--left-out $(run)) --holes $(COV_BUILD)/holes.txt \
 	  | tee $(COV_BUILD)/report.txt

@@ -72,6 +72,8 @@ def main():
     parser.add_argument("--merged", required=True)
     parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
+    parser.add_argument("--holes", metavar="FILE")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -115,6 +117,14 @@ def main():
     print(f"{'total':<12} {totals[0]:>6}/{totals[1]:<6} {line_total:5.1f}%"
           f" {totals[2]:>6}/{totals[3]:<6} {branch_total:5.1f}%")
 
+    if args.holes:
+        with open(args.holes, "w", encoding="utf-8") as holes:
+            for name, line in sorted(key for key, count in lines.items() if count == 0):
+                holes.write(f"line {name}:{line}\n")
+            unhit = [key for key, count in branches.items() if count == 0]
+            for name, line, _, comment in sorted(unhit, key=lambda key: (key[0], key[1], str(key[2]))):
+                holes.write(f"branch {name}:{line} {comment}\n")
+
     unused = [entry for entry in exclusions if entry[4] == 0]
     print(f"exclusions: {len(exclusions)} ranges, {len(unused)} matching no point")
     for entry in unused:
@@ -140,6 +150,9 @@ def main():
             missed.append(point)
     print(f"cover points: {len(covers) - len(missed)} hit, {len(missed)} missed"
           + (f" ({', '.join(missed)})" if missed else ""))
+
+    print(f"runs left out as known failures: {len(args.left_out)}"
+          + (f" ({', '.join(args.left_out)})" if args.left_out else ""))
 
     if line_total < TARGET or branch_total < TARGET:
         print(f"TARGET MISSED: lines {line_total:.1f}%, branches {branch_total:.1f}%,"
