@@ -99,14 +99,17 @@ coverage: coverage-builds
 
 # merges the runs that are present, so that it can also be called by hand on a
 # partial set; coverage calls it only once every run has passed
+cov_present_runs = $(filter $(COV_BUILD)/$(1)/%,$(wildcard $(COV_RUNS)))
+cov_present_builds = $(foreach build,$(COV_BUILDS),$(if $(call cov_present_runs,$(build)),$(build)))
+
 coverage-report:
 	@echo "coverage data: $(words $(wildcard $(COV_RUNS))) of $(words $(COV_RUNS)) runs"
-	@$(foreach build,$(COV_BUILDS),verilator_coverage --write $(COV_BUILD)/$(build).dat \
-	  $(filter $(COV_BUILD)/$(build)/%,$(wildcard $(COV_RUNS))) > /dev/null &&) true
+	@$(foreach build,$(cov_present_builds),verilator_coverage --write $(COV_BUILD)/$(build).dat \
+	  $(call cov_present_runs,$(build)) > /dev/null &&) true
 	@verilator_coverage --write $(COV_BUILD)/merged.dat \
-	  $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).dat) > /dev/null
+	  $(foreach build,$(cov_present_builds),$(COV_BUILD)/$(build).dat) > /dev/null
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt \
-	  $(foreach build,$(COV_BUILDS),--build $(build)=$(COV_BUILD)/$(build).dat) \
+	  $(foreach build,$(cov_present_builds),--build $(build)=$(COV_BUILD)/$(build).dat) \
 	  $(foreach run,$(COV_LEFT_OUT),--left-out $(run)) --holes $(COV_BUILD)/holes.txt \
 	  | tee $(COV_BUILD)/report.txt
