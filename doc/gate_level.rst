@@ -100,7 +100,10 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the RTL of this revision. Synthesis ran on
+The figures below were measured on the RTL before this revision's changes
+to the metadata cache's victim choice, the split of the tree's walk and
+pipeline into smaller modules and the tracker's read response select, and
+were not measured again after them. Synthesis ran on
 four threads on a shared machine, so its run times are only a guide.
 
 ======================  ================  ================

@@ -44,6 +44,8 @@ engine with write-once MACs.
 - `doc/coverage.rst`: how line and branch coverage and the cover points are
   collected, and the results.
 - `doc/layout.rst`: the layout flow and its results.
+- `doc/gate_level.rst`: synthesis of the whole top and the tests of its
+  netlists.
 - `sw/ang_ime_regs.h`: the register header for software.
 - `tools/README.rst`: which tool runs each step, and their versions.
 
@@ -77,8 +79,10 @@ build over 20 seeds each (xts-random, bypass-random and counter-random; all
 `make model` checks the two Murphi models of the metadata protocol and the
 tracker pipeline (Debian package rumur, `doc/metadata_protocol.rst`), `make
 pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to its RTL
-(`doc/layout.rst`), and `make synth-unit` synthesizes and times one unit or
-the whole top.
+(`doc/layout.rst`), `make synth-unit` synthesizes and times one unit, and
+`make synth` and `make gls` synthesize and time the whole top for both
+builds and run each netlist from unknown state through reset and through
+two top-level cases (`doc/gate_level.rst`).
 
 ## Features
 
@@ -151,28 +155,33 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_aes | 373,498 | 74.3 / 394.3 | 6.1 / 6.0 |
 | ang_mac | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 |
 | ang_front | 35,188 | 434.1 / 641.2 | 18.7 / 9.5 |
-| ang_mem | 43,521 | 137.8 / 478.5 | 18.8 / 8.9 |
-| ang_policy | 30,865 | 494.6 / 1,178.1 | 19.9 / 9.3 |
-| ang_regs | 21,005 | 168.4 / 565.4 | 24.2 / 9.6 |
+| ang_mem | 43,774 | 201.5 / 506.4 | 20.1 / 8.5 |
+| ang_policy | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
+| ang_regs | 21,431 | 249.6 / 627.3 | 23.3 / 8.3 |
 | ang_err | 6,130 | 928.5 / 1,275.5 | 50.7 / 9.9 |
 | ang_tree | 226,330 | 261.3 / 496.0 | 23.2 / 5.3 |
 | ang_mcache | 73,110 | 100.2 / 444.7 | 28.9 / 8.7 |
-| ang_reenc | 2,489 | 456.8 / 775.1 | 49.5 / 9.3 |
+| ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has not been laid out.
-Units whose RTL changed after their layout run (`ang_aes`, `ang_policy`,
-`ang_regs`, `ang_err`, `ang_mem`, `ang_tree` and `ang_reenc`) have not been
+an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has been placed but
+not routed. It fails setup at the slow corner, at -680 ps with 8,608 failing
+endpoints after the repair that follows the clock tree (`make
+pnr-ang_tracker`, `doc/layout.rst`). Units whose RTL changed after their
+layout run (`ang_aes`, `ang_front`, `ang_err` and `ang_tree`) have not been
 laid out again.
 
-The whole top, synthesized against the slow corner and timed before layout
-(`make synth-unit UNIT=ang_top FILES=rtl/ang_top.f`, default parameters,
-1,133,274 cells) meets 425 MHz with +82 ps of setup slack, the worst path
-running from the `m_axi` read ID into the tracker's read entries. Hold shows
--0.23 ps at one place, the pipeline register of the 32 KiB cache's MAC-bank
-tag row that drives its macro's write-data pin directly. Hold is repaired
-after the clock tree in layout, where the 8 KiB build of the same unit met
-hold, but the 32 KiB build has not been laid out.
+Synthesized against the slow corner and timed before layout (`make synth`),
+the default build has 1,133,274 cells with +82 ps setup and -0.23 ps hold
+slack, and the minimal build 724,969 cells with +162 ps setup and +3 ps hold
+slack. The worst setup path of both runs from the `m_axi` read ID into a
+tracker read entry. The hold path runs from the MAC-bank tag row register of
+the 32 KiB cache into its macro's write-data pin and is left to the hold
+repair of layout, where the 8 KiB build of the same unit met hold. Both
+netlists pass `make gls` (reset from unknown state, `bypass_smoke` and
+`xts_random`). These runs were made on the RTL before this revision's
+changes to the metadata cache, the tree's module split and the tracker's
+read response select.
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) has not yet
 completed a full pass. On 39 of its 65 runs, made on the RTL before the
@@ -182,59 +191,63 @@ of branches, and 30 of the 40 cover points hit.
 
 ## Known issues
 
-One test is listed as failing in `dv/known_failures.txt`, and it shows a
-hang:
+One test is listed as failing in `dv/known_failures.txt`:
 
-- `test-top-writeback-buffer-full` (8 KiB cache) hangs in its last step,
-  six whole-page counter-mode reads of pages whose counter blocks failed
-  their write-backs. Two sets of the MAC bank hold seven dirty MAC lines
-  that carry only stored MAC fields and were never filled, plus one clean
-  way. The victim choice prefers the clean way, so every MAC-line fill
-  replaces the previous one before the counter reads parked on it replay,
-  and the dirty lines are never written back to make room. The tree's
-  victim choice must protect a fresh fill until a waiting read has used
-  it, or pick a dirty way. The fault is in the tree and was exposed when
-  the tracker's keystream launch path changed the timing of the reads.
+- `test-top-sweep-table-fail`: `KEY_RETIRE` of a key ID that a table page's
+  sweep does not hold waits until the sweep's line operations in flight have
+  completed, because the command's fence counts every internal operation of
+  the tracker. The specification says that `KEY_RETIRE` does not wait for a
+  table page's sweep (review row 29). With memory answering, the wait is a
+  few memory latencies. The rest of the test passes.
 
 Other known weaknesses and checks not yet run:
 
-- `make coverage` is outside CI because its two Verilator builds take about
-  40 minutes each. Its cases leave out the tests that need the 8 KiB metadata
-  cache, so the cover points of metadata read errors, refetches, a full MSHR
-  file and the failed-write-back buffer are not reached there (those
-  behaviours are exercised by `test-top-meta-read-error`,
-  `test-top-writeback-buffer-full` and `test-top-mcache-thrash` in the
-  simulator).
+- `ang_tracker` fails setup in layout at the slow corner (-680 ps after the
+  repair that follows the clock tree, `make pnr-ang_tracker`). The failing
+  groups run from `wr_line_i` through the page compare and intake arbiter to
+  the write buffer and ready outputs, from `pad_rsp_i` into the crypto
+  stage's metadata FIFO, and from entry state through the request picks to
+  `data_rd_req_o`, `pol_req_o` and `ctr_req_o`. They need register stages in
+  the RTL, which cost a cycle of latency. The group from the re-encryption
+  read response was shortened after the layout run and has not been placed
+  again.
+- The tree bank of the metadata cache can show the same livelock as the MAC
+  bank did before review row 32: a walk installs a counter block into the
+  only clean way of a set whose other ways are dirty or pinned, and another
+  install takes it before the parked operations replay. It has not been seen
+  in a test. The MAC bank's unread order was also tried in the tree bank,
+  and was taken out again because its runs had not finished at landing.
 - An AES-128 step of the tracker that meets AES-256 keystreams or returning
   AES-256 reads on the same result cycle of the data lanes has no stated
   bound on its wait (Unit interfaces, ang_tracker).
-- The counter-mode stream is now limited by the tree's pipeline, which takes
-  one operation a cycle, so most reads still wait for their counter after
-  their data has returned.
-- `ang_tracker` alone has +2 ps of setup slack before layout (`make
-  synth-unit UNIT=ang_tracker FILES=rtl/tracker/tracker.f`), on the path
-  from the re-encryption class's read response into the lane request, and
-  it has never been laid out.
+- The counter-mode stream is limited by the tree's pipeline, which takes one
+  operation a cycle, so most reads still wait for their counter after their
+  data has returned.
 - `test-top-sweep-random` once failed on two tracker assertions, before the
   tracker changes of an earlier revision. It has passed at seeds 1 to 20
   since and the failure was never reproduced, so its cause was not traced.
-- The metadata share on `m_axi` AW is checked only while the user traffic is
-  bypass only (`test-top-sweep-share`, `test-top-mdcap-share`). The second
-  test counts a bypass write as waiting 4 cycles later than its latencies
-  alone give, because the hold of a bypass AW until its W beats are next is
-  not visible at the ports.
-- No test makes a line of a table page fail while the page is under sweep
-  (review row 29).
+- The metadata share on `m_axi` AW is checked with protected writes in the
+  traffic (`test-top-mdcap-share-writes`) only for waiting bypass writes. The
+  ports do not show when a protected write's data AW is ready, so a waiting
+  data request (tag 1) cannot be counted, and the bypass count starts only
+  after every older protected write's own AW, which leaves the cap lightly
+  exercised (at most three capped AWs in any 16).
+- The testbench does not check write-once and table-line MACs at each memory
+  write in the default build, a counter block that never pairs with its MAC
+  is not reported, and the check that no counter value repeats is kept per
+  line (not per key) and skips lines whose key is no longer valid.
 - The formal proofs of the order table, the line-lock table and the reorder
   buffer run at reduced sizes, and the tracker's use of the lock table is
   assumed there, not proved (`doc/formal.rst`).
-- The gate-level test of the synthesized netlist has not been run, and the
-  minimal build was not synthesized again after the counter-mode changes.
+- `make gls` ran on the RTL before this revision's tree and tracker changes,
+  with the 32 KiB cache only and without cell or wire delays. Register bits
+  that synthesis turned into constants are not checked from unknown state.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
 - A MAC line whose write-back fails twice goes back into the cache dirty, so
   a line that keeps failing logs a new type 6 at every later eviction.
-- `make test` runs about 170 tests; on a 2-core machine CI may take over an
-  hour. `ang_tree_pipe` and `ang_tree_walk` are each just over 600 lines of
-  logic.
+- The simulator's threaded mode at times restarts itself under heavy machine
+  load and then runs far slower or stalls, so every run uses one thread
+  (`SIM_THREADS`). `make test` runs about 180 tests; on a 2-core machine CI
+  may take over an hour.
