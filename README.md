@@ -71,9 +71,8 @@ shared with a coverage run: 165 tests passed and the one listed test failed,
 the formal properties passed.
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
-both shipped builds and reports line and branch coverage and the cover points
-(`doc/coverage.rst`); its two builds take about 40 minutes each, so it is
-not part of CI. `make regress` runs the random top-level tests of the default
+both shipped builds and the default build with the 8 KiB metadata cache, and
+reports line and branch coverage and the cover points (`doc/coverage.rst`). `make regress` runs the random top-level tests of the default
 build over 20 seeds each (xts-random, bypass-random and counter-random; all
 60 runs passed on the current RTL),
 `make model` checks the two Murphi models of the metadata protocol and the
@@ -183,11 +182,14 @@ netlists pass `make gls` (reset from unknown state, `bypass_smoke` and
 changes to the metadata cache, the tree's module split and the tracker's
 read response select.
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) has not yet
-completed a full pass. On 39 of its 65 runs, made on the RTL before the
-sweep write retry and the bounded lane waits, it counted 97.1 % of lines and
-94.4 % of branches, with the metadata cache at 85.5 % and the tree at 87.9 %
-of branches, and 30 of the 40 cover points hit.
+Line and branch coverage (`make coverage`, `doc/coverage.rst`) completed its
+first full pass on the RTL before this revision's change to the metadata
+cache's victim choice. It ran 80 cases in three Verilator builds (default,
+minimal, and default with the 8 KiB metadata cache for the cases that need
+it) and left out the one test then listed as failing. It counted 98.6 % of
+lines and 96.5 % of branches, every unit at 90 % or more, and 37 of the 40
+cover points hit. The three not hit are `command_queue_full`,
+`failed_write_back_dropped` and `metadata_refetch`.
 
 ## Known issues
 
@@ -247,6 +249,11 @@ Other known weaknesses and checks not yet run:
   parts, by the formal proofs.
 - A MAC line whose write-back fails twice goes back into the cache dirty, so
   a line that keeps failing logs a new type 6 at every later eviction.
+- `make coverage` is outside CI because each of its three Verilator builds
+  takes 80 to 95 minutes on a shared machine. No case reaches a full command
+  queue, a drop from the failed-write-back buffer or a refetch after a
+  failed metadata check, and the new cases of this revision have not been
+  run in it.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`). `make test` runs about 180 tests; on a 2-core machine CI
