@@ -63,12 +63,12 @@ each against the test named in `dv/mutants/mutants.tsv`; 29 are killed and
 one is waived as equivalent), `make formal` (16 SymbiYosys proofs and
 reachability checks of the FIFO, skid buffer, arbiter, write ID pool,
 front-end order table, line-lock table and reorder buffer) and `make
-formal-sim` (the same properties as concurrent assertions in the
-simulator). Tests listed in `dv/known_failures.txt` are reported and do not
-fail the run. Its last run, on a fresh clone, took 28 minutes on 8 cores
-shared with a coverage run: 165 tests passed and the one listed test failed,
-29 mutants were killed and one waived, and every proof and simulator run of
-the formal properties passed.
+formal-sim` (the same properties as concurrent assertions in the simulator).
+Tests listed in `dv/known_failures.txt` are reported and do not fail the
+run. Its last run, on a fresh clone of the final RTL and tests, took 36
+minutes on 8 cores, over the 30 minutes aimed at: 177 tests passed and the
+one listed test failed, elab passed, 29 mutants were killed and one waived,
+and all 16 proofs and 14 simulator runs of the formal properties passed.
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
 both shipped builds and the default build with the 8 KiB metadata cache, and
