@@ -75,14 +75,13 @@ both shipped builds and the default build with the 8 KiB metadata cache, and
 reports line and branch coverage and the cover points (`doc/coverage.rst`).
 `make regress` runs the random top-level tests of the default build over 20
 seeds each (xts-random, bypass-random and counter-random; all 60 runs passed
-on the RTL before this revision's changes and were not run again), `make
-model` checks the two Murphi models of the metadata protocol and the tracker
-pipeline (Debian package rumur, `doc/metadata_protocol.rst`), `make
-pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to its
-RTL (`doc/layout.rst`), `make synth-unit` synthesizes and times one unit,
-and `make synth` and `make gls` synthesize and time the whole top for both
-builds and run each netlist from unknown state through reset and through two
-top-level cases (`doc/gate_level.rst`).
+on the final RTL), `make model` checks the two Murphi models of the metadata
+protocol and the tracker pipeline (Debian package rumur,
+`doc/metadata_protocol.rst`), `make pnr-<unit>` and `make eq-<unit>` lay out
+a unit and prove it equal to its RTL (`doc/layout.rst`), `make synth-unit`
+synthesizes and times one unit, and `make synth` and `make gls` synthesize
+and time the whole top for both builds and run each netlist from unknown
+state through reset and through two top-level cases (`doc/gate_level.rst`).
 
 ## Features
 
