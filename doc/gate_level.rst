@@ -100,43 +100,42 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the RTL before this revision's changes
-to the metadata cache's victim choice, the split of the tree's walk and
-pipeline into smaller modules and the tracker's read response select, and
-were not measured again after them. Synthesis ran on
-four threads on a shared machine, so its run times are only a guide.
+The figures below were measured on the final RTL of this revision, on a
+machine that ran nothing else, so the run times are a fair guide.
 
 ======================  ================  ================
 ``make synth``          default           minimal
 ======================  ================  ================
-cells                   1,133,274         724,969
-registers               155,944           91,447
-area (um2)              193,045.9         109,763.9
-setup worst slack       +82 ps            +162 ps
-hold worst slack        -0.23 ps          +3 ps
-synthesis run time      1,027 s           311 s
+cells                   1,136,330         727,528
+registers               156,200           91,447
+area (um2)              193,672.2         109,809.1
+setup worst slack       +54 ps            +64 ps
+hold worst slack        -0.23 ps          +7 ps
+synthesis run time      272 s             207 s
 ======================  ================  ================
 
-In both builds the worst setup path runs from ``m_axi_rid_i`` into the
-discard flag of a read entry of the tracker. The only hold violation of the
-default build runs from the pipeline register of the MAC-bank tag row of the
-32 KiB metadata cache straight into the write-data pin of its macro, and is
-left to the hold repair of layout. Synthesis also estimates the slack with
-wires, the clock tree and port buffers. By that estimate the minimal build
-meets the clock with 20 ps to spare and the default build misses it by
-45 ps. 1,960 register bits of the minimal build and 2,466 of the default
-build became constants.
+The worst setup path of the default build runs from ``m_axi_rid_i`` into the
+reader bits of the tracker's line-lock table, and that of the minimal build
+from the tracker's launch index (``act_idx``) into the discard flag of a read
+entry. The only hold violation of the default build runs from the pipeline
+register of the MAC-bank tag row of the 32 KiB metadata cache straight into
+the write-data pin of its macro, and is left to the hold repair of layout.
+Synthesis also estimates the slack with wires, the clock tree and port
+buffers. By that estimate the minimal build meets the clock with 3 ps to
+spare and the default build misses it by 4 ps, both on a path from
+``m_axi_rid_i`` into the discard flag of a read entry. 1,960 register bits
+of the minimal build and 2,466 of the default build became constants.
 
-Every test of ``make gls`` passed, and the whole target took 8 minutes with
+Every test of ``make gls`` passed, and the whole target took 7 minutes with
 both netlists already built. Run times are wall-clock times of one test,
-with two tests running side by side.
+with up to four tests running side by side.
 
 ==============================  ===========  ===========
 ``make gls``                    default      minimal
 ==============================  ===========  ===========
-``gls-reset-<build>``           pass, 45 s   pass, 14 s
-``gls-bypass-smoke-<build>``    pass, 36 s   pass, 19 s
-``gls-xts-random-<build>``      pass, 344 s  pass, 85 s
+``gls-reset-<build>``           pass, 22 s   pass, 8 s
+``gls-bypass-smoke-<build>``    pass, 25 s   pass, 9 s
+``gls-xts-random-<build>``      pass, 296 s  pass, 77 s
 ==============================  ===========  ===========
 
 Each netlist completed the 480 bursts of ``xts_random`` with the same counts

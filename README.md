@@ -171,16 +171,16 @@ layout run (`ang_aes`, `ang_front`, `ang_err` and `ang_tree`) have not been
 laid out again.
 
 Synthesized against the slow corner and timed before layout (`make synth`),
-the default build has 1,133,274 cells with +82 ps setup and -0.23 ps hold
-slack, and the minimal build 724,969 cells with +162 ps setup and +3 ps hold
-slack. The worst setup path of both runs from the `m_axi` read ID into a
-tracker read entry. The hold path runs from the MAC-bank tag row register of
-the 32 KiB cache into its macro's write-data pin and is left to the hold
-repair of layout, where the 8 KiB build of the same unit met hold. Both
-netlists pass `make gls` (reset from unknown state, `bypass_smoke` and
-`xts_random`). These runs were made on the RTL before this revision's
-changes to the metadata cache, the tree's module split and the tracker's
-read response select.
+the default build has 1,136,330 cells with +54 ps setup and -0.23 ps hold
+slack, and the minimal build 727,528 cells with +64 ps setup and +7 ps hold
+slack. The worst setup path of the default build runs from the `m_axi` read
+ID into the reader bits of the tracker's line-lock table. The hold path runs
+from the MAC-bank tag row register of the 32 KiB cache into its macro's
+write-data pin and is left to the hold repair of layout, where the 8 KiB
+build of the same unit met hold. Synthesis's own estimate with wires misses
+the clock by 4 ps in the default build. Both netlists pass `make gls` (reset
+from unknown state, `bypass_smoke` and `xts_random`). All of these were run
+on the final RTL.
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) completed its
 first full pass on the RTL before this revision's change to the metadata
@@ -241,9 +241,9 @@ Other known weaknesses and checks not yet run:
 - The formal proofs of the order table, the line-lock table and the reorder
   buffer run at reduced sizes, and the tracker's use of the lock table is
   assumed there, not proved (`doc/formal.rst`).
-- `make gls` ran on the RTL before this revision's tree and tracker changes,
-  with the 32 KiB cache only and without cell or wire delays. Register bits
-  that synthesis turned into constants are not checked from unknown state.
+- `make gls` runs the 32 KiB cache only and without cell or wire delays.
+  Register bits that synthesis turned into constants are not checked from
+  unknown state.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
