@@ -126,7 +126,7 @@ spare and the default build misses it by 4 ps, both on a path from
 ``m_axi_rid_i`` into the discard flag of a read entry. 1,960 register bits
 of the minimal build and 2,466 of the default build became constants.
 
-Every test of ``make gls`` passed, and the whole target took 7 minutes with
+Every test of ``make gls`` passed, and the whole target took 6 minutes with
 both netlists already built. Run times are wall-clock times of one test,
 with up to four tests running side by side.
 
