@@ -45,6 +45,18 @@ module ang_tree_pipe_lookup
   output logic [WayWidth-1:0] mac_read_way_o
 );
 
+  // first way of a mask at or after the set's pointer, else the fallback
+  function automatic logic [WayWidth-1:0] first_way(input logic [Ways-1:0] mask,
+                                                    input logic [WayWidth-1:0] start,
+                                                    input logic [WayWidth-1:0] fallback);
+    first_way = fallback;
+    for (int unsigned step = Ways; step > 0; step--) begin
+      logic [WayWidth-1:0] way;
+      way = start + WayWidth'(step - 1);
+      if (mask[way]) first_way = way;
+    end
+  endfunction
+
   // tag compare and victim choice
   always_comb begin
     logic [Ways-1:0] empty, clean, dirty, mac_empty, mac_unread, mac_clean, mac_dirty;
@@ -79,49 +91,17 @@ module ang_tree_pipe_lookup
     // rotate from the set's pointer so that installs spread over the ways
     ptr = tree_victim_ptr_i[tree_set_i];
     mac_ptr = mac_victim_ptr_i[mac_set_i];
-    tree_victim_o = ptr;
-    mac_victim_o = mac_ptr;
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = ptr + WayWidth'(step - 1);
-      if (dirty[way]) tree_victim_o = way;
-    end
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = ptr + WayWidth'(step - 1);
-      if (clean[way]) tree_victim_o = way;
-    end
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = ptr + WayWidth'(step - 1);
-      if (empty[way]) tree_victim_o = way;
-    end
+    tree_victim_o = first_way(empty, ptr, first_way(clean, ptr, first_way(dirty, ptr, ptr)));
 
     // a fill takes a mac line filled for parked reads last, even behind a
     // dirty line, because a fill that replaces the previous fill before its
     // reads replay can repeat for ever while no dirty line is written back.
     // a store takes it as a clean line, so a counter block's write-back never
     // waits for a mac write-back slot when a clean way is there
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = mac_ptr + WayWidth'(step - 1);
-      if (mac_unread[way]) mac_victim_o = way;
-    end
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = mac_ptr + WayWidth'(step - 1);
-      if (mac_dirty[way]) mac_victim_o = way;
-    end
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = mac_ptr + WayWidth'(step - 1);
-      if (mac_clean[way]) mac_victim_o = way;
-    end
-    for (int unsigned step = Ways; step > 0; step--) begin
-      logic [WayWidth-1:0] way;
-      way = mac_ptr + WayWidth'(step - 1);
-      if (mac_empty[way]) mac_victim_o = way;
-    end
+    mac_victim_o = first_way(mac_empty, mac_ptr,
+                             first_way(mac_clean, mac_ptr,
+                                       first_way(mac_dirty, mac_ptr,
+                                                 first_way(mac_unread, mac_ptr, mac_ptr))));
     if (op_i.kind == PipeEvict) tree_victim_o = op_i.way;
   end
 
