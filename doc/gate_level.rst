@@ -100,8 +100,10 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the final RTL of this revision, on a
-machine that ran nothing else, so the run times are a fair guide.
+The figures below were measured on the RTL of this revision before its
+last change, which writes the victim search of the metadata-cache lookup as
+one function, on a machine that ran nothing else, so the run times are a
+fair guide.
 
 ======================  ================  ================
 ``make synth``          default           minimal

@@ -65,23 +65,27 @@ reachability checks of the FIFO, skid buffer, arbiter, write ID pool,
 front-end order table, line-lock table and reorder buffer) and `make
 formal-sim` (the same properties as concurrent assertions in the simulator).
 Tests listed in `dv/known_failures.txt` are reported and do not fail the
-run. Its last run, on a fresh clone of the final RTL and tests, took 36
-minutes on 8 cores, over the 30 minutes aimed at: 177 tests passed and the
-one listed test failed, elab passed, 29 mutants were killed and one waived,
-and all 16 proofs and 14 simulator runs of the formal properties passed.
+run. Its last run, on a fresh clone of the final tests and of the RTL before
+one last change (the victim search of the metadata-cache lookup written as
+one function, then checked by the 25 tree unit tests, five top-level tests,
+lint and elab), took 36 minutes on 8 cores, over the 30 minutes aimed at:
+177 tests passed and the one listed test failed, elab passed, 29 mutants
+were killed and one waived, and all 16 proofs and 14 simulator runs of the
+formal properties passed.
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
 both shipped builds and the default build with the 8 KiB metadata cache, and
 reports line and branch coverage and the cover points (`doc/coverage.rst`).
 `make regress` runs the random top-level tests of the default build over 20
 seeds each (xts-random, bypass-random and counter-random; all 60 runs passed
-on the final RTL), `make model` checks the two Murphi models of the metadata
-protocol and the tracker pipeline (Debian package rumur,
-`doc/metadata_protocol.rst`), `make pnr-<unit>` and `make eq-<unit>` lay out
-a unit and prove it equal to its RTL (`doc/layout.rst`), `make synth-unit`
-synthesizes and times one unit, and `make synth` and `make gls` synthesize
-and time the whole top for both builds and run each netlist from unknown
-state through reset and through two top-level cases (`doc/gate_level.rst`).
+on the RTL before the last change to the lookup's victim search), `make
+model` checks the two Murphi models of the metadata protocol and the tracker
+pipeline (Debian package rumur, `doc/metadata_protocol.rst`), `make
+pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to its
+RTL (`doc/layout.rst`), `make synth-unit` synthesizes and times one unit,
+and `make synth` and `make gls` synthesize and time the whole top for both
+builds and run each netlist from unknown state through reset and through two
+top-level cases (`doc/gate_level.rst`).
 
 ## Features
 
@@ -180,7 +184,8 @@ write-data pin and is left to the hold repair of layout, where the 8 KiB
 build of the same unit met hold. Synthesis's own estimate with wires misses
 the clock by 4 ps in the default build. Both netlists pass `make gls` (reset
 from unknown state, `bypass_smoke` and `xts_random`). All of these were run
-on the final RTL.
+on the RTL before the last change to the metadata-cache lookup's victim
+search.
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) completed its
 first full pass on the RTL before this revision's change to the metadata
