@@ -174,24 +174,26 @@ unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  r
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 ang_aes     333,376  373,498  12      50,164  74.3   6.1   394.3    6.0   0    all
 ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    all
-ang_front   23,106   35,188   0       4,378   434.1  18.7  641.2    9.5   0    all
+ang_front   23,086   35,334   0       4,391   400.5  23.0  674.8    9.3   0    all
 ang_mem     25,632   43,774   0       5,272   201.5  20.1  506.4    8.5   0    all
 ang_policy  24,245   31,256   4       5,256   309.1  18.3  1,158.4  9.8   0    all
 ang_regs    14,367   21,431   0       2,831   249.6  23.3  627.3    8.3   0    all
-ang_err     4,259    6,130    0       791     928.5  50.7  1,275.5  9.9   0    all
+ang_err     4,258    6,143    0       793     938.5  34.2  1,233.3  9.4   0    all
 ang_tree    158,499  226,330  12      37,418  261.3  23.2  496.0    5.3   0    all
 ang_mcache  36,878   73,110   12      16,599  100.2  28.9  444.7    8.7   0    all
 ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
-violation. The rows of ``ang_aes``, ``ang_front``, ``ang_err`` and
-``ang_tree`` were measured before later changes to the RTL of those units,
-and these units have not been laid out again.
+violation. The rows of ``ang_aes`` and ``ang_tree`` were measured before
+later changes to the RTL of those units, and these units have not been laid
+out again. The runs of ``ang_err`` and ``ang_front`` on the current RTL took
+57 s and 125 s of wall time on four threads, from synthesis to the summary,
+on a machine shared with other jobs.
 
 The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
-7,866 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
-(``ang_policy``), 5,249 um² (``ang_regs``), 1,535 um² (``ang_err``),
+7,861 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
+(``ang_policy``), 5,249 um² (``ang_regs``), 1,536 um² (``ang_err``),
 79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
 (``ang_reenc``).
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
@@ -278,11 +280,11 @@ unit        exit status  run time
 ==========  ===========  ==========
 ang_aes     0            157
 ang_mac     0            41
-ang_front   0            15
+ang_front   0            10
 ang_mem     0            27
 ang_policy  0            27
 ang_regs    0            217
-ang_err     0            4
+ang_err     0            2
 ang_tree    0            324
 ang_mcache  0            33
 ang_reenc   0            5
