@@ -172,7 +172,7 @@ unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  r
             synth    layout           (um²)   WC     WC    BC       BC
                                               (ps)   (ps)  (ps)     (ps)
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
-ang_aes     333,376  373,498  12      50,164  74.3   6.1   394.3    6.0   0    all
+ang_aes     334,211  375,851  12      50,379  78.4   45.4  395.3    7.5   0    all
 ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    all
 ang_front   23,086   35,334   0       4,391   400.5  23.0  674.8    9.3   0    all
 ang_mem     25,632   43,774   0       5,272   201.5  20.1  506.4    8.5   0    all
@@ -185,22 +185,22 @@ ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    a
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
-violation. The rows of ``ang_aes`` and ``ang_tree`` were measured before
-later changes to the RTL of those units, and these units have not been laid
-out again. The runs of ``ang_err`` and ``ang_front`` on the current RTL took
-57 s and 125 s of wall time on four threads, from synthesis to the summary,
-on a machine shared with other jobs.
+violation. The row of ``ang_tree`` was measured before later changes to its
+RTL, and the unit has not been laid out again. The runs of ``ang_err``,
+``ang_front`` and ``ang_aes`` on their current RTL took 57 s, 125 s and
+1,548 s of wall time on four threads, from synthesis to the summary, on a
+machine shared with other jobs.
 
-The dies are square, of 104,821 um² (``ang_aes``), 33,925 um² (``ang_mac``),
+The dies are square, of 104,980 um² (``ang_aes``), 33,925 um² (``ang_mac``),
 7,861 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
 (``ang_policy``), 5,249 um² (``ang_regs``), 1,536 um² (``ang_err``),
 79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
 (``ang_reenc``).
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
-three worst setup paths at the slow corner run from the direction flag of
-stage 3 (``inverse_q``) through a full round into the state of stage 4. The
-worst setup paths of ``ang_mac`` at the slow corner run from
-``req_i`` through the first stage of the carry-less multipliers into
+worst setup paths at the slow corner run from the state and the direction
+flag of stage 3 (``state_q``, ``inverse_q``) through a full round into the
+state of stage 4. The worst setup paths of ``ang_mac`` at the slow corner
+run from ``req_i`` through the first stage of the carry-less multipliers into
 ``product_q``. Those of ``ang_front`` are port paths, from the write and
 address channel inputs into the skid buffers and from the write router to
 ``wr_beat_o``, and those of ``ang_policy`` run from the walker state into its
@@ -272,13 +272,13 @@ unit of its row, on the routed netlist of the run above. ``ang_tree`` and
 ``ang_mcache`` were laid out and proved on three threads, and ``ang_mem``,
 ``ang_policy``, ``ang_regs`` and ``ang_reenc`` were laid out on three threads
 and proved on two. Run times depend on the load of the machine, which was
-high for the last four.
+high for the last four and for ``ang_aes``.
 
 ==========  ===========  ==========
 unit        exit status  run time
                          (s)
 ==========  ===========  ==========
-ang_aes     0            157
+ang_aes     0            286
 ang_mac     0            41
 ang_front   0            10
 ang_mem     0            27
