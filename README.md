@@ -155,13 +155,13 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 
 | unit | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
 |---|---|---|---|
-| ang_aes | 373,498 | 74.3 / 394.3 | 6.1 / 6.0 |
+| ang_aes | 375,851 | 78.4 / 395.3 | 45.4 / 7.5 |
 | ang_mac | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 |
-| ang_front | 35,188 | 434.1 / 641.2 | 18.7 / 9.5 |
+| ang_front | 35,334 | 400.5 / 674.8 | 23.0 / 9.3 |
 | ang_mem | 43,774 | 201.5 / 506.4 | 20.1 / 8.5 |
 | ang_policy | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
 | ang_regs | 21,431 | 249.6 / 627.3 | 23.3 / 8.3 |
-| ang_err | 6,130 | 928.5 / 1,275.5 | 50.7 / 9.9 |
+| ang_err | 6,143 | 938.5 / 1,233.3 | 34.2 / 9.4 |
 | ang_tree | 226,330 | 261.3 / 496.0 | 23.2 / 5.3 |
 | ang_mcache | 73,110 | 100.2 / 444.7 | 28.9 / 8.7 |
 | ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
@@ -170,9 +170,8 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has been placed but
 not routed. It fails setup at the slow corner, at -680 ps with 8,608 failing
 endpoints after the repair that follows the clock tree (`make
-pnr-ang_tracker`, `doc/layout.rst`). Units whose RTL changed after their
-layout run (`ang_aes`, `ang_front`, `ang_err` and `ang_tree`) have not been
-laid out again.
+pnr-ang_tracker`, `doc/layout.rst`). `ang_tree` has changed since its
+layout run and has not been laid out again.
 
 Synthesized against the slow corner and timed before layout (`make synth`),
 the default build has 1,136,330 cells with +54 ps setup and -0.23 ps hold
