@@ -333,8 +333,10 @@ Engine requests (tags 1 to 3) have the following attributes.
      - ``3'b000`` and 0. The attributes of the user request are not carried
        to its line operations
    * - strobes
-     - All set, except on a partial write to a bypass-mode page and on a
-       MAC-line write, which set the bytes being written
+     - All set, except on a partial write to a bypass-mode page, which sets
+       the bytes being written, and on a MAC-line write. A MAC-line write sets
+       the 7-byte MAC fields being written and, for a write-once line in the
+       minimal build, the line's flag byte
 
 APB4 subordinate
 ~~~~~~~~~~~~~~~~
@@ -520,8 +522,9 @@ Every protected data line has a 56-bit MAC. The MAC line for offset ``o`` is at
      - Use of bytes 56 to 63
    * - default
      - In the first MAC line of each page (``o & 0xE00`` zero), bytes 56 to 62
-       hold the MAC of the page's counter block and byte 63 is zero. In the
-       other MAC lines bytes 56 to 63 are zero and are not checked
+       hold the MAC of the page's counter block. Byte 63 of every MAC line,
+       and bytes 56 to 62 of the other MAC lines, are never written and never
+       checked
    * - minimal
      - On a write-once page, byte ``56 + k`` holds the written flag of line
        ``k`` of the group in its bit 0 (1 = written). Bits 1 to 7 of these
@@ -928,15 +931,16 @@ ID extended by tag 0. Its R beats and B are returned with the memory's
 response codes (EXOKAY included) and ``RUSER[0]`` zero. Bypass requests leave
 in the order they were accepted on each address channel. The AW of a bypass
 write is forwarded only when its first W beat is next on ``s_axi`` W, and its
-beats then go to ``m_axi`` without any engine beat between them. No AW of any
-class is issued while the port has no room for its first W beat, and the
-address channels are granted round robin over the four classes. A bypass AW
-that waits at the port, for room or for its turn, is therefore issued after
-at most three other AWs. The bypass and protected paths share one AW path in
-the engine, so a bypass AW accepted after a protected AW, and its W beats,
-wait until the protected AW has been taken by a write tracker. While every
-write tracker is busy, such a bypass write does not reach the port, and
-engine AWs are issued meanwhile.
+beats then go to ``m_axi`` without any engine beat between them. On
+``m_axi`` WLAST marks the beat that AWLEN gives, whatever the initiator drove.
+No AW of any class is issued while the port has no room for its first W beat,
+and the address channels are granted round robin over the four classes. A
+bypass AW that waits at the port, for room or for its turn, is therefore
+issued after at most three other AWs. The bypass and protected paths share
+one AW path in the engine, so a bypass AW accepted after a protected AW, and
+its W beats, wait until the protected AW has been taken by a write tracker.
+While every write tracker is busy, such a bypass write does not reach the
+port, and engine AWs are issued meanwhile.
 
 Protected reads
 ~~~~~~~~~~~~~~~
@@ -1042,15 +1046,17 @@ beat or its B has been sent.
      - Requests whose policy check follows the containment fail fast. Requests
        already past it complete normally
    * - Disabling
-     - Requests accepted before ``CTRL.ENABLE`` was cleared complete normally.
-       Protected requests accepted after it are refused
+     - Requests accepted before the cleared ``CTRL.ENABLE`` reaches the
+       decode (see `Register access`_) complete normally. Protected requests
+       accepted after it are refused
    * - A table line written while a walk reads it
      - The walk sees the old or the new line, whole
    * - Commands and user traffic
      - Commands run one at a time in push order. A request accepted after
        ``TABLE_WRITE`` completed uses the new entry. ``INVALIDATE_PAGES`` and
-       ``INVALIDATE_POLICIES`` complete only when every request accepted
-       before they were pushed has completed, so they serve as barriers
+       ``INVALIDATE_POLICIES`` complete only when every protected request
+       accepted before they were pushed has completed, so they serve as
+       barriers
    * - A write that failed or was dropped
      - Has no effect, except that after a memory error on the data write
        (type 5) the line holds unknown data. Its next read on a counter or
@@ -1072,7 +1078,10 @@ All registers are 32 bits wide at word offsets. Byte lanes with
 its byte lane is strobed. An action register (``KEY_CTRL``, ``IKEY_CTRL``,
 ``CMD_PUSH``, ``CMD_POP``, ``ERR_POP``) acts on the written value, with
 unstrobed lanes taken as zero. A write takes effect in the cycle after its
-access phase. Reserved fields read zero and ignore writes. An access to an
+access phase. The address decode and the units see ``CTRL``, the range and
+base registers and ``MDCAP`` one cycle later, so an ``s_axi`` request
+accepted in the first cycle after the access phase is still decoded under the
+old values. Reserved fields read zero and ignore writes. An access to an
 offset not listed below completes with ``apb_pslverr_o`` set, reads zero and
 changes nothing. The only other access that sets ``apb_pslverr_o`` is a push
 to a full command queue.
@@ -1443,8 +1452,10 @@ that is not refused clears it.
      - ``IDLE``
      - RO
      - 1
-     - No user request, line operation, walk, sweep, metadata write-back
-       or command is in progress. Dirty metadata may still be cached
+     - No protected request, line operation, walk, sweep, metadata
+       write-back or command is in progress. ``IDLE`` can read 1 while
+       bypass requests or refused bursts await their responses, and dirty
+       metadata may still be cached
 
 .. list-table:: ``MDCAP``
    :header-rows: 1
@@ -1528,7 +1539,7 @@ Key slots
    * - 10
      - ``IKEY_ERROR``
      - RO
-     - A Ki load was refused
+     - A Ki load was refused. Cleared only by reset
 
 A key load is refused if ``BUSY`` is set, if the slot is valid or under
 retirement, or if ``SIZE`` is 1 in a build without AES-256. An accepted load
@@ -1599,7 +1610,8 @@ Command queue
      - ``OPCODE``
      - WO
      - Pushes a command with this opcode. ``CMD_ADDR``, ``CMD_DATA`` and
-       ``CMD_ARG`` are copied into the queue in the same cycle
+       ``CMD_ARG`` are copied into the queue in the same cycle. Every write
+       pushes, so a write with lane 0 unstrobed pushes opcode 0
 
 .. list-table:: ``CMD_STATUS``
    :header-rows: 1
@@ -1633,11 +1645,11 @@ Command queue
    * - 3:0
      - ``OPCODE``
      - RO
-     - Opcode of the oldest command
+     - Opcode of the oldest command, 0 while the queue is empty
    * - 11:8
      - ``CODE``
      - RO
-     - Result code, valid while ``CMD_STATUS.DONE`` is 1
+     - Result code while ``CMD_STATUS.DONE`` is 1, otherwise 0
 
 ``CMD_POP`` bit 0 removes the oldest command once it has completed, and is
 ignored otherwise. A command holds its queue entry from its push until it is
@@ -1679,7 +1691,7 @@ Error log registers
    * - 13:8
      - ``KEY_ID``
      - RO
-     - Key ID of the line, valid while ``KEY_VALID`` is 1
+     - Key ID of the line while ``KEY_VALID`` is 1, otherwise 0
    * - 15
      - ``KEY_VALID``
      - RO
@@ -1725,9 +1737,9 @@ Commands
 Software writes the arguments, then writes the opcode to ``CMD_PUSH``. The
 command engine runs commands one at a time in push order. A failed command
 does not stop the ones behind it. A command completes when its effect is
-complete, and an invalidation completes when, in addition, every request
-accepted before it was pushed has completed. Commands run whether or not the
-engine is enabled.
+complete, and an invalidation completes when, in addition, every protected
+request accepted before it was pushed has completed. Commands run whether or
+not the engine is enabled.
 
 .. list-table::
    :header-rows: 1
@@ -1757,7 +1769,9 @@ engine is enabled.
      - ``TABLE_READ``
      - ``CMD_ADDR``
      - Reads the aligned doubleword at ``CMD_ADDR & ~7`` of the table region
-       and checks its line. The bytes appear in ``CMD_RDATA`` of this entry
+       and checks its line. The bytes appear in ``CMD_RDATA`` once this entry
+       is the oldest and has completed. ``CMD_RDATA`` reads zero if the read
+       failed, and for every other command
    * - 4
      - ``TABLE_WRITE``
      - ``CMD_ADDR``, ``CMD_DATA``, ``MASK``
@@ -1816,14 +1830,20 @@ Opcodes 0 and 8 to 15 complete at once with ``BAD_ARG``.
        the reasons of types 7, 8, 10, 11 or 14
    * - 4
      - ``INTEGRITY``
-     - A table line, counter block or node failed its check after the retry
+     - A table line, counter block or node failed its check after the retry,
+       or the walk of the page's entry failed for any reason (type 13)
    * - 5
      - ``MEMORY``
-     - A memory error response, after the retries that apply
+     - A memory error response on the command's own line or on tree
+       metadata, after the retries that apply
    * - 6
      - ``UNINIT``
      - ``TABLE_READ`` or ``TABLE_WRITE`` on a table page that is not
        initialized (default build)
+
+The code follows the error type of the command's first failure: types 1, 2
+and 13 give ``INTEGRITY``, 3 to 6 give ``MEMORY``, 7 to 11 and 14 give
+``REFUSED``, and 12 gives ``UNINIT``.
 
 An ``INTEGRITY`` or ``MEMORY`` result is also logged, with the type a user
 access would get (13 for a table line, 2 or 4 for tree metadata, 5 for a line
@@ -2033,9 +2053,11 @@ An access under a contained key ID fails fast (type 7), as does an access that
 needs a key under a key ID that is retired or was never loaded (type 8). Fail
 fast reads return poisoned zero data, fail fast writes are dropped, and no
 check or cryptography is done. Every fail fast line operation advances
-``FAILFAST_COUNT``. Only the first one for a key ID is logged after it
-entered its current state (contained, retired, or not yet loaded since
-reset), and an event lost to a full log counts as logged.
+``FAILFAST_COUNT``. Only the first one under a key ID is logged, and an
+event lost to a full log counts as logged. The key ID logs a fail-fast event
+again only after it has become contained or a ``KEY_RETIRE`` of it has
+completed. A key load does not reset this, so a key ID that failed fast
+before its first load logs no type 8 while a later retirement of it runs.
 
 Retries
 ~~~~~~~
@@ -2087,9 +2109,11 @@ After reset the engine is disabled and unlocked, every register holds its
 reset value, keys and root counters are zero, the counter source is 1, and
 every cache, tracker, queue and the error log are empty. Transactions
 outstanding on either AXI port when reset is asserted are lost, so the fabric
-and the memory controller must be reset with the engine. Bypass requests are
-accepted from the first cycle after reset. A protected access in that cycle is
-refused as disabled, and an APB access in that cycle completes normally.
+and the memory controller must be reset with the engine. AXI requests are
+accepted from the first cycle after reset. Because ``RANGE.LOG2`` resets to 0,
+no protected range, table region or metadata region is decoded then, and
+every request is forwarded as bypass until software has written a legal
+range. An APB access phase in that cycle completes normally.
 The key slots become usable after the 64-cycle sweep described under
 `Key slots`_.
 
