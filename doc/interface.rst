@@ -1016,10 +1016,12 @@ beat or its B has been sent.
    * - Sibling lines of one counter block, or of one MAC line
      - Independent. Counter and MAC updates are atomic read-modify-writes in
        the metadata pipeline, so none is lost. The order is free
-   * - One ID on the bypass and protected paths
-     - A request whose ID has responses outstanding on the other path waits,
+   * - One ID on different paths (bypass, protected, refused)
+     - A request whose ID has responses outstanding on another path waits,
        and its address channel stalls behind it, until those responses have
-       been sent. AR and AW IDs are counted separately
+       been sent. AR and AW IDs are counted separately. Each address channel
+       follows up to 32 IDs with up to 255 requests each, and a request
+       beyond either limit waits in the same way
    * - R beats
      - Beats of one burst in order, bursts of one ID in AR order. Beats of
        different IDs can interleave at any beat boundary. The engine never
@@ -1367,7 +1369,8 @@ Register map
 Multi-word values are little-endian across words: byte ``b`` of a key, of the
 command data or of a table doubleword is bits ``8(b & 3) + 7`` to
 ``8(b & 3)`` of word ``b >> 2``. Software reads ``CTRSRC`` as HI, LO, HI and
-repeats if the two HI values differ.
+repeats if the two HI values differ. In the minimal build ``CTRSRC`` always
+reads 1.
 
 Identification and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
