@@ -253,6 +253,10 @@ The protocol model leaves out the following.
   model merges a counter block's MAC into the buffered line in place.
 * The attacker acting on a line while a read or write of it is outstanding,
   since acting just before or just after the answer reaches the same states.
+* The victim rule of the metadata cache. Any line that is not pinned can be
+  evicted, a clean one only when a walk or a write needs the room, so the
+  safety checks hold for every victim rule that keeps to this. Whether the
+  design's own rule lets parked operations make progress is not checked.
 
 After a caught replay the run returns to its start state, because the failure
 handling that follows is outside the model. The reads of one walk are
@@ -267,6 +271,11 @@ The pipeline model leaves out the following.
 * The tree behind the counter block, whose fill comes back after any delay.
 * Two outside events in one cycle, and a write landing in memory before its
   B.
+* Commands other than one table write. Page initialization and its hold on
+  the page, and the fences of the invalidations and of key retirement, are
+  not modeled.
+* Pages in modes other than counter mode, so a write-once line's written
+  state, which the default build keeps in its minor, is not checked.
 
 Results
 -------
@@ -282,17 +291,17 @@ Results
    * - protocol
      - 3,198,518
      - 11,831,574
-     - 143 s
+     - 124 to 167 s
      - pass, every cover point hit
    * - pipeline
      - 668,382
      - 2,724,164
-     - 28 s
+     - 26 to 28 s
      - pass, every cover point hit
 
-The times are from one run on a machine shared with other jobs. A second run
-took 124 s and 26 s, with the same state counts. Generating and compiling the
-two verifiers adds about a minute, so the whole target took 3 to 4 min. At
+The times are from three runs on a machine shared with other jobs, each with
+the same state counts. Generating and compiling the two verifiers adds about
+a minute, so the whole target took 3 to 4 min (3 min 50 s in the last run). At
 these sizes the protocol model covers the design review's rows 1, 2, 8, 16 and
 17, and the pipeline model its rows 4 and 14.
 
