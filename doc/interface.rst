@@ -1550,7 +1550,9 @@ sets the slot's ``KEY_VALID`` bit, sets its ``KEY_SIZE`` bit to ``SIZE`` and
 clears its ``RETIRED`` bit within 32 cycles. ``BUSY`` reads 1 from the write
 until then. A load written during the reset sweep waits for the sweep to end,
 with ``BUSY`` set, and its 32 cycles start there. To change a valid key,
-software retires the slot first.
+software retires the slot first. A ``KEY_RETIRE`` that starts while a load
+into its slot is in progress waits for the load to end and then retires the
+loaded key.
 
 ``IKEY_CTRL`` bit 31 (``LOAD``) loads Ki from ``IKEY_0`` to ``IKEY_3``. The
 load is refused if ``IKEY_VALID`` or ``IKEY_BUSY`` is set. An accepted load
