@@ -72,6 +72,8 @@ package ang_regs_pkg;
 
   // saturating status counters
   localparam int unsigned CountWidth = 16;
+  // most events a count source can take in one cycle
+  localparam int unsigned MaxCountStep = 2;
 
   // command queue
   localparam int unsigned CmdPtrWidth = $clog2(CmdQueueDepth) + 1;
