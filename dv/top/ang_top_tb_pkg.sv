@@ -900,6 +900,10 @@ package ang_top_tb_pkg;
   localparam bit [11:0] RegIrqStatus = 12'h1A0;
   localparam bit [11:0] RegIrqEnable = 12'h1A4;
 
+  // offsets and constants of the register header, by name
+  import "DPI-C" function longint ang_reg_offset(input string name);
+  import "DPI-C" function longint ang_reg_constant(input string name);
+
   localparam int CodeOk = 0;
   localparam int CodeBadArg = 2;
   localparam int CodeIntegrity = 4;
@@ -1624,6 +1628,7 @@ package ang_top_tb_pkg;
           if (!found) run_sweep_case(name, found);
           if (!found) run_plan_case(name, found);
           if (!found) run_extra_case(name, found);
+          if (!found) run_progress_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3754,6 +3759,7 @@ package ang_top_tb_pkg;
 
     `include "ang_top_plan_tests.svh"
     `include "ang_top_extra_tests.svh"
+    `include "ang_top_progress_tests.svh"
   endclass
 
 endpackage

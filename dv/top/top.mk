@@ -71,6 +71,9 @@ TOP_TREE_SMALL += node-tamper:node_tamper:1 node-meta-errors:node_meta_errors:1 
   metadata-pressure:metadata_pressure:1 init-first-race:init_first_race:1 \
   mac-buffer-retry:mac_buffer_retry:1 large-range-evict:large_range_evict:1
 
+# forward progress, cover points reached at the ports, and the register map
+TOP_BASE += register-map:register_map:1 command-queue-full:command_queue_full:1
+
 # random tests of the seeded regression, outside the per-landing run
 TOP_RANDOM := xts-random:xts_random:default bypass-random:bypass_random:default \
   counter-random:counter_random:default
@@ -106,9 +109,9 @@ TOP_TESTS += $(TOP_SIM_TESTS)
 .PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS))
 top-tests: $(addprefix test-,$(TOP_SIM_TESTS))
 
-$(TOP_DPI).so: dv/model/ang_crypto_dpi.c
+$(TOP_DPI).so: dv/model/ang_crypto_dpi.c dv/top/ang_reg_map_dpi.c sw/ang_ime_regs.h
 	@mkdir -p $(@D)
-	$(CC) -O2 -fPIC -shared -I$(TOP_SVDPI_INCLUDE) -o $@ $< -lcrypto
+	$(CC) -O2 -fPIC -shared -I$(TOP_SVDPI_INCLUDE) -Isw -o $@ $(filter %.c,$^) -lcrypto
 
 # A run passes only with a clean exit and the testbench's own pass line, so a
 # crash, a time-out or a missing line is a failure. A run that never started

@@ -1,0 +1,99 @@
+#include <string.h>
+
+#include "ang_ime_regs.h"
+
+struct reg_entry {
+  const char *name;
+  unsigned offset;
+};
+
+static const struct reg_entry reg_offsets[] = {
+  {"ID", ANG_IME_ID_OFFSET},
+  {"BUILD", ANG_IME_BUILD_OFFSET},
+  {"CTRL", ANG_IME_CTRL_OFFSET},
+  {"STATUS", ANG_IME_STATUS_OFFSET},
+  {"PBASE_LO", ANG_IME_PBASE_LO_OFFSET},
+  {"PBASE_HI", ANG_IME_PBASE_HI_OFFSET},
+  {"RANGE", ANG_IME_RANGE_OFFSET},
+  {"MBASE_LO", ANG_IME_MBASE_LO_OFFSET},
+  {"MBASE_HI", ANG_IME_MBASE_HI_OFFSET},
+  {"TBASE_LO", ANG_IME_TBASE_LO_OFFSET},
+  {"TBASE_HI", ANG_IME_TBASE_HI_OFFSET},
+  {"MDCAP", ANG_IME_MDCAP_OFFSET},
+  {"CTRSRC_LO", ANG_IME_CTRSRC_LO_OFFSET},
+  {"CTRSRC_HI", ANG_IME_CTRSRC_HI_OFFSET},
+  {"KEY_K1_0", ANG_IME_KEY_K1_OFFSET(0)},
+  {"KEY_K1_1", ANG_IME_KEY_K1_OFFSET(1)},
+  {"KEY_K1_2", ANG_IME_KEY_K1_OFFSET(2)},
+  {"KEY_K1_3", ANG_IME_KEY_K1_OFFSET(3)},
+  {"KEY_K1_4", ANG_IME_KEY_K1_OFFSET(4)},
+  {"KEY_K1_5", ANG_IME_KEY_K1_OFFSET(5)},
+  {"KEY_K1_6", ANG_IME_KEY_K1_OFFSET(6)},
+  {"KEY_K1_7", ANG_IME_KEY_K1_OFFSET(7)},
+  {"KEY_K2_0", ANG_IME_KEY_K2_OFFSET(0)},
+  {"KEY_K2_1", ANG_IME_KEY_K2_OFFSET(1)},
+  {"KEY_K2_2", ANG_IME_KEY_K2_OFFSET(2)},
+  {"KEY_K2_3", ANG_IME_KEY_K2_OFFSET(3)},
+  {"KEY_K2_4", ANG_IME_KEY_K2_OFFSET(4)},
+  {"KEY_K2_5", ANG_IME_KEY_K2_OFFSET(5)},
+  {"KEY_K2_6", ANG_IME_KEY_K2_OFFSET(6)},
+  {"KEY_K2_7", ANG_IME_KEY_K2_OFFSET(7)},
+  {"KEY_CTRL", ANG_IME_KEY_CTRL_OFFSET},
+  {"KEY_STATUS", ANG_IME_KEY_STATUS_OFFSET},
+  {"IKEY_CTRL", ANG_IME_IKEY_CTRL_OFFSET},
+  {"IKEY_0", ANG_IME_IKEY_OFFSET(0)},
+  {"IKEY_1", ANG_IME_IKEY_OFFSET(1)},
+  {"IKEY_2", ANG_IME_IKEY_OFFSET(2)},
+  {"IKEY_3", ANG_IME_IKEY_OFFSET(3)},
+  {"KEY_VALID_LO", ANG_IME_KEY_VALID_LO_OFFSET},
+  {"KEY_VALID_HI", ANG_IME_KEY_VALID_HI_OFFSET},
+  {"KEY_SIZE_LO", ANG_IME_KEY_SIZE_LO_OFFSET},
+  {"KEY_SIZE_HI", ANG_IME_KEY_SIZE_HI_OFFSET},
+  {"CONTAINED_LO", ANG_IME_CONTAINED_LO_OFFSET},
+  {"CONTAINED_HI", ANG_IME_CONTAINED_HI_OFFSET},
+  {"RETIRED_LO", ANG_IME_RETIRED_LO_OFFSET},
+  {"RETIRED_HI", ANG_IME_RETIRED_HI_OFFSET},
+  {"FAILFAST_COUNT", ANG_IME_FAILFAST_COUNT_OFFSET},
+  {"RETRY_COUNT", ANG_IME_RETRY_COUNT_OFFSET},
+  {"CMD_ADDR_LO", ANG_IME_CMD_ADDR_LO_OFFSET},
+  {"CMD_ADDR_HI", ANG_IME_CMD_ADDR_HI_OFFSET},
+  {"CMD_DATA_LO", ANG_IME_CMD_DATA_LO_OFFSET},
+  {"CMD_DATA_HI", ANG_IME_CMD_DATA_HI_OFFSET},
+  {"CMD_ARG", ANG_IME_CMD_ARG_OFFSET},
+  {"CMD_PUSH", ANG_IME_CMD_PUSH_OFFSET},
+  {"CMD_STATUS", ANG_IME_CMD_STATUS_OFFSET},
+  {"CMD_RESULT", ANG_IME_CMD_RESULT_OFFSET},
+  {"CMD_RDATA_LO", ANG_IME_CMD_RDATA_LO_OFFSET},
+  {"CMD_RDATA_HI", ANG_IME_CMD_RDATA_HI_OFFSET},
+  {"CMD_POP", ANG_IME_CMD_POP_OFFSET},
+  {"ERR_STATUS", ANG_IME_ERR_STATUS_OFFSET},
+  {"ERR_OVERFLOW", ANG_IME_ERR_OVERFLOW_OFFSET},
+  {"ERR_INFO", ANG_IME_ERR_INFO_OFFSET},
+  {"ERR_ADDR_LO", ANG_IME_ERR_ADDR_LO_OFFSET},
+  {"ERR_ADDR_HI", ANG_IME_ERR_ADDR_HI_OFFSET},
+  {"ERR_POP", ANG_IME_ERR_POP_OFFSET},
+  {"IRQ_STATUS", ANG_IME_IRQ_STATUS_OFFSET},
+  {"IRQ_ENABLE", ANG_IME_IRQ_ENABLE_OFFSET},
+};
+
+static const struct reg_entry reg_constants[] = {
+  {"ID_VALUE", ANG_IME_ID_VALUE},
+  {"MDCAP_SHARE_RESET", ANG_IME_MDCAP_SHARE_RESET},
+  {"CMD_QUEUE_DEPTH", ANG_IME_CMD_QUEUE_DEPTH},
+};
+
+static long long find(const struct reg_entry *table, size_t count, const char *name) {
+  for (size_t i = 0; i < count; i++) {
+    if (strcmp(table[i].name, name) == 0) return table[i].offset;
+  }
+  return -1;
+}
+
+/* offset of a register by its name in the register map, or -1 */
+long long ang_reg_offset(const char *name) {
+  return find(reg_offsets, sizeof reg_offsets / sizeof reg_offsets[0], name);
+}
+
+long long ang_reg_constant(const char *name) {
+  return find(reg_constants, sizeof reg_constants / sizeof reg_constants[0], name);
+}

@@ -1,0 +1,246 @@
+// forward progress, cover points that no other case reaches, and the register map
+
+// Eight commands pushed without a pop fill the queue, and a ninth is
+// refused with PSLVERR and never runs.
+localparam int QueuePage = 56;
+
+task push_raw(int opcode, addr_t addr, bit [63:0] data, bit [7:0] mask, int key_id, bit all,
+              output bit slverr);
+  bit [31:0] rdata;
+  stage_command(addr, data, mask, all);
+  apb.write(RegCmdArg, {15'h0, all, 2'b00, 6'(key_id), mask});
+  apb.access(1'b1, RegCmdPush, 32'(opcode), 4'hf, rdata, slverr);
+endtask
+
+task test_command_queue_full();
+  addr_t entry;
+  addr_t policy;
+  bit [63:0] entries;
+  bit [63:0] refused_entries;
+  bit [63:0] rdata;
+  bit slverr;
+  bit [31:0] value;
+  int opcodes[$];
+  int codes[$];
+  bit [63:0] reads[$];
+  bring_up();
+  entry = table_base + addr_t'(QueuePage);
+  policy = table_base + (addr_t'(1) << (prot_log2 - 12)) + 8;
+  entries = {8{2'd1, 6'd1}};
+  refused_entries = {8{2'd1, 6'd2}};
+  apb.write(RegIrqEnable, 32'h2);
+  apb.expect_read(RegCmdStatus, 32'h0, 32'h30f, "CMD_STATUS before the pushes");
+
+  // eight commands, each checked against COUNT as it is pushed
+  opcodes = '{CmdTableWrite, CmdTableRead, CmdInvalidatePages, CmdInvalidatePolicies, 9,
+              CmdTableWrite, CmdTableRead, CmdInvalidatePages};
+  codes = '{CodeOk, CodeOk, CodeOk, CodeOk, CodeBadArg, CodeBadArg, CodeOk, CodeOk};
+  reads = '{64'h0, entries, 64'h0, 64'h0, 64'h0, 64'h0, model.table_read(policy), 64'h0};
+  foreach (opcodes[n]) begin
+    case (n)
+      0: push_raw(opcodes[n], entry, entries, 8'hff, 0, 1'b0, slverr);
+      1: push_raw(opcodes[n], entry + 3, '0, '0, 0, 1'b0, slverr);
+      2: push_raw(opcodes[n], '0, '0, '0, 0, 1'b1, slverr);
+      3: push_raw(opcodes[n], '0, '0, '0, 1, 1'b0, slverr);
+      4: push_raw(opcodes[n], entry, '0, '0, 0, 1'b0, slverr);
+      5: push_raw(opcodes[n], entry, refused_entries, 8'h00, 0, 1'b0, slverr);
+      6: push_raw(opcodes[n], policy, '0, '0, 0, 1'b0, slverr);
+      default: push_raw(opcodes[n], page_addr(QueuePage), '0, '0, 0, 1'b0, slverr);
+    endcase
+    if (slverr) report.fail($sformatf("command queue: push %0d got PSLVERR", n + 1));
+    apb.expect_read(RegCmdStatus, 32'(n + 1), 32'hf, $sformatf("CMD_STATUS.COUNT after push %0d",
+                                                               n + 1));
+  end
+  model.table_write(entry, entries, 8'hff);
+
+  // the ninth push is refused and leaves the queue as it was
+  push_raw(CmdTableWrite, entry, refused_entries, 8'hff, 0, 1'b0, slverr);
+  if (!slverr) report.fail("command queue: a push to a full queue completed without PSLVERR");
+  apb.expect_read(RegCmdStatus, 32'h8, 32'hf, "CMD_STATUS.COUNT after the refused push");
+  poll(RegCmdStatus, 32'h300, 32'h200, 2000, "command queue: CMD_STATUS.BUSY clear");
+  apb.expect_read(RegCmdStatus, 32'h208, 32'h30f, "CMD_STATUS with eight commands done");
+  apb.expect_read(RegIrqStatus, 32'h2, 32'h2, "IRQ_STATUS.CMD with eight results");
+  if (apb_vif.irq !== 1'b1) report.fail("command queue: irq_o low with results waiting");
+
+  // results in push order
+  foreach (opcodes[n]) begin
+    apb.read(RegCmdResult, value);
+    if (value[3:0] != opcodes[n] || value[11:8] != codes[n]) begin
+      report.fail($sformatf("command queue: result %0d is opcode %0d code %0d, expected %0d code %0d",
+                            n + 1, value[3:0], value[11:8], opcodes[n], codes[n]));
+    end
+    if (opcodes[n] == CmdTableRead) begin
+      apb.read(RegCmdRdataLo, value);
+      rdata[31:0] = value;
+      apb.read(RegCmdRdataHi, value);
+      rdata[63:32] = value;
+      if (rdata != reads[n]) begin
+        report.fail($sformatf("command queue: TABLE_READ %0d returned %016h, expected %016h",
+                              n + 1, rdata, reads[n]));
+      end
+    end
+    apb.write(RegCmdPop, 32'h1);
+    apb.expect_read(RegCmdStatus, 32'(7 - n), 32'hf, $sformatf("CMD_STATUS.COUNT after pop %0d",
+                                                               n + 1));
+  end
+  apb.expect_read(RegCmdStatus, 32'h0, 32'h30f, "CMD_STATUS after every pop");
+  apb.write(RegCmdPop, 32'h1);
+  apb.expect_read(RegCmdStatus, 32'h0, 32'h30f, "CMD_STATUS after a pop of an empty queue");
+  apb.expect_read(RegIrqStatus, 32'h0, 32'h2, "IRQ_STATUS.CMD after every pop");
+
+  // the refused TABLE_WRITE never ran, and the pages follow the first one
+  command(CmdTableRead, entry, '0, '0, 0, 1'b0, CodeOk, rdata);
+  if (rdata != entries) begin
+    report.fail($sformatf("command queue: page entries read %016h, expected %016h", rdata,
+                          entries));
+  end
+  for (int page = QueuePage; page < QueuePage + 8; page++) begin
+    access_line(1'b1, page_addr(page) + addr_t'(page % 64) * 64, page % 4);
+    access_line(1'b0, page_addr(page) + addr_t'(page % 64) * 64, (page + 1) % 4);
+  end
+  apb.write(RegIrqEnable, 32'h0);
+  check_log("command queue");
+  check_image("command queue");
+endtask
+
+// Every register's reset value through APB, at the offsets of the register
+// header, which must agree with the specification's map.
+typedef struct {
+  string name;
+  bit [11:0] offset;
+  bit [31:0] reset;
+} reg_spec_t;
+
+function void add_reg(ref reg_spec_t specs[$], input string name, input bit [11:0] offset,
+                      input bit [31:0] reset);
+  reg_spec_t spec;
+  spec.name = name;
+  spec.offset = offset;
+  spec.reset = reset;
+  specs.push_back(spec);
+endfunction
+
+// the map as the specification gives it; write-only registers read zero
+function void reg_map(ref reg_spec_t specs[$]);
+  add_reg(specs, "STATUS", 12'h00C, 32'h5);
+  add_reg(specs, "ID", 12'h000, 32'h414E_4701);
+  add_reg(specs, "BUILD", 12'h004, {8'h0, 8'(tree_build ? mcache_kib : 0), 3'h0, 5'(sid_width),
+                                    6'h0, aes256_build, tree_build});
+  add_reg(specs, "CTRL", 12'h008, 32'h0);
+  add_reg(specs, "PBASE_LO", 12'h010, 32'h0);
+  add_reg(specs, "PBASE_HI", 12'h014, 32'h0);
+  add_reg(specs, "RANGE", 12'h018, 32'h0);
+  add_reg(specs, "MBASE_LO", 12'h020, 32'h0);
+  add_reg(specs, "MBASE_HI", 12'h024, 32'h0);
+  add_reg(specs, "TBASE_LO", 12'h028, 32'h0);
+  add_reg(specs, "TBASE_HI", 12'h02C, 32'h0);
+  add_reg(specs, "MDCAP", 12'h030, 32'h8);
+  add_reg(specs, "CTRSRC_LO", 12'h034, 32'h1);
+  add_reg(specs, "CTRSRC_HI", 12'h038, 32'h0);
+  for (int w = 0; w < 8; w++) begin
+    add_reg(specs, $sformatf("KEY_K1_%0d", w), 12'h040 + 12'(4 * w), 32'h0);
+  end
+  for (int w = 0; w < 8; w++) begin
+    add_reg(specs, $sformatf("KEY_K2_%0d", w), 12'h060 + 12'(4 * w), 32'h0);
+  end
+  add_reg(specs, "KEY_CTRL", 12'h080, 32'h0);
+  add_reg(specs, "KEY_STATUS", 12'h084, 32'h0);
+  add_reg(specs, "IKEY_CTRL", 12'h088, 32'h0);
+  for (int w = 0; w < 4; w++) add_reg(specs, $sformatf("IKEY_%0d", w), 12'h090 + 12'(4 * w), 32'h0);
+  add_reg(specs, "KEY_VALID_LO", 12'h0A0, 32'h0);
+  add_reg(specs, "KEY_VALID_HI", 12'h0A4, 32'h0);
+  add_reg(specs, "KEY_SIZE_LO", 12'h0A8, 32'h0);
+  add_reg(specs, "KEY_SIZE_HI", 12'h0AC, 32'h0);
+  add_reg(specs, "CONTAINED_LO", 12'h0B0, 32'h0);
+  add_reg(specs, "CONTAINED_HI", 12'h0B4, 32'h0);
+  add_reg(specs, "RETIRED_LO", 12'h0B8, 32'h0);
+  add_reg(specs, "RETIRED_HI", 12'h0BC, 32'h0);
+  add_reg(specs, "FAILFAST_COUNT", 12'h0C0, 32'h0);
+  add_reg(specs, "RETRY_COUNT", 12'h0C4, 32'h0);
+  add_reg(specs, "CMD_ADDR_LO", 12'h100, 32'h0);
+  add_reg(specs, "CMD_ADDR_HI", 12'h104, 32'h0);
+  add_reg(specs, "CMD_DATA_LO", 12'h108, 32'h0);
+  add_reg(specs, "CMD_DATA_HI", 12'h10C, 32'h0);
+  add_reg(specs, "CMD_ARG", 12'h110, 32'h0);
+  add_reg(specs, "CMD_PUSH", 12'h114, 32'h0);
+  add_reg(specs, "CMD_STATUS", 12'h118, 32'h0);
+  add_reg(specs, "CMD_RESULT", 12'h11C, 32'h0);
+  add_reg(specs, "CMD_RDATA_LO", 12'h120, 32'h0);
+  add_reg(specs, "CMD_RDATA_HI", 12'h124, 32'h0);
+  add_reg(specs, "CMD_POP", 12'h128, 32'h0);
+  add_reg(specs, "ERR_STATUS", 12'h180, 32'h0);
+  add_reg(specs, "ERR_OVERFLOW", 12'h184, 32'h0);
+  add_reg(specs, "ERR_INFO", 12'h188, 32'h0);
+  add_reg(specs, "ERR_ADDR_LO", 12'h18C, 32'h0);
+  add_reg(specs, "ERR_ADDR_HI", 12'h190, 32'h0);
+  add_reg(specs, "ERR_POP", 12'h194, 32'h0);
+  add_reg(specs, "IRQ_STATUS", 12'h1A0, 32'h0);
+  add_reg(specs, "IRQ_ENABLE", 12'h1A4, 32'h0);
+endfunction
+
+// offsets between and after the registers, which the map leaves out
+localparam bit [11:0] UnlistedOffsets[8] = '{12'h01C, 12'h03C, 12'h08C, 12'h0C8, 12'h12C,
+                                             12'h198, 12'h1A8, 12'hFFC};
+
+task test_register_map();
+  reg_spec_t specs[$];
+  longint header;
+  bit [31:0] value;
+  bit slverr;
+  int mismatches;
+  longint started;
+  started = ctl.cycle;
+  reg_map(specs);
+
+  // STATUS first, because KEY_SWEEP reads 1 only in the first 64 cycles
+  mismatches = 0;
+  foreach (specs[n]) begin
+    header = ang_reg_offset(specs[n].name);
+    if (header != longint'(specs[n].offset)) begin
+      mismatches++;
+      report.fail($sformatf("register map: %s is at %03h in the header and at %03h in the specification",
+                            specs[n].name, header, specs[n].offset));
+      if (header < 0 || header > 12'hFFC) continue;
+    end
+    apb.access(1'b0, 12'(header), 32'h0, 4'h0, value, slverr);
+    if (slverr || value != specs[n].reset) begin
+      report.fail($sformatf("register map: %s at %03h reads %08h%s after reset, expected %08h",
+                            specs[n].name, 12'(header), value, slverr ? " with PSLVERR" : "",
+                            specs[n].reset));
+    end
+    if (specs[n].name == "STATUS" && ctl.cycle - started > 64) begin
+      report.fail("register map: STATUS was read too late to see KEY_SWEEP");
+    end
+  end
+  if (ang_reg_constant("ID_VALUE") != 64'h414E_4701) begin
+    report.fail($sformatf("register map: the header's ID value is %0h, the specification's 414e4701",
+                          ang_reg_constant("ID_VALUE")));
+  end
+  if (ang_reg_constant("MDCAP_SHARE_RESET") != 8) begin
+    report.fail($sformatf("register map: the header's MDCAP.SHARE reset is %0d, the specification's 8",
+                          ang_reg_constant("MDCAP_SHARE_RESET")));
+  end
+  if (ang_reg_constant("CMD_QUEUE_DEPTH") != CmdQueueDepth) begin
+    report.fail($sformatf("register map: the header's command queue depth is %0d, the specification's 8",
+                          ang_reg_constant("CMD_QUEUE_DEPTH")));
+  end
+
+  foreach (UnlistedOffsets[n]) begin
+    apb.access(1'b0, UnlistedOffsets[n], 32'h0, 4'h0, value, slverr);
+    if (!slverr || value != 0) begin
+      report.fail($sformatf("register map: unlisted offset %03h reads %08h with PSLVERR %0d, expected zero with PSLVERR",
+                            UnlistedOffsets[n], value, slverr));
+    end
+  end
+  $display("measure: register map, %0d registers read at reset, %0d header offsets differ from the specification",
+           specs.size(), mismatches);
+endtask
+
+task run_progress_case(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "command_queue_full": test_command_queue_full();
+    "register_map": test_register_map();
+    default: found = 1'b0;
+  endcase
+endtask
