@@ -1,5 +1,255 @@
 // forward progress, cover points that no other case reaches, and the register map
 
+// metadata requests at m_axi by address, reads and writes apart
+int progress_meta_reads[addr_t];
+int progress_meta_writes[addr_t];
+bit progress_watch_running;
+
+task progress_meta_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.arvalid && m_vif.arready && ((m_vif.arid >> sid_width) & 3) == 2) begin
+      progress_meta_reads[m_vif.araddr] = meta_reads_of(m_vif.araddr) + 1;
+    end
+    if (m_vif.awvalid && m_vif.awready && ((m_vif.awid >> sid_width) & 3) == 2) begin
+      progress_meta_writes[m_vif.awaddr] = meta_writes_of(m_vif.awaddr) + 1;
+    end
+  end
+endtask
+
+task start_progress_watch();
+  progress_meta_reads.delete();
+  progress_meta_writes.delete();
+  if (progress_watch_running) return;
+  progress_watch_running = 1'b1;
+  fork
+    progress_meta_monitor();
+  join_none
+endtask
+
+function int meta_reads_of(addr_t addr);
+  return progress_meta_reads.exists(addr) ? progress_meta_reads[addr] : 0;
+endfunction
+
+function int meta_writes_of(addr_t addr);
+  return progress_meta_writes.exists(addr) ? progress_meta_writes[addr] : 0;
+endfunction
+
+// Requests of a phase must all complete before a deadline. A request that
+// never completes would otherwise hang the run until the overall watchdog,
+// with nothing to say which one it was.
+ang_axi_txn phase_txns[$];
+
+task send_tracked(ang_axi_txn txn);
+  phase_txns.push_back(txn);
+  send(txn);
+endtask
+
+function int phase_open();
+  int open;
+  open = 0;
+  foreach (phase_txns[n]) if (phase_txns[n].done_time < 0) open++;
+  return open;
+endfunction
+
+task await_phase(longint limit, string what);
+  longint start;
+  start = ctl.cycle;
+  while ((active_generators > 0 || phase_open() > 0) && ctl.cycle - start <= limit) cycles(16);
+  if (active_generators > 0 || phase_open() > 0) begin
+    foreach (phase_txns[n]) begin
+      if (phase_txns[n].done_time < 0) begin
+        $display("progress: open %s accepted at %0d", phase_txns[n].describe(),
+                 phase_txns[n].accept_time);
+      end
+    end
+    dump_pending();
+    finish_test($sformatf("%s: %0d requests still open %0d cycles after the phase began", what,
+                          phase_open(), limit));
+  end
+endtask
+
+function longint worst_latency(ang_axi_txn txns[$]);
+  longint worst;
+  worst = 0;
+  foreach (txns[n]) begin
+    if (txns[n].done_time - txns[n].accept_time > worst) begin
+      worst = txns[n].done_time - txns[n].accept_time;
+    end
+  end
+  return worst;
+endfunction
+
+// AES-128 and AES-256 lines meeting on the data lanes at full rate
+
+// No bound is stated yet for an AES-128 step that waits on AES-256 results.
+// The limit is far above the time to drain 64 reads of eight lines each at
+// one beat a cycle (512 cycles) behind a 60-cycle memory.
+localparam longint LaneCompletionLimit = 4000;
+localparam int LaneStreamCycles = 20000;
+
+longint lane_overdue_seen;
+
+function string lane_class(ang_axi_txn txn);
+  int mode;
+  key_id_t key_id;
+  model.page_entry(txn.addr, mode, key_id);
+  return $sformatf("%s %s AES-%0d", txn.write ? "write" : "read",
+                   mode == ModeCounter ? "counter" : "XTS", model.key256[key_id] ? 256 : 128);
+endfunction
+
+bit lane_streaming;
+
+// Long full-line bursts, enough of them in flight that the initiator's
+// channel never idles. Streams of reads and writes together ask the data
+// lanes for more than one line a cycle.
+task lane_stream(int initiator, addr_t pages[$], bit write, int lines, int in_flight);
+  ang_axi_txn mine[$];
+  ang_axi_txn txn;
+  addr_t addr;
+  int turn;
+  turn = 0;
+  while (lane_streaming) begin
+    for (int n = mine.size() - 1; n >= 0; n--) if (mine[n].done_time >= 0) mine.delete(n);
+    if (mine.size() < in_flight) begin
+      addr = pages[turn % pages.size()] + addr_t'(turn % (64 / lines)) * lines * 64;
+      if (write) txn = full_write(initiator, addr, lines);
+      else txn = make_txn(initiator, 1'b0, addr, lines - 1, 6, BurstIncr);
+      port.push(txn);
+      phase_txns.push_back(txn);
+      mine.push_back(txn);
+      turn++;
+    end
+    @(posedge ctl.clk);
+  end
+  active_generators--;
+endtask
+
+// short requests now and then, a tenth of the writes partial
+task lane_sprinkle(int initiator, addr_t pages[$], int write_percent, int gap);
+  ang_axi_txn txn;
+  addr_t page;
+  int lines;
+  int first;
+  while (lane_streaming) begin
+    page = pages[$urandom_range(pages.size() - 1, 0)];
+    lines = $urandom_range(4, 1);
+    first = $urandom_range(64 - lines, 0);
+    if (chance(write_percent)) begin
+      txn = full_write(initiator, page + addr_t'(first) * 64, lines);
+      if (chance(10)) txn.wstrb[$urandom_range(lines - 1, 0)] = {$urandom(), $urandom()};
+    end else begin
+      txn = make_txn(initiator, 1'b0, page + addr_t'(first) * 64, lines - 1, 6, BurstIncr);
+    end
+    phase_txns.push_back(txn);
+    port.push(txn);
+    cycles($urandom_range(gap, gap / 4));
+  end
+  active_generators--;
+endtask
+
+// every request open past the limit is reported once
+task lane_overdue_watch();
+  forever begin
+    cycles(64);
+    foreach (phase_txns[n]) begin
+      if (phase_txns[n].accept_time >= 0 && phase_txns[n].done_time < 0 &&
+          phase_txns[n].accept_time > lane_overdue_seen &&
+          ctl.cycle - phase_txns[n].accept_time > LaneCompletionLimit) begin
+        lane_overdue_seen = phase_txns[n].accept_time;
+        report.fail($sformatf("lanes: %s (%s) accepted at %0d still open after %0d cycles",
+                              phase_txns[n].describe(), lane_class(phase_txns[n]),
+                              phase_txns[n].accept_time, LaneCompletionLimit));
+      end
+    end
+  end
+endtask
+
+// AES-256 XTS streams of reads and writes, with AES-256 counter reads if
+// asked, fill the lanes, and other initiators send AES-128 work into them
+task lane_phase(string label, bit counter256, addr_t xts128[$], addr_t xts256[$],
+                addr_t ctr128[$], addr_t ctr256[$]);
+  ang_axi_txn classes[string][$];
+  longint start;
+  longint cycles_run;
+  ddr.set_ideal();
+  port.set_ideal();
+  port.clear_measurements();
+  lane_overdue_seen = -1;
+  phase_txns.delete();
+  start = ctl.cycle;
+  lane_streaming = 1'b1;
+  active_generators = counter256 ? 7 : 4;
+  fork
+    lane_stream(0, xts256[0:1], 1'b0, 16, 5);
+    lane_stream(1, xts256[2:3], 1'b1, 8, 4);
+    lane_sprinkle(4, xts128, 50, 30);
+    lane_sprinkle(5, ctr128, 40, 30);
+  join_none
+  if (counter256) begin
+    fork
+      lane_stream(2, ctr256, 1'b0, 4, 6);
+      lane_sprinkle(3, ctr256, 40, 40);
+      lane_sprinkle(6, {xts128, ctr128, xts256}, 50, 40);
+    join_none
+  end
+  cycles(LaneStreamCycles);
+  lane_streaming = 1'b0;
+  await_phase(LaneStreamCycles, {"lanes, ", label});
+  cycles_run = ctl.cycle - start;
+  wait_idle();
+
+  foreach (phase_txns[n]) classes[lane_class(phase_txns[n])].push_back(phase_txns[n]);
+  foreach (classes[name]) begin
+    $display("measure: lanes, %s, %0d %s requests, worst %0d cycles from address handshake to last R or B (limit %0d)",
+             label, classes[name].size(), name, worst_latency(classes[name]),
+             LaneCompletionLimit);
+    if (worst_latency(classes[name]) > LaneCompletionLimit) begin
+      report.fail($sformatf("lanes, %s: a %s request took %0d cycles, limit %0d", label, name,
+                            worst_latency(classes[name]), LaneCompletionLimit));
+    end
+  end
+  $display("measure: lanes, %s, %0d R and %0d W beats in %0d cycles, %0.3f and %0.3f a cycle",
+           label, port.r_beats, port.w_beats, cycles_run, real'(port.r_beats) / real'(cycles_run),
+           real'(port.w_beats) / real'(cycles_run));
+  check_log({"lanes, ", label});
+endtask
+
+task test_lanes_mixed_aes();
+  addr_t xts128[$];
+  addr_t xts256[$];
+  addr_t ctr128[$];
+  addr_t ctr256[$];
+  addr_t every[$];
+  require_tree();
+  bring_up();
+  for (int page = 0; page < 4; page++) begin
+    xts128.push_back(page_addr(PageXts128 + page));
+    xts256.push_back(page_addr(PageXts256 + page));
+    ctr256.push_back(page_addr(PageCounter256 + page));
+  end
+  for (int page = 0; page < 8; page++) ctr128.push_back(page_addr(PageCounter + page));
+  every = {xts128, xts256, ctr128, ctr256};
+
+  // metadata of the counter pages cached before the stream
+  foreach (ctr128[n]) send(make_txn(n % 4, 1'b0, ctr128[n], 63, 6, BurstIncr));
+  foreach (ctr256[n]) send(make_txn(n % 4, 1'b0, ctr256[n], 63, 6, BurstIncr));
+  wait_idle();
+  check_log("lanes set-up");
+  fork
+    lane_overdue_watch();
+  join_none
+
+  lane_phase("XTS streams", 1'b0, xts128, xts256, ctr128, ctr256);
+  lane_phase("XTS and counter streams", 1'b1, xts128, xts256, ctr128, ctr256);
+  foreach (every[n]) send(make_txn(n % 4, 1'b0, every[n], 63, 6, BurstIncr));
+  wait_idle();
+  check_log("lanes");
+  check_image("lanes");
+  monitor_summary("lanes");
+endtask
+
 // Eight commands pushed without a pop fill the queue, and a ninth is
 // refused with PSLVERR and never runs.
 localparam int QueuePage = 56;
@@ -239,6 +489,7 @@ endtask
 task run_progress_case(string name, output bit found);
   found = 1'b1;
   case (name)
+    "lanes_mixed_aes": test_lanes_mixed_aes();
     "command_queue_full": test_command_queue_full();
     "register_map": test_register_map();
     default: found = 1'b0;
