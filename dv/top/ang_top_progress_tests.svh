@@ -353,6 +353,197 @@ task test_command_queue_full();
   check_image("command queue");
 endtask
 
+// More failed write-backs at once than the failed-write-back buffer holds.
+// The fifth to fail is dropped, and the type 6 entries in the log come in
+// the order of the failures, so the last one names the dropped block.
+localparam int DropPages = 5;
+
+task test_write_back_dropped();
+  addr_t blocks[$];
+  addr_t logged[$];
+  addr_t dropped;
+  int dropped_page;
+  bit [31:0] count;
+  bit [31:0] info;
+  bit [31:0] low;
+  bit [31:0] high;
+  bit settled;
+  require_tree();
+  watchdog_cycles = LongWatchdog;
+  bring_up();
+  prepare_thrash();
+  check_log("set-up");
+  for (int k = 0; k < DropPages; k++) begin
+    blocks.push_back(model.counter_block_addr(page_addr(PageCounter + 1 + k)));
+    model.watched[line_idx_t'(blocks[k] >> 6)] = 1'b1;
+    model.write_error_budget[line_idx_t'(blocks[k] >> 6)] = 2;
+  end
+
+  // all five dirty, then evicted in one pass
+  for (int k = 0; k < DropPages; k++) begin
+    send(full_write(k % 4, counter_line(PageCounter + 1 + k, 9), 1));
+  end
+  wait_idle();
+  for (int round = 0; round < 3; round++) begin
+    settled = 1'b1;
+    foreach (blocks[k]) begin
+      if (model.write_error_budget[line_idx_t'(blocks[k] >> 6)] != 0) settled = 1'b0;
+    end
+    if (settled) break;
+    thrash(1);
+  end
+  foreach (blocks[k]) begin
+    if (model.write_error_budget[line_idx_t'(blocks[k] >> 6)] != 0) begin
+      report.fail($sformatf("write-back drop: counter block %0h written back %0d times, expected twice",
+                            blocks[k], 2 - model.write_error_budget[line_idx_t'(blocks[k] >> 6)]));
+    end
+    model.write_error_budget.delete(line_idx_t'(blocks[k] >> 6));
+  end
+
+  // five type 6 entries, one per block
+  apb.read(RegErrStatus, count);
+  if (count[4:0] != DropPages) begin
+    report.fail($sformatf("write-back drop: %0d log entries, expected %0d", count[4:0], DropPages));
+  end
+  for (int n = 0; n < int'(count[4:0]); n++) begin
+    apb.read(RegErrInfo, info);
+    apb.read(RegErrAddrLo, low);
+    apb.read(RegErrAddrHi, high);
+    if (info[31] != 1'b1 || info[3:0] != ErrMetaWrite || info[4] != 1'b1 || info[15] != 1'b0 ||
+        !({high[15:0], low} inside {blocks})) begin
+      report.fail($sformatf("write-back drop: log entry %0d is type %0d cause %0d key %0d addr %0h, expected type 6 for one of the five blocks",
+                            n, info[3:0], info[4], info[15], {high[15:0], low}));
+    end
+    logged.push_back({high[15:0], low});
+    apb.write(RegErrPop, 32'h1);
+  end
+  model.log_emptied();
+  if (logged.size() == 0) finish_test("write-back drop: nothing logged");
+  dropped = logged[logged.size()-1];
+  dropped_page = -1;
+  foreach (blocks[k]) if (blocks[k] == dropped) dropped_page = PageCounter + 1 + k;
+  $display("write-back drop: blocks logged in the order %p, the last at %0h (page %0d)", logged,
+           dropped, dropped_page);
+  if (dropped_page < 0) finish_test("write-back drop: the last entry names no block of the case");
+
+  // the four buffered blocks serve their pages, the dropped one fails
+  for (int k = 0; k < DropPages; k++) begin
+    if (PageCounter + 1 + k == dropped_page) begin
+      model.meta_fail[page_addr(dropped_page) >> 12] = ErrTree;
+    end
+    access_line(1'b0, counter_line(PageCounter + 1 + k, 9), k % 4);
+    access_line(1'b0, counter_line(PageCounter + 1 + k, 30), (k + 1) % 4);
+  end
+  check_log("buffered and dropped blocks");
+  expect_contained(64'h0, "write-back drop under continue");
+
+  // initialization recovers the dropped page
+  page_init(page_addr(dropped_page), 1'b0);
+  access_line(1'b0, counter_line(dropped_page, 9));
+  access_line(1'b1, counter_line(dropped_page, 9));
+  access_line(1'b0, counter_line(dropped_page, 9));
+
+  // the buffered blocks go back to the cache when written, and leave again
+  for (int k = 0; k < DropPages; k++) begin
+    access_line(1'b1, counter_line(PageCounter + 1 + k, 11), k % 4);
+  end
+  thrash(1);
+  for (int k = 0; k < DropPages; k++) begin
+    send(make_txn(k % 4, 1'b0, page_addr(PageCounter + 1 + k), 63, 6, BurstIncr));
+  end
+  wait_idle();
+  check_log("write-back drop");
+  check_image("write-back drop");
+  monitor_summary("write-back drop");
+endtask
+
+// A counter block or node that fails its check is fetched once more. One
+// corrupted response passes on the refetch, two fail with type 2.
+task corrupt_next_fetch(addr_t addr, int bit_index, int times);
+  model.read_corrupt_budget[line_idx_t'(addr >> 6)] = times;
+  model.read_corrupt_bit[line_idx_t'(addr >> 6)] = bit_index;
+  model.watched[line_idx_t'(addr >> 6)] = 1'b1;
+endtask
+
+task expect_refetched(addr_t addr, int earlier, int times, string what);
+  if (model.read_corrupts_left(line_idx_t'(addr >> 6)) != 0) begin
+    report.fail($sformatf("%s: metadata line %0h was not fetched %0d times", what, addr, times));
+  end
+  if (meta_reads_of(addr) - earlier < 2) begin
+    report.fail($sformatf("%s: metadata line %0h fetched %0d times for the read, expected at least two",
+                          what, addr, meta_reads_of(addr) - earlier));
+  end
+  model.read_corrupt_budget.delete(line_idx_t'(addr >> 6));
+endtask
+
+task test_metadata_refetch();
+  addr_t line;
+  addr_t block;
+  addr_t node;
+  addr_t mac;
+  int earlier;
+  require_tree();
+  watchdog_cycles = LongWatchdog;
+  bring_up();
+  prepare_thrash();
+  start_progress_watch();
+  apb.write(RegRetryCount, 32'h0);
+  model.retry_count = 0;
+  line = counter_line(PageCounter + 3, 5);
+  block = model.counter_block_addr(line);
+  node = model.node_addr(line, 1);
+  access_line(1'b1, line);
+  check_log("set-up");
+
+  // counter block corrupted once
+  thrash(1);
+  corrupt_next_fetch(block, 64 + 7 * 5 + 2, 1);
+  earlier = meta_reads_of(block);
+  access_line(1'b0, line);
+  expect_refetched(block, earlier, 1, "counter block corrupted once");
+  model.retry_count++;
+  expect_retry_count("counter block corrupted once");
+  check_log("counter block corrupted once");
+
+  // level-1 node corrupted once
+  thrash(2);
+  corrupt_next_fetch(node, 7 * 8 * 4 + 3, 1);
+  earlier = meta_reads_of(node);
+  access_line(1'b0, line, 1);
+  expect_refetched(node, earlier, 1, "level-1 node corrupted once");
+  model.retry_count++;
+  expect_retry_count("level-1 node corrupted once");
+  check_log("level-1 node corrupted once");
+
+  // the counter block's MAC, held in the page's first MAC line, corrupted once
+  thrash(1);
+  mac = model.mac_line_addr(page_addr(PageCounter + 3));
+  corrupt_next_fetch(mac, 8 * 56 + 9, 1);
+  earlier = meta_reads_of(mac);
+  access_line(1'b0, line, 2);
+  expect_refetched(mac, earlier, 1, "counter-block MAC corrupted once");
+  model.retry_count++;
+  expect_retry_count("counter-block MAC corrupted once");
+  check_log("counter-block MAC corrupted once");
+
+  // counter block corrupted twice: the read fails, and the next one passes
+  thrash(1);
+  corrupt_next_fetch(block, 17, 2);
+  earlier = meta_reads_of(block);
+  model.meta_fail[line >> 12] = ErrTree;
+  access_line(1'b0, line, 2);
+  model.meta_fail.delete();
+  expect_refetched(block, earlier, 2, "counter block corrupted twice");
+  expect_retry_count("counter block corrupted twice");
+  access_line(1'b0, line, 3);
+  access_line(1'b1, line + 64, 3);
+  access_line(1'b0, line + 64, 0);
+  expect_contained(64'h0, "metadata refetch under continue");
+  check_log("counter block corrupted twice");
+  check_image("metadata refetch");
+  monitor_summary("metadata refetch");
+endtask
+
 // Every register's reset value through APB, at the offsets of the register
 // header, which must agree with the specification's map.
 typedef struct {
@@ -491,6 +682,8 @@ task run_progress_case(string name, output bit found);
   case (name)
     "lanes_mixed_aes": test_lanes_mixed_aes();
     "command_queue_full": test_command_queue_full();
+    "write_back_dropped": test_write_back_dropped();
+    "metadata_refetch": test_metadata_refetch();
     "register_map": test_register_map();
     default: found = 1'b0;
   endcase
