@@ -250,6 +250,303 @@ task test_lanes_mixed_aes();
   monitor_summary("lanes");
 endtask
 
+// Livelock in the metadata cache: sets full of dirty and pinned ways, with
+// competing installs into the one way left.
+//
+// Sets of a bank follow the low bits of the metadata line index (8 sets of
+// 8 ways a bank at 8 KiB). With a 16 MiB range every structure starts on a
+// multiple of 512 bytes, so counter block p and level-k node n sit in set
+// p % 8 and n % 8 of the tree bank, and the MAC line of lines 8g to 8g+7 of
+// a page sits in set g of the MAC bank.
+localparam int LiveSet = 3;
+localparam int LiveMacSet = 5;
+localparam longint LivePhaseLimit = 15000;
+
+int live_pinned[$];
+int live_dirty[$];
+int live_walk[$];
+
+function int metadata_set(addr_t addr);
+  return int'((addr >> 6) % mcache_kib);
+endfunction
+
+// Pinned pages are alone in a group whose level-1 node lies in the set,
+// with their own counter block elsewhere. Dirty and walk pages have their
+// counter block in the set and their nodes elsewhere. Pages stay below 512,
+// so level 3 is node 0, and away from the pages of bring-up.
+task live_pages();
+  live_pinned.delete();
+  live_dirty.delete();
+  live_walk.delete();
+  for (int i = 1; i < 8; i++) begin
+    if (i != LiveSet) live_pinned.push_back(8 * (LiveSet + 8 * i) + i);
+  end
+  live_dirty = '{LiveSet + 8 * 6, LiveSet + 8 * 7, LiveSet + 8 * 9, LiveSet + 8 * 10,
+                 LiveSet + 8 * 12, LiveSet + 8 * 13, LiveSet + 8 * 14};
+  for (int j = 15; j < 24; j++) begin
+    if (j % 8 != LiveSet) live_walk.push_back(LiveSet + 8 * j);
+  end
+endtask
+
+task live_check_geometry();
+  foreach (live_pinned[n]) begin
+    if (metadata_set(model.node_addr(page_addr(live_pinned[n]), 1)) != LiveSet ||
+        metadata_set(model.counter_block_addr(page_addr(live_pinned[n]))) == LiveSet ||
+        metadata_set(model.node_addr(page_addr(live_pinned[n]), 2)) == LiveSet) begin
+      report.fail($sformatf("livelock: pinned page %0d does not fit the set plan", live_pinned[n]));
+    end
+  end
+  foreach (live_dirty[n]) begin
+    if (metadata_set(model.counter_block_addr(page_addr(live_dirty[n]))) != LiveSet ||
+        metadata_set(model.node_addr(page_addr(live_dirty[n]), 1)) == LiveSet) begin
+      report.fail($sformatf("livelock: dirty page %0d does not fit the set plan", live_dirty[n]));
+    end
+  end
+  foreach (live_walk[n]) begin
+    if (metadata_set(model.counter_block_addr(page_addr(live_walk[n]))) != LiveSet ||
+        metadata_set(model.node_addr(page_addr(live_walk[n]), 1)) == LiveSet ||
+        metadata_set(model.node_addr(page_addr(live_walk[n]), 2)) == LiveSet) begin
+      report.fail($sformatf("livelock: walk page %0d does not fit the set plan", live_walk[n]));
+    end
+  end
+  if (metadata_set(model.mac_line_addr(page_addr(live_walk[0]) + 64 * 8 * LiveMacSet)) !=
+      LiveMacSet) begin
+    report.fail("livelock: MAC lines do not fit the set plan");
+  end
+endtask
+
+// walk pages first, so that the later pages push their blocks out
+task live_setup();
+  int pages[$];
+  pages = {live_walk, live_pinned, live_dirty};
+  foreach (pages[n]) set_page_entry(pages[n], 2, KeyCounter);
+  invalidate_pages();
+  foreach (pages[n]) page_init(page_addr(pages[n]), 1'b1);
+endtask
+
+// Seven ways of the set written, some pinned and the rest dirty, from
+// lines 0 to 31. A pinned node stays pinned while its child is cached, so
+// later rounds can hold more pinned ways than they write.
+task live_dirty_ways(int round, int pinned);
+  for (int n = 0; n < pinned; n++) begin
+    send(full_write(n % 4, counter_line(live_pinned[n], (round + n) % 32), 1));
+  end
+  for (int n = 0; n < 7 - pinned; n++) begin
+    send(full_write(n % 4, counter_line(live_dirty[n], (round + n) % 32), 1));
+  end
+  wait_idle();
+endtask
+
+// four initiators read every walk page in turn, three passes each
+task live_walk_reads(int initiator, int round);
+  for (int pass = 0; pass < 3; pass++) begin
+    for (int k = 0; k < live_walk.size(); k++) begin
+      send_tracked(make_txn(initiator, 1'b0,
+                            counter_line(live_walk[(k + 2 * initiator) % live_walk.size()],
+                                         (initiator * 8 + pass * 3 + k + round) % 32),
+                            0, 6, BurstIncr));
+    end
+  end
+  active_generators--;
+endtask
+
+task test_mcache_livelock();
+  int most;
+  int fetches;
+  longint start;
+  addr_t block;
+  ang_axi_txn held[$];
+  addr_t held_macs[$];
+  addr_t mac;
+  require_tree();
+  if (mcache_kib != 8) begin
+    report.fail($sformatf("test %s needs the 8 KiB metadata cache", test_name));
+    finish_test();
+  end
+  watchdog_cycles = LongWatchdog;
+  bring_up();
+  live_pages();
+  live_check_geometry();
+  live_setup();
+  start_progress_watch();
+  check_log("livelock set-up");
+
+  // tree bank: pinned level-1 nodes and dirty counter blocks in seven ways
+  // of one set, and walks of eight pages competing for the eighth
+  for (int round = 0; round < 3; round++) begin
+    live_dirty_ways(round, 6 - 3 * round);
+    progress_meta_reads.delete();
+    ddr.set_ideal();
+    port.set_ideal();
+    phase_txns.delete();
+    max_outstanding = 64;
+    start = ctl.cycle;
+    active_generators = 4;
+    for (int i = 0; i < 4; i++) begin
+      fork
+        automatic int index = i;
+        live_walk_reads(index, round);
+      join_none
+    end
+    await_phase(LivePhaseLimit, $sformatf("livelock, tree bank round %0d", round));
+    most = 0;
+    fetches = 0;
+    foreach (live_walk[n]) begin
+      block = model.counter_block_addr(page_addr(live_walk[n]));
+      fetches += meta_reads_of(block);
+      if (meta_reads_of(block) > most) most = meta_reads_of(block);
+    end
+    $display("measure: livelock, tree bank round %0d, %0d reads in %0d cycles, worst %0d cycles, %0d counter-block fetches of the walk pages, at most %0d of one",
+             round, phase_txns.size(), ctl.cycle - start, worst_latency(phase_txns), fetches,
+             most);
+    if (fetches < live_walk.size()) begin
+      report.fail($sformatf("livelock: tree bank round %0d fetched %0d counter blocks of %0d walk pages, so the walks did not compete",
+                            round, fetches, live_walk.size()));
+    end
+    wait_idle();
+    check_log($sformatf("livelock, tree bank round %0d", round));
+  end
+
+  // MAC bank: stores dirty five lines of one set, two fills are held in
+  // memory, and reads of eight more pages fill into the set meanwhile
+  for (int round = 0; round < 2; round++) begin
+    for (int n = 0; n < 5; n++) begin
+      send(full_write(n % 4, counter_line(live_dirty[n], 8 * LiveMacSet + round), 1));
+    end
+    wait_idle();
+    held.delete();
+    held_macs.delete();
+    progress_meta_reads.delete();
+    for (int n = 0; n < 2; n++) begin
+      mac = model.mac_line_addr(counter_line(live_pinned[n + 2 * round], 8 * LiveMacSet));
+      held_macs.push_back(mac);
+      ddr.held_lines[line_idx_t'(mac >> 6)] = 1'b1;
+      // IDs of their own, because a later read of the same ID would wait
+      // for the held one
+      held.push_back(make_txn(4 + n, 1'b0,
+                              counter_line(live_pinned[n + 2 * round], 8 * LiveMacSet + 1), 0, 6,
+                              BurstIncr));
+      send(held[n]);
+    end
+    cycles(200);
+    foreach (held_macs[n]) begin
+      if (meta_reads_of(held_macs[n]) == 0) begin
+        report.fail($sformatf("livelock: MAC bank round %0d, MAC line %0h was cached, so no fill was held",
+                              round, held_macs[n]));
+      end
+    end
+    phase_txns.delete();
+    start = ctl.cycle;
+    for (int pass = 0; pass < 3; pass++) begin
+      foreach (live_walk[n]) begin
+        send_tracked(make_txn((n + pass) % 4, 1'b0,
+                              counter_line(live_walk[n], 8 * LiveMacSet + 2 + pass + 3 * round), 0,
+                              6, BurstIncr));
+      end
+    end
+    await_phase(LivePhaseLimit, $sformatf("livelock, MAC bank round %0d", round));
+    most = 0;
+    fetches = 0;
+    foreach (live_walk[n]) begin
+      mac = model.mac_line_addr(counter_line(live_walk[n], 8 * LiveMacSet));
+      fetches += meta_reads_of(mac);
+      if (meta_reads_of(mac) > most) most = meta_reads_of(mac);
+    end
+    $display("measure: livelock, MAC bank round %0d, %0d reads in %0d cycles with two fills held, worst %0d cycles, %0d MAC-line fetches, at most %0d of one",
+             round, phase_txns.size(), ctl.cycle - start, worst_latency(phase_txns), fetches, most);
+    if (fetches < live_walk.size() - 1) begin
+      report.fail($sformatf("livelock: MAC bank round %0d fetched %0d MAC lines for %0d walk pages, so the fills did not compete",
+                            round, fetches, live_walk.size()));
+    end
+    foreach (held[n]) begin
+      if (held[n].done_time >= 0) begin
+        report.fail($sformatf("livelock: read %s completed while its MAC line was held",
+                              held[n].describe()));
+      end
+    end
+    foreach (held_macs[n]) release_line(line_idx_t'(held_macs[n] >> 6));
+    wait_idle();
+    check_log($sformatf("livelock, MAC bank round %0d", round));
+  end
+
+  // every page read back whole
+  foreach (live_walk[n]) send(make_txn(n % 4, 1'b0, page_addr(live_walk[n]), 63, 6, BurstIncr));
+  foreach (live_dirty[n]) send(make_txn(n % 4, 1'b0, page_addr(live_dirty[n]), 63, 6, BurstIncr));
+  foreach (live_pinned[n]) send(make_txn(n % 4, 1'b0, page_addr(live_pinned[n]), 63, 6, BurstIncr));
+  wait_idle();
+  check_log("livelock");
+  check_image("livelock");
+  monitor_summary("livelock");
+endtask
+
+// A MAC line whose write-back memory refuses, then fills into its set. Each
+// failed line is written twice and logged once, and its lines stay readable
+// from the failed-write-back buffer. Lines under it are never written again,
+// because a change would take it back into the cache and make a new
+// write-back.
+localparam int FailMacGroup = 6;
+localparam longint FailPhaseLimit = 60000;
+
+task test_mac_writeback_twice();
+  addr_t failed[$];
+  int pages[$];
+  int writes;
+  require_tree();
+  watchdog_cycles = LongWatchdog;
+  bring_up();
+  prepare_thrash();
+  start_progress_watch();
+  check_log("set-up");
+
+  pages = '{PageCounter + 1, PageCounter + 2, PageCounter + 5};
+  foreach (pages[n]) begin
+    failed.push_back(model.mac_line_addr(counter_line(pages[n], 8 * FailMacGroup)));
+    model.watched[line_idx_t'(failed[n] >> 6)] = 1'b1;
+  end
+  foreach (pages[n]) access_line(1'b1, counter_line(pages[n], 8 * FailMacGroup + n), n);
+  foreach (failed[n]) begin
+    model.write_error[line_idx_t'(failed[n] >> 6)] = 1'b1;
+    model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, failed[n]);
+  end
+
+  // fills and stores in the same set of the MAC bank, with the rest of the
+  // working set evicting dirty lines around them
+  for (int round = 0; round < 3; round++) begin
+    phase_txns.delete();
+    max_outstanding = 48;
+    for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) begin
+      if (page % 3 == round) begin
+        send_tracked(full_write(page % 4, counter_line(page, 8 * FailMacGroup + round), 1));
+      end
+      send_tracked(make_txn(page % 4, 1'b0, counter_line(page, 8 * FailMacGroup + 4 + round), 0,
+                            6, BurstIncr));
+    end
+    await_phase(FailPhaseLimit, $sformatf("failed MAC write-back, round %0d", round));
+    thrash(1);
+    foreach (pages[n]) begin
+      for (int k = 0; k < 8; k++) begin
+        send(make_txn(k % 4, 1'b0, counter_line(pages[n], 8 * FailMacGroup + k), 0, 6, BurstIncr));
+      end
+    end
+    wait_idle();
+    writes = 0;
+    foreach (failed[n]) writes += meta_writes_of(failed[n]);
+    $display("measure: failed MAC write-back, round %0d, %0d writes of the %0d failed MAC lines so far, worst fill-phase request %0d cycles",
+             round, writes, failed.size(), worst_latency(phase_txns));
+  end
+
+  foreach (failed[n]) begin
+    if (meta_writes_of(failed[n]) != 2) begin
+      report.fail($sformatf("failed MAC write-back: MAC line %0h written %0d times, expected twice",
+                            failed[n], meta_writes_of(failed[n])));
+    end
+  end
+  check_log_any("failed MAC write-backs");
+  foreach (failed[n]) model.write_error.delete(line_idx_t'(failed[n] >> 6));
+  check_image("failed MAC write-backs");
+  monitor_summary("failed MAC write-backs");
+endtask
+
 // Eight commands pushed without a pop fill the queue, and a ninth is
 // refused with PSLVERR and never runs.
 localparam int QueuePage = 56;
@@ -681,6 +978,8 @@ task run_progress_case(string name, output bit found);
   found = 1'b1;
   case (name)
     "lanes_mixed_aes": test_lanes_mixed_aes();
+    "mcache_livelock": test_mcache_livelock();
+    "mac_writeback_twice": test_mac_writeback_twice();
     "command_queue_full": test_command_queue_full();
     "write_back_dropped": test_write_back_dropped();
     "metadata_refetch": test_metadata_refetch();
