@@ -166,10 +166,10 @@ task lane_overdue_watch();
   end
 endtask
 
-// AES-256 XTS streams of reads and writes, with AES-256 counter reads if
+// AES-256 XTS reads, with AES-256 XTS writes and counter-mode reads if
 // asked, fill the lanes, and other initiators send AES-128 work into them
-task lane_phase(string label, bit counter256, addr_t xts128[$], addr_t xts256[$],
-                addr_t ctr128[$], addr_t ctr256[$]);
+task lane_phase(string label, bit writes256, bit counter256, addr_t xts128[$],
+                addr_t xts256[$], addr_t ctr128[$], addr_t ctr256[$]);
   ang_axi_txn classes[string][$];
   longint start;
   longint cycles_run;
@@ -180,13 +180,17 @@ task lane_phase(string label, bit counter256, addr_t xts128[$], addr_t xts256[$]
   phase_txns.delete();
   start = ctl.cycle;
   lane_streaming = 1'b1;
-  active_generators = counter256 ? 7 : 4;
+  active_generators = 2 + 2 * writes256 + 3 * counter256;
   fork
-    lane_stream(0, xts256[0:1], 1'b0, 16, 5);
-    lane_stream(1, xts256[2:3], 1'b1, 8, 4);
+    lane_stream(0, xts256[0:1], 1'b0, 16, writes256 ? 5 : 6);
     lane_sprinkle(4, xts128, 50, 30);
-    lane_sprinkle(5, ctr128, 40, 30);
   join_none
+  if (writes256) begin
+    fork
+      lane_stream(1, xts256[2:3], 1'b1, 8, 4);
+      lane_sprinkle(5, ctr128, 40, 30);
+    join_none
+  end
   if (counter256) begin
     fork
       lane_stream(2, ctr256, 1'b0, 4, 6);
@@ -241,8 +245,9 @@ task test_lanes_mixed_aes();
     lane_overdue_watch();
   join_none
 
-  lane_phase("XTS streams", 1'b0, xts128, xts256, ctr128, ctr256);
-  lane_phase("XTS and counter streams", 1'b1, xts128, xts256, ctr128, ctr256);
+  lane_phase("XTS read stream", 1'b0, 1'b0, xts128, xts256, ctr128, ctr256);
+  lane_phase("XTS streams", 1'b1, 1'b0, xts128, xts256, ctr128, ctr256);
+  lane_phase("XTS and counter streams", 1'b1, 1'b1, xts128, xts256, ctr128, ctr256);
   foreach (every[n]) send(make_txn(n % 4, 1'b0, every[n], 63, 6, BurstIncr));
   wait_idle();
   check_log("lanes");
