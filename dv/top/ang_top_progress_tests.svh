@@ -84,8 +84,8 @@ endfunction
 // AES-128 and AES-256 lines meeting on the data lanes at full rate
 
 // No bound is stated yet for an AES-128 step that waits on AES-256 results.
-// The limit is far above the time to drain 64 reads of eight lines each at
-// one beat a cycle (512 cycles) behind a 60-cycle memory.
+// The limit is far above the time to drain the 96 read lines that s_axi can
+// hold at one beat a cycle behind a 60-cycle memory (under 200 cycles).
 localparam longint LaneCompletionLimit = 4000;
 localparam int LaneStreamCycles = 20000;
 
