@@ -288,6 +288,71 @@ int ang_meta_counter_search(const svBitVecVal *integrity_key, const svBitVecVal 
   return hit;
 }
 
+/* Searches (major, minor) for a line tag whose counters the model does not
+   know. Majors go outwards from centre within low to high, each under every
+   minor from minor_low to minor_high, and take bytes 7 to 14 of the block and
+   the minor byte 15. A bound tag encrypts the hash XOR the block, a padded
+   tag is the hash XOR the encrypted block. */
+int ang_line_counter_search(const svBitVecVal *integrity_key, const svBitVecVal *base,
+                            const svBitVecVal *hash, const svBitVecVal *tag, svBit bound,
+                            int minor_low, int minor_high, long long low, long long high,
+                            long long centre, long long *major, int *minor)
+{
+  uint8_t key[BLOCK_BYTES], block[BLOCK_BYTES], in[BLOCK_BYTES], out[BLOCK_BYTES];
+  uint8_t y[BLOCK_BYTES], mac[BLOCK_BYTES];
+  EVP_CIPHER_CTX *ctx = EVP_CIPHER_CTX_new();
+  int length = 0;
+  int hit = 0;
+
+  vec_to_bytes(integrity_key, key, BLOCK_BYTES);
+  vec_to_bytes(base, block, BLOCK_BYTES);
+  vec_to_bytes(hash, y, BLOCK_BYTES);
+  vec_to_bytes(tag, mac, 8);
+  if (ctx == NULL || EVP_EncryptInit_ex(ctx, EVP_aes_128_ecb(), NULL, key, NULL) != 1 ||
+      EVP_CIPHER_CTX_set_padding(ctx, 0) != 1) {
+    report_error("aes ecb");
+    EVP_CIPHER_CTX_free(ctx);
+    return 0;
+  }
+  if (low < 0)
+    low = 0;
+  if (centre < low)
+    centre = low;
+  if (centre > high)
+    centre = high;
+  for (long long step = 0; !hit; step++) {
+    long long above = centre + step / 2;
+    long long below = centre - (step + 1) / 2;
+    long long counter = (step & 1) ? below : above;
+    if (above > high && below < low)
+      break;
+    if (counter < low || counter > high)
+      continue;
+    for (int b = 0; b < 8; b++)
+      block[7 + b] = (uint8_t)((unsigned long long)counter >> (8 * b));
+    for (int m = minor_low; m <= minor_high && !hit; m++) {
+      block[15] = (uint8_t)m;
+      for (int b = 0; b < BLOCK_BYTES; b++)
+        in[b] = bound ? (uint8_t)(block[b] ^ y[b]) : block[b];
+      if (EVP_EncryptUpdate(ctx, out, &length, in, BLOCK_BYTES) != 1) {
+        report_error("aes ecb");
+        EVP_CIPHER_CTX_free(ctx);
+        return 0;
+      }
+      hit = 1;
+      for (int b = 0; b < 7; b++)
+        if ((uint8_t)(bound ? out[b] : out[b] ^ y[b]) != mac[b])
+          hit = 0;
+      if (hit) {
+        *major = counter;
+        *minor = m;
+      }
+    }
+  }
+  EVP_CIPHER_CTX_free(ctx);
+  return hit;
+}
+
 /* load check */
 
 static uint64_t check_state = 0x243f6a8885a308d3ull;

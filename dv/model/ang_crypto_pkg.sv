@@ -73,6 +73,21 @@ package ang_crypto_pkg;
     output longint found
   );
 
+  import "DPI-C" function int ang_line_counter_search(
+    input bit [BlockWidth-1:0] integrity_key,
+    input bit [BlockWidth-1:0] base,
+    input bit [BlockWidth-1:0] hash,
+    input bit [63:0] tag,
+    input bit bound,
+    input int minor_low,
+    input int minor_high,
+    input longint low,
+    input longint high,
+    input longint centre,
+    output longint major,
+    output int minor
+  );
+
   // checked wrappers
   function automatic void reference_check();
     int failures;

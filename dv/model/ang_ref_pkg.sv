@@ -256,8 +256,8 @@ package ang_ref_pkg;
     bit page_ready[bit [PageIdxWidth-1:0]];
     int meta_fail[bit [PageIdxWidth-1:0]];
 
-    // counter uses seen on m_axi writes, keyed by line or metadata line and
-    // counter, and the last data written to each line
+    // counter uses seen on m_axi writes, keyed by key, line and counter or by
+    // metadata line and counter, and the last data written to each line
     line_t nonce_use[string];
     line_t meta_use[string];
     line_t stored_last[line_idx_t];
@@ -270,6 +270,32 @@ package ang_ref_pkg;
     int meta_paired;
     int meta_unpaired;
     string monitor_errors[$];
+
+    // A retired key stays here until its slot takes a new key, because
+    // writes of a sweep and of requests in flight can still use it.
+    bit [KeyWidth-1:0] nonce_key[NumKeys];
+    bit [KeyWidth-1:0] nonce_tweak[NumKeys];
+    bit nonce_key256[NumKeys];
+    bit nonce_key_known[NumKeys];
+    int nonce_generation[NumKeys];
+
+    // default build: write-once and table-line MACs, found against the data
+    // written to their lines under the page's major
+    line_t stored_recent[line_idx_t][$];
+    bit [MajorWidth-1:0] page_major[bit [PageIdxWidth-1:0]];
+    line_t table_use[string];
+    int write_once_macs_checked;
+    int table_macs_checked;
+
+    // counter blocks and MAC lines as memory took them, for the end-of-test
+    // pairing of each block with its MAC
+    longint block_taken[line_idx_t];
+    bit block_failed[line_idx_t];
+    line_t meta_taken[line_idx_t];
+    longint mac_taken_aw[line_idx_t];
+    int blocks_paired;
+    int blocks_held;
+    int blocks_skipped;
 
     // metadata lines whose memory reads and writes are printed
     bit watched[line_idx_t];
@@ -328,6 +354,19 @@ package ang_ref_pkg;
       meta_fail.delete();
       nonce_use.delete();
       meta_use.delete();
+      for (int k = 0; k < NumKeys; k++) begin
+        nonce_key[k] = '0;
+        nonce_tweak[k] = '0;
+        nonce_key256[k] = 1'b0;
+        nonce_key_known[k] = 1'b0;
+      end
+      stored_recent.delete();
+      page_major.delete();
+      table_use.delete();
+      block_taken.delete();
+      block_failed.delete();
+      meta_taken.delete();
+      mac_taken_aw.delete();
       stored_last.delete();
       write_tags.delete();
       mac_pending.delete();
@@ -459,6 +498,11 @@ package ang_ref_pkg;
       key_valid[key_id] = 1'b1;
       retired[key_id] = 1'b0;
       failfast_logged[key_id] = 1'b0;
+      nonce_key[key_id] = k1;
+      nonce_tweak[key_id] = k2;
+      nonce_key256[key_id] = aes256;
+      nonce_key_known[key_id] = 1'b1;
+      nonce_generation[key_id]++;
     endfunction
 
     function void retire_key(key_id_t key_id);
@@ -1031,15 +1075,19 @@ package ang_ref_pkg;
       return block;
     endfunction
 
-    function line_t keystream(key_id_t key_id, line_idx_t line, bit [MajorWidth-1:0] major,
-                              bit [7:0] minor);
+    function line_t keystream_under(bit aes256, bit [KeyWidth-1:0] k1, line_idx_t line,
+                                    bit [MajorWidth-1:0] major, bit [7:0] minor);
       line_t stream;
       for (int j = 0; j < BlocksPerLine; j++) begin
         stream[BlockWidth*j+:BlockWidth] =
-            aes_encrypt(key256[key_id], data_key[key_id],
-                        counter_input(DomainKeystream + 8'(j), line, major, minor));
+            aes_encrypt(aes256, k1, counter_input(DomainKeystream + 8'(j), line, major, minor));
       end
       return stream;
+    endfunction
+
+    function line_t keystream(key_id_t key_id, line_idx_t line, bit [MajorWidth-1:0] major,
+                              bit [7:0] minor);
+      return keystream_under(key256[key_id], data_key[key_id], line, major, minor);
     endfunction
 
     function bit [MacWidth-1:0] padded_tag(bit [BlockWidth-1:0] pad_input, line_t stored);
@@ -1111,20 +1159,28 @@ package ang_ref_pkg;
     // and one of the candidate plaintexts. Keystream block 0 decrypts to its
     // own counter input, so the candidate is right exactly when all four
     // blocks come out as keystream of one (major, minor).
-    function bit recover_counter(key_id_t key_id, line_idx_t line, line_t stored,
-                                 line_t candidates[$], output bit [MajorWidth-1:0] major,
-                                 output bit [7:0] minor);
+    function bit recover_counter_under(bit aes256, bit [KeyWidth-1:0] k1, line_idx_t line,
+                                       line_t stored, line_t candidates[$],
+                                       output bit [MajorWidth-1:0] major,
+                                       output bit [7:0] minor);
       line_t stream;
       bit [BlockWidth-1:0] block;
       foreach (candidates[n]) begin
         stream = stored ^ candidates[n];
-        block = aes_decrypt(key256[key_id], data_key[key_id], stream[BlockWidth-1:0]);
+        block = aes_decrypt(aes256, k1, stream[BlockWidth-1:0]);
         if (block[7:0] != DomainKeystream || block[55:8] != 48'(line)) continue;
         major = block[119:56];
         minor = block[127:120];
-        if (keystream(key_id, line, major, minor) == stream) return 1'b1;
+        if (keystream_under(aes256, k1, line, major, minor) == stream) return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    function bit recover_counter(key_id_t key_id, line_idx_t line, line_t stored,
+                                 line_t candidates[$], output bit [MajorWidth-1:0] major,
+                                 output bit [7:0] minor);
+      return recover_counter_under(key256[key_id], data_key[key_id], line, stored, candidates,
+                                   major, minor);
     endfunction
 
     function void monitor_fail(string message);
@@ -1148,9 +1204,18 @@ package ang_ref_pkg;
       bit [MacWidth-1:0] tag;
       addr = addr_t'(line) << 6;
       if (!failed) stored_last[line] = stored;
-      if (!tree_build || region_of(addr) != RegionProtected) return;
+      if (!tree_build) return;
+      if (region_of(addr) == RegionTable) begin
+        keep_recent(line, stored);
+        return;
+      end
+      if (region_of(addr) != RegionProtected) return;
       page_entry(addr, mode, key_id);
-      if (mode != ModeCounter || !key_valid[key_id]) return;
+      if (mode == ModeWriteOnce) begin
+        keep_recent(line, stored);
+        return;
+      end
+      if (mode != ModeCounter || !nonce_key_known[key_id]) return;
       candidates.push_back('0);
       if (history.exists(line)) begin
         lines = history[line];
@@ -1159,11 +1224,13 @@ package ang_ref_pkg;
           if (lines.versions[v].known == '1) candidates.push_back(lines.versions[v].data);
         end
       end
-      if (!recover_counter(key_id, line, stored, candidates, major, minor)) begin
-        monitor_fail($sformatf("m_axi W: counter-mode line %0h is not the keystream encryption of any value written to it (block 0 under the newest value decrypts to %0h, stored %0h)",
-                               line, aes_decrypt(key256[key_id], data_key[key_id],
-                                                 stored[BlockWidth-1:0] ^
-                                                 candidates[candidates.size() > 1][BlockWidth-1:0]),
+      if (!recover_counter_under(nonce_key256[key_id], nonce_key[key_id], line, stored,
+                                 candidates, major, minor)) begin
+        monitor_fail($sformatf("m_axi W: counter-mode line %0h is not the keystream encryption of any value written to it under key %0d%s (block 0 under the newest value decrypts to %0h, stored %0h)",
+                               line, key_id, key_valid[key_id] ? "" : ", since retired",
+                               aes_decrypt(nonce_key256[key_id], nonce_key[key_id],
+                                           stored[BlockWidth-1:0] ^
+                                           candidates[candidates.size() > 1][BlockWidth-1:0]),
                                stored));
         return;
       end
@@ -1177,16 +1244,107 @@ package ang_ref_pkg;
       if (major == 0) begin
         monitor_fail($sformatf("m_axi W: line %0h written under major 0", line));
       end
-      pair_key = $sformatf("%0h/%0h/%0h", line, major, minor);
+      pair_key = $sformatf("%0d.%0d/%0h/%0h/%0h", key_id, nonce_generation[key_id], line, major,
+                           minor);
       if (nonce_use.exists(pair_key) && nonce_use[pair_key] != stored) begin
-        monitor_fail($sformatf("m_axi W: line %0h major %0h minor %0d used for two contents",
-                               line, major, minor));
+        monitor_fail($sformatf("m_axi W: line %0h major %0h minor %0d used for two contents under key %0d%s",
+                               line, major, minor, key_id,
+                               key_valid[key_id] ? "" : ", since retired"));
       end
       nonce_use[pair_key] = stored;
       tag = data_tag(line, stored, major, minor);
       write_tags[line].push_back(tag);
       if (write_tags[line].size() > 16) void'(write_tags[line].pop_front());
       if (mac_pending.exists(line) && mac_pending[line] == tag) mac_pending.delete(line);
+    endfunction
+
+    // A MAC written back before its line's data write reached memory waits
+    // for that write.
+    function void keep_recent(line_idx_t line, line_t stored);
+      line_t written_now[$];
+      stored_recent[line].push_back(stored);
+      if (stored_recent[line].size() > 8) void'(stored_recent[line].pop_front());
+      if (!mac_pending.exists(line)) return;
+      written_now.push_back(stored);
+      if (line_mac_found(line, mac_pending[line], written_now)) mac_pending.delete(line);
+    endfunction
+
+    // Finds the counters under which the MAC of a write-once or table line
+    // covers one of the contents written to it, newest first. A write-once
+    // line's minor is 1 once written, and 0 only while it holds the zeros of
+    // initialization. The page's major comes from the source, so it is
+    // searched for once and then kept.
+    function bit line_mac_found(line_idx_t line, bit [MacWidth-1:0] mac, line_t contents[$]);
+      addr_t addr;
+      bit [PageIdxWidth-1:0] page;
+      bit table_line;
+      int mode;
+      key_id_t key_id;
+      bit [BlockWidth-1:0] base;
+      bit [BlockWidth-1:0] hash;
+      line_t cleared;
+      int minor_low;
+      int minor_high;
+      longint major;
+      int minor;
+      bit hit;
+      string pair_key;
+      if (!integrity_key_valid) return 1'b0;
+      addr = addr_t'(line) << 6;
+      page = addr >> 12;
+      table_line = region_of(addr) == RegionTable;
+      page_entry(addr, mode, key_id);
+      base = bound_block(table_line ? DomainTablePad : DomainBoundData, line);
+      cleared = '0;
+      if (!table_line && nonce_key_known[key_id]) begin
+        cleared = xts_line(nonce_key256[key_id], 1'b0, nonce_key[key_id], nonce_tweak[key_id],
+                           tweak_of(line), '0);
+      end
+      for (int n = contents.size() - 1; n >= 0; n--) begin
+        hash = ghash_line(hash_key, contents[n]);
+        minor_low = table_line ? 0 : 1;
+        minor_high = table_line ? 127 : 1;
+        if (!table_line && (!nonce_key_known[key_id] || contents[n] == cleared)) minor_low = 0;
+        hit = 1'b0;
+        if (page_major.exists(page)) begin
+          hit = ang_line_counter_search(BlockWidth'(integrity_key), base, hash, 64'(mac),
+                                        !table_line, minor_low, minor_high, page_major[page],
+                                        page_major[page], page_major[page], major, minor) != 0;
+        end
+        if (!hit) begin
+          hit = ang_line_counter_search(BlockWidth'(integrity_key), base, hash, 64'(mac),
+                                        !table_line, minor_low, minor_high, 1,
+                                        counter_high + (1 << 16), counter_high, major,
+                                        minor) != 0;
+        end
+        if (!hit) continue;
+        page_major[page] = major;
+        note_counter(major);
+        if (table_line) begin
+          table_macs_checked++;
+          pair_key = $sformatf("%0h/%0h/%0h", line, major, minor);
+          if (table_use.exists(pair_key) && table_use[pair_key] != contents[n]) begin
+            monitor_fail($sformatf("m_axi W: table line %0h major %0h minor %0d used for two contents",
+                                   line, major, minor));
+          end
+          table_use[pair_key] = contents[n];
+        end else begin
+          write_once_macs_checked++;
+        end
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // parent counter of a metadata line's MAC, searched down to 1
+    function bit find_meta_counter(line_idx_t meta_line, line_t content,
+                                   bit [MacWidth-1:0] mac, output longint parent);
+      int minor;
+      if (!integrity_key_valid) return 1'b0;
+      return ang_line_counter_search(BlockWidth'(integrity_key), meta_input(meta_line, '0),
+                                     ghash_line(hash_key, content), 64'(mac), 1'b0, 0, 0, 1,
+                                     counter_high + (1 << 16), counter_high, parent,
+                                     minor) != 0;
     endfunction
 
     // a tag under its parent's counter; pairs found are kept per counter
@@ -1211,23 +1369,26 @@ package ang_ref_pkg;
       return 1'b1;
     endfunction
 
+    function addr_t block_page(addr_t block_addr);
+      return pbase + (((block_addr - counter_block_addr(pbase)) >> 6) << 12);
+    endfunction
+
     // a counter block pairs with bytes 56 to 62 of its page's first MAC line
-    // once both have reached memory, so a failed pairing is not an error
+    // once both have reached memory, so a failed pairing is not an error here
     function void pair_counter_block(addr_t block_addr);
-      addr_t page;
       line_t content;
       line_t mac_line;
-      page = pbase + (((block_addr - counter_block_addr(pbase)) >> 6) << 12);
       content = image.peek(line_idx_t'(block_addr >> 6));
-      mac_line = image.peek(line_idx_t'(mac_line_addr(page) >> 6));
+      mac_line = image.peek(line_idx_t'(mac_line_addr(block_page(block_addr)) >> 6));
       void'(pair_meta(line_idx_t'(block_addr >> 6), content, mac_line[8*56+:MacWidth]));
     endfunction
 
-    // a metadata write at m_axi, after memory took it
-    function void observe_meta_write(addr_t addr, lanes_t strb);
+    // a metadata write at m_axi, after memory took it; accept is its AW cycle
+    function void observe_meta_write(addr_t addr, lanes_t strb, longint accept, longint now);
       int level;
       line_t content;
       line_idx_t first;
+      line_idx_t line;
       addr_t page;
       int mode;
       key_id_t key_id;
@@ -1235,27 +1396,52 @@ package ang_ref_pkg;
       if (!tree_build) return;
       level = meta_level(addr);
       content = image.peek(line_idx_t'(addr >> 6));
+      meta_taken[line_idx_t'(addr >> 6)] = content;
       if (level == -1) begin
         first = mac_group_line(addr);
         if (strb[62:56] == '1 && ((first >> 3) & 7) == 0) begin
+          mac_taken_aw[line_idx_t'(addr >> 6)] = accept;
           pair_counter_block(counter_block_addr(addr_t'(first) << 6));
         end
         page = addr_t'(first) << 6;
-        if (region_of(page) != RegionProtected) return;
-        page_entry(page, mode, key_id);
-        if (mode != ModeCounter) return;
-        for (int k = 0; k < 8; k++) begin
-          if (strb[7*k+:7] != '1) continue;
-          slot = content[MacWidth*k+:MacWidth];
-          if (write_tags.exists(first + k) && slot inside {write_tags[first + k]}) begin
-            mac_pending.delete(first + k);
-          end else begin
-            mac_pending[first + k] = slot;
+        if (region_of(page) == RegionTable) begin
+          mode = -1;
+        end else if (region_of(page) == RegionProtected) begin
+          page_entry(page, mode, key_id);
+        end else begin
+          return;
+        end
+        if (mode == ModeCounter) begin
+          for (int k = 0; k < 8; k++) begin
+            if (strb[7*k+:7] != '1) continue;
+            slot = content[MacWidth*k+:MacWidth];
+            if (write_tags.exists(first + k) && slot inside {write_tags[first + k]}) begin
+              mac_pending.delete(first + k);
+            end else begin
+              mac_pending[first + k] = slot;
+            end
+          end
+        end else if (mode inside {-1, ModeWriteOnce} && page_ready.exists(page >> 12)) begin
+          for (int k = 0; k < 8; k++) begin
+            line = first + k;
+            if (strb[7*k+:7] != '1) continue;
+            if (mode == -1 ? table_bad.exists(line) : line_bad.exists(line)) continue;
+            slot = content[MacWidth*k+:MacWidth];
+            if (stored_recent.exists(line) && line_mac_found(line, slot, stored_recent[line]))
+            begin
+              mac_pending.delete(line);
+            end else begin
+              mac_pending[line] = slot;
+            end
           end
         end
       end else if (level == 0) begin
         // only a block that memory has taken holds a counter; the block of a
         // MAC line written first may still be the memory's initial content
+        line = line_idx_t'(addr >> 6);
+        block_taken[line] = now;
+        block_failed.delete(line);
+        page_major[block_page(addr) >> 12] = content[63:0];
         note_counter(longint'(content[63:0]));
         pair_counter_block(addr);
       end else if (level <= node_levels()) begin
@@ -1273,6 +1459,60 @@ package ang_ref_pkg;
       end else begin
         monitor_fail($sformatf("m_axi W: write to %0h beyond the last tree level", addr));
       end
+    endfunction
+
+    // a metadata write answered with an error, which memory did not take
+    function void observe_meta_error(addr_t addr);
+      if (!tree_build || meta_level(addr) != 0) return;
+      block_failed[line_idx_t'(addr >> 6)] = 1'b1;
+    endfunction
+
+    // At the end of a test every counter block that memory took must pair
+    // with the MAC in its page's first MAC line. A block's MAC can still be
+    // on chip in a dirty MAC line, so an unpaired block fails only when its
+    // MAC line was written after it, from an AW after the block's B. Blocks
+    // whose last write failed, and lines the attacker changed, are left out.
+    function int check_block_macs(int report_limit);
+      int errors;
+      addr_t block_addr;
+      line_idx_t mac_line;
+      line_t content;
+      line_t macs;
+      longint parent;
+      errors = 0;
+      blocks_paired = 0;
+      blocks_held = 0;
+      blocks_skipped = 0;
+      foreach (block_taken[line]) begin
+        block_addr = addr_t'(line) << 6;
+        mac_line = line_idx_t'(mac_line_addr(block_page(block_addr)) >> 6);
+        content = image.peek(line);
+        macs = image.peek(mac_line);
+        if (block_failed.exists(line) || content != meta_taken[line] ||
+            (meta_taken.exists(mac_line) && macs != meta_taken[mac_line])) begin
+          blocks_skipped++;
+        end else if (find_meta_counter(line, content, macs[8*56+:MacWidth], parent)) begin
+          blocks_paired++;
+        end else if (mac_taken_aw.exists(mac_line) && mac_taken_aw[mac_line] > block_taken[line])
+        begin
+          errors++;
+          if (errors <= report_limit) begin
+            $display("end of test: counter block %0h taken by memory at cycle %0d does not pair with the MAC %0h of its MAC line %0h, written from an AW at cycle %0d",
+                     block_addr, block_taken[line], macs[8*56+:MacWidth],
+                     addr_t'(mac_line) << 6, mac_taken_aw[mac_line]);
+          end
+        end else begin
+          blocks_held++;
+        end
+      end
+      foreach (mac_pending[line]) begin
+        errors++;
+        if (errors <= report_limit) begin
+          $display("end of test: MAC %0h written back for line %0h matches no data written to it",
+                   mac_pending[line], addr_t'(line) << 6);
+        end
+      end
+      return errors;
     endfunction
 
     // node levels and top-level widths for RANGE.LOG2 24 to 36, as tabulated

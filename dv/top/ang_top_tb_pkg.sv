@@ -297,7 +297,9 @@ package ang_top_tb_pkg;
           line = line_idx_t'(beat_addr >> 6);
           image.write(line, req.data[beat], req.strb[beat] & beat_lanes(beat_addr, req.size));
         end
-        if (req.tag == 2) model.observe_meta_write(req.addr, req.strb[0]);
+        if (req.tag == 2) model.observe_meta_write(req.addr, req.strb[0], req.accept, vif.cycle);
+      end else if (req.tag == 2) begin
+        model.observe_meta_error(req.addr);
       end
       while (model.monitor_errors.size() > 0) report.fail(model.monitor_errors.pop_front());
     endfunction
@@ -1064,6 +1066,7 @@ package ang_top_tb_pkg;
 
     task finish_test(string reason = "");
       if (reason != "") report.fail(reason);
+      else end_checks();
       if (report.errors == 0) begin
         $display("TEST PASSED %s", test_name);
         $finish;
@@ -1071,6 +1074,32 @@ package ang_top_tb_pkg;
         $display("TEST FAILED %s: %s (%0d errors)", test_name, report.first, report.errors);
         $fatal(1, "test %s failed", test_name);
       end
+    endtask
+
+    // Counter blocks are paired with their MACs once memory has been quiet
+    // for a while, because a sweep can still be between two of its lines.
+    task end_checks();
+      longint quiet;
+      longint start;
+      int errors;
+      if (!tree_build || !ctl.rst_n) return;
+      start = ctl.cycle;
+      quiet = 0;
+      while (quiet < 200 && ctl.cycle - start < 50000) begin
+        @(posedge ctl.clk);
+        if (port.pending() > 0 || !ddr.idle() || active_generators > 0) quiet = 0;
+        else quiet++;
+      end
+      if (quiet < 200) begin
+        report.fail("end of test: memory still busy after 50000 cycles, so counter blocks were not paired with their MACs");
+        return;
+      end
+      errors = model.check_block_macs(10);
+      $display("end of test: %0d counter blocks paired with their MACs, %0d with the MAC still on chip, %0d left out, %0d write-once and %0d table-line MACs found",
+               model.blocks_paired, model.blocks_held, model.blocks_skipped,
+               model.write_once_macs_checked, model.table_macs_checked);
+      if (errors != 0) report.fail($sformatf("end of test: %0d counter blocks or MACs in memory do not pair",
+                                             errors));
     endtask
 
     task wait_idle();
