@@ -239,10 +239,15 @@ Other known weaknesses and checks not yet run:
   data request (tag 1) cannot be counted, and the bypass count starts only
   after every older protected write's own AW, which leaves the cap lightly
   exercised (at most three capped AWs in any 16).
-- The testbench does not check write-once and table-line MACs at each memory
-  write in the default build, a counter block that never pairs with its MAC
-  is not reported, and the check that no counter value repeats is kept per
-  line (not per key) and skips lines whose key is no longer valid.
+- At the end of a test, a counter block in memory that does not pair with
+  its MAC fails only when its MAC line was written after the block. Otherwise
+  the MAC may still be in a dirty MAC line of the metadata cache, which has no
+  flush command, and the block is counted as held on chip. Most tests with
+  the 32 KiB cache write back no metadata, so the write-back checks of the
+  default build are reached mainly by the tests with the 8 KiB cache.
+- No case writes a counter-mode line under a key after the model has retired
+  it, so the part of the counter-reuse check that keeps a retired key's
+  counter uses until its slot takes a new key is not reached by the tests.
 - The formal proofs of the order table, the line-lock table and the reorder
   buffer run at reduced sizes, and the tracker's use of the lock table is
   assumed there, not proved (`doc/formal.rst`).
