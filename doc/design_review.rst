@@ -360,3 +360,34 @@ or says that none does yet.
        already holds (``mshr_fill_line_unique``).
      - ``test-tree-range25`` (failed with the victim order of row 32 in
        both banks before the forwarding)
+   * - 34
+     - Three pages under one level-1 node each have twenty reads parked on
+       their walks. The set of the 1 KiB cache holds the three nodes of
+       their path, pinned by children, and four dirty counter blocks, so
+       one way is clean. Each walk's install takes the clean way, which
+       holds the block that the walk before it installed for reads that
+       have not replayed yet. Those reads miss, walk again and take the way
+       back, and the dirty blocks are never chosen.
+     - high, livelock
+     - A line that a walk or fill brings in for parked operations is held,
+       and never a victim, until every operation it woke has replayed. A
+       walk holds its counter block, and a MAC-line fill holds the block of
+       its read and the MAC line. The walk slot or MSHR is not reused
+       meanwhile. An install that finds every way held, pinned or dirty
+       without a write-back slot takes none and tries again. The MAC bank's
+       unread order was removed. ``park_miss_bound`` checks that a parked
+       operation waits for at most three walks and fills in a row.
+     - ``test-tree-livelock`` (counter blocks fetched three and four times
+       for one burst of reads before the fix) and top-level test to be
+       named
+   * - 35
+     - A first initialization drops a dirty level-1 node. Its level-2
+       parent, no longer pinned, is evicted and written back before the new
+       level-1 node is installed, and memory holds a level-2 counter for a
+       level-1 image that was never written. A later fetch of that node
+       fails its check.
+     - medium, false integrity failure
+     - The level-2 node above the group is not evicted while the first
+       initialization's walk runs.
+     - ``test-tree-random-evict`` (failed in the image check with the held
+       lines of row 34 and without this fix)

@@ -344,7 +344,10 @@ CtrInitFirst is admitted like a verify walk over the page's level-1 node and
 the eight counter blocks under it. It waits while any of those lines has an
 MSHR, a write-back or a masked write in flight, holds the node's MSHR until
 it has installed the node, and drops the sibling counter blocks wherever the
-unit holds them (cache, failed-write-back buffer or pipeline).
+unit holds them (cache, failed-write-back buffer or pipeline). The level-2
+node above is not evicted while the walk runs, because nothing pins it
+between the drop of the old level-1 node and the install of the new one, and
+it must not be written back with a counter for the dropped image.
 
 A write parked for an overflow is offered again whenever a context frees or
 its page's counter block changes. A write that would overflow a page under
@@ -385,6 +388,9 @@ three lines in four cycles.
 
 An operation that misses is parked and offered again when the walk, fill or
 context it waits for is done. Parked operations are answered in any order.
+The lines that a walk or fill brings in stay cached until the operations it
+woke have replayed (ang_mcache, Held lines), which bounds the walks and
+fills that one operation can wait for.
 
 =================================  ======
 resource                           number
@@ -422,14 +428,11 @@ holds after that cycle does not read the array at all, so the buffer can
 drain in the same cycle.
 
 Victim choice starts at the set's rotating pointer and takes an empty way
-first, then a clean way, then a dirty way, which starts a write-back. In the
-MAC bank a line that a fill installed for parked reads is unread until a
-CtrRead is served from it. Another fill takes an unread line only when no
-other way qualifies, because the parked reads replay some cycles after the
-fill, and a later fill that took the unread line first could otherwise
-repeat the same miss for ever. A store takes an unread line as a clean one,
-so that a counter block's write-back does not wait for a MAC write-back
-slot while a clean way is there. The tree bank has no unread state.
+first, then a clean way, then a dirty way, which starts a write-back. A way
+that is held for parked operations (see Held lines) is never taken, by an
+install, an eviction or the drop of a first initialization. When no way
+qualifies the install takes none and is tried again, and the unit evicts a
+leaf of another set.
 
 ======================  ==================================================
 group                   use
@@ -441,9 +444,9 @@ group                   use
 ``tree_child_inc/dec``  stage-3 change of one line's children count
 ``tree_release_*``      children count decrement when a write-back is done
 ``mac_*``               the same groups for the MAC-line bank, whose bits
-                        are valid, filling, unread, and a valid and a dirty
-                        bit for each of the nine fields (eight line MACs
-                        and the block MAC)
+                        are valid, filling, and a valid and a dirty bit
+                        for each of the nine fields (eight line MACs and
+                        the block MAC)
 ``fill_alloc_*``        one MSHR for a MAC-line fill
 ``walk_alloc_*``        the MSHRs of a whole walk, taken in one cycle
 ``mshr_find_*``         lookup of a line among the MSHRs (three ports)
@@ -484,6 +487,43 @@ with a fill outstanding is never evicted, a fill is never started while a
 write of its line is in flight, and two writes of one MAC line are never in
 flight together. A MAC line whose write-back fails twice goes back into the
 cache with its fields dirty, under any field that a store has written since.
+
+Held lines
+~~~~~~~~~~
+
+A line that a walk or a fill brings in for parked operations is held until
+each operation that the walk or fill woke has replayed once. Three kinds of
+hold exist:
+
+- A walk holds the counter block that it installed or found cached, from
+  that install until the last operation it woke has replayed. Meanwhile its
+  walk slot starts no other walk.
+- A MAC-line fill holds the counter block of the read that allocated it,
+  from the allocation, and the MAC line, from its install, until the last
+  read it woke has replayed. Meanwhile its MSHR is not given out again.
+- A walk's own fill of the block's MAC line holds that MAC line, and the
+  block again, in the same way.
+
+A hold ends at the replay, whatever the replay's outcome, so no hold waits
+for memory, for another line or for a free way. At most 4 walk holds and 16
+fill holds exist at once.
+
+A parked operation that a walk or fill woke therefore finds the block and
+MAC line it waited for at its next replay. It waits in a row for at most
+three walks and fills: the walk of its group's first initialization, its
+own walk and one MAC-line fill. Waits for a free walk slot, MSHR or
+write-back slot, and for a sweep context, end when other work ends and are
+not counted. The assertion ``park_miss_bound`` in ``ang_tree_park`` checks
+the three for every parked operation, and ``exec_held_block_hit`` and
+``exec_held_mac_hit`` in ``ang_tree_exec`` check that a woken operation
+finds its lines.
+
+A set can have every way held or pinned (children, a fill in flight, the
+lines of a first initialization) or dirty with no write-back slot free. An
+install into it takes no way and its walk tries again 8 cycles later. This
+cannot deadlock: holds end at replays, which need only the pipeline's issue
+port, write-back slots free when memory answers, and children counts fall
+as the unit evicts leaves elsewhere.
 
 MSHRs
 ~~~~~

@@ -43,7 +43,6 @@ module ang_mcache_mac_state
                   (state_q[set][way].dirty & ~state_q[set][way].fields) == '0)
       `ANG_ASSERT(mac_fields_only_valid,
                   !state_q[set][way].valid |-> state_q[set][way].fields == '0)
-      `ANG_ASSERT(mac_unread_only_valid, state_q[set][way].unread |-> state_q[set][way].valid)
     end
   end
 

@@ -22,6 +22,8 @@ module ang_mcache_mshr
   output logic                                          walk_alloc_ready_o,
   output logic     [   WalkLines-1:0][MshrIdxWidth-1:0] walk_alloc_idx_o,
   output logic     [  MshrIdxWidth:0]                   free_count_o,
+  // free entries whose line is still held for parked operations
+  input  logic     [    NumMshrs-1:0]                   blocked_i,
 
   // lookups by line
   input  meta_id_t [NumFindPorts-1:0]                   find_line_i,
@@ -85,17 +87,19 @@ module ang_mcache_mshr
   assign line_o = line_q;
 
   // free entries, lowest first
+  logic [  NumMshrs-1:0] avail;
   logic [MshrIdxWidth:0] free_count;
+  assign avail = free & ~blocked_i;
   always_comb begin
     free_count = '0;
     fill_alloc_idx_o = '0;
     for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (free[i]) fill_alloc_idx_o = MshrIdxWidth'(i);
+      if (avail[i]) fill_alloc_idx_o = MshrIdxWidth'(i);
     end
-    for (int unsigned i = 0; i < NumMshrs; i++) free_count += (MshrIdxWidth + 1)'(free[i]);
+    for (int unsigned i = 0; i < NumMshrs; i++) free_count += (MshrIdxWidth + 1)'(avail[i]);
   end
   assign free_count_o = free_count;
-  assign fill_alloc_ready_o = (free != '0);
+  assign fill_alloc_ready_o = (avail != '0);
   assign walk_alloc_ready_o = !fill_alloc_i;
 
   // the walk takes the k-th free entry for its k-th needed line
@@ -117,7 +121,7 @@ module ang_mcache_mshr
     walk_take_zero = '0;
     walk_alloc_idx_o = '0;
     for (int unsigned i = 0; i < NumMshrs; i++) begin
-      if (free[i]) begin
+      if (avail[i]) begin
         for (int unsigned l = 0; l < WalkLines; l++) begin
           if (walk_alloc_need_i[l] && (want_rank[l] == rank)) begin
             walk_take[i] = walk_alloc_i && walk_alloc_ready_o;

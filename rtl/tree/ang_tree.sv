@@ -147,6 +147,21 @@ module ang_tree
   logic [MshrIdxWidth-1:0] fill_idx;
   logic [DataWidth-1:0] fill_data;
 
+  // lines held for woken operations
+  logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
+  logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
+  logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
+  logic fill_install, fill_block;
+  logic [MshrIdxWidth-1:0] fill_block_mshr;
+  logic [SetWidth-1:0] fill_block_set;
+  logic [WayWidth-1:0] fill_block_way;
+  logic [MshrIdxWidth-1:0] fill_install_mshr;
+  logic [SetWidth-1:0] fill_install_set;
+  logic [WayWidth-1:0] fill_install_way;
+  logic [2:0][Ways-1:0] tree_held;
+  logic [1:0][Ways-1:0] mac_held;
+  logic [SetWidth-1:0] clean_set_q;
+
   // failed-write-back buffer
   logic fwb_push, fwb_dropped, fwb_free, fwb_busy;
   meta_id_t fwb_push_line;
@@ -238,6 +253,7 @@ module ang_tree
     .walk_alloc_ready_o(walk_alloc_ready),
     .walk_alloc_idx_o(walk_alloc_idx),
     .mshr_free_count_o(mshr_free_count),
+    .mshr_blocked_i(mshr_blocked),
     .mshr_find_line_i(mshr_find_line),
     .mshr_find_hit_o(mshr_find_hit),
     .mshr_find_idx_o(mshr_find_idx),
@@ -359,7 +375,7 @@ module ang_tree
     assign sweep_keyed_o[c] = ctx_q[c].valid && ctx_q[c].key.keyed;
   end
 
-  assign ctr_source_o  = source_q;
+  assign ctr_source_o = source_q;
 
   // fetches and checks that passed on their retry, one pulse each
   logic [1:0] retry_pending_q;
@@ -449,12 +465,17 @@ module ang_tree
     .walk_active_i(walk_active),
     .walk_done_i(walk_done),
     .walk_fault_i(walk_fault),
+    .walk_page_i(walk_pages),
     .mshr_valid_i(mshr_valid),
     .fill_done_i(fill_done),
     .fill_done_idx_i(fill_done_idx),
     .fill_fault_i(fill_fault),
     .ctx_free_i(sweep_done_valid_i || block_changed || init_release),
     .any_i(any_event),
+    .walk_hold_i(walk_hold),
+    .mshr_hold_i(mshr_hold),
+    .walk_blocked_o(walk_blocked),
+    .mshr_blocked_o(mshr_blocked),
     .replay_valid_o(replay_valid),
     .replay_ready_i(replay_ready),
     .replay_o(replay_op),
@@ -595,7 +616,44 @@ module ang_tree
     .mshr_walk_i(mshr_walk),
     .mshr_read_o(pipe_mshr_read),
     .mshr_read_idx_o(pipe_mshr_read_idx),
-    .mshr_read_data_i(mshr_read_data)
+    .mshr_read_data_i(mshr_read_data),
+    .tree_held1_i(tree_held[0]),
+    .mac_held1_i(mac_held[0]),
+    .tree_held3_i(tree_held[1]),
+    .mac_held3_i(mac_held[1]),
+    .fill_install_o(fill_install),
+    .fill_install_mshr_o(fill_install_mshr),
+    .fill_install_set_o(fill_install_set),
+    .fill_install_way_o(fill_install_way),
+    .fill_block_o(fill_block),
+    .fill_block_mshr_o(fill_block_mshr),
+    .fill_block_set_o(fill_block_set),
+    .fill_block_way_o(fill_block_way)
+  );
+
+  ang_tree_hold #(
+    .Sets(Sets)
+  ) u_hold (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .walk_hold_i(walk_hold_active),
+    .walk_page_i(walk_pages),
+    .walk_way_i(walk_hold_way),
+    .fill_block_i(fill_block),
+    .fill_block_mshr_i(fill_block_mshr),
+    .fill_block_set_i(fill_block_set),
+    .fill_block_way_i(fill_block_way),
+    .fill_install_i(fill_install),
+    .fill_mshr_i(fill_install_mshr),
+    .fill_set_i(fill_install_set),
+    .fill_way_i(fill_install_way),
+    .mshr_valid_i(mshr_valid),
+    .mshr_blocked_i(mshr_blocked),
+    .mshr_hold_o(mshr_hold),
+    .tree_set_i({clean_set_q, tree_line_set, tree_data_read_set}),
+    .tree_held_o(tree_held),
+    .mac_set_i({mac_line_set, mac_data_read_set}),
+    .mac_held_o(mac_held)
   );
 
   ang_tree_walk u_walk (
@@ -617,6 +675,10 @@ module ang_tree
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),
     .fault_o(walk_fault),
+    .blocked_i(walk_blocked),
+    .hold_o(walk_hold),
+    .hold_active_o(walk_hold_active),
+    .hold_way_o(walk_hold_way),
     .op_valid_o(walk_op_valid),
     .op_ready_i(walk_op_ready),
     .op_o(walk_op),
@@ -751,7 +813,6 @@ module ang_tree
       || sweep_done_valid_i;
 
   // an install that found no way in its set makes one leaf leave the cache
-  logic [SetWidth-1:0] clean_set_q;
   logic [3:0] clean_credit_q;
   logic evict_valid_q;
   pipe_op_t evict_q;
@@ -760,7 +821,8 @@ module ang_tree
   always_comb begin
     leaf_way = '0;
     for (int way = Ways - 1; way >= 0; way--) begin
-      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0);
+      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0)
+          && !tree_held[2][way];
       if (leaf[way]) leaf_way = WayWidth'(way);
     end
   end

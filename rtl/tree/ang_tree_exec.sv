@@ -33,6 +33,15 @@ module ang_tree_exec
   input logic       [DataWidth-1:0]                  mac_data_i,
   input mac_state_t [     Sets-1:0][       Ways-1:0] mac_state_i,
 
+  // ways held for parked operations, and the mac lines that fills install
+  input  logic [        Ways-1:0] tree_held_i,
+  input  logic [        Ways-1:0] mac_held_i,
+  output logic                    fill_install_o,
+  output logic [    WayWidth-1:0] fill_way_o,
+  output logic                    fill_block_o,
+  output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
+  output logic [    WayWidth-1:0] fill_block_way_o,
+
   // lines in flight
   input  logic [   DataWidth-1:0] mshr_data_i,
   input  logic [   DataWidth-1:0] restore_data_i,
@@ -148,7 +157,7 @@ module ang_tree_exec
   logic [(1 << MacGroupShift)-1:0] line_fields;
   assign line_fields = mac_hit_state.fields[(1<<MacGroupShift)-1:0];
   logic unused_victim_fields;
-  assign unused_victim_fields = ^{mac_victim_state.fields, mac_victim_state.unread};
+  assign unused_victim_fields = ^mac_victim_state.fields;
   assign tree_hit = tree_hit_i && hit_state.valid;
   assign mac_hit = mac_hit_i && mac_hit_state.valid;
   assign victim_id = tree_tags_i[tree_victim_i];
@@ -205,18 +214,19 @@ module ang_tree_exec
   logic mac_victim_free, mac_victim_clean, mac_victim_dirty;
   assign tree_victim_free = !victim_state.valid;
   assign tree_victim_clean = victim_state.valid && (victim_state.children == '0)
-      && !victim_state.dirty && !victim_held_i;
+      && !victim_state.dirty && !victim_held_i && !tree_held_i[tree_victim_i];
   assign tree_victim_dirty = victim_state.valid && (victim_state.children == '0)
-      && victim_state.dirty && tree_wb_free_i && !advance_pending_i && !victim_held_i;
+      && victim_state.dirty && tree_wb_free_i && !advance_pending_i && !victim_held_i
+      && !tree_held_i[tree_victim_i];
   // a walk that also holds the leaving line has a copy that may now be stale
   assign stale_o = valid_i && (op_i.kind inside {PipeInstall, PipeEvict}) && victim_mshr_hit_i
       && (tree_victim_clean || tree_victim_dirty)
       && ((op_i.kind == PipeEvict) || !tree_hit_i || !hit_state.valid);
   assign mac_victim_free = !mac_victim_state.valid;
   assign mac_victim_clean = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty == '0);
+      && (mac_victim_state.dirty == '0) && !mac_held_i[mac_victim_i];
   assign mac_victim_dirty = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty != '0) && mac_wb_free_i;
+      && (mac_victim_state.dirty != '0) && mac_wb_free_i && !mac_held_i[mac_victim_i];
 
   always_comb begin
     logic [ DataWidth-1:0] block;
@@ -286,6 +296,8 @@ module ang_tree_exec
     block_changed_o = 1'b0;
     fwb_free_o = 1'b0;
     fwb_free_idx_o = fwb_idx_i;
+    fill_install_o = 1'b0;
+    fill_way_o = mac_way_i;
 
     block = tree_data_i;
     new_minor = minor;
@@ -337,8 +349,6 @@ module ang_tree_exec
                 end else if (mac_hit && line_fields[field[MacGroupShift-1:0]] && !op_i.retry) begin
                   served = 1'b1;
                   mac_value = mac_field(mac_data_i, field);
-                  mac_line_write_o = mac_hit_state.unread;
-                  mac_line_state_o.unread = 1'b0;
                 end else if (mac_mshr_hit_i) begin
                   park_o.wait_kind = WaitMshr;
                   park_o.wait_id = mac_mshr_idx_i;
@@ -526,8 +536,8 @@ module ang_tree_exec
             mac_line_write_o = 1'b1;
             mac_line_state_o.fields = '1;
             mac_line_state_o.filling = 1'b0;
-            mac_line_state_o.unread = 1'b1;
             result_o.ok = 1'b1;
+            fill_install_o = 1'b1;
           end else if (mac_room) begin
             if (mac_victim_dirty) begin
               wb_alloc_o.valid = 1'b1;
@@ -549,8 +559,9 @@ module ang_tree_exec
             mac_line_state_o.fields = op_i.reserve ? NumFields'(op_i.mac) : '1;
             mac_line_state_o.dirty = op_i.reserve ? NumFields'(op_i.mac) : '0;
             mac_line_state_o.filling = op_i.reserve && mac_mshr_hit_i;
-            mac_line_state_o.unread = !op_i.reserve;
             result_o.ok = 1'b1;
+            fill_install_o = !op_i.reserve;
+            fill_way_o = mac_victim_i;
           end
         end
 
@@ -629,7 +640,7 @@ module ang_tree_exec
           fwb_free_o = fwb_hit_i;
           if (!tree_hit) begin
             result_o.ok = 1'b1;
-          end else if (hit_state.children == '0) begin
+          end else if ((hit_state.children == '0) && !tree_held_i[tree_way_i]) begin
             result_o.ok = 1'b1;
             tree_line_write_o = 1'b1;
             tree_line_children_o = 1'b1;
@@ -699,10 +710,23 @@ module ang_tree_exec
       endcase
     end
     ctx_idx_o = ctx_alloc_o ? ctx_free : ctx_match;
+
+    // the counter block of a mac-line fill stays while the fill runs
+    fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
+        && (op_i.owner < OwnerWidth'(NumWalkSlots)));
+    fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;
+    fill_block_way_o = fill_alloc_o ? tree_way_i : op_i.way;
     init_first_o = valid_i && (op_i.kind == PipeUser) && (op_i.ctr_op == CtrInitFirst)
         && !op_i.second;
   end
 
+  // an operation woken by the install of its line finds the line
+  `ANG_ASSERT(
+      exec_held_block_hit,
+      valid_i && (op_i.kind == PipeUser) && op_i.hold_tree && (op_i.fault == ErrNone) |-> tree_hit)
+  `ANG_ASSERT(
+      exec_held_mac_hit,
+      valid_i && (op_i.kind == PipeUser) && op_i.hold_mac && (op_i.fault == ErrNone) |-> tree_hit && rsp_valid_o)
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,

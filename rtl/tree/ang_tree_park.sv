@@ -17,15 +17,22 @@ module ang_tree_park
 
   input park_update_t update_i,
 
-  input logic      [NumWalkSlots-1:0] walk_active_i,
-  input logic      [NumWalkSlots-1:0] walk_done_i,
-  input err_type_e [NumWalkSlots-1:0] walk_fault_i,
-  input logic      [    NumMshrs-1:0] mshr_valid_i,
-  input logic                         fill_done_i,
-  input logic      [MshrIdxWidth-1:0] fill_done_idx_i,
-  input err_type_e                    fill_fault_i,
-  input logic                         ctx_free_i,
-  input logic                         any_i,
+  input logic      [NumWalkSlots-1:0]                   walk_active_i,
+  input logic      [NumWalkSlots-1:0]                   walk_done_i,
+  input err_type_e [NumWalkSlots-1:0]                   walk_fault_i,
+  input logic      [    NumMshrs-1:0]                   mshr_valid_i,
+  input logic      [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
+  input logic                                           fill_done_i,
+  input logic      [MshrIdxWidth-1:0]                   fill_done_idx_i,
+  input err_type_e                                      fill_fault_i,
+  input logic                                           ctx_free_i,
+  input logic                                           any_i,
+
+  // lines held for woken operations until they replay
+  input  logic [NumWalkSlots-1:0] walk_hold_i,
+  input  logic [    NumMshrs-1:0] mshr_hold_i,
+  output logic [NumWalkSlots-1:0] walk_blocked_o,
+  output logic [    NumMshrs-1:0] mshr_blocked_o,
 
   output logic     replay_valid_o,
   input  logic     replay_ready_i,
@@ -49,6 +56,10 @@ module ang_tree_park
   wait_e [ParkDepth-1:0] wait_q;
   logic [ParkDepth-1:0][MshrIdxWidth-1:0] wait_id_q;
   err_type_e [ParkDepth-1:0] fault_q;
+  logic [ParkDepth-1:0] walk_mark_q, mac_mark_q;
+  logic [ParkDepth-1:0][ WalkIdxWidth-1:0] walk_mark_id_q;
+  logic [ParkDepth-1:0][ MshrIdxWidth-1:0] mac_mark_id_q;
+  logic [ParkDepth-1:0][ParkMissWidth-1:0] miss_q;
 
   // lowest free entry
   always_comb begin
@@ -67,9 +78,10 @@ module ang_tree_park
   assign unused_grant = ^select_grant;
   logic out_valid_q;
   logic [ParkIdxWidth-1:0] out_idx_q;
-  logic out_retry_q, out_second_q;
+  logic out_retry_q, out_second_q, out_hold_tree_q, out_hold_mac_q;
+  logic [WalkIdxWidth-1:0] out_hold_walk_q;
   err_type_e out_fault_q;
-  stored_t   out_stored;
+  stored_t out_stored;
 
   assign select = select_valid && (!out_valid_q || replay_ready_i);
 
@@ -106,12 +118,18 @@ module ang_tree_park
       out_idx_q <= '0;
       out_retry_q <= 1'b0;
       out_second_q <= 1'b0;
+      out_hold_tree_q <= 1'b0;
+      out_hold_mac_q <= 1'b0;
+      out_hold_walk_q <= '0;
       out_fault_q <= ErrNone;
     end else if (!out_valid_q || replay_ready_i) begin
       out_valid_q <= select_valid;
       out_idx_q <= select_idx;
       out_retry_q <= retry_q[select_idx];
       out_second_q <= second_q[select_idx];
+      out_hold_tree_q <= walk_mark_q[select_idx];
+      out_hold_mac_q <= mac_mark_q[select_idx];
+      out_hold_walk_q <= walk_mark_id_q[select_idx];
       out_fault_q <= fault_q[select_idx];
     end
   end
@@ -122,6 +140,10 @@ module ang_tree_park
     replay_o.ctr_op = out_stored.ctr_op;
     replay_o.retry = out_retry_q;
     replay_o.second = out_second_q;
+    // the walk slot keeps its page until its marked operations replay; a walk
+    // of a first initialization also wakes the other pages of its group
+    replay_o.hold_tree = out_hold_tree_q && (walk_page_i[out_hold_walk_q] == out_stored.page);
+    replay_o.hold_mac = out_hold_mac_q;
     replay_o.tag = out_stored.tag;
     replay_o.key = out_stored.key;
     replay_o.park = out_idx_q;
@@ -151,6 +173,15 @@ module ang_tree_park
     return wake;
   endfunction
 
+  // a wake from a walk or fill that holds the line for this operation
+  function automatic logic held(input wait_e kind, input logic [MshrIdxWidth-1:0] id);
+    return ((kind == WaitWalk) && walk_hold_i[id[WalkIdxWidth-1:0]])
+        || ((kind == WaitMshr) && mshr_hold_i[id]);
+  endfunction
+
+  logic update_held;
+  assign update_held = held(update_i.wait_kind, update_i.wait_id);
+
   function automatic err_type_e wake_fault(input wait_e kind, input logic [MshrIdxWidth-1:0] id);
     err_type_e fault;
     fault = ErrNone;
@@ -170,6 +201,11 @@ module ang_tree_park
       wait_q <= '0;
       wait_id_q <= '0;
       fault_q <= '0;
+      walk_mark_q <= '0;
+      walk_mark_id_q <= '0;
+      mac_mark_q <= '0;
+      mac_mark_id_q <= '0;
+      miss_q <= '0;
     end else begin
       for (int unsigned i = 0; i < ParkDepth; i++) begin
         if (ready_q[i] && select && (select_idx == ParkIdxWidth'(i))) ready_q[i] <= 1'b0;
@@ -179,8 +215,22 @@ module ang_tree_park
           if (wake_fault(wait_q[i], wait_id_q[i]) != ErrNone) begin
             fault_q[i] <= wake_fault(wait_q[i], wait_id_q[i]);
           end
+          if (held(wait_q[i], wait_id_q[i]) && (wait_q[i] == WaitWalk)) begin
+            walk_mark_q[i] <= 1'b1;
+            walk_mark_id_q[i] <= wait_id_q[i][WalkIdxWidth-1:0];
+          end
+          if (held(wait_q[i], wait_id_q[i]) && (wait_q[i] == WaitMshr)) begin
+            mac_mark_q[i] <= 1'b1;
+            mac_mark_id_q[i] <= wait_id_q[i];
+          end
         end
         if (update_i.valid && (update_i.park == ParkIdxWidth'(i))) begin
+          walk_mark_q[i] <= 1'b0;
+          mac_mark_q[i] <= 1'b0;
+          miss_q[i] <= '0;
+          if (!update_i.done && (update_i.wait_kind inside {WaitWalk, WaitMshr})) begin
+            miss_q[i] <= (miss_q[i] == '1) ? miss_q[i] : miss_q[i] + 1'b1;
+          end
           if (update_i.done) begin
             valid_q[i] <= 1'b0;
             wait_q[i]  <= WaitNone;
@@ -188,6 +238,14 @@ module ang_tree_park
             ready_q[i] <= 1'b1;
             wait_q[i]  <= WaitNone;
             fault_q[i] <= wake_fault(update_i.wait_kind, update_i.wait_id);
+            if (update_held && (update_i.wait_kind == WaitWalk)) begin
+              walk_mark_q[i] <= 1'b1;
+              walk_mark_id_q[i] <= update_i.wait_id[WalkIdxWidth-1:0];
+            end
+            if (update_held && (update_i.wait_kind == WaitMshr)) begin
+              mac_mark_q[i] <= 1'b1;
+              mac_mark_id_q[i] <= update_i.wait_id;
+            end
           end else begin
             wait_q[i] <= update_i.wait_kind;
             wait_id_q[i] <= update_i.wait_id;
@@ -196,14 +254,29 @@ module ang_tree_park
           if (update_i.set_second) second_q[i] <= 1'b1;
         end
         if (take_i && (free_idx_o == ParkIdxWidth'(i))) begin
-          valid_q[i]  <= 1'b1;
-          ready_q[i]  <= 1'b0;
-          wait_q[i]   <= WaitNone;
-          fault_q[i]  <= ErrNone;
-          retry_q[i]  <= take_op_i.retry;
+          valid_q[i] <= 1'b1;
+          ready_q[i] <= 1'b0;
+          wait_q[i] <= WaitNone;
+          fault_q[i] <= ErrNone;
+          retry_q[i] <= take_op_i.retry;
           second_q[i] <= 1'b0;
+          walk_mark_q[i] <= 1'b0;
+          mac_mark_q[i] <= 1'b0;
+          miss_q[i] <= '0;
         end
       end
+    end
+  end
+
+  // walk slots and mshrs that still hold a line for a parked operation are
+  // not given out again
+  always_comb begin
+    walk_blocked_o = '0;
+    mshr_blocked_o = '0;
+    for (int unsigned i = 0; i < ParkDepth; i++) begin
+      if (valid_q[i] && walk_mark_q[i]) walk_blocked_o[walk_mark_id_q[i]] = 1'b1;
+      if (valid_q[i] && mac_mark_q[i]) mshr_blocked_o[mac_mark_id_q[i]] = 1'b1;
+      if (valid_q[i] && (wait_q[i] == WaitMshr)) mshr_blocked_o[wait_id_q[i]] = 1'b1;
     end
   end
 
@@ -213,6 +286,13 @@ module ang_tree_park
   `ANG_ASSERT(park_take_free, take_i |-> free_o)
   `ANG_ASSERT(park_update_valid_entry, update_i.valid |-> valid_q[update_i.park])
   `ANG_ASSERT(park_ready_only_valid, (ready_q & ~valid_q) == '0)
+  // an operation woken by the install of its line finds it at its replay, so
+  // it never waits for more than a walk of its group's first initialization,
+  // its own walk and one mac-line fill in a row
+  for (genvar i = 0; i < ParkDepth; i++) begin : gen_check_entry
+    `ANG_ASSERT(park_miss_bound, miss_q[i] <= ParkMissWidth'(ParkMissMax))
+  end
+
   `ANG_ASSERT(park_wait_kind_set,
               update_i.valid && !update_i.done |-> update_i.wait_kind != WaitNone)
 

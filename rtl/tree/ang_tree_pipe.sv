@@ -153,7 +153,21 @@ module ang_tree_pipe
   input  logic     [    NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk_i,
   output logic                                          mshr_read_o,
   output logic     [MshrIdxWidth-1:0]                   mshr_read_idx_o,
-  input  logic     [   DataWidth-1:0]                   mshr_read_data_i
+  input  logic     [   DataWidth-1:0]                   mshr_read_data_i,
+
+  // ways held for parked operations in the sets of stages 1 and 3
+  input  logic [        Ways-1:0] tree_held1_i,
+  input  logic [        Ways-1:0] mac_held1_i,
+  input  logic [        Ways-1:0] tree_held3_i,
+  input  logic [        Ways-1:0] mac_held3_i,
+  output logic                    fill_install_o,
+  output logic [MshrIdxWidth-1:0] fill_install_mshr_o,
+  output logic [    SetWidth-1:0] fill_install_set_o,
+  output logic [    WayWidth-1:0] fill_install_way_o,
+  output logic                    fill_block_o,
+  output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
+  output logic [    SetWidth-1:0] fill_block_set_o,
+  output logic [    WayWidth-1:0] fill_block_way_o
 );
 
   localparam int unsigned StoreCountWidth = $clog2(NumStoreBuf + 1);
@@ -275,6 +289,8 @@ module ang_tree_pipe
     .mac_tags_i(mac_tags_i),
     .mac_state_i(mac_state_i),
     .mac_victim_ptr_i(mac_victim_ptr_i),
+    .tree_held_i(tree_held1_i),
+    .mac_held_i(mac_held1_i),
     .tree_skip_i(tree_skip1),
     .mac_skip_i(mac_skip1),
     .tree_match_o(tree_match),
@@ -372,7 +388,9 @@ module ang_tree_pipe
 
   // while a first initialization drops its blocks and node, none of them is
   // evicted, so that a node is never written back with a counter for a
-  // dropped block
+  // dropped block. the level-2 node stays for the whole walk, because it is
+  // not pinned between the drop of the level-1 node and its new install and
+  // must not go out with a counter for the dropped image
   logic victim_held;
   always_comb begin
     tree_id_t victim;
@@ -382,6 +400,9 @@ module ang_tree_pipe
       if (walk_init_drop_i[w]
           && (((victim.level == 3'd1) && (victim.index == (walk_page_i[w] >> 3)))
               || ((victim.level == 3'd0) && ((victim.index >> 3) == (walk_page_i[w] >> 3))))) begin
+        victim_held = 1'b1;
+      end
+      if (walk_init_first_i[w] && (victim.level == 3'd2) && (victim.index == (walk_page_i[w] >> 6))) begin
         victim_held = 1'b1;
       end
     end
@@ -419,6 +440,13 @@ module ang_tree_pipe
     .mac_tags_i(mac_tags_q[3]),
     .mac_data_i(mac_data3),
     .mac_state_i(mac_state_i),
+    .tree_held_i(tree_held3_i),
+    .mac_held_i(mac_held3_i),
+    .fill_install_o(fill_install_o),
+    .fill_way_o(fill_install_way_o),
+    .fill_block_o(fill_block_o),
+    .fill_block_mshr_o(fill_block_mshr_o),
+    .fill_block_way_o(fill_block_way_o),
     .mshr_data_i(mshr_read_data_i),
     .restore_data_i(restore_data_i),
     .tree_mshr_hit_i(tree_mshr_hit_q[3]),
@@ -523,6 +551,9 @@ module ang_tree_pipe
   assign restore_owner_o = op_q[3].owner;
   assign ctx_line_o = op_q[3].line;
   assign fill_alloc_o = fill_alloc3;
+  assign fill_install_mshr_o = op_q[3].mshr;
+  assign fill_install_set_o = mac_set3;
+  assign fill_block_set_o = tree_set3;
 
   // the stage-2 lookup does not see the fill allocated beside it, so a read of
   // the same MAC line one cycle behind would start a second fill

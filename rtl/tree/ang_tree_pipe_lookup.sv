@@ -27,6 +27,10 @@ module ang_tree_pipe_lookup
   input mac_state_t  [Sets-1:0][       Ways-1:0] mac_state_i,
   input logic        [Sets-1:0][   WayWidth-1:0] mac_victim_ptr_i,
 
+  // ways held for parked operations
+  input logic [Ways-1:0] tree_held_i,
+  input logic [Ways-1:0] mac_held_i,
+
   // the write buffer holds the line
   input logic tree_skip_i,
   input logic mac_skip_i,
@@ -57,12 +61,10 @@ module ang_tree_pipe_lookup
     end
   endfunction
 
-  // tag compare and victim choice
+  // tag compare and victim choice. a held way is never a victim
   always_comb begin
-    logic [Ways-1:0] empty, clean, dirty, mac_empty, mac_unread, mac_clean, mac_dirty;
+    logic [Ways-1:0] empty, clean, dirty, mac_empty, mac_clean, mac_dirty;
     logic [WayWidth-1:0] ptr, mac_ptr;
-    logic mac_fill;
-    mac_fill = (op_i.kind == PipeMacFill);
     tree_way_o = '0;
     mac_way_o  = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
@@ -73,17 +75,15 @@ module ang_tree_pipe_lookup
       if (tree_match_o[way]) tree_way_o = WayWidth'(way);
       if (mac_match_o[way]) mac_way_o = WayWidth'(way);
       empty[way] = !tree_state_i[tree_set_i][way].valid;
-      clean[way] = tree_state_i[tree_set_i][way].valid
+      clean[way] = tree_state_i[tree_set_i][way].valid && !tree_held_i[way]
           && (tree_state_i[tree_set_i][way].children == '0) && !tree_state_i[tree_set_i][way].dirty;
-      dirty[way] = tree_state_i[tree_set_i][way].valid
+      dirty[way] = tree_state_i[tree_set_i][way].valid && !tree_held_i[way]
           && (tree_state_i[tree_set_i][way].children == '0) && tree_state_i[tree_set_i][way].dirty;
       mac_empty[way] = !mac_state_i[mac_set_i][way].valid;
-      mac_unread[way] = mac_state_i[mac_set_i][way].valid && !mac_state_i[mac_set_i][way].filling
-          && mac_state_i[mac_set_i][way].unread && mac_fill;
       mac_clean[way] = mac_state_i[mac_set_i][way].valid && !mac_state_i[mac_set_i][way].filling
-          && !mac_unread[way] && (mac_state_i[mac_set_i][way].dirty == '0);
+          && !mac_held_i[way] && (mac_state_i[mac_set_i][way].dirty == '0);
       mac_dirty[way] = mac_state_i[mac_set_i][way].valid && !mac_state_i[mac_set_i][way].filling
-          && !mac_unread[way] && (mac_state_i[mac_set_i][way].dirty != '0);
+          && !mac_held_i[way] && (mac_state_i[mac_set_i][way].dirty != '0);
     end
     tree_hit_o = (tree_match_o != '0);
     mac_hit_o = (mac_match_o != '0);
@@ -92,16 +92,8 @@ module ang_tree_pipe_lookup
     ptr = tree_victim_ptr_i[tree_set_i];
     mac_ptr = mac_victim_ptr_i[mac_set_i];
     tree_victim_o = first_way(empty, ptr, first_way(clean, ptr, first_way(dirty, ptr, ptr)));
-
-    // a fill takes a mac line filled for parked reads last, even behind a
-    // dirty line, because a fill that replaces the previous fill before its
-    // reads replay can repeat for ever while no dirty line is written back.
-    // a store takes it as a clean line, so a counter block's write-back never
-    // waits for a mac write-back slot when a clean way is there
     mac_victim_o = first_way(mac_empty, mac_ptr,
-                             first_way(mac_clean, mac_ptr,
-                                       first_way(mac_dirty, mac_ptr,
-                                                 first_way(mac_unread, mac_ptr, mac_ptr))));
+                             first_way(mac_clean, mac_ptr, first_way(mac_dirty, mac_ptr, mac_ptr)));
     if (op_i.kind == PipeEvict) tree_victim_o = op_i.way;
   end
 

@@ -43,6 +43,10 @@ package ang_tree_pkg;
   localparam int unsigned OwnerWidth = 4;
   localparam int unsigned RestoreOwner = 8;
 
+  // walks and fills that one parked operation can wait for in a row
+  localparam int unsigned ParkMissMax = 3;
+  localparam int unsigned ParkMissWidth = 3;
+
   // tree line identity, level 0 being the counter block of a page
   typedef struct packed {
     logic [LevelWidth-1:0]   level;
@@ -69,7 +73,6 @@ package ang_tree_pkg;
   typedef struct packed {
     logic valid;
     logic filling;
-    logic unread;
     logic [NumFields-1:0] fields;
     logic [NumFields-1:0] dirty;
   } mac_state_t;
@@ -111,6 +114,8 @@ package ang_tree_pkg;
     logic zero;
     logic reserve;
     logic root;
+    logic hold_tree;
+    logic hold_mac;
   } pipe_op_t;
 
   // what a parked operation waits for

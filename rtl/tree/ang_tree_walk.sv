@@ -26,6 +26,12 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0]                   done_o,
   output err_type_e  [NumWalkSlots-1:0]                   fault_o,
 
+  // counter blocks held for the operations woken by each walk
+  input  logic [NumWalkSlots-1:0]               blocked_i,
+  output logic [NumWalkSlots-1:0]               hold_o,
+  output logic [NumWalkSlots-1:0]               hold_active_o,
+  output logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way_o,
+
   // pipeline operations and their results
   output logic         op_valid_o,
   input  logic         op_ready_i,
@@ -110,12 +116,13 @@ module ang_tree_walk
   logic token_valid_q;
   logic [WalkIdxWidth-1:0] token_slot_q;
 
-  // slot bookkeeping seen by the pipeline
+  // slot bookkeeping seen by the pipeline. a slot whose woken operations
+  // have not all replayed keeps its block held and starts no walk
   always_comb begin
     free_o = 1'b0;
     free_idx_o = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      if (slot_idle[w]) begin
+      if (slot_idle[w] && !blocked_i[w]) begin
         free_o = 1'b1;
         free_idx_o = WalkIdxWidth'(w);
       end
@@ -123,6 +130,7 @@ module ang_tree_walk
   end
 
   assign active_o = ~slot_idle;
+  assign hold_active_o = hold_o & (~slot_idle | blocked_i);
 
   // admission, one walk a cycle, never over a line being written back
   logic [NumWalkSlots-1:0] admit_ok;
@@ -438,6 +446,8 @@ module ang_tree_walk
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),
       .mshr_o(slot_mshr[w]),
+      .hold_o(hold_o[w]),
+      .hold_way_o(hold_way_o[w]),
       .alloc_i(mshr_alloc_o && (admit_idx == WalkIdxWidth'(w))),
       .alloc_idx_i(mshr_alloc_idx_i),
       .token_i(token_valid_q && (token_slot_q == WalkIdxWidth'(w))),

@@ -37,6 +37,8 @@ module ang_tree_walk_slot
   output logic [       NumLevels-1:0]                       issued_o,
   output logic [       NumLevels-1:0][NodeCounterWidth-1:0] level_counter_o,
   output logic [       WalkLines-1:0][    MshrIdxWidth-1:0] mshr_o,
+  output logic                                              hold_o,
+  output logic [        WayWidth-1:0]                       hold_way_o,
 
   // grants of the walk's arbiters
   input logic                                    alloc_i,
@@ -116,6 +118,8 @@ module ang_tree_walk_slot
     logic [NumLevels-1:0] checked;
     logic [NumLevels-1:0] passed;
     logic [WayWidth-1:0] child_way;
+    logic hold;
+    logic [WayWidth-1:0] hold_way;
   } slot_t;
 
   slot_t slot_d, slot_q;
@@ -149,6 +153,8 @@ module ang_tree_walk_slot
   assign issued_o = slot_q.issued;
   assign mshr_o = mshr_q;
   assign fault_o = slot_q.fault;
+  assign hold_o = slot_q.hold;
+  assign hold_way_o = slot_q.hold_way;
 
   // per-level parent counters and the zero chain below a zero counter
   logic [NumLevels-1:0][NodeCounterWidth-1:0] level_counter;
@@ -243,6 +249,7 @@ module ang_tree_walk_slot
       PhaseMacFill: begin
         op_o.kind = PipeMacFill;
         op_o.mshr = mshr_q[NumLevels];
+        op_o.way  = slot_q.hold_way;
       end
       PhaseUnpin: begin
         op_o.kind = PipeUnpin;
@@ -311,6 +318,8 @@ module ang_tree_walk_slot
             slot_d.mac_need = 1'b0;
           end else if (result_i.hit && (slot_q.level == '0)) begin
             slot_d.phase = PhaseDone;
+            slot_d.hold = 1'b1;
+            slot_d.hold_way = result_i.way;
           end else if (result_i.hit) begin
             slot_d.parent_root = 1'b0;
             slot_d.parent_way = result_i.way;
@@ -389,6 +398,8 @@ module ang_tree_walk_slot
             slot_d.delay = 4'(RetryDelay);
           end else if (slot_q.level == '0) begin
             slot_d.phase = slot_q.mac_need && level_live[0] ? PhaseMacFill : PhaseDone;
+            slot_d.hold = 1'b1;
+            slot_d.hold_way = result_i.way;
           end else begin
             slot_d.child_way = result_i.way;
             slot_d.level = slot_q.level - 1'b1;

@@ -191,6 +191,7 @@ module tb_ang_tree #(
   longint tampered_reads;
   longint block_mac_tampered_reads;
   longint dropped_reads;
+  longint dropped_mac_reads;
   longint read_failures;
   longint read_errors_injected;
   longint write_errors_injected;
@@ -243,6 +244,7 @@ module tb_ang_tree #(
   line_t history[line_idx_t][$];
   longint reads_of_line[line_idx_t];
   longint writes_of_line[line_idx_t];
+  longint double_failures_of[line_idx_t];
 
   // crypto results by cycle
   pad_rsp_t pad_due[longint];
@@ -625,6 +627,20 @@ module tb_ang_tree #(
   function automatic void classify_read(line_idx_t line, line_t served);
     meta_place_t where;
     line_t expected;
+    where = layout.place(line);
+    // A MAC line held in the buffer is still filled from memory, and the fill
+    // takes the held fields. One that may have been dropped serves its stale
+    // copy, which the tracker's check then fails.
+    if (stale_lines.exists(line) && where.kind == KindMac) begin
+      if (stale_lines[line]) begin
+        for (int field = 0; field < 8; field++) begin
+          model.note_tampered_mac(line_idx_t'((RangeBase + (addr_t'(where.index) << 9) + (addr_t'(field) << 6)) >> 6),
+                                  mac_field(served, field));
+        end
+        dropped_mac_reads++;
+      end
+      return;
+    end
     if (stale_lines.exists(line)) begin
       if (!stale_lines[line]) begin
         fail($sformatf("cycle %0d: %s fetched, but its failed write-back should be held on chip", cycle,
@@ -637,7 +653,6 @@ module tb_ang_tree #(
     end
     expected = honest.peek(line);
     if (served == expected) return;
-    where = layout.place(line);
     // a line never written since reset sits below a zero counter, and its data is ignored
     if (where.kind != KindMac && !written_lines.exists(line)) return;
     if (where.kind == KindMac) begin
@@ -764,11 +779,10 @@ module tb_ang_tree #(
           if (wr_failed_last.exists(txn.line)) begin
             second = 1'b1;
             write_double_failures++;
+            double_failures_of[txn.line] = (double_failures_of.exists(txn.line) ? double_failures_of[txn.line] : 0) + 1;
             expected_events.push_back(txn.line);
             wr_failed_last.delete(txn.line);
-            if (layout.place(txn.line).kind != KindMac) begin
-              stale_lines[txn.line] = stale_lines.num() >= FailedWriteBackEntries;
-            end
+            stale_lines[txn.line] = stale_lines.num() >= FailedWriteBackEntries;
           end else begin
             wr_failed_last[txn.line] = 1'b1;
           end
@@ -2034,6 +2048,90 @@ module tb_ang_tree #(
     join
   endtask
 
+  function automatic longint reads_of(line_idx_t line);
+    return reads_of_line.exists(line) ? reads_of_line[line] : 0;
+  endfunction
+
+  // Four dirty counter blocks and the three nodes above them fill seven ways
+  // of the one set, and three pages of the same level-1 node race for the
+  // eighth. Each read must find the block that its walk installed.
+  task automatic test_livelock();
+    longint group;
+    group = 8 * 40;
+    pages_list.delete();
+    for (int k = 0; k < 8; k++) pages_list.push_back(group + k);
+    setup_pages(pages_list);
+    latency_min = 2;
+    latency_max = 6;
+    rd_rsp_rate = 100;
+    rd_ready_rate = 100;
+    for (int round = 0; round < 16; round++) begin
+      longint racers[3];
+      longint earlier[3];
+      for (int k = 0; k < 4; k++) write_line(layout.data_line(pages_list[k], round));
+      foreach (racers[r]) racers[r] = pages_list[4 + (round + r) % 4];
+      foreach (racers[r]) earlier[r] = reads_of(layout.block_line(racers[r]));
+      foreach (racers[r]) begin
+        for (int n = 0; n < 20; n++) begin
+          fork
+            automatic line_idx_t line = layout.data_line(racers[r], n % 8);
+            read_line(line);
+          join_none
+        end
+      end
+      wait fork;
+      foreach (racers[r]) begin
+        longint fetched;
+        fetched = reads_of(layout.block_line(racers[r])) - earlier[r];
+        if (verbose) $display("round %0d: block of page %0d fetched %0d times", round, racers[r], fetched);
+        if (fetched > 2) fail($sformatf("round %0d: counter block of page %0d fetched %0d times for one burst of reads",
+                                        round, racers[r], fetched));
+      end
+
+      // every way dirty or pinned, and a walk waiting for one of them
+      if (round % 4 == 3) begin
+        foreach (racers[r]) write_line(layout.data_line(racers[r], 9));
+        read_line(layout.data_line(pages_list[4 + round % 4], 10));
+      end
+    end
+  endtask
+
+  // MAC lines of one set whose write-backs always fail: each is logged once,
+  // and fills of the set go on
+  task automatic test_mac_write_fail();
+    line_idx_t failing[$];
+    spread_pages(8, 37, 3);
+    setup_pages(pages_list);
+    foreach (pages_list[k]) begin
+      if (k < 6) begin
+        failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+        wr_fail_plan[failing[k]] = 1000;
+      end
+    end
+    for (int k = 0; k < 6; k++) begin
+      for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[k], slot));
+    end
+    thrash(300);
+    wait_quiet("failed MAC-line write-backs");
+    foreach (failing[k]) begin
+      if (!double_failures_of.exists(failing[k])) begin
+        fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
+      end else if (double_failures_of[failing[k]] != 1) begin
+        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
+                       double_failures_of[failing[k]]));
+      end
+    end
+
+    // the held lines come back with their stores, and the dropped ones serve their stale copies
+    wr_fail_plan.delete();
+    for (int k = 0; k < 6; k++) begin
+      for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
+    end
+    thrash(100);
+    traffic(4, 100);
+    if (dropped_mac_reads == 0) fail("cover: no dropped MAC line was fetched");
+  endtask
+
   // attacks at random moments under traffic; memory is put right after each
   task automatic test_attack_random();
     bit running;
@@ -2172,6 +2270,8 @@ module tb_ang_tree #(
       "attack-random": test_attack_random();
       "init-first": test_init_first();
       "random-evict": test_random_evict();
+      "livelock": test_livelock();
+      "mac-write-fail": test_mac_write_fail();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

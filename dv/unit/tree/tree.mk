@@ -5,7 +5,8 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-mshr-full tree-dirty-set tree-sibling-miss tree-evict-parent tree-evict-parent-seed6 \
   tree-init-first tree-write-errors tree-write-errors-full tree-read-errors tree-replay-block \
   tree-replay-node tree-replay-subtree tree-tamper tree-mac-replay tree-attack-random \
-  tree-overflow tree-range25 tree-range36 tree-range36-seed5 tree-reset
+  tree-overflow tree-range25 tree-range36 tree-range36-seed5 tree-reset tree-livelock \
+  tree-mac-write-fail
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -15,7 +16,8 @@ tree-tests: $(addprefix test-,$(TREE_TESTS))
 # so that a few hundred operations on other pages evict every line of a path.
 # A 32 MiB range has two nodes in its top level, and 64 GiB has eight levels in
 # memory.
-TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6
+TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6 tree-livelock \
+  tree-mac-write-fail
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
