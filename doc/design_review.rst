@@ -391,3 +391,19 @@ or says that none does yet.
        initialization's walk runs.
      - ``test-tree-random-evict`` (failed in the image check with the held
        lines of row 34 and without this fix)
+   * - 36
+     - Six MAC lines of one set fail every write. Each is written back, fails
+       twice, is logged, and goes back into the cache dirty, so it is
+       evicted, fails and is logged again. The two MAC write-back slots wait
+       to put their lines back into a set whose other ways are such lines,
+       and fills and stores of the set stop.
+     - high, hang and log flood
+     - A MAC line whose write-back fails twice is merged into the cache
+       only when the cache holds the line again, and otherwise moves to the
+       failed-write-back buffer with its failed fields, taking no way. A
+       fill or store allocation of the line takes those fields back, dirty.
+       A line that finds the buffer full is dropped, and its stale copy in
+       memory fails the next check of its data lines. Each double failure
+       gives one log entry.
+     - ``test-tree-mac-write-fail`` (hung at the watchdog before the fix)
+       and top-level test to be named

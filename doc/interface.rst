@@ -2060,11 +2060,12 @@ still serves every lookup, so data under it stays readable, and it is
 handled as a clean line whose parent already holds the right counter for it.
 A line in the buffer that has to change moves back into the cache. When the
 buffer is full the line is dropped. Its stale copy in memory then fails its
-next check (type 2, after the retry), and the data under it stays unreadable
-until it is initialized again. Counter blocks, MAC lines and level-1 nodes
-are recovered by page initialization (``PAGE_INIT_FIRST`` for a level-1
-node). A dropped node above level 1 cannot be recovered before reset, because
-initialization has to verify it.
+next check after the retry (type 1 for a MAC line, type 2 for a counter block
+or node), and the data under it stays unreadable until it is initialized
+again. Counter blocks, MAC lines and level-1 nodes are recovered by page
+initialization (``PAGE_INIT_FIRST`` for a level-1 node). A dropped node above
+level 1 cannot be recovered before reset, because initialization has to
+verify it.
 
 Error log
 ~~~~~~~~~

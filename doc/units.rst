@@ -485,8 +485,20 @@ with a byte mask, so a stored MAC reaches memory when its line is written
 back, not at the store. A counter block's MAC goes the same way. A line
 with a fill outstanding is never evicted, a fill is never started while a
 write of its line is in flight, and two writes of one MAC line are never in
-flight together. A MAC line whose write-back fails twice goes back into the
-cache with its fields dirty, under any field that a store has written since.
+flight together.
+
+A MAC line whose write-back fails twice is logged once, like a tree line.
+When the cache holds the line again, because a store has allocated it since
+the write-back started, the failed fields are merged into it under the
+fields that stores have written since. Otherwise the line moves to the failed-write-back buffer
+with its failed fields and takes no way, so that fills of its set go on. The
+line is still fetched from memory, and the fill that installs it takes the
+buffered fields, dirty, from the buffer, as does a store that allocates it.
+A walk takes the block MAC from the buffer when the buffer holds it. A line
+that finds the buffer full is dropped, and the stale fields in memory fail
+the next check of their data lines. Tree lines take the lowest free entry
+and MAC lines the highest, and a tree line wins an entry pushed in the same
+cycle.
 
 Held lines
 ~~~~~~~~~~

@@ -13,12 +13,22 @@ module ang_mcache_fwb
   input  logic     [DataWidth-1:0] push_data_i,
   output logic                     dropped_o,
 
+  // mac lines that found no copy in the cache, with their failed fields
+  input  logic                     mac_push_i,
+  input  meta_id_t                 mac_push_line_i,
+  input  logic     [DataWidth-1:0] mac_push_data_i,
+  input  logic     [NumFields-1:0] mac_push_fields_i,
+  output logic                     mac_dropped_o,
+
   // lookups by line
   input  meta_id_t [            1:0]                  find_line_i,
   output logic     [            1:0]                  find_hit_o,
   output logic     [            1:0][FwbIdxWidth-1:0] find_idx_o,
   input  logic     [FwbIdxWidth-1:0]                  read_idx_i,
   output logic     [  DataWidth-1:0]                  read_data_o,
+  input  logic     [FwbIdxWidth-1:0]                  pipe_read_idx_i,
+  output logic     [  DataWidth-1:0]                  pipe_read_data_o,
+  output logic     [  NumFields-1:0]                  pipe_read_fields_o,
 
   input logic                   free_i,
   input logic [FwbIdxWidth-1:0] free_idx_i,
@@ -29,17 +39,25 @@ module ang_mcache_fwb
   logic [NumFwb-1:0] valid_q;
   meta_id_t [NumFwb-1:0] line_q;
   logic [NumFwb-1:0][DataWidth-1:0] data_q;
+  logic [NumFwb-1:0][NumFields-1:0] fields_q;
 
-  logic room;
-  logic [FwbIdxWidth-1:0] room_idx;
+  // a tree line takes the lowest free entry and a mac line the highest
+  logic room, mac_room;
+  logic [FwbIdxWidth-1:0] room_idx, mac_room_idx;
   always_comb begin
     room_idx = '0;
+    mac_room_idx = '0;
     for (int e = NumFwb - 1; e >= 0; e--) begin
       if (!valid_q[e]) room_idx = FwbIdxWidth'(e);
     end
+    for (int e = 0; e < NumFwb; e++) begin
+      if (!valid_q[e]) mac_room_idx = FwbIdxWidth'(e);
+    end
   end
   assign room = (valid_q != '1);
+  assign mac_room = room && !(push_i && (room_idx == mac_room_idx));
   assign dropped_o = push_i && !room;
+  assign mac_dropped_o = mac_push_i && !mac_room;
 
   for (genvar p = 0; p < 2; p++) begin : gen_find
     always_comb begin
@@ -54,6 +72,8 @@ module ang_mcache_fwb
     end
   end
   assign read_data_o = data_q[read_idx_i];
+  assign pipe_read_data_o = data_q[pipe_read_idx_i];
+  assign pipe_read_fields_o = fields_q[pipe_read_idx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,26 +85,41 @@ module ang_mcache_fwb
         valid_q[room_idx] <= 1'b1;
         line_q[room_idx]  <= push_line_i;
       end
+      if (mac_push_i && mac_room) begin
+        valid_q[mac_room_idx] <= 1'b1;
+        line_q[mac_room_idx]  <= mac_push_line_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i && room) data_q[room_idx] <= push_data_i;
+    if (push_i && room) begin
+      data_q[room_idx]   <= push_data_i;
+      fields_q[room_idx] <= '0;
+    end
+    if (mac_push_i && mac_room) begin
+      data_q[mac_room_idx]   <= mac_push_data_i;
+      fields_q[mac_room_idx] <= mac_push_fields_i;
+    end
   end
 
   assign busy_o = (valid_q != '0);
 
   // a pushed line is never held already
-  logic push_held;
+  logic push_held, mac_push_held;
   always_comb begin
     push_held = 1'b0;
+    mac_push_held = 1'b0;
     for (int unsigned e = 0; e < NumFwb; e++) begin
       if (valid_q[e] && (line_q[e] == push_line_i)) push_held = 1'b1;
+      if (valid_q[e] && (line_q[e] == mac_push_line_i)) mac_push_held = 1'b1;
     end
   end
 
   `ANG_ASSERT(fwb_free_valid, free_i |-> valid_q[free_idx_i])
   `ANG_ASSERT(fwb_no_duplicate, push_i |-> !push_held)
-  `ANG_ASSERT(fwb_tree_lines_only, push_i |-> !push_line_i.is_mac)
+  `ANG_ASSERT(fwb_mac_no_duplicate, mac_push_i |-> !mac_push_held)
+  `ANG_ASSERT(fwb_tree_push_tree_line, push_i |-> !push_line_i.is_mac)
+  `ANG_ASSERT(fwb_mac_push_mac_line, mac_push_i |-> mac_push_line_i.is_mac)
 
 endmodule

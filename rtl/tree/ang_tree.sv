@@ -166,6 +166,12 @@ module ang_tree
   logic fwb_push, fwb_dropped, fwb_free, fwb_busy;
   meta_id_t fwb_push_line;
   logic [DataWidth-1:0] fwb_push_data, fwb_read_data;
+  logic fwb_mac_push, fwb_mac_dropped;
+  meta_id_t fwb_mac_push_line;
+  logic [DataWidth-1:0] fwb_mac_push_data, fwb_pipe_data;
+  logic [NumFields-1:0] fwb_mac_push_fields, fwb_pipe_fields;
+  logic [FwbIdxWidth-1:0] fwb_pipe_idx;
+  logic fwb_issue_hit;
   meta_id_t [1:0] fwb_find_line;
   logic [1:0] fwb_find_hit;
   logic [1:0][FwbIdxWidth-1:0] fwb_find_idx;
@@ -284,11 +290,19 @@ module ang_tree
     .fwb_push_line_i(fwb_push_line),
     .fwb_push_data_i(fwb_push_data),
     .fwb_dropped_o(fwb_dropped),
+    .fwb_mac_push_i(fwb_mac_push),
+    .fwb_mac_push_line_i(fwb_mac_push_line),
+    .fwb_mac_push_data_i(fwb_mac_push_data),
+    .fwb_mac_push_fields_i(fwb_mac_push_fields),
+    .fwb_mac_dropped_o(fwb_mac_dropped),
     .fwb_find_line_i(fwb_find_line),
     .fwb_find_hit_o(fwb_find_hit),
     .fwb_find_idx_o(fwb_find_idx),
     .fwb_read_idx_i(fwb_find_idx[0]),
     .fwb_read_data_o(fwb_read_data),
+    .fwb_pipe_read_idx_i(fwb_pipe_idx),
+    .fwb_pipe_read_data_o(fwb_pipe_data),
+    .fwb_pipe_read_fields_o(fwb_pipe_fields),
     .fwb_free_i(fwb_free),
     .fwb_free_idx_i(fwb_free_idx),
     .fwb_busy_o(fwb_busy),
@@ -301,6 +315,10 @@ module ang_tree
   assign mshr_issue_ready = (!rd_valid_q || meta_rd_req_ready_i) && !fwb_fill_q;
   assign fwb_find_line[0] = mshr_issue_line;
 
+  // a mac line held in the buffer is still read from memory, and its fill
+  // takes the held fields
+  assign fwb_issue_hit = fwb_find_hit[0] && !mshr_issue_line.is_mac;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
@@ -310,10 +328,10 @@ module ang_tree
     end else begin
       if (fwb_fill_take) fwb_fill_q <= 1'b0;
       if (mshr_issue_ready) begin
-        rd_valid_q <= mshr_issue_valid && !fwb_find_hit[0];
+        rd_valid_q <= mshr_issue_valid && !fwb_issue_hit;
         rd_q.tag   <= EngineTagWidth'(mshr_issue_idx);
         rd_q.line  <= meta_line(mshr_issue_line, bases);
-        if (mshr_issue_valid && fwb_find_hit[0]) begin
+        if (mshr_issue_valid && fwb_issue_hit) begin
           fwb_fill_q <= 1'b1;
           fwb_fill_idx_q <= mshr_issue_idx;
         end
@@ -322,7 +340,7 @@ module ang_tree
   end
 
   always_ff @(posedge clk_i) begin
-    if (mshr_issue_ready && mshr_issue_valid && fwb_find_hit[0]) fwb_fill_data_q <= fwb_read_data;
+    if (mshr_issue_ready && mshr_issue_valid && fwb_issue_hit) fwb_fill_data_q <= fwb_read_data;
   end
 
   assign meta_rd_req_valid_o = rd_valid_q;
@@ -529,6 +547,13 @@ module ang_tree
     .fwb_find_line_o(fwb_find_line[1]),
     .fwb_find_hit_i(fwb_find_hit[1]),
     .fwb_find_idx_i(fwb_find_idx[1]),
+    .fwb_read_idx_o(fwb_pipe_idx),
+    .fwb_data_i(fwb_pipe_data),
+    .fwb_fields_i(fwb_pipe_fields),
+    .fwb_mac_push_o(fwb_mac_push),
+    .fwb_mac_push_line_o(fwb_mac_push_line),
+    .fwb_mac_push_data_o(fwb_mac_push_data),
+    .fwb_mac_push_fields_o(fwb_mac_push_fields),
     .fwb_free_o(fwb_free),
     .fwb_free_idx_o(fwb_free_idx),
     .stale_walk_o(walk_stale_idx),
@@ -859,7 +884,7 @@ module ang_tree
       && (ctx_q[0].valid == 1'b0) && (ctx_q[1].valid == 1'b0);
 
   logic unused;
-  assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_busy};
+  assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_mac_dropped, fwb_busy};
 
   `ANG_ASSERT_HANDSHAKE(tree_meta_rd, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
   `ANG_ASSERT(tree_sweep_room, sweep_push |-> sweep_room)

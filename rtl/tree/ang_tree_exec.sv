@@ -55,8 +55,11 @@ module ang_tree_exec
   input  logic                    victim_held_i,
   input  logic                    fwb_hit_i,
   input  logic [ FwbIdxWidth-1:0] fwb_idx_i,
+  input  logic [   DataWidth-1:0] fwb_data_i,
+  input  logic [   NumFields-1:0] fwb_fields_i,
   output logic                    fwb_free_o,
   output logic [ FwbIdxWidth-1:0] fwb_free_idx_o,
+  output logic                    fwb_mac_push_o,
   output logic                    stale_o,
   input  logic                    mac_in_wb_i,
   input  logic                    fill_ready_i,
@@ -233,7 +236,7 @@ module ang_tree_exec
     logic [MinorWidth-1:0] new_minor;
     logic write_block, served;
     logic [MacWidth-1:0] mac_value;
-    logic [DataWidth-1:0] merged;
+    logic [DataWidth-1:0] merged, fresh;
     logic mac_room;
 
     rsp_valid_o = 1'b0;
@@ -298,6 +301,7 @@ module ang_tree_exec
     fwb_free_idx_o = fwb_idx_i;
     fill_install_o = 1'b0;
     fill_way_o = mac_way_i;
+    fwb_mac_push_o = 1'b0;
 
     block = tree_data_i;
     new_minor = minor;
@@ -305,6 +309,7 @@ module ang_tree_exec
     served = 1'b0;
     mac_value = '0;
     merged = mac_data_i;
+    fresh = mshr_data_i;
     mac_room = mac_victim_free || mac_victim_clean || mac_victim_dirty;
 
     if (valid_i) begin
@@ -484,9 +489,10 @@ module ang_tree_exec
               wb_alloc_o.fields = mac_victim_state.dirty;
               wb_data_o = mac_data_i;
             end
+            // a line in the failed-write-back buffer comes back with its failed fields
             mac_write_o = 1'b1;
             mac_write_way_o = mac_victim_i;
-            mac_write_data_o = '0;
+            mac_write_data_o = fwb_hit_i ? fwb_data_i : '0;
             mac_write_data_o[MacWidth*op_i.field+:MacWidth] = op_i.mac;
             mac_tag_write_o = 1'b1;
             mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
@@ -496,8 +502,11 @@ module ang_tree_exec
             mac_line_state_o = '0;
             mac_line_state_o.valid = 1'b1;
             mac_line_state_o.filling = mac_mshr_hit_i;
+            mac_line_state_o.fields = fwb_hit_i ? fwb_fields_i : '0;
+            mac_line_state_o.dirty = fwb_hit_i ? fwb_fields_i : '0;
             mac_line_state_o.fields[op_i.field] = 1'b1;
             mac_line_state_o.dirty[op_i.field] = 1'b1;
+            fwb_free_o = fwb_hit_i;
             result_o.ok = 1'b1;
           end else if (op_i.kind == PipeStore) begin
             store_push_o = 1'b1;
@@ -515,27 +524,41 @@ module ang_tree_exec
             end
           end
           merged[DataWidth-1:MacWidth*NumFields] = mshr_data_i[DataWidth-1:MacWidth*NumFields];
-          if (op_i.reserve) begin
+          fresh = mshr_data_i;
+          for (int unsigned f = 0; f < NumFields; f++) begin
             // a mac line back from a failed write-back keeps any newer store
-            for (int unsigned f = 0; f < NumFields; f++) begin
-              if (op_i.mac[f] && !(mac_hit && mac_hit_state.dirty[f])) begin
-                merged[MacWidth*f+:MacWidth] = restore_data_i[MacWidth*f+:MacWidth];
+            if (op_i.reserve && op_i.mac[f] && !(mac_hit && mac_hit_state.dirty[f])) begin
+              merged[MacWidth*f+:MacWidth] = restore_data_i[MacWidth*f+:MacWidth];
+            end
+            // a fill takes the fields that the failed-write-back buffer holds
+            if (!op_i.reserve && fwb_hit_i && fwb_fields_i[f]) begin
+              fresh[MacWidth*f+:MacWidth] = fwb_data_i[MacWidth*f+:MacWidth];
+              if (!(mac_hit && mac_hit_state.dirty[f])) begin
+                merged[MacWidth*f+:MacWidth] = fwb_data_i[MacWidth*f+:MacWidth];
               end
             end
           end
-          if (mac_hit && op_i.reserve) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o = merged;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields = mac_hit_state.fields | NumFields'(op_i.mac);
-            mac_line_state_o.dirty = mac_hit_state.dirty | NumFields'(op_i.mac);
+          if (op_i.reserve) begin
+            // a line that is not cached waits in the failed-write-back buffer
+            // and takes no way, so that fills of its set go on
             result_o.ok = 1'b1;
+            if (mac_hit) begin
+              mac_write_o = 1'b1;
+              mac_write_data_o = merged;
+              mac_line_write_o = 1'b1;
+              mac_line_state_o.fields = mac_hit_state.fields | NumFields'(op_i.mac);
+              mac_line_state_o.dirty = mac_hit_state.dirty | NumFields'(op_i.mac);
+            end else begin
+              fwb_mac_push_o = 1'b1;
+            end
           end else if (mac_hit) begin
             mac_write_o = 1'b1;
             mac_write_data_o = merged;
             mac_line_write_o = 1'b1;
             mac_line_state_o.fields = '1;
+            mac_line_state_o.dirty = mac_hit_state.dirty | (fwb_hit_i ? fwb_fields_i : '0);
             mac_line_state_o.filling = 1'b0;
+            fwb_free_o = fwb_hit_i;
             result_o.ok = 1'b1;
             fill_install_o = 1'b1;
           end else if (mac_room) begin
@@ -548,7 +571,7 @@ module ang_tree_exec
             end
             mac_write_o = 1'b1;
             mac_write_way_o = mac_victim_i;
-            mac_write_data_o = op_i.reserve ? restore_data_i : mshr_data_i;
+            mac_write_data_o = fresh;
             mac_tag_write_o = 1'b1;
             mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
             mac_line_write_o = 1'b1;
@@ -556,11 +579,11 @@ module ang_tree_exec
             mac_line_install_o = 1'b1;
             mac_line_state_o = '0;
             mac_line_state_o.valid = 1'b1;
-            mac_line_state_o.fields = op_i.reserve ? NumFields'(op_i.mac) : '1;
-            mac_line_state_o.dirty = op_i.reserve ? NumFields'(op_i.mac) : '0;
-            mac_line_state_o.filling = op_i.reserve && mac_mshr_hit_i;
+            mac_line_state_o.fields = '1;
+            mac_line_state_o.dirty = fwb_hit_i ? fwb_fields_i : '0;
+            fwb_free_o = fwb_hit_i;
             result_o.ok = 1'b1;
-            fill_install_o = !op_i.reserve;
+            fill_install_o = 1'b1;
             fill_way_o = mac_victim_i;
           end
         end
@@ -575,6 +598,11 @@ module ang_tree_exec
               || (tree_mshr_hit_i && !(tree_mshr_walk_i && (tree_mshr_owner_i == op_i.owner[WalkIdxWidth-1:0])));
           result_o.mac_hit = mac_hit && mac_hit_state.fields[BlockField];
           result_o.mac = mac_field(mac_data_i, FieldWidth'(BlockField));
+          // a block mac whose write-back failed is taken from the buffer, not memory
+          if (!result_o.mac_hit && fwb_hit_i && fwb_fields_i[BlockField]) begin
+            result_o.mac_hit = 1'b1;
+            result_o.mac = mac_field(fwb_data_i, FieldWidth'(BlockField));
+          end
           result_o.mac_conflict = mac_in_wb_i || mac_mshr_hit_i;
           // the walk keeps its topmost parent until the install
           if (tree_hit && op_i.reserve && !result_o.conflict) begin
@@ -727,6 +755,7 @@ module ang_tree_exec
   `ANG_ASSERT(
       exec_held_mac_hit,
       valid_i && (op_i.kind == PipeUser) && op_i.hold_mac && (op_i.fault == ErrNone) |-> tree_hit && rsp_valid_o)
+  `ANG_ASSERT(exec_fwb_free_one, !(fwb_free_o && fwb_mac_push_o))
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,

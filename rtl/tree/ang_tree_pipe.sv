@@ -58,6 +58,13 @@ module ang_tree_pipe
   output meta_id_t                        fwb_find_line_o,
   input  logic                            fwb_find_hit_i,
   input  logic         [ FwbIdxWidth-1:0] fwb_find_idx_i,
+  output logic         [ FwbIdxWidth-1:0] fwb_read_idx_o,
+  input  logic         [   DataWidth-1:0] fwb_data_i,
+  input  logic         [   NumFields-1:0] fwb_fields_i,
+  output logic                            fwb_mac_push_o,
+  output meta_id_t                        fwb_mac_push_line_o,
+  output logic         [   DataWidth-1:0] fwb_mac_push_data_o,
+  output logic         [   NumFields-1:0] fwb_mac_push_fields_o,
   output logic                            fwb_free_o,
   output logic         [ FwbIdxWidth-1:0] fwb_free_idx_o,
   output logic         [WalkIdxWidth-1:0] stale_walk_o,
@@ -347,7 +354,9 @@ module ang_tree_pipe
 
   assign mshr_find_line_o[0] = '{is_mac: 1'b0, id: op_q[2].tree_id};
   assign mshr_find_line_o[1] = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)};
-  assign fwb_find_line_o = '{is_mac: 1'b0, id: op_q[2].tree_id};
+  assign fwb_find_line_o = (op_q[2].kind inside {PipeMacFill, PipeMacWrite, PipeProbe}) ?
+      '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)} :
+      '{is_mac: 1'b0, id: op_q[2].tree_id};
   assign mshr_find_line_o[2] = '{is_mac: 1'b0, id: tree_tags_q[2][tree_victim_q[2]]};
 
   always_comb begin
@@ -460,6 +469,9 @@ module ang_tree_pipe
     .stale_o(stale_o),
     .fwb_hit_i(fwb_hit_q),
     .fwb_idx_i(fwb_idx_q),
+    .fwb_data_i(fwb_data_i),
+    .fwb_fields_i(fwb_fields_i),
+    .fwb_mac_push_o(fwb_mac_push_o),
     .fwb_free_o(fwb_free_o),
     .fwb_free_idx_o(fwb_free_idx_o),
     .mac_in_wb_i(mac_in_wb_q[3]),
@@ -554,6 +566,10 @@ module ang_tree_pipe
   assign fill_install_mshr_o = op_q[3].mshr;
   assign fill_install_set_o = mac_set3;
   assign fill_block_set_o = tree_set3;
+  assign fwb_read_idx_o = fwb_idx_q;
+  assign fwb_mac_push_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
+  assign fwb_mac_push_data_o = restore_data_i;
+  assign fwb_mac_push_fields_o = NumFields'(op_q[3].mac);
 
   // the stage-2 lookup does not see the fill allocated beside it, so a read of
   // the same MAC line one cycle behind would start a second fill

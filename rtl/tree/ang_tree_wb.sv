@@ -370,7 +370,7 @@ module ang_tree_wb
           ) || slot_q[s].block_mac_done)) begin
         slot_d[s].state = SlotRelease;
       end
-      // a mac line goes back into the cache with its fields dirty again
+      // a mac line is merged back into the cache or kept in the buffer
       if ((slot_q[s].state == SlotReport) && err_event_ready_i && (report_slot == WbIdxWidth'(s))) begin
         slot_d[s].state = slot_q[s].line.is_mac ? SlotRestore : SlotRelease;
       end

@@ -2091,7 +2091,7 @@ module tb_ang_tree #(
       // every way dirty or pinned, and a walk waiting for one of them
       if (round % 4 == 3) begin
         foreach (racers[r]) write_line(layout.data_line(racers[r], 9));
-        read_line(layout.data_line(pages_list[4 + round % 4], 10));
+        read_line(layout.data_line(pages_list[4 + (round + 3) % 4], 10));
       end
     end
   endtask
