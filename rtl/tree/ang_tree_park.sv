@@ -174,13 +174,10 @@ module ang_tree_park
   endfunction
 
   // a wake from a walk or fill that holds the line for this operation
-  function automatic logic held(input wait_e kind, input logic [MshrIdxWidth-1:0] id);
-    return ((kind == WaitWalk) && walk_hold_i[id[WalkIdxWidth-1:0]])
-        || ((kind == WaitMshr) && mshr_hold_i[id]);
-  endfunction
-
   logic update_held;
-  assign update_held = held(update_i.wait_kind, update_i.wait_id);
+  assign update_held = ((update_i.wait_kind == WaitWalk)
+      && walk_hold_i[update_i.wait_id[WalkIdxWidth-1:0]])
+      || ((update_i.wait_kind == WaitMshr) && mshr_hold_i[update_i.wait_id]);
 
   function automatic err_type_e wake_fault(input wait_e kind, input logic [MshrIdxWidth-1:0] id);
     err_type_e fault;
@@ -215,11 +212,11 @@ module ang_tree_park
           if (wake_fault(wait_q[i], wait_id_q[i]) != ErrNone) begin
             fault_q[i] <= wake_fault(wait_q[i], wait_id_q[i]);
           end
-          if (held(wait_q[i], wait_id_q[i]) && (wait_q[i] == WaitWalk)) begin
+          if ((wait_q[i] == WaitWalk) && walk_hold_i[wait_id_q[i][WalkIdxWidth-1:0]]) begin
             walk_mark_q[i] <= 1'b1;
             walk_mark_id_q[i] <= wait_id_q[i][WalkIdxWidth-1:0];
           end
-          if (held(wait_q[i], wait_id_q[i]) && (wait_q[i] == WaitMshr)) begin
+          if ((wait_q[i] == WaitMshr) && mshr_hold_i[wait_id_q[i]]) begin
             mac_mark_q[i] <= 1'b1;
             mac_mark_id_q[i] <= wait_id_q[i];
           end
