@@ -231,13 +231,63 @@ module ang_tree_exec
   assign mac_victim_dirty = mac_victim_state.valid && !mac_victim_state.filling
       && (mac_victim_state.dirty != '0) && mac_wb_free_i && !mac_held_i[mac_victim_i];
 
+  // stores and fills of mac lines
+  logic mac_ok, mac_result_valid, mac_store_pop, mac_store_push;
+  logic mac_op_write, mac_op_tag_write, mac_op_line_write, mac_op_line_install;
+  logic [DataWidth-1:0] mac_op_write_data, mac_wb_data;
+  logic [WayWidth-1:0] mac_op_write_way, mac_op_line_way, mac_fill_way;
+  logic [Ways-1:0][MetaIdWidth-1:0] mac_op_tag_row;
+  mac_state_t mac_op_line_state;
+  wb_alloc_t mac_wb_alloc;
+  logic mac_fwb_free, mac_fwb_push, mac_fill_install;
+
+  ang_tree_exec_mac u_mac (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .valid_i(valid_i),
+    .op_i(op_i),
+    .mac_hit_i(mac_hit),
+    .mac_hit_state_i(mac_hit_state),
+    .mac_way_i(mac_way_i),
+    .mac_victim_i(mac_victim_i),
+    .mac_victim_fields_i(mac_victim_state.dirty),
+    .mac_victim_dirty_i(mac_victim_dirty),
+    .mac_room_i(mac_victim_free || mac_victim_clean || mac_victim_dirty),
+    .mac_tags_i(mac_tags_i),
+    .mac_data_i(mac_data_i),
+    .mac_mshr_hit_i(mac_mshr_hit_i),
+    .mshr_data_i(mshr_data_i),
+    .restore_data_i(restore_data_i),
+    .store_line_hit_i(store_line_hit_i),
+    .fwb_hit_i(fwb_hit_i),
+    .fwb_data_i(fwb_data_i),
+    .fwb_fields_i(fwb_fields_i),
+    .ok_o(mac_ok),
+    .result_valid_o(mac_result_valid),
+    .store_pop_o(mac_store_pop),
+    .store_push_o(mac_store_push),
+    .mac_write_o(mac_op_write),
+    .mac_write_data_o(mac_op_write_data),
+    .mac_write_way_o(mac_op_write_way),
+    .mac_tag_write_o(mac_op_tag_write),
+    .mac_tag_row_o(mac_op_tag_row),
+    .mac_line_write_o(mac_op_line_write),
+    .mac_line_way_o(mac_op_line_way),
+    .mac_line_state_o(mac_op_line_state),
+    .mac_line_install_o(mac_op_line_install),
+    .wb_alloc_o(mac_wb_alloc),
+    .wb_data_o(mac_wb_data),
+    .fwb_free_o(mac_fwb_free),
+    .fwb_mac_push_o(mac_fwb_push),
+    .fill_install_o(mac_fill_install),
+    .fill_way_o(mac_fill_way)
+  );
+
   always_comb begin
     logic [ DataWidth-1:0] block;
     logic [MinorWidth-1:0] new_minor;
     logic write_block, served;
     logic [MacWidth-1:0] mac_value;
-    logic [DataWidth-1:0] merged, fresh;
-    logic mac_room;
 
     rsp_valid_o = 1'b0;
     rsp_o = '0;
@@ -308,9 +358,6 @@ module ang_tree_exec
     write_block = 1'b0;
     served = 1'b0;
     mac_value = '0;
-    merged = mac_data_i;
-    fresh = mshr_data_i;
-    mac_room = mac_victim_free || mac_victim_clean || mac_victim_dirty;
 
     if (valid_i) begin
       unique case (op_i.kind)
@@ -472,120 +519,26 @@ module ang_tree_exec
           end
         end
 
-        PipeStore, PipeMacWrite: begin
-          // a store behind a buffered store of its line keeps its order
-          if (mac_hit && !(store_line_hit_i && (op_i.kind == PipeStore))) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o[MacWidth*op_i.field+:MacWidth] = op_i.mac;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields[op_i.field] = 1'b1;
-            mac_line_state_o.dirty[op_i.field] = 1'b1;
-            result_o.ok = 1'b1;
-          end else if ((op_i.kind == PipeMacWrite) && mac_room) begin
-            if (mac_victim_dirty) begin
-              wb_alloc_o.valid = 1'b1;
-              wb_alloc_o.is_mac = 1'b1;
-              wb_alloc_o.id = mac_tags_i[mac_victim_i];
-              wb_alloc_o.fields = mac_victim_state.dirty;
-              wb_data_o = mac_data_i;
-            end
-            // a line in the failed-write-back buffer comes back with its failed fields
-            mac_write_o = 1'b1;
-            mac_write_way_o = mac_victim_i;
-            mac_write_data_o = fwb_hit_i ? fwb_data_i : '0;
-            mac_write_data_o[MacWidth*op_i.field+:MacWidth] = op_i.mac;
-            mac_tag_write_o = 1'b1;
-            mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
-            mac_line_write_o = 1'b1;
-            mac_line_way_o = mac_victim_i;
-            mac_line_install_o = 1'b1;
-            mac_line_state_o = '0;
-            mac_line_state_o.valid = 1'b1;
-            mac_line_state_o.filling = mac_mshr_hit_i;
-            mac_line_state_o.fields = fwb_hit_i ? fwb_fields_i : '0;
-            mac_line_state_o.dirty = fwb_hit_i ? fwb_fields_i : '0;
-            mac_line_state_o.fields[op_i.field] = 1'b1;
-            mac_line_state_o.dirty[op_i.field] = 1'b1;
-            fwb_free_o = fwb_hit_i;
-            result_o.ok = 1'b1;
-          end else if (op_i.kind == PipeStore) begin
-            store_push_o = 1'b1;
-          end
-          // block macs of write-backs carry reserve, buffered stores do not
-          result_o.valid = (op_i.kind == PipeMacWrite) && op_i.reserve;
-          store_pop_o = result_o.ok && (op_i.kind == PipeMacWrite) && !op_i.reserve;
-        end
-
-        PipeMacFill: begin
-          result_o.valid = 1'b1;
-          for (int unsigned f = 0; f < NumFields; f++) begin
-            if (!mac_hit_state.dirty[f]) begin
-              merged[MacWidth*f+:MacWidth] = mshr_data_i[MacWidth*f+:MacWidth];
-            end
-          end
-          merged[DataWidth-1:MacWidth*NumFields] = mshr_data_i[DataWidth-1:MacWidth*NumFields];
-          fresh = mshr_data_i;
-          for (int unsigned f = 0; f < NumFields; f++) begin
-            // a mac line back from a failed write-back keeps any newer store
-            if (op_i.reserve && op_i.mac[f] && !(mac_hit && mac_hit_state.dirty[f])) begin
-              merged[MacWidth*f+:MacWidth] = restore_data_i[MacWidth*f+:MacWidth];
-            end
-            // a fill takes the fields that the failed-write-back buffer holds
-            if (!op_i.reserve && fwb_hit_i && fwb_fields_i[f]) begin
-              fresh[MacWidth*f+:MacWidth] = fwb_data_i[MacWidth*f+:MacWidth];
-              if (!(mac_hit && mac_hit_state.dirty[f])) begin
-                merged[MacWidth*f+:MacWidth] = fwb_data_i[MacWidth*f+:MacWidth];
-              end
-            end
-          end
-          if (op_i.reserve) begin
-            // a line that is not cached waits in the failed-write-back buffer
-            // and takes no way, so that fills of its set go on
-            result_o.ok = 1'b1;
-            if (mac_hit) begin
-              mac_write_o = 1'b1;
-              mac_write_data_o = merged;
-              mac_line_write_o = 1'b1;
-              mac_line_state_o.fields = mac_hit_state.fields | NumFields'(op_i.mac);
-              mac_line_state_o.dirty = mac_hit_state.dirty | NumFields'(op_i.mac);
-            end else begin
-              fwb_mac_push_o = 1'b1;
-            end
-          end else if (mac_hit) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o = merged;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields = '1;
-            mac_line_state_o.dirty = mac_hit_state.dirty | (fwb_hit_i ? fwb_fields_i : '0);
-            mac_line_state_o.filling = 1'b0;
-            fwb_free_o = fwb_hit_i;
-            result_o.ok = 1'b1;
-            fill_install_o = 1'b1;
-          end else if (mac_room) begin
-            if (mac_victim_dirty) begin
-              wb_alloc_o.valid = 1'b1;
-              wb_alloc_o.is_mac = 1'b1;
-              wb_alloc_o.id = mac_tags_i[mac_victim_i];
-              wb_alloc_o.fields = mac_victim_state.dirty;
-              wb_data_o = mac_data_i;
-            end
-            mac_write_o = 1'b1;
-            mac_write_way_o = mac_victim_i;
-            mac_write_data_o = fresh;
-            mac_tag_write_o = 1'b1;
-            mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
-            mac_line_write_o = 1'b1;
-            mac_line_way_o = mac_victim_i;
-            mac_line_install_o = 1'b1;
-            mac_line_state_o = '0;
-            mac_line_state_o.valid = 1'b1;
-            mac_line_state_o.fields = '1;
-            mac_line_state_o.dirty = fwb_hit_i ? fwb_fields_i : '0;
-            fwb_free_o = fwb_hit_i;
-            result_o.ok = 1'b1;
-            fill_install_o = 1'b1;
-            fill_way_o = mac_victim_i;
-          end
+        PipeStore, PipeMacWrite, PipeMacFill: begin
+          result_o.valid = mac_result_valid;
+          result_o.ok = mac_ok;
+          store_pop_o = mac_store_pop;
+          store_push_o = mac_store_push;
+          mac_write_o = mac_op_write;
+          mac_write_data_o = mac_op_write_data;
+          mac_write_way_o = mac_op_write_way;
+          mac_tag_write_o = mac_op_tag_write;
+          mac_tag_row_o = mac_op_tag_row;
+          mac_line_write_o = mac_op_line_write;
+          mac_line_way_o = mac_op_line_way;
+          mac_line_state_o = mac_op_line_state;
+          mac_line_install_o = mac_op_line_install;
+          wb_alloc_o = mac_wb_alloc;
+          wb_data_o = mac_wb_data;
+          fwb_free_o = mac_fwb_free;
+          fwb_mac_push_o = mac_fwb_push;
+          fill_install_o = mac_fill_install;
+          fill_way_o = mac_fill_way;
         end
 
         PipeProbe: begin
@@ -755,7 +708,6 @@ module ang_tree_exec
   `ANG_ASSERT(
       exec_held_mac_hit,
       valid_i && (op_i.kind == PipeUser) && op_i.hold_mac && (op_i.fault == ErrNone) |-> tree_hit && rsp_valid_o)
-  `ANG_ASSERT(exec_fwb_free_one, !(fwb_free_o && fwb_mac_push_o))
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,
