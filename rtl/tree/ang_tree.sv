@@ -350,50 +350,43 @@ module ang_tree
   assign meta_wr_rsp_ready_o = rst_ni;
 
   // counters and sweep contexts
-  logic [MajorWidth-1:0] source_q;
-  logic [NumRoot-1:0][NodeCounterWidth-1:0] root_q;
-  sweep_ctx_t [NumSweepCtx-1:0] ctx_q;
+  logic [MajorWidth-1:0] source;
+  logic [NumRoot-1:0][NodeCounterWidth-1:0] root;
+  sweep_ctx_t [NumSweepCtx-1:0] ctx;
   logic source_take, root_write, ctx_alloc, ctx_mark;
   logic [SlotWidth-1:0] root_idx;
   logic [SweepCtxWidth-1:0] ctx_idx;
   sweep_ctx_t ctx_new;
   logic [LinesPerPageWidth-1:0] ctx_line;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      source_q <= MajorWidth'(1);
-      root_q <= '0;
-      ctx_q <= '0;
-    end else begin
-      if (source_take) source_q <= source_q + 1'b1;
-      if (root_write) root_q[root_idx] <= source_q[NodeCounterWidth-1:0];
-      if (sweep_done_valid_i) ctx_q[sweep_done_ctx_i].valid <= 1'b0;
-      if (ctx_alloc) ctx_q[ctx_idx] <= ctx_new;
-      if (ctx_mark) ctx_q[ctx_idx].swept[ctx_line] <= 1'b1;
-    end
-  end
+  ang_tree_ctx u_ctx (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .range_page_i(cfg_i.range_base[AddrWidth-1:PageOffsetWidth]),
+    .source_take_i(source_take),
+    .root_write_i(root_write),
+    .root_idx_i(root_idx),
+    .ctx_alloc_i(ctx_alloc),
+    .ctx_mark_i(ctx_mark),
+    .ctx_idx_i(ctx_idx),
+    .ctx_new_i(ctx_new),
+    .ctx_line_i(ctx_line),
+    .sweep_done_valid_i(sweep_done_valid_i),
+    .sweep_done_ctx_i(sweep_done_ctx_i),
+    .source_o(source),
+    .root_o(root),
+    .ctx_o(ctx),
+    .sweep_start_valid_o(sweep_start_valid_o),
+    .sweep_start_ready_i(sweep_start_ready_i),
+    .sweep_start_o(sweep_start_o),
+    .sweep_swept_o(sweep_swept_o),
+    .sweep_busy_o(sweep_busy_o),
+    .sweep_page_o(sweep_page_o),
+    .sweep_key_id_o(sweep_key_id_o),
+    .sweep_keyed_o(sweep_keyed_o)
+  );
 
-  // swept bits leave from a register of their own
-  sweep_swept_t swept_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swept_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumSweepCtx; c++) swept_q[c] <= ctx_q[c].swept;
-    end
-  end
-  assign sweep_swept_o = swept_q;
-
-  // contexts as the command engine sees them, from the cycle of the overflow
-  for (genvar c = 0; c < NumSweepCtx; c++) begin : gen_ctx_out
-    assign sweep_busy_o[c] = ctx_q[c].valid;
-    assign sweep_page_o[c] = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
-        | PageIdxWidth'(ctx_q[c].page);
-    assign sweep_key_id_o[c] = ctx_q[c].key.key_id;
-    assign sweep_keyed_o[c] = ctx_q[c].valid && ctx_q[c].key.keyed;
-  end
-
-  assign ctr_source_o = source_q;
+  assign ctr_source_o = source;
 
   // fetches and checks that passed on their retry, one pulse each
   logic [1:0] retry_pending_q;
@@ -406,31 +399,6 @@ module ang_tree
     end
   end
   assign retry_pass_o = (retry_pending_q != '0);
-
-  logic sweep_push, sweep_room;
-  logic [SweepCtxWidth:0] sweep_count;
-  sweep_start_t sweep_entry;
-  assign sweep_push = ctx_alloc;
-  assign sweep_entry.ctx = ctx_idx;
-  assign sweep_entry.page = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
-      | PageIdxWidth'(ctx_new.page);
-  assign sweep_entry.key = ctx_new.key;
-
-  ang_fifo #(
-    .Width($bits(sweep_start_t)),
-    .Depth(NumSweepCtx)
-  ) u_sweep_start (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .clear_i(1'b0),
-    .push_valid_i(sweep_push),
-    .push_ready_o(sweep_room),
-    .push_data_i(sweep_entry),
-    .pop_valid_o(sweep_start_valid_o),
-    .pop_ready_i(sweep_start_ready_i),
-    .pop_data_o(sweep_start_o),
-    .count_o(sweep_count)
-  );
 
   // the pipeline and its clients
   logic park_free, park_take, park_busy;
@@ -569,9 +537,9 @@ module ang_tree
     .wb_line_i(wb_line),
     .tree_wb_free_i(tree_wb_free),
     .mac_wb_free_i(mac_wb_free),
-    .ctx_i(ctx_q),
-    .source_i(source_q),
-    .root_i(root_q),
+    .ctx_i(ctx),
+    .source_i(source),
+    .root_i(root),
     .source_take_o(source_take),
     .root_write_o(root_write),
     .root_idx_o(root_idx),
@@ -686,7 +654,7 @@ module ang_tree
     .rst_ni(rst_ni),
     .top_level_i(top_level),
     .bases_i(bases),
-    .root_i(root_q),
+    .root_i(root),
     .start_i(walk_start),
     .start_kind_i(walk_kind),
     .start_page_i(walk_page),
@@ -881,16 +849,13 @@ module ang_tree
 
   assign idle_o = !pipe_busy && !park_busy && !walk_busy && !wb_busy && !crypto_busy
       && !rd_valid_q && (mshr_valid == '0) && !sweep_start_valid_o
-      && (ctx_q[0].valid == 1'b0) && (ctx_q[1].valid == 1'b0);
+      && (ctx[0].valid == 1'b0) && (ctx[1].valid == 1'b0);
 
   logic unused;
   assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_mac_dropped, fwb_busy};
 
   `ANG_ASSERT_HANDSHAKE(tree_meta_rd, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
-  `ANG_ASSERT(tree_sweep_room, sweep_push |-> sweep_room)
   `ANG_ASSERT(tree_retry_count_room, retry_pending_q != 2'd3)
-  `ANG_ASSERT(tree_sweep_bound, sweep_count <= (SweepCtxWidth + 1)'(NumSweepCtx))
-  `ANG_ASSERT(tree_sweep_done_busy, sweep_done_valid_i |-> ctx_q[sweep_done_ctx_i].valid)
   `ANG_ASSERT_KNOWN(tree_rsp_valid_known, ctr_rsp_valid_o)
 
 endmodule
