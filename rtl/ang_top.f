@@ -52,13 +52,16 @@ rtl/mcache/ang_mcache_mshr.sv
 rtl/mcache/ang_mcache_fwb.sv
 rtl/mcache/ang_mcache.sv
 rtl/tree/ang_tree_layout.sv
+rtl/tree/ang_tree_exec_mac.sv
 rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_pipe_issue.sv
 rtl/tree/ang_tree_pipe_lookup.sv
 rtl/tree/ang_tree_pipe_store.sv
 rtl/tree/ang_tree_pipe_wbuf.sv
 rtl/tree/ang_tree_pipe.sv
+rtl/tree/ang_tree_ctx.sv
 rtl/tree/ang_tree_park.sv
+rtl/tree/ang_tree_hold.sv
 rtl/tree/ang_tree_walk_fill.sv
 rtl/tree/ang_tree_walk_slot.sv
 rtl/tree/ang_tree_walk.sv

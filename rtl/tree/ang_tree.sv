@@ -147,10 +147,31 @@ module ang_tree
   logic [MshrIdxWidth-1:0] fill_idx;
   logic [DataWidth-1:0] fill_data;
 
+  // lines held for woken operations
+  logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
+  logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
+  logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
+  logic fill_install, fill_block;
+  logic [MshrIdxWidth-1:0] fill_block_mshr;
+  logic [SetWidth-1:0] fill_block_set;
+  logic [WayWidth-1:0] fill_block_way;
+  logic [MshrIdxWidth-1:0] fill_install_mshr;
+  logic [SetWidth-1:0] fill_install_set;
+  logic [WayWidth-1:0] fill_install_way;
+  logic [2:0][Ways-1:0] tree_held;
+  logic [1:0][Ways-1:0] mac_held;
+  logic [SetWidth-1:0] clean_set_q;
+
   // failed-write-back buffer
   logic fwb_push, fwb_dropped, fwb_free, fwb_busy;
   meta_id_t fwb_push_line;
   logic [DataWidth-1:0] fwb_push_data, fwb_read_data;
+  logic fwb_mac_push, fwb_mac_dropped;
+  meta_id_t fwb_mac_push_line;
+  logic [DataWidth-1:0] fwb_mac_push_data, fwb_pipe_data;
+  logic [NumFields-1:0] fwb_mac_push_fields, fwb_pipe_fields;
+  logic [FwbIdxWidth-1:0] fwb_pipe_idx;
+  logic fwb_issue_hit;
   meta_id_t [1:0] fwb_find_line;
   logic [1:0] fwb_find_hit;
   logic [1:0][FwbIdxWidth-1:0] fwb_find_idx;
@@ -238,6 +259,7 @@ module ang_tree
     .walk_alloc_ready_o(walk_alloc_ready),
     .walk_alloc_idx_o(walk_alloc_idx),
     .mshr_free_count_o(mshr_free_count),
+    .mshr_blocked_i(mshr_blocked),
     .mshr_find_line_i(mshr_find_line),
     .mshr_find_hit_o(mshr_find_hit),
     .mshr_find_idx_o(mshr_find_idx),
@@ -268,11 +290,19 @@ module ang_tree
     .fwb_push_line_i(fwb_push_line),
     .fwb_push_data_i(fwb_push_data),
     .fwb_dropped_o(fwb_dropped),
+    .fwb_mac_push_i(fwb_mac_push),
+    .fwb_mac_push_line_i(fwb_mac_push_line),
+    .fwb_mac_push_data_i(fwb_mac_push_data),
+    .fwb_mac_push_fields_i(fwb_mac_push_fields),
+    .fwb_mac_dropped_o(fwb_mac_dropped),
     .fwb_find_line_i(fwb_find_line),
     .fwb_find_hit_o(fwb_find_hit),
     .fwb_find_idx_o(fwb_find_idx),
     .fwb_read_idx_i(fwb_find_idx[0]),
     .fwb_read_data_o(fwb_read_data),
+    .fwb_pipe_read_idx_i(fwb_pipe_idx),
+    .fwb_pipe_read_data_o(fwb_pipe_data),
+    .fwb_pipe_read_fields_o(fwb_pipe_fields),
     .fwb_free_i(fwb_free),
     .fwb_free_idx_i(fwb_free_idx),
     .fwb_busy_o(fwb_busy),
@@ -285,6 +315,10 @@ module ang_tree
   assign mshr_issue_ready = (!rd_valid_q || meta_rd_req_ready_i) && !fwb_fill_q;
   assign fwb_find_line[0] = mshr_issue_line;
 
+  // a mac line held in the buffer is still read from memory, and its fill
+  // takes the held fields
+  assign fwb_issue_hit = fwb_find_hit[0] && !mshr_issue_line.is_mac;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
@@ -294,10 +328,10 @@ module ang_tree
     end else begin
       if (fwb_fill_take) fwb_fill_q <= 1'b0;
       if (mshr_issue_ready) begin
-        rd_valid_q <= mshr_issue_valid && !fwb_find_hit[0];
+        rd_valid_q <= mshr_issue_valid && !fwb_issue_hit;
         rd_q.tag   <= EngineTagWidth'(mshr_issue_idx);
         rd_q.line  <= meta_line(mshr_issue_line, bases);
-        if (mshr_issue_valid && fwb_find_hit[0]) begin
+        if (mshr_issue_valid && fwb_issue_hit) begin
           fwb_fill_q <= 1'b1;
           fwb_fill_idx_q <= mshr_issue_idx;
         end
@@ -306,7 +340,7 @@ module ang_tree
   end
 
   always_ff @(posedge clk_i) begin
-    if (mshr_issue_ready && mshr_issue_valid && fwb_find_hit[0]) fwb_fill_data_q <= fwb_read_data;
+    if (mshr_issue_ready && mshr_issue_valid && fwb_issue_hit) fwb_fill_data_q <= fwb_read_data;
   end
 
   assign meta_rd_req_valid_o = rd_valid_q;
@@ -316,50 +350,43 @@ module ang_tree
   assign meta_wr_rsp_ready_o = rst_ni;
 
   // counters and sweep contexts
-  logic [MajorWidth-1:0] source_q;
-  logic [NumRoot-1:0][NodeCounterWidth-1:0] root_q;
-  sweep_ctx_t [NumSweepCtx-1:0] ctx_q;
+  logic [MajorWidth-1:0] source;
+  logic [NumRoot-1:0][NodeCounterWidth-1:0] root;
+  sweep_ctx_t [NumSweepCtx-1:0] ctx;
   logic source_take, root_write, ctx_alloc, ctx_mark;
   logic [SlotWidth-1:0] root_idx;
   logic [SweepCtxWidth-1:0] ctx_idx;
   sweep_ctx_t ctx_new;
   logic [LinesPerPageWidth-1:0] ctx_line;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      source_q <= MajorWidth'(1);
-      root_q <= '0;
-      ctx_q <= '0;
-    end else begin
-      if (source_take) source_q <= source_q + 1'b1;
-      if (root_write) root_q[root_idx] <= source_q[NodeCounterWidth-1:0];
-      if (sweep_done_valid_i) ctx_q[sweep_done_ctx_i].valid <= 1'b0;
-      if (ctx_alloc) ctx_q[ctx_idx] <= ctx_new;
-      if (ctx_mark) ctx_q[ctx_idx].swept[ctx_line] <= 1'b1;
-    end
-  end
+  ang_tree_ctx u_ctx (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .range_page_i(cfg_i.range_base[AddrWidth-1:PageOffsetWidth]),
+    .source_take_i(source_take),
+    .root_write_i(root_write),
+    .root_idx_i(root_idx),
+    .ctx_alloc_i(ctx_alloc),
+    .ctx_mark_i(ctx_mark),
+    .ctx_idx_i(ctx_idx),
+    .ctx_new_i(ctx_new),
+    .ctx_line_i(ctx_line),
+    .sweep_done_valid_i(sweep_done_valid_i),
+    .sweep_done_ctx_i(sweep_done_ctx_i),
+    .source_o(source),
+    .root_o(root),
+    .ctx_o(ctx),
+    .sweep_start_valid_o(sweep_start_valid_o),
+    .sweep_start_ready_i(sweep_start_ready_i),
+    .sweep_start_o(sweep_start_o),
+    .sweep_swept_o(sweep_swept_o),
+    .sweep_busy_o(sweep_busy_o),
+    .sweep_page_o(sweep_page_o),
+    .sweep_key_id_o(sweep_key_id_o),
+    .sweep_keyed_o(sweep_keyed_o)
+  );
 
-  // swept bits leave from a register of their own
-  sweep_swept_t swept_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swept_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumSweepCtx; c++) swept_q[c] <= ctx_q[c].swept;
-    end
-  end
-  assign sweep_swept_o = swept_q;
-
-  // contexts as the command engine sees them, from the cycle of the overflow
-  for (genvar c = 0; c < NumSweepCtx; c++) begin : gen_ctx_out
-    assign sweep_busy_o[c] = ctx_q[c].valid;
-    assign sweep_page_o[c] = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
-        | PageIdxWidth'(ctx_q[c].page);
-    assign sweep_key_id_o[c] = ctx_q[c].key.key_id;
-    assign sweep_keyed_o[c] = ctx_q[c].valid && ctx_q[c].key.keyed;
-  end
-
-  assign ctr_source_o  = source_q;
+  assign ctr_source_o = source;
 
   // fetches and checks that passed on their retry, one pulse each
   logic [1:0] retry_pending_q;
@@ -372,31 +399,6 @@ module ang_tree
     end
   end
   assign retry_pass_o = (retry_pending_q != '0);
-
-  logic sweep_push, sweep_room;
-  logic [SweepCtxWidth:0] sweep_count;
-  sweep_start_t sweep_entry;
-  assign sweep_push = ctx_alloc;
-  assign sweep_entry.ctx = ctx_idx;
-  assign sweep_entry.page = cfg_i.range_base[AddrWidth-1:PageOffsetWidth]
-      | PageIdxWidth'(ctx_new.page);
-  assign sweep_entry.key = ctx_new.key;
-
-  ang_fifo #(
-    .Width($bits(sweep_start_t)),
-    .Depth(NumSweepCtx)
-  ) u_sweep_start (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .clear_i(1'b0),
-    .push_valid_i(sweep_push),
-    .push_ready_o(sweep_room),
-    .push_data_i(sweep_entry),
-    .pop_valid_o(sweep_start_valid_o),
-    .pop_ready_i(sweep_start_ready_i),
-    .pop_data_o(sweep_start_o),
-    .count_o(sweep_count)
-  );
 
   // the pipeline and its clients
   logic park_free, park_take, park_busy;
@@ -449,12 +451,17 @@ module ang_tree
     .walk_active_i(walk_active),
     .walk_done_i(walk_done),
     .walk_fault_i(walk_fault),
+    .walk_page_i(walk_pages),
     .mshr_valid_i(mshr_valid),
     .fill_done_i(fill_done),
     .fill_done_idx_i(fill_done_idx),
     .fill_fault_i(fill_fault),
     .ctx_free_i(sweep_done_valid_i || block_changed || init_release),
     .any_i(any_event),
+    .walk_hold_i(walk_hold),
+    .mshr_hold_i(mshr_hold),
+    .walk_blocked_o(walk_blocked),
+    .mshr_blocked_o(mshr_blocked),
     .replay_valid_o(replay_valid),
     .replay_ready_i(replay_ready),
     .replay_o(replay_op),
@@ -508,6 +515,13 @@ module ang_tree
     .fwb_find_line_o(fwb_find_line[1]),
     .fwb_find_hit_i(fwb_find_hit[1]),
     .fwb_find_idx_i(fwb_find_idx[1]),
+    .fwb_read_idx_o(fwb_pipe_idx),
+    .fwb_data_i(fwb_pipe_data),
+    .fwb_fields_i(fwb_pipe_fields),
+    .fwb_mac_push_o(fwb_mac_push),
+    .fwb_mac_push_line_o(fwb_mac_push_line),
+    .fwb_mac_push_data_o(fwb_mac_push_data),
+    .fwb_mac_push_fields_o(fwb_mac_push_fields),
     .fwb_free_o(fwb_free),
     .fwb_free_idx_o(fwb_free_idx),
     .stale_walk_o(walk_stale_idx),
@@ -523,9 +537,9 @@ module ang_tree
     .wb_line_i(wb_line),
     .tree_wb_free_i(tree_wb_free),
     .mac_wb_free_i(mac_wb_free),
-    .ctx_i(ctx_q),
-    .source_i(source_q),
-    .root_i(root_q),
+    .ctx_i(ctx),
+    .source_i(source),
+    .root_i(root),
     .source_take_o(source_take),
     .root_write_o(root_write),
     .root_idx_o(root_idx),
@@ -595,7 +609,44 @@ module ang_tree
     .mshr_walk_i(mshr_walk),
     .mshr_read_o(pipe_mshr_read),
     .mshr_read_idx_o(pipe_mshr_read_idx),
-    .mshr_read_data_i(mshr_read_data)
+    .mshr_read_data_i(mshr_read_data),
+    .tree_held1_i(tree_held[0]),
+    .mac_held1_i(mac_held[0]),
+    .tree_held3_i(tree_held[1]),
+    .mac_held3_i(mac_held[1]),
+    .fill_install_o(fill_install),
+    .fill_install_mshr_o(fill_install_mshr),
+    .fill_install_set_o(fill_install_set),
+    .fill_install_way_o(fill_install_way),
+    .fill_block_o(fill_block),
+    .fill_block_mshr_o(fill_block_mshr),
+    .fill_block_set_o(fill_block_set),
+    .fill_block_way_o(fill_block_way)
+  );
+
+  ang_tree_hold #(
+    .Sets(Sets)
+  ) u_hold (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .walk_hold_i(walk_hold_active),
+    .walk_page_i(walk_pages),
+    .walk_way_i(walk_hold_way),
+    .fill_block_i(fill_block),
+    .fill_block_mshr_i(fill_block_mshr),
+    .fill_block_set_i(fill_block_set),
+    .fill_block_way_i(fill_block_way),
+    .fill_install_i(fill_install),
+    .fill_mshr_i(fill_install_mshr),
+    .fill_set_i(fill_install_set),
+    .fill_way_i(fill_install_way),
+    .mshr_valid_i(mshr_valid),
+    .mshr_blocked_i(mshr_blocked),
+    .mshr_hold_o(mshr_hold),
+    .tree_set_i({clean_set_q, tree_line_set, tree_data_read_set}),
+    .tree_held_o(tree_held),
+    .mac_set_i({mac_line_set, mac_data_read_set}),
+    .mac_held_o(mac_held)
   );
 
   ang_tree_walk u_walk (
@@ -603,7 +654,7 @@ module ang_tree
     .rst_ni(rst_ni),
     .top_level_i(top_level),
     .bases_i(bases),
-    .root_i(root_q),
+    .root_i(root),
     .start_i(walk_start),
     .start_kind_i(walk_kind),
     .start_page_i(walk_page),
@@ -617,6 +668,10 @@ module ang_tree
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),
     .fault_o(walk_fault),
+    .blocked_i(walk_blocked),
+    .hold_o(walk_hold),
+    .hold_active_o(walk_hold_active),
+    .hold_way_o(walk_hold_way),
     .op_valid_o(walk_op_valid),
     .op_ready_i(walk_op_ready),
     .op_o(walk_op),
@@ -751,7 +806,6 @@ module ang_tree
       || sweep_done_valid_i;
 
   // an install that found no way in its set makes one leaf leave the cache
-  logic [SetWidth-1:0] clean_set_q;
   logic [3:0] clean_credit_q;
   logic evict_valid_q;
   pipe_op_t evict_q;
@@ -760,7 +814,8 @@ module ang_tree
   always_comb begin
     leaf_way = '0;
     for (int way = Ways - 1; way >= 0; way--) begin
-      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0);
+      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0)
+          && !tree_held[2][way];
       if (leaf[way]) leaf_way = WayWidth'(way);
     end
   end
@@ -794,16 +849,13 @@ module ang_tree
 
   assign idle_o = !pipe_busy && !park_busy && !walk_busy && !wb_busy && !crypto_busy
       && !rd_valid_q && (mshr_valid == '0) && !sweep_start_valid_o
-      && (ctx_q[0].valid == 1'b0) && (ctx_q[1].valid == 1'b0);
+      && (ctx[0].valid == 1'b0) && (ctx[1].valid == 1'b0);
 
   logic unused;
-  assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_busy};
+  assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_mac_dropped, fwb_busy};
 
   `ANG_ASSERT_HANDSHAKE(tree_meta_rd, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
-  `ANG_ASSERT(tree_sweep_room, sweep_push |-> sweep_room)
   `ANG_ASSERT(tree_retry_count_room, retry_pending_q != 2'd3)
-  `ANG_ASSERT(tree_sweep_bound, sweep_count <= (SweepCtxWidth + 1)'(NumSweepCtx))
-  `ANG_ASSERT(tree_sweep_done_busy, sweep_done_valid_i |-> ctx_q[sweep_done_ctx_i].valid)
   `ANG_ASSERT_KNOWN(tree_rsp_valid_known, ctr_rsp_valid_o)
 
 endmodule

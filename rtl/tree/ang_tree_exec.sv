@@ -33,6 +33,15 @@ module ang_tree_exec
   input logic       [DataWidth-1:0]                  mac_data_i,
   input mac_state_t [     Sets-1:0][       Ways-1:0] mac_state_i,
 
+  // ways held for parked operations, and the mac lines that fills install
+  input  logic [        Ways-1:0] tree_held_i,
+  input  logic [        Ways-1:0] mac_held_i,
+  output logic                    fill_install_o,
+  output logic [    WayWidth-1:0] fill_way_o,
+  output logic                    fill_block_o,
+  output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
+  output logic [    WayWidth-1:0] fill_block_way_o,
+
   // lines in flight
   input  logic [   DataWidth-1:0] mshr_data_i,
   input  logic [   DataWidth-1:0] restore_data_i,
@@ -46,8 +55,11 @@ module ang_tree_exec
   input  logic                    victim_held_i,
   input  logic                    fwb_hit_i,
   input  logic [ FwbIdxWidth-1:0] fwb_idx_i,
+  input  logic [   DataWidth-1:0] fwb_data_i,
+  input  logic [   NumFields-1:0] fwb_fields_i,
   output logic                    fwb_free_o,
   output logic [ FwbIdxWidth-1:0] fwb_free_idx_o,
+  output logic                    fwb_mac_push_o,
   output logic                    stale_o,
   input  logic                    mac_in_wb_i,
   input  logic                    fill_ready_i,
@@ -148,7 +160,7 @@ module ang_tree_exec
   logic [(1 << MacGroupShift)-1:0] line_fields;
   assign line_fields = mac_hit_state.fields[(1<<MacGroupShift)-1:0];
   logic unused_victim_fields;
-  assign unused_victim_fields = ^{mac_victim_state.fields, mac_victim_state.unread};
+  assign unused_victim_fields = ^mac_victim_state.fields;
   assign tree_hit = tree_hit_i && hit_state.valid;
   assign mac_hit = mac_hit_i && mac_hit_state.valid;
   assign victim_id = tree_tags_i[tree_victim_i];
@@ -205,26 +217,77 @@ module ang_tree_exec
   logic mac_victim_free, mac_victim_clean, mac_victim_dirty;
   assign tree_victim_free = !victim_state.valid;
   assign tree_victim_clean = victim_state.valid && (victim_state.children == '0)
-      && !victim_state.dirty && !victim_held_i;
+      && !victim_state.dirty && !victim_held_i && !tree_held_i[tree_victim_i];
   assign tree_victim_dirty = victim_state.valid && (victim_state.children == '0)
-      && victim_state.dirty && tree_wb_free_i && !advance_pending_i && !victim_held_i;
+      && victim_state.dirty && tree_wb_free_i && !advance_pending_i && !victim_held_i
+      && !tree_held_i[tree_victim_i];
   // a walk that also holds the leaving line has a copy that may now be stale
   assign stale_o = valid_i && (op_i.kind inside {PipeInstall, PipeEvict}) && victim_mshr_hit_i
       && (tree_victim_clean || tree_victim_dirty)
       && ((op_i.kind == PipeEvict) || !tree_hit_i || !hit_state.valid);
   assign mac_victim_free = !mac_victim_state.valid;
   assign mac_victim_clean = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty == '0);
+      && (mac_victim_state.dirty == '0) && !mac_held_i[mac_victim_i];
   assign mac_victim_dirty = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty != '0) && mac_wb_free_i;
+      && (mac_victim_state.dirty != '0) && mac_wb_free_i && !mac_held_i[mac_victim_i];
+
+  // stores and fills of mac lines
+  logic mac_ok, mac_result_valid, mac_store_pop, mac_store_push;
+  logic mac_op_write, mac_op_tag_write, mac_op_line_write, mac_op_line_install;
+  logic [DataWidth-1:0] mac_op_write_data, mac_wb_data;
+  logic [WayWidth-1:0] mac_op_write_way, mac_op_line_way, mac_fill_way;
+  logic [Ways-1:0][MetaIdWidth-1:0] mac_op_tag_row;
+  mac_state_t mac_op_line_state;
+  wb_alloc_t mac_wb_alloc;
+  logic mac_fwb_free, mac_fwb_push, mac_fill_install;
+
+  ang_tree_exec_mac u_mac (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .valid_i(valid_i),
+    .op_i(op_i),
+    .mac_hit_i(mac_hit),
+    .mac_hit_state_i(mac_hit_state),
+    .mac_way_i(mac_way_i),
+    .mac_victim_i(mac_victim_i),
+    .mac_victim_fields_i(mac_victim_state.dirty),
+    .mac_victim_dirty_i(mac_victim_dirty),
+    .mac_room_i(mac_victim_free || mac_victim_clean || mac_victim_dirty),
+    .mac_tags_i(mac_tags_i),
+    .mac_data_i(mac_data_i),
+    .mac_mshr_hit_i(mac_mshr_hit_i),
+    .mshr_data_i(mshr_data_i),
+    .restore_data_i(restore_data_i),
+    .store_line_hit_i(store_line_hit_i),
+    .fwb_hit_i(fwb_hit_i),
+    .fwb_data_i(fwb_data_i),
+    .fwb_fields_i(fwb_fields_i),
+    .ok_o(mac_ok),
+    .result_valid_o(mac_result_valid),
+    .store_pop_o(mac_store_pop),
+    .store_push_o(mac_store_push),
+    .mac_write_o(mac_op_write),
+    .mac_write_data_o(mac_op_write_data),
+    .mac_write_way_o(mac_op_write_way),
+    .mac_tag_write_o(mac_op_tag_write),
+    .mac_tag_row_o(mac_op_tag_row),
+    .mac_line_write_o(mac_op_line_write),
+    .mac_line_way_o(mac_op_line_way),
+    .mac_line_state_o(mac_op_line_state),
+    .mac_line_install_o(mac_op_line_install),
+    .wb_alloc_o(mac_wb_alloc),
+    .wb_data_o(mac_wb_data),
+    .fwb_free_o(mac_fwb_free),
+    .fwb_mac_push_o(mac_fwb_push),
+    .fill_install_o(mac_fill_install),
+    .fill_way_o(mac_fill_way)
+  );
 
   always_comb begin
     logic [ DataWidth-1:0] block;
     logic [MinorWidth-1:0] new_minor;
     logic write_block, served;
     logic [MacWidth-1:0] mac_value;
-    logic [DataWidth-1:0] merged;
-    logic mac_room;
 
     rsp_valid_o = 1'b0;
     rsp_o = '0;
@@ -286,14 +349,15 @@ module ang_tree_exec
     block_changed_o = 1'b0;
     fwb_free_o = 1'b0;
     fwb_free_idx_o = fwb_idx_i;
+    fill_install_o = 1'b0;
+    fill_way_o = mac_way_i;
+    fwb_mac_push_o = 1'b0;
 
     block = tree_data_i;
     new_minor = minor;
     write_block = 1'b0;
     served = 1'b0;
     mac_value = '0;
-    merged = mac_data_i;
-    mac_room = mac_victim_free || mac_victim_clean || mac_victim_dirty;
 
     if (valid_i) begin
       unique case (op_i.kind)
@@ -337,8 +401,6 @@ module ang_tree_exec
                 end else if (mac_hit && line_fields[field[MacGroupShift-1:0]] && !op_i.retry) begin
                   served = 1'b1;
                   mac_value = mac_field(mac_data_i, field);
-                  mac_line_write_o = mac_hit_state.unread;
-                  mac_line_state_o.unread = 1'b0;
                 end else if (mac_mshr_hit_i) begin
                   park_o.wait_kind = WaitMshr;
                   park_o.wait_id = mac_mshr_idx_i;
@@ -457,101 +519,26 @@ module ang_tree_exec
           end
         end
 
-        PipeStore, PipeMacWrite: begin
-          // a store behind a buffered store of its line keeps its order
-          if (mac_hit && !(store_line_hit_i && (op_i.kind == PipeStore))) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o[MacWidth*op_i.field+:MacWidth] = op_i.mac;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields[op_i.field] = 1'b1;
-            mac_line_state_o.dirty[op_i.field] = 1'b1;
-            result_o.ok = 1'b1;
-          end else if ((op_i.kind == PipeMacWrite) && mac_room) begin
-            if (mac_victim_dirty) begin
-              wb_alloc_o.valid = 1'b1;
-              wb_alloc_o.is_mac = 1'b1;
-              wb_alloc_o.id = mac_tags_i[mac_victim_i];
-              wb_alloc_o.fields = mac_victim_state.dirty;
-              wb_data_o = mac_data_i;
-            end
-            mac_write_o = 1'b1;
-            mac_write_way_o = mac_victim_i;
-            mac_write_data_o = '0;
-            mac_write_data_o[MacWidth*op_i.field+:MacWidth] = op_i.mac;
-            mac_tag_write_o = 1'b1;
-            mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
-            mac_line_write_o = 1'b1;
-            mac_line_way_o = mac_victim_i;
-            mac_line_install_o = 1'b1;
-            mac_line_state_o = '0;
-            mac_line_state_o.valid = 1'b1;
-            mac_line_state_o.filling = mac_mshr_hit_i;
-            mac_line_state_o.fields[op_i.field] = 1'b1;
-            mac_line_state_o.dirty[op_i.field] = 1'b1;
-            result_o.ok = 1'b1;
-          end else if (op_i.kind == PipeStore) begin
-            store_push_o = 1'b1;
-          end
-          // block macs of write-backs carry reserve, buffered stores do not
-          result_o.valid = (op_i.kind == PipeMacWrite) && op_i.reserve;
-          store_pop_o = result_o.ok && (op_i.kind == PipeMacWrite) && !op_i.reserve;
-        end
-
-        PipeMacFill: begin
-          result_o.valid = 1'b1;
-          for (int unsigned f = 0; f < NumFields; f++) begin
-            if (!mac_hit_state.dirty[f]) begin
-              merged[MacWidth*f+:MacWidth] = mshr_data_i[MacWidth*f+:MacWidth];
-            end
-          end
-          merged[DataWidth-1:MacWidth*NumFields] = mshr_data_i[DataWidth-1:MacWidth*NumFields];
-          if (op_i.reserve) begin
-            // a mac line back from a failed write-back keeps any newer store
-            for (int unsigned f = 0; f < NumFields; f++) begin
-              if (op_i.mac[f] && !(mac_hit && mac_hit_state.dirty[f])) begin
-                merged[MacWidth*f+:MacWidth] = restore_data_i[MacWidth*f+:MacWidth];
-              end
-            end
-          end
-          if (mac_hit && op_i.reserve) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o = merged;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields = mac_hit_state.fields | NumFields'(op_i.mac);
-            mac_line_state_o.dirty = mac_hit_state.dirty | NumFields'(op_i.mac);
-            result_o.ok = 1'b1;
-          end else if (mac_hit) begin
-            mac_write_o = 1'b1;
-            mac_write_data_o = merged;
-            mac_line_write_o = 1'b1;
-            mac_line_state_o.fields = '1;
-            mac_line_state_o.filling = 1'b0;
-            mac_line_state_o.unread = 1'b1;
-            result_o.ok = 1'b1;
-          end else if (mac_room) begin
-            if (mac_victim_dirty) begin
-              wb_alloc_o.valid = 1'b1;
-              wb_alloc_o.is_mac = 1'b1;
-              wb_alloc_o.id = mac_tags_i[mac_victim_i];
-              wb_alloc_o.fields = mac_victim_state.dirty;
-              wb_data_o = mac_data_i;
-            end
-            mac_write_o = 1'b1;
-            mac_write_way_o = mac_victim_i;
-            mac_write_data_o = op_i.reserve ? restore_data_i : mshr_data_i;
-            mac_tag_write_o = 1'b1;
-            mac_tag_row_o[mac_victim_i] = MetaIdWidth'(op_i.mac_id);
-            mac_line_write_o = 1'b1;
-            mac_line_way_o = mac_victim_i;
-            mac_line_install_o = 1'b1;
-            mac_line_state_o = '0;
-            mac_line_state_o.valid = 1'b1;
-            mac_line_state_o.fields = op_i.reserve ? NumFields'(op_i.mac) : '1;
-            mac_line_state_o.dirty = op_i.reserve ? NumFields'(op_i.mac) : '0;
-            mac_line_state_o.filling = op_i.reserve && mac_mshr_hit_i;
-            mac_line_state_o.unread = !op_i.reserve;
-            result_o.ok = 1'b1;
-          end
+        PipeStore, PipeMacWrite, PipeMacFill: begin
+          result_o.valid = mac_result_valid;
+          result_o.ok = mac_ok;
+          store_pop_o = mac_store_pop;
+          store_push_o = mac_store_push;
+          mac_write_o = mac_op_write;
+          mac_write_data_o = mac_op_write_data;
+          mac_write_way_o = mac_op_write_way;
+          mac_tag_write_o = mac_op_tag_write;
+          mac_tag_row_o = mac_op_tag_row;
+          mac_line_write_o = mac_op_line_write;
+          mac_line_way_o = mac_op_line_way;
+          mac_line_state_o = mac_op_line_state;
+          mac_line_install_o = mac_op_line_install;
+          wb_alloc_o = mac_wb_alloc;
+          wb_data_o = mac_wb_data;
+          fwb_free_o = mac_fwb_free;
+          fwb_mac_push_o = mac_fwb_push;
+          fill_install_o = mac_fill_install;
+          fill_way_o = mac_fill_way;
         end
 
         PipeProbe: begin
@@ -564,6 +551,11 @@ module ang_tree_exec
               || (tree_mshr_hit_i && !(tree_mshr_walk_i && (tree_mshr_owner_i == op_i.owner[WalkIdxWidth-1:0])));
           result_o.mac_hit = mac_hit && mac_hit_state.fields[BlockField];
           result_o.mac = mac_field(mac_data_i, FieldWidth'(BlockField));
+          // a block mac whose write-back failed is taken from the buffer, not memory
+          if (!result_o.mac_hit && fwb_hit_i && fwb_fields_i[BlockField]) begin
+            result_o.mac_hit = 1'b1;
+            result_o.mac = mac_field(fwb_data_i, FieldWidth'(BlockField));
+          end
           result_o.mac_conflict = mac_in_wb_i || mac_mshr_hit_i;
           // the walk keeps its topmost parent until the install
           if (tree_hit && op_i.reserve && !result_o.conflict) begin
@@ -629,7 +621,7 @@ module ang_tree_exec
           fwb_free_o = fwb_hit_i;
           if (!tree_hit) begin
             result_o.ok = 1'b1;
-          end else if (hit_state.children == '0) begin
+          end else if ((hit_state.children == '0) && !tree_held_i[tree_way_i]) begin
             result_o.ok = 1'b1;
             tree_line_write_o = 1'b1;
             tree_line_children_o = 1'b1;
@@ -699,10 +691,23 @@ module ang_tree_exec
       endcase
     end
     ctx_idx_o = ctx_alloc_o ? ctx_free : ctx_match;
+
+    // the counter block of a mac-line fill stays while the fill runs
+    fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
+        && (op_i.owner < OwnerWidth'(NumWalkSlots)));
+    fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;
+    fill_block_way_o = fill_alloc_o ? tree_way_i : op_i.way;
     init_first_o = valid_i && (op_i.kind == PipeUser) && (op_i.ctr_op == CtrInitFirst)
         && !op_i.second;
   end
 
+  // an operation woken by the install of its line finds the line
+  `ANG_ASSERT(
+      exec_held_block_hit,
+      valid_i && (op_i.kind == PipeUser) && op_i.hold_tree && (op_i.fault == ErrNone) |-> tree_hit)
+  `ANG_ASSERT(
+      exec_held_mac_hit,
+      valid_i && (op_i.kind == PipeUser) && op_i.hold_mac && (op_i.fault == ErrNone) |-> tree_hit && rsp_valid_o)
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,
