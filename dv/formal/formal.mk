@@ -24,7 +24,9 @@ FORMAL_RUNS := \
   tracker-lock:tracker_lock/tracker_lock.sby:prove \
   tracker-lock-cover:tracker_lock/tracker_lock.sby:cover \
   tracker-rob:tracker_rob/tracker_rob.sby:prove \
-  tracker-rob-cover:tracker_rob/tracker_rob.sby:cover
+  tracker-rob-cover:tracker_rob/tracker_rob.sby:cover \
+  mcache-mshr:mcache_mshr/mcache_mshr.sby:prove \
+  mcache-mshr-cover:mcache_mshr/mcache_mshr.sby:cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -36,7 +38,12 @@ FORMAL_SIZES := \
   tracker_lock:rtl/pkg/ang_pkg.sv:LockUserWays:3 \
   tracker_lock:rtl/pkg/ang_pkg.sv:NumUserReads:4 \
   tracker_rob:rtl/pkg/ang_pkg.sv:RobDepth:2 \
-  tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8
+  tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:15 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumLevels:3 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1
 
 FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(run))))
 formal_sby = dv/formal/$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
