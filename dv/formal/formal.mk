@@ -59,7 +59,8 @@ FORMAL_BENCHES := \
   mem-id-pool:id_pool/sim.f:tb_mem_id_pool \
   front-order:front_order/sim.f:tb_front_order \
   tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
-  tracker-rob:tracker_rob/sim.f:tb_tracker_rob
+  tracker-rob:tracker_rob/sim.f:tb_tracker_rob \
+  mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr
 
 FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
   $(word 1,$(subst :, ,$(bench)))-seed$(seed)))
