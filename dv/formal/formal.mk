@@ -26,7 +26,9 @@ FORMAL_RUNS := \
   tracker-rob:tracker_rob/tracker_rob.sby:prove \
   tracker-rob-cover:tracker_rob/tracker_rob.sby:cover \
   mcache-mshr:mcache_mshr/mcache_mshr.sby:prove \
-  mcache-mshr-cover:mcache_mshr/mcache_mshr.sby:cover
+  mcache-mshr-cover:mcache_mshr/mcache_mshr.sby:cover \
+  tree-walk-admit:tree_walk_admit/tree_walk_admit.sby:prove \
+  tree-walk-admit-cover:tree_walk_admit/tree_walk_admit.sby:cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -43,7 +45,12 @@ FORMAL_SIZES := \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumLevels:3 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
-  mcache_mshr:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:16 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumWalkSlots:2 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1
 
 FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(run))))
 formal_sby = dv/formal/$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
@@ -60,7 +67,8 @@ FORMAL_BENCHES := \
   front-order:front_order/sim.f:tb_front_order \
   tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
   tracker-rob:tracker_rob/sim.f:tb_tracker_rob \
-  mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr
+  mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr \
+  tree-walk-admit:tree_walk_admit/sim.f:tb_tree_walk_admit
 
 FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
   $(word 1,$(subst :, ,$(bench)))-seed$(seed)))
