@@ -150,9 +150,9 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took about a minute and ``make
-formal-sim`` about 15 seconds. The lock proof is the longest, at 40 to 50
-seconds.
+Limited to two cores, ``make formal`` took 2 minutes 11 seconds for all 20
+proofs and cover tasks, and ``make formal-sim`` 18 seconds for its 18 runs.
+The lock proof is the longest, at about 70 seconds.
 
 Assumptions
 -----------
@@ -207,8 +207,128 @@ Not proved
   checked by the top-level tests, not proved.
 * The contract of the tracker towards the lock (staging, releases and wait
   bits) is assumed above and not proved on ``ang_tracker``. The tracker as a
-  whole, the metadata cache, the tree walk and re-encryption are too large
-  for proofs at unit level and are covered by simulation.
+  whole, the metadata cache apart from its MSHR file, the tree walk apart
+  from its admission, and re-encryption are too large for proofs at unit
+  level and are covered by simulation.
 * The RTL's own concurrent assertions are not part of the proofs, because the
   formal front end reads no implications or sequences. They run in the
   testbenches of ``make formal-sim``.
+
+Metadata-cache MSHRs
+--------------------
+
+The 16 MSHRs of ``ang_mcache_mshr`` hold the lines of verify walks and
+MAC-line fills. A fill must not be lost or fetched twice, and a walk must
+never be admitted with fewer free MSHRs than lines it misses, because the
+MSHR file gives a line that finds no free entry the index of entry 0 without
+refusing the walk. The file itself admits a walk whenever no single fill is
+taken in the same cycle. The room check and the check against lines in
+flight are made by the walk engine (``ang_tree_walk``), so the rule is
+proved in two parts: the MSHR file under the contract of its users, and the
+admission in the walk engine.
+
+Both proofs run on a copy of the sources with the constants of
+``ang_tree_pkg`` set to the sizes below, as for the order table. Line
+identities are narrowed through the page index width, which the units only
+compare for equality.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - A fill takes a free entry, and a walk takes a different free entry for
+       each of its lines. Entries are held exactly as their users were told,
+       with the line and walk given at allocation, until they are released,
+       no two hold the same line, and a lookup finds the entry of its line.
+       The free count and the fill ready match the entries held
+     - ``ang_mcache_mshr``
+     - 4 MSHRs, 4 walk lines, 2 walks, 7-bit line identities
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-mcache-mshr``
+   * - An entry is offered to memory exactly while it needs a read and never
+       while its read is out. It is done once its read has returned without
+       error, or at once when allocated as zero, and failed after a second
+       error response. A fetched line reads back as it arrived, and a pass
+       after an error response is flagged as a retry
+     - ``ang_mcache_mshr``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-mcache-mshr``
+   * - A walk is admitted only in its admission phase and while the MSHR file
+       is ready, with exactly the lines of its missing path: the levels from
+       its first miss up to the one below its cached parent (or the top
+       level under the root), and the MAC line when the parent counter is
+       not zero. Their number is at most the free count,
+       none has an MSHR or a write-back slot, none is asked twice, and the
+       lines under a zero counter are marked zero
+     - ``ang_tree_walk``
+     - 2 walk slots, 4 MSHRs, 9 walk lines as shipped, 4-bit page indexes
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-walk-admit``
+
+The cover tasks ``formal-mcache-mshr-cover`` and
+``formal-tree-walk-admit-cover`` are bounded searches of 12 cycles. They
+reach a walk of three or more lines, a second error response with every
+entry held, and a walk refused while the MSHR file is ready.
+
+Both proofs were also run against planted faults in copies of the RTL and
+failed on every one: a walk taken beside a single fill, a read left to be issued
+again, a wrong rank in the walk's entry choice, a release of a free entry
+that is being allocated, the retry decision inverted, a lookup that
+matches free entries, a zero line that is read, and a wrong free count for
+the MSHR file, and for the admission a walk admitted without the room check
+and one admitted over a line that has an MSHR.
+
+The harnesses assume the following.
+
+=====================  =========================================================
+unit                   assumed
+=====================  =========================================================
+``ang_mcache_mshr``    a single fill only while ready and only of a line that no
+                       entry holds, a walk only with distinct lines that no
+                       entry holds, at most as many as the free count and only
+                       for a walk slot that holds no entry, each read answered
+                       once by memory, and the release of a walk, a refetch and
+                       the release of a single fill only when every read of the
+                       entries concerned has returned
+``ang_tree_walk``      nothing, so the MSHR state, write-backs, pipeline results
+                       and memory are left free
+=====================  =========================================================
+
+The testbench of the walk engine (``tb_tree_walk_admit``) runs it against
+the MSHR file at the shipped sizes, with a model of the pipeline, the tag
+unit and memory, and checks the admission properties there together with
+the MSHR file's assumptions that concern the walk engine: an admitted slot
+holds no entry, a walk is released only when all its reads have returned,
+and a single release only frees a finished fill. The testbench of the MSHR
+file (``tb_mcache_mshr``) runs it alone at the shipped 16 entries. Both fail
+when their stimulus has not reached a full MSHR file, large walks, retries,
+refetches and walks refused for room.
+
+The following are not proved:
+
+* The sizes above are smaller than the shipped 16 MSHRs and 4 walk slots. At
+  the shipped sizes the admission proof did not finish: smtbmc with yices
+  timed out at 600 seconds in its first induction step, and abc pdr was
+  stopped after about eight minutes with one property still open.
+* That an admitted walk slot holds no MSHR, that releases wait for every
+  read, and that a single fill is allocated only for a line that no entry
+  holds are checked in simulation, not proved. The pipeline, which joins
+  reads to a fill already in flight, is not part of either proof.
+* The walk engine holds ``mshr_refetch_o`` low. The MSHR proof allows
+  refetches, so it covers more than is used.
+* A walk that is refused waits without bound. No progress is claimed, as
+  the free count only rises when other walks and fills finish.
