@@ -244,10 +244,12 @@ compare for equality.
      - Result
      - Target
    * - A fill takes a free entry, and a walk takes a different free entry for
-       each of its lines. Entries are held exactly as their users were told,
+       each of its lines, never one that is blocked for parked operations.
+       Entries are held exactly as their users were told,
        with the line and walk given at allocation, until they are released,
        no two hold the same line, and a lookup finds the entry of its line.
-       The free count and the fill ready match the entries held
+       The free count and the fill ready match the entries neither held nor
+       blocked
      - ``ang_mcache_mshr``
      - 4 MSHRs, 4 walk lines, 2 walks, 7-bit line identities
      - abc pdr
@@ -281,8 +283,8 @@ compare for equality.
 
 The cover tasks ``formal-mcache-mshr-cover`` and
 ``formal-tree-walk-admit-cover`` are bounded searches of 12 cycles. They
-reach a walk of three or more lines, a second error response with every
-entry held, and a walk refused while the MSHR file is ready.
+reach a walk of three or more lines, a second error response while no entry
+is available, and a walk refused while the MSHR file is ready.
 
 Both proofs were also run against planted faults in copies of the RTL and
 failed on every one: a walk taken beside a single fill, a read left to be issued

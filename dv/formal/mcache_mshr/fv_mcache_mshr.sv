@@ -13,6 +13,7 @@ module fv_mcache_mshr
     input logic     [   WalkLines-1:0]                walk_alloc_need_i,
     input logic     [   WalkLines-1:0]                walk_alloc_zero_i,
     input meta_id_t [   WalkLines-1:0]                walk_alloc_line_i,
+    input logic     [    NumMshrs-1:0]                blocked_i,
     input meta_id_t                                   find_line_i,
     input logic                                       issue_ready_i,
     input logic                                       fill_valid_i,
@@ -61,6 +62,7 @@ module fv_mcache_mshr
       .walk_alloc_ready_o(walk_alloc_ready),
       .walk_alloc_idx_o  (walk_alloc_idx),
       .free_count_o      (free_count),
+      .blocked_i         (blocked_i),
       .find_line_i       ({NumFindPorts{find_line_i}}),
       .find_hit_o        (find_hit),
       .find_idx_o        (find_idx),
@@ -256,9 +258,10 @@ module fv_mcache_mshr
     end
   end
 
+  // entries still held for parked operations are not given out
   logic [NumMshrs-1:0] entry_free;
   always_comb begin
-    for (int i = 0; i < NumMshrs; i++) entry_free[i] = !held_q[i];
+    for (int i = 0; i < NumMshrs; i++) entry_free[i] = !held_q[i] && !blocked_i[i];
   end
 
   always_ff @(posedge clk_i) begin
@@ -276,8 +279,8 @@ module fv_mcache_mshr
           end
         end
       end
-      assert (fill_alloc_ready == (held_q != '1));
-      assert (32'(free_count) == NumMshrs - $countones(held_q));
+      assert (fill_alloc_ready == (entry_free != '0));
+      assert (32'(free_count) == $countones(entry_free));
 
       // entries are held exactly as the user was told, with their lines
       assert (valid == held_q);
@@ -328,7 +331,7 @@ module fv_mcache_mshr
       end
 
       cover (walk_take && need_count >= 3);
-      cover (held_q == '1 && fill_valid_i && fill_err_i && erred_q[fill_idx_i]);
+      cover (entry_free == '0 && held_q != '1 && fill_valid_i && fill_err_i && erred_q[fill_idx_i]);
       cover (read_check_q && issue_take && fill_valid_i && free_walk_i);
     end
   end

@@ -20,6 +20,7 @@ module tb_mcache_mshr;
   meta_id_t [WalkLines-1:0] walk_alloc_line;
   logic [WalkLines-1:0][MshrIdxWidth-1:0] walk_alloc_idx;
   logic [MshrIdxWidth:0] free_count;
+  logic [NumMshrs-1:0] blocked;
   meta_id_t [NumFindPorts-1:0] find_line;
   logic [NumFindPorts-1:0] find_hit;
   logic [NumFindPorts-1:0][MshrIdxWidth-1:0] find_idx;
@@ -51,6 +52,7 @@ module tb_mcache_mshr;
       .walk_alloc_ready_o(walk_alloc_ready),
       .walk_alloc_idx_o  (walk_alloc_idx),
       .free_count_o      (free_count),
+      .blocked_i         (blocked),
       .find_line_i       (find_line),
       .find_hit_o        (find_hit),
       .find_idx_o        (find_idx),
@@ -93,6 +95,10 @@ module tb_mcache_mshr;
   assign walk_take = walk_alloc && walk_alloc_ready;
   assign issue_take = issue_valid && issue_ready;
   assign busy = wanted_q | sent_q;
+
+  // entries held for parked operations stay out of allocation
+  logic [NumMshrs-1:0] available;
+  assign available = ~held_q & ~blocked;
 
   always_comb begin
     fresh = '0;
@@ -292,6 +298,7 @@ module tb_mcache_mshr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      blocked <= '0;
       fill_percent <= 30;
       walk_percent <= 30;
       answer_percent <= 40;
@@ -303,13 +310,16 @@ module tb_mcache_mshr;
       fills_both <= 0;
       reads_checked <= 0;
     end else begin
+      if ($urandom_range(99, 0) < 5) begin
+        blocked[$urandom_range(NumMshrs - 1, 0)] <= ($urandom_range(99, 0) < 30);
+      end
       if ($urandom_range(499, 0) == 0) begin
         fill_percent <= $urandom_range(100, 0);
         walk_percent <= $urandom_range(100, 0);
         answer_percent <= $urandom_range(100, 10);
         free_percent <= $urandom_range(100, 5);
       end
-      full_cycles <= full_cycles + (held_q == '1);
+      full_cycles <= full_cycles + (available == '0);
       walks_big <= walks_big + (walk_take && $countones(walk_alloc_need) >= 5);
       retries <= retries + (fill_valid && !fill_err && erred_q[fill_idx]);
       refetches_seen <= refetches_seen + (refetch && refetches != '0);
@@ -320,19 +330,19 @@ module tb_mcache_mshr;
 
   // allocation
   mshr_fill_takes_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !held_q[fill_alloc_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> available[fill_alloc_idx]);
 
   mshr_fill_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_alloc_ready == (held_q != '1));
+  assert property (@(posedge clk) disable iff (!rst_n) fill_alloc_ready == (available != '0));
 
   mshr_free_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) == NumMshrs - $countones(held_q));
+    32'(free_count) == $countones(available));
 
   mshr_walk_takes_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_take |-> $countones(fresh) == $countones(walk_alloc_need) + 32'(fill_take)
-                  && (fresh & held_q) == '0);
+                  && (fresh & ~available) == '0);
 
   property walk_line_placed(int l);
     logic [MshrIdxWidth-1:0] entry;
@@ -418,9 +428,9 @@ module tb_mcache_mshr;
     repeat (cycles) @(posedge clk);
     if (full_cycles < 100 || walks_big < 50 || retries < 50 || refetches_seen < 20
         || fills_both < 20 || reads_checked < 1000) begin
-      $error({"stimulus too weak: %0d cycles full, %0d walks of five lines or more, ",
-              "%0d retries, %0d refetches, %0d fills beside walks, %0d reads"}, full_cycles,
-             walks_big, retries, refetches_seen, fills_both, reads_checked);
+      $display("full %0d, large walks %0d, retries %0d, refetches %0d, fills %0d, reads %0d",
+               full_cycles, walks_big, retries, refetches_seen, fills_both, reads_checked);
+      $error("stimulus too weak");
     end else begin
       $display("TEST PASSED mcache_mshr (%0d cycles full, %0d large walks, %0d retries)",
                full_cycles, walks_big, retries);

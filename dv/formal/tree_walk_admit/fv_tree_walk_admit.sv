@@ -12,6 +12,7 @@ module fv_tree_walk_admit
     input logic [PageRelWidth-1:0]                  start_page_i,
     input logic                                     stale_i,
     input logic [WalkIdxWidth-1:0]                  stale_walk_i,
+    input logic [NumWalkSlots-1:0]                  blocked_i,
     input logic                                     op_ready_i,
     input pipe_result_t                             result_i,
     input logic [MshrIdxWidth:0]                    mshr_free_count_i,
@@ -57,6 +58,8 @@ module fv_tree_walk_admit
   logic mshr_free_walk;
   logic [WalkIdxWidth-1:0] mshr_free_walk_idx;
   logic mshr_free_one;
+  logic [NumWalkSlots-1:0] hold, hold_active;
+  logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way;
   logic [MshrIdxWidth-1:0] mshr_free_one_idx;
   logic mshr_read;
   logic [MshrIdxWidth-1:0] mshr_read_idx;
@@ -90,6 +93,10 @@ module fv_tree_walk_admit
       .free_idx_o          (free_idx),
       .done_o              (done),
       .fault_o             (fault),
+      .blocked_i           (blocked_i),
+      .hold_o              (hold),
+      .hold_active_o       (hold_active),
+      .hold_way_o          (hold_way),
       .op_valid_o          (op_valid),
       .op_ready_i          (op_ready_i),
       .op_o                (op),

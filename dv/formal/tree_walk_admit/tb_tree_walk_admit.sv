@@ -21,6 +21,9 @@ module tb_tree_walk_admit;
   logic [NumWalkSlots-1:0] active, init_first, init_drop, done;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] page;
   err_type_e [NumWalkSlots-1:0] fault;
+  logic [NumWalkSlots-1:0] walk_blocked, hold, hold_active;
+  logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way;
+  logic [NumMshrs-1:0] mshr_blocked;
   pipe_op_t op;
   pipe_result_t result;
   logic [NumRoot-1:0][NodeCounterWidth-1:0] root;
@@ -76,6 +79,10 @@ module tb_tree_walk_admit;
       .free_idx_o          (free_idx),
       .done_o              (done),
       .fault_o             (fault),
+      .blocked_i           (walk_blocked),
+      .hold_o              (hold),
+      .hold_active_o       (hold_active),
+      .hold_way_o          (hold_way),
       .op_valid_o          (op_valid),
       .op_ready_i          (op_ready),
       .op_o                (op),
@@ -141,6 +148,7 @@ module tb_tree_walk_admit;
       .walk_alloc_ready_o(walk_alloc_ready),
       .walk_alloc_idx_o  (walk_alloc_idx),
       .free_count_o      (free_count),
+      .blocked_i         (mshr_blocked),
       .find_line_i       ('0),
       .find_hit_o        (find_hit),
       .find_idx_o        (find_idx),
@@ -308,6 +316,8 @@ module tb_tree_walk_admit;
     if (!rst_n) begin
       wb_active <= '0;
       wb_line <= '0;
+      walk_blocked <= '0;
+      mshr_blocked <= '0;
       start_percent <= 40;
       fill_percent <= 10;
       for (int r = 0; r < NumRoot; r++) root[r] <= NodeCounterWidth'(r + 1);
@@ -320,6 +330,13 @@ module tb_tree_walk_admit;
             is_mac: 1'b0,
             id: path_id(PageRelWidth'($urandom_range(31, 0) * 9), LevelWidth'($urandom_range(3, 0)))
         };
+      end
+      // slots and mshrs held for parked operations, freed again at random
+      if ($urandom_range(99, 0) < 3) begin
+        walk_blocked[$urandom_range(NumWalkSlots - 1, 0)] <= ($urandom_range(99, 0) < 30);
+      end
+      if ($urandom_range(99, 0) < 3) begin
+        mshr_blocked[$urandom_range(NumMshrs - 1, 0)] <= ($urandom_range(99, 0) < 30);
       end
       if ($urandom_range(999, 0) == 0) begin
         start_percent <= $urandom_range(100, 5);
@@ -427,14 +444,13 @@ module tb_tree_walk_admit;
   assert property (@(posedge clk) disable iff (!rst_n) fill_answered);
 
   // how far the stimulus got
-  int unsigned admits, admits_large, refused_room, refused_line, walks_done, fills_done;
+  int unsigned admits, admits_large, refused_room, refused_line, fills_done;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admits <= 0;
       admits_large <= 0;
       refused_room <= 0;
       refused_line <= 0;
-      walks_done <= 0;
       fills_done <= 0;
     end else begin
       admits <= admits + walk_alloc;
@@ -448,7 +464,6 @@ module tb_tree_walk_admit;
           else refused_line <= refused_line + 1;
         end
       end
-      walks_done <= walks_done + $countones(done);
       fills_done <= fills_done + fill_done;
     end
   end
@@ -460,9 +475,9 @@ module tb_tree_walk_admit;
     repeat (cycles) @(posedge clk);
     if (admits < 1000 || admits_large < 50 || refused_room < 50 || refused_line < 50
         || fills_done < 50) begin
-      $error({"stimulus too weak: %0d admissions, %0d of four lines or more, %0d refused for ",
-              "room, %0d for a line in flight, %0d walks and %0d fills done"}, admits,
-             admits_large, refused_room, refused_line, walks_done, fills_done);
+      $display("admissions %0d, large %0d, refused for room %0d, for a line %0d, fills %0d",
+               admits, admits_large, refused_room, refused_line, fills_done);
+      $error("stimulus too weak");
     end else begin
       $display("TEST PASSED tree_walk_admit (%0d admissions, %0d refused for room)", admits,
                refused_room);
