@@ -28,7 +28,13 @@ FORMAL_RUNS := \
   mcache-mshr:mcache_mshr/mcache_mshr.sby:prove \
   mcache-mshr-cover:mcache_mshr/mcache_mshr.sby:cover \
   tree-walk-admit:tree_walk_admit/tree_walk_admit.sby:prove \
-  tree-walk-admit-cover:tree_walk_admit/tree_walk_admit.sby:cover
+  tree-walk-admit-cover:tree_walk_admit/tree_walk_admit.sby:cover \
+  tree-exec-hold:tree_hold/tree_exec_hold.sby:prove \
+  tree-exec-hold-cover:tree_hold/tree_exec_hold.sby:cover \
+  tree-park-hold:tree_hold/tree_park_hold.sby:prove \
+  tree-park-hold-cover:tree_hold/tree_park_hold.sby:cover \
+  tree-hold-ways:tree_hold/tree_hold_ways.sby:prove \
+  tree-hold-ways-cover:tree_hold/tree_hold_ways.sby:cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -50,7 +56,14 @@ FORMAL_SIZES := \
   tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
   tree_walk_admit:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
   tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumWalkSlots:2 \
-  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:16 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:NumWalkSlots:2 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:ParkDepth:4 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:ParkIdxWidth:2
 
 FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(run))))
 formal_sby = dv/formal/$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
