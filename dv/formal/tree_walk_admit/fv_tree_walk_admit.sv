@@ -221,8 +221,39 @@ module fv_tree_walk_admit
     end
   end
 
+  // a walk starts only in a slot that the walk engine offers
+  always_comb if (rst_ni && start_i) assume (free);
+
+  // a slot that the park blocks keeps its held block and starts no walk
+  logic [NumWalkSlots-1:0] hold_seen_q;
+  logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way_q;
+  logic [NumWalkSlots-1:0][PageRelWidth-1:0] hold_page_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_seen_q <= '0;
+      hold_way_q <= '0;
+      hold_page_q <= '0;
+    end else begin
+      hold_seen_q <= hold_active;
+      hold_way_q <= hold_way;
+      hold_page_q <= page;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni && !initial_q) begin
+      if (free) assert (!blocked_i[free_idx]);
+      for (int w = 0; w < NumWalkSlots; w++) begin
+        if (hold_seen_q[w] && blocked_i[w]) begin
+          assert (hold_active[w] && hold_way[w] == hold_way_q[w] && page[w] == hold_page_q[w]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !initial_q) begin
+      cover (hold_seen_q != '0 && blocked_i != '0 && start_i);
       cover (mshr_alloc && need_count >= 3 && mshr_alloc_need[NumLevels]);
       cover (u_walk.slot_admit != '0 && mshr_alloc_ready_i && !mshr_alloc);
     end

@@ -443,8 +443,19 @@ module tb_tree_walk_admit;
   walk_read_held :
   assert property (@(posedge clk) disable iff (!rst_n) fill_answered);
 
+  // a blocked slot keeps its held block and starts no walk
+  walk_blocked_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) free |-> !walk_blocked[free_idx]);
+
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_hold
+    walk_hold_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hold_active[w] ##1 walk_blocked[w] |-> hold_active[w] && $stable(hold_way[w])
+                                              && $stable(page[w]));
+  end
+
   // how far the stimulus got
-  int unsigned admits, admits_large, refused_room, refused_line, fills_done;
+  int unsigned admits, admits_large, refused_room, refused_line, fills_done, holds_blocked;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admits <= 0;
@@ -452,6 +463,7 @@ module tb_tree_walk_admit;
       refused_room <= 0;
       refused_line <= 0;
       fills_done <= 0;
+      holds_blocked <= 0;
     end else begin
       admits <= admits + walk_alloc;
       admits_large <= admits_large + (walk_alloc && need_count >= 4);
@@ -465,6 +477,7 @@ module tb_tree_walk_admit;
         end
       end
       fills_done <= fills_done + fill_done;
+      holds_blocked <= holds_blocked + $countones(hold_active & walk_blocked & ~active);
     end
   end
 
@@ -474,9 +487,10 @@ module tb_tree_walk_admit;
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
     if (admits < 1000 || admits_large < 50 || refused_room < 50 || refused_line < 50
-        || fills_done < 50) begin
+        || fills_done < 50 || holds_blocked < 100) begin
       $display("admissions %0d, large %0d, refused for room %0d, for a line %0d, fills %0d",
                admits, admits_large, refused_room, refused_line, fills_done);
+      $display("idle slots held while blocked %0d", holds_blocked);
       $error("stimulus too weak");
     end else begin
       $display("TEST PASSED tree_walk_admit (%0d admissions, %0d refused for room)", admits,
