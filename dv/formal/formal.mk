@@ -81,7 +81,8 @@ FORMAL_BENCHES := \
   tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
   tracker-rob:tracker_rob/sim.f:tb_tracker_rob \
   mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr \
-  tree-walk-admit:tree_walk_admit/sim.f:tb_tree_walk_admit
+  tree-walk-admit:tree_walk_admit/sim.f:tb_tree_walk_admit \
+  tree-hold:tree_hold/sim.f:tb_tree_hold
 
 FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
   $(word 1,$(subst :, ,$(bench)))-seed$(seed)))
