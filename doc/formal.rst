@@ -150,9 +150,9 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took 2 minutes 11 seconds for all 20
-proofs and cover tasks, and ``make formal-sim`` 18 seconds for its 18 runs.
-The lock proof is the longest, at about 70 seconds.
+Limited to two cores, ``make formal`` took 2 minutes 21 seconds for all 26
+proofs and cover tasks, and ``make formal-sim`` 22 seconds for its 20 runs.
+The lock proof is the longest, at about 65 seconds.
 
 Assumptions
 -----------
@@ -306,8 +306,9 @@ unit                   assumed
                        once by memory, and the release of a walk, a refetch and
                        the release of a single fill only when every read of the
                        entries concerned has returned
-``ang_tree_walk``      nothing, so the MSHR state, write-backs, pipeline results
-                       and memory are left free
+``ang_tree_walk``      a walk started only in the slot that the walk engine
+                       offers. The MSHR state, write-backs, pipeline results,
+                       blocking and memory are left free
 =====================  =========================================================
 
 The testbench of the walk engine (``tb_tree_walk_admit``) runs it against
@@ -334,3 +335,115 @@ The following are not proved:
   refetches, so it covers more than is used.
 * A walk that is refused waits without bound. No progress is claimed, as
   the free count only rises when other walks and fills finish.
+
+Held lines
+----------
+
+A line that a walk or a MAC-line fill brings in for parked operations must
+stay cached until each operation that the walk or fill woke has replayed,
+or two installs can take the same way in turn for ever (ang_mcache, Held
+lines). The rule rests on four links, each proved on its own unit with the
+other units' signals left free:
+
+#. The park (``ang_tree_park``) marks an operation that a walk or fill wakes
+   while that walk or fill holds its line, and keeps the walk slot or MSHR
+   blocked until the operation's replay has come back.
+#. A blocked walk slot (``ang_tree_walk``) is not offered for a new walk,
+   and keeps its held block, its way and its page.
+#. The hold table (``ang_tree_hold``) reports the held way on every lookup
+   of the line's set: a walk's block while the walk holds it, and a fill's
+   block and MAC line while the MSHR is busy or blocked.
+#. The last pipeline stage (``ang_tree_exec``) never installs over, evicts,
+   drops or retags a valid line in a way that is reported held, in either
+   bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - An operation woken by a walk or fill that holds its line keeps that
+       walk slot or MSHR blocked until its next update, and an MSHR that an
+       operation waits for is blocked as well. The replay carries the
+       matching hold flags, and nothing is blocked while no operation is
+       parked
+     - ``ang_tree_park``
+     - 4 entries, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-park-hold``
+   * - A blocked slot is never offered for a walk, and a slot whose hold was
+       active stays held with the same way and page while it is blocked
+     - ``ang_tree_walk``
+     - as the admission proof
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-walk-admit``
+   * - A walk's held block is reported held on every tree lookup of its set.
+       A fill's block and MAC line are reported held from the fill's
+       allocation and install while its MSHR is busy or blocked, and the
+       park is told that the MSHR holds its line
+     - ``ang_tree_hold``
+     - 2 sets, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-hold-ways``
+   * - A valid line in a held way is never installed over, invalidated or
+       given another tag, in the tree bank and in the MAC bank
+     - ``ang_tree_exec``
+     - 2 sets of 8 ways, other sizes as for the park
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-exec-hold``
+
+The park harness follows one parked entry at a time, chosen freely, and
+states its wake-ups as the unit contract gives them. It assumes that the
+pipeline takes only a free entry and sends one update for each operation in
+flight (taken or replayed), naming a wait when it parks it. The walk harness
+assumes that a walk starts only in the slot that the walk engine offers. The
+hold harness assumes that a fill installs its MAC line only while its MSHR
+is busy. The exec proof assumes nothing, as the unit has no state. The
+cover tasks ``formal-tree-park-hold-cover``, ``formal-tree-hold-ways-cover``
+and ``formal-tree-exec-hold-cover`` reach a replay with a held block, a
+fill's lines held by a blocked MSHR alone, and installs beside held ways in
+both banks.
+
+The proofs failed on each planted fault: a mark not set when an update
+wakes its operation at once, a fill's mark not set in place, an MSHR wait
+that does not block, a blocked slot offered for a walk, a fill's block
+released while its MSHR is only blocked, an install not reported to the
+park, and the held check left out of a clean victim, a dirty MAC victim or
+a drop.
+
+The testbench ``tb_tree_hold`` runs the park and the hold table at their
+shipped sizes under the same contracts, and drives the last pipeline stage
+with random inputs, so that unit's own assertions, which state its pipeline
+contract, are turned off there. It offers a held victim in half of the
+installs. The walk engine's properties run in ``tb_tree_walk_admit`` with
+random blocking. The rule through the whole unit is left to the tree unit
+tests (tree-livelock), which are not part of ``make formal-sim``.
+
+The following are not proved:
+
+* The links are proved apart. That ``ang_tree`` connects them as the proofs
+  assume (the walk's active hold into the park and the hold table, the held
+  ways of the stage-3 set into the last stage, and the fill's block and
+  install at the right set, way and MSHR) is not proved.
+* The stage-1 victim choice, which leaves held ways out, is not proved. The
+  last stage is the guard that the proof covers.
+* The bound of three walks and fills that an operation waits for in a row
+  is checked only by the assertion ``park_miss_bound`` in simulation. The
+  park testbench keeps to that bound in its stimulus, so it does not test
+  it.
+* That a hold ends, and that the woken operation finds its line at its
+  replay (``exec_held_block_hit`` and ``exec_held_mac_hit``), are not proved.
