@@ -4,30 +4,30 @@ module fv_mcache_mshr
 #(
     localparam int unsigned TagWidth = 2
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       fill_alloc_i,
-    input meta_id_t                                   fill_alloc_line_i,
-    input logic                                       walk_alloc_i,
-    input logic     [WalkIdxWidth-1:0]                walk_alloc_walk_i,
-    input logic     [   WalkLines-1:0]                walk_alloc_need_i,
-    input logic     [   WalkLines-1:0]                walk_alloc_zero_i,
-    input meta_id_t [   WalkLines-1:0]                walk_alloc_line_i,
-    input logic     [    NumMshrs-1:0]                blocked_i,
-    input meta_id_t                                   find_line_i,
-    input logic                                       issue_ready_i,
-    input logic                                       fill_valid_i,
-    input logic     [MshrIdxWidth-1:0]                fill_idx_i,
-    input logic     [    TagWidth-1:0]                fill_tag_i,
-    input logic                                       fill_err_i,
-    input logic                                       refetch_i,
-    input logic     [WalkIdxWidth-1:0]                refetch_walk_i,
-    input logic                                       free_walk_i,
-    input logic     [WalkIdxWidth-1:0]                free_walk_idx_i,
-    input logic                                       free_one_i,
-    input logic     [MshrIdxWidth-1:0]                free_one_idx_i,
-    input logic                                       read_i,
-    input logic     [MshrIdxWidth-1:0]                read_idx_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        fill_alloc_i,
+    input meta_id_t                    fill_alloc_line_i,
+    input logic                        walk_alloc_i,
+    input logic     [WalkIdxWidth-1:0] walk_alloc_walk_i,
+    input logic     [   WalkLines-1:0] walk_alloc_need_i,
+    input logic     [   WalkLines-1:0] walk_alloc_zero_i,
+    input meta_id_t [   WalkLines-1:0] walk_alloc_line_i,
+    input logic     [    NumMshrs-1:0] blocked_i,
+    input meta_id_t                    find_line_i,
+    input logic                        issue_ready_i,
+    input logic                        fill_valid_i,
+    input logic     [MshrIdxWidth-1:0] fill_idx_i,
+    input logic     [    TagWidth-1:0] fill_tag_i,
+    input logic                        fill_err_i,
+    input logic                        refetch_i,
+    input logic     [WalkIdxWidth-1:0] refetch_walk_i,
+    input logic                        free_walk_i,
+    input logic     [WalkIdxWidth-1:0] free_walk_idx_i,
+    input logic                        free_one_i,
+    input logic     [MshrIdxWidth-1:0] free_one_idx_i,
+    input logic                        read_i,
+    input logic     [MshrIdxWidth-1:0] read_idx_i
 );
 
   logic fill_alloc_ready, walk_alloc_ready;
@@ -107,12 +107,12 @@ module fv_mcache_mshr
   logic [NumMshrs-1:0] walk_gets, frees, refetches;
   logic [LevelWidth+1:0] need_count;
 
-  assign fill_take = fill_alloc_i && fill_alloc_ready;
-  assign walk_take = walk_alloc_i && walk_alloc_ready;
+  assign fill_take  = fill_alloc_i && fill_alloc_ready;
+  assign walk_take  = walk_alloc_i && walk_alloc_ready;
   assign issue_take = issue_valid && issue_ready_i;
 
   always_comb begin
-    walk_gets = '0;
+    walk_gets  = '0;
     need_count = '0;
     for (int l = 0; l < WalkLines; l++) begin
       if (walk_take && walk_alloc_need_i[l]) walk_gets[walk_alloc_idx[l]] = 1'b1;
@@ -138,17 +138,17 @@ module fv_mcache_mshr
       for (int i = 0; i < NumMshrs; i++) begin
         if (issue_take && issue_idx == MshrIdxWidth'(i)) begin
           wanted_q[i] <= 1'b0;
-          sent_q[i] <= 1'b1;
+          sent_q[i]   <= 1'b1;
         end
         if (fill_valid_i && fill_idx_i == MshrIdxWidth'(i)) begin
           sent_q[i] <= 1'b0;
           if (fill_err_i) erred_q[i] <= 1'b1;
           fetched_q[i] <= !fill_err_i;
-          wanted_q[i] <= fill_err_i && !erred_q[i];
+          wanted_q[i]  <= fill_err_i && !erred_q[i];
         end
         if (refetches[i]) begin
-          wanted_q[i] <= !zero_q[i];
-          erred_q[i] <= 1'b0;
+          wanted_q[i]  <= !zero_q[i];
+          erred_q[i]   <= 1'b0;
           fetched_q[i] <= 1'b0;
         end
         if (fill_take && fill_alloc_idx == MshrIdxWidth'(i)) begin
@@ -182,7 +182,7 @@ module fv_mcache_mshr
       for (int l = 0; l < WalkLines; l++) begin
         if (walk_take && walk_alloc_need_i[l] && walk_alloc_idx[l] == MshrIdxWidth'(i)) begin
           owner_q[i] <= walk_alloc_walk_i;
-          line_q[i] <= walk_alloc_line_i[l];
+          line_q[i]  <= walk_alloc_line_i[l];
         end
       end
     end
@@ -250,7 +250,7 @@ module fv_mcache_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_check_q <= 1'b0;
-      read_tag_q <= '0;
+      read_tag_q   <= '0;
     end else begin
       read_check_q <= read_i && held_q[read_idx_i] && fetched_q[read_idx_i]
           && !(fill_valid_i && fill_idx_i == read_idx_i);

@@ -129,18 +129,18 @@ module tb_mcache_mshr;
       for (int i = 0; i < NumMshrs; i++) begin
         if (issue_take && issue_idx == MshrIdxWidth'(i)) begin
           wanted_q[i] <= 1'b0;
-          sent_q[i] <= 1'b1;
+          sent_q[i]   <= 1'b1;
         end
         if (fill_valid && fill_idx == MshrIdxWidth'(i)) begin
           sent_q[i] <= 1'b0;
           if (fill_err) erred_q[i] <= 1'b1;
           fetched_q[i] <= !fill_err;
-          wanted_q[i] <= fill_err && !erred_q[i];
+          wanted_q[i]  <= fill_err && !erred_q[i];
           if (!fill_err) data_q[i] <= fill_data;
         end
         if (refetches[i]) begin
-          wanted_q[i] <= !zero_q[i];
-          erred_q[i] <= 1'b0;
+          wanted_q[i]  <= !zero_q[i];
+          erred_q[i]   <= 1'b0;
           fetched_q[i] <= 1'b0;
         end
         if (fill_take && fill_alloc_idx == MshrIdxWidth'(i)) begin
@@ -211,10 +211,11 @@ module tb_mcache_mshr;
     read = 1'b0;
     read_idx = '0;
     issue_ready = ($urandom_range(99, 0) < 70);
-    for (int p = 0; p < NumFindPorts; p++) find_line[p] = pool_line($urandom_range(PoolLines - 1, 0));
+    for (int p = 0; p < NumFindPorts; p++)
+    find_line[p] = pool_line($urandom_range(PoolLines - 1, 0));
 
     if (rst_n) begin
-      walk_busy = '0;
+      walk_busy  = '0;
       walk_holds = '0;
       walk_quiet = '1;
       for (int i = 0; i < NumMshrs; i++) begin
@@ -263,8 +264,8 @@ module tb_mcache_mshr;
         pick = $urandom_range(NumMshrs - 1, 0);
         while (!out[pick]) pick = (pick + 1) % NumMshrs;
         fill_valid = 1'b1;
-        fill_idx = MshrIdxWidth'(pick);
-        fill_err = ($urandom_range(99, 0) < 12);
+        fill_idx   = MshrIdxWidth'(pick);
+        fill_err   = ($urandom_range(99, 0) < 12);
         for (int w = 0; w < DataWidth / 32; w++) fill_data[w*32+:32] = $urandom;
       end
 
@@ -311,13 +312,13 @@ module tb_mcache_mshr;
       reads_checked <= 0;
     end else begin
       if ($urandom_range(99, 0) < 5) begin
-        blocked[$urandom_range(NumMshrs - 1, 0)] <= ($urandom_range(99, 0) < 30);
+        blocked[$urandom_range(NumMshrs-1, 0)] <= ($urandom_range(99, 0) < 30);
       end
       if ($urandom_range(499, 0) == 0) begin
-        fill_percent <= $urandom_range(100, 0);
-        walk_percent <= $urandom_range(100, 0);
+        fill_percent   <= $urandom_range(100, 0);
+        walk_percent   <= $urandom_range(100, 0);
         answer_percent <= $urandom_range(100, 10);
-        free_percent <= $urandom_range(100, 5);
+        free_percent   <= $urandom_range(100, 5);
       end
       full_cycles <= full_cycles + (available == '0);
       walks_big <= walks_big + (walk_take && $countones(walk_alloc_need) >= 5);
@@ -336,21 +337,28 @@ module tb_mcache_mshr;
   assert property (@(posedge clk) disable iff (!rst_n) fill_alloc_ready == (available != '0));
 
   mshr_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) == $countones(available));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(available));
 
   mshr_walk_takes_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_take |-> $countones(fresh) == $countones(walk_alloc_need) + 32'(fill_take)
-                  && (fresh & ~available) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take |-> $countones(
+      fresh
+  ) == $countones(
+      walk_alloc_need
+  ) + 32'(fill_take) && (fresh & ~available) == '0);
 
   property walk_line_placed(int l);
-    logic [MshrIdxWidth-1:0] entry;
-    meta_id_t id;
+    logic [MshrIdxWidth-1:0] entry
+    ;
+    meta_id_t id
+    ;
     logic zero;
-    (walk_take && walk_alloc_need[l], entry = walk_alloc_idx[l], id = walk_alloc_line[l],
-     zero = walk_alloc_zero[l]) |=> valid[entry] && line[entry] == id && walk_owned[entry]
-                                     && done[entry] == zero;
+    (walk_take && walk_alloc_need[l],
+    entry = walk_alloc_idx[l]
+    ,
+    id = walk_alloc_line[l]
+    ,
+    zero = walk_alloc_zero[l]
+    ) |=> valid[entry] && line[entry] == id && walk_owned[entry] && done[entry] == zero;
   endproperty
 
   for (genvar l = 0; l < WalkLines; l++) begin : gen_walk_line
@@ -400,8 +408,9 @@ module tb_mcache_mshr;
 
   property read_not_repeated;
     logic [MshrIdxWidth-1:0] entry;
-    (issue_take, entry = issue_idx) |=>
-        !(issue_valid && issue_idx == entry) until_with (fill_valid && fill_idx == entry);
+    (issue_take,
+    entry = issue_idx
+    ) |=> !(issue_valid && issue_idx == entry) until_with (fill_valid && fill_idx == entry);
   endproperty
 
   mshr_read_not_repeated :
@@ -411,7 +420,8 @@ module tb_mcache_mshr;
   property data_kept;
     logic [DataWidth-1:0] expected;
     (read && held_q[read_idx] && fetched_q[read_idx] && !(fill_valid && fill_idx == read_idx),
-     expected = data_q[read_idx]) |=> read_data == expected;
+    expected = data_q[read_idx]
+    ) |=> read_data == expected;
   endproperty
 
   mshr_data_kept :

@@ -11,20 +11,20 @@ module fv_tree_hold_ways
     input logic                                      rst_ni,
     input logic [NumWalkSlots-1:0]                   walk_hold_i,
     input logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
-    input logic [NumWalkSlots-1:0][WayWidth-1:0]     walk_way_i,
+    input logic [NumWalkSlots-1:0][    WayWidth-1:0] walk_way_i,
     input logic                                      fill_block_i,
     input logic [MshrIdxWidth-1:0]                   fill_block_mshr_i,
-    input logic [SetWidth-1:0]                       fill_block_set_i,
-    input logic [WayWidth-1:0]                       fill_block_way_i,
+    input logic [    SetWidth-1:0]                   fill_block_set_i,
+    input logic [    WayWidth-1:0]                   fill_block_way_i,
     input logic                                      fill_install_i,
     input logic [MshrIdxWidth-1:0]                   fill_mshr_i,
-    input logic [SetWidth-1:0]                       fill_set_i,
-    input logic [WayWidth-1:0]                       fill_way_i,
-    input logic [NumMshrs-1:0]                       mshr_valid_i,
-    input logic [NumMshrs-1:0]                       mshr_blocked_i,
-    input logic [NumTreePorts-1:0][SetWidth-1:0]     tree_set_i,
-    input logic [NumMacPorts-1:0][SetWidth-1:0]      mac_set_i,
-    input logic [MshrIdxWidth-1:0] watch_i
+    input logic [    SetWidth-1:0]                   fill_set_i,
+    input logic [    WayWidth-1:0]                   fill_way_i,
+    input logic [    NumMshrs-1:0]                   mshr_valid_i,
+    input logic [    NumMshrs-1:0]                   mshr_blocked_i,
+    input logic [NumTreePorts-1:0][    SetWidth-1:0] tree_set_i,
+    input logic [ NumMacPorts-1:0][    SetWidth-1:0] mac_set_i,
+    input logic [MshrIdxWidth-1:0]                   watch_i
 );
 
   logic [NumMshrs-1:0] mshr_hold;
@@ -86,7 +86,7 @@ module fv_tree_hold_ways
       mac_way_q <= '0;
     end else begin
       block_q <= block_q && keep;
-      mac_q <= mac_q && keep;
+      mac_q   <= mac_q && keep;
       if (fill_block_i && fill_block_mshr_i == watch_i) begin
         block_q <= 1'b1;
         block_set_q <= fill_block_set_i;

@@ -2,25 +2,25 @@ module fv_tree_park_hold
   import ang_pkg::*;
   import ang_tree_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      take_i,
-    input pipe_op_t                                  take_op_i,
-    input park_update_t                              update_i,
-    input logic [NumWalkSlots-1:0]                   walk_active_i,
-    input logic [NumWalkSlots-1:0]                   walk_done_i,
-    input err_type_e [NumWalkSlots-1:0]              walk_fault_i,
-    input logic [NumMshrs-1:0]                       mshr_valid_i,
-    input logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
-    input logic                                      fill_done_i,
-    input logic [MshrIdxWidth-1:0]                   fill_done_idx_i,
-    input err_type_e                                 fill_fault_i,
-    input logic                                      ctx_free_i,
-    input logic                                      any_i,
-    input logic [NumWalkSlots-1:0]                   walk_hold_i,
-    input logic [NumMshrs-1:0]                       mshr_hold_i,
-    input logic                                      replay_ready_i,
-    input logic [ParkIdxWidth-1:0]                   watch_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                                              take_i,
+    input pipe_op_t                                          take_op_i,
+    input park_update_t                                      update_i,
+    input logic         [NumWalkSlots-1:0]                   walk_active_i,
+    input logic         [NumWalkSlots-1:0]                   walk_done_i,
+    input err_type_e    [NumWalkSlots-1:0]                   walk_fault_i,
+    input logic         [    NumMshrs-1:0]                   mshr_valid_i,
+    input logic         [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
+    input logic                                              fill_done_i,
+    input logic         [MshrIdxWidth-1:0]                   fill_done_idx_i,
+    input err_type_e                                         fill_fault_i,
+    input logic                                              ctx_free_i,
+    input logic                                              any_i,
+    input logic         [NumWalkSlots-1:0]                   walk_hold_i,
+    input logic         [    NumMshrs-1:0]                   mshr_hold_i,
+    input logic                                              replay_ready_i,
+    input logic         [ParkIdxWidth-1:0]                   watch_i
 );
 
   logic free;
@@ -85,7 +85,7 @@ module fv_tree_park_hold
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      held_q   <= '0;
       flight_q <= '0;
     end else begin
       for (int i = 0; i < ParkDepth; i++) begin
@@ -95,7 +95,7 @@ module fv_tree_park_hold
           if (update_i.done) held_q[i] <= 1'b0;
         end
         if (take_i && free_idx == ParkIdxWidth'(i)) begin
-          held_q[i] <= 1'b1;
+          held_q[i]   <= 1'b1;
           flight_q[i] <= 1'b1;
         end
       end
@@ -127,8 +127,9 @@ module fv_tree_park_hold
   assign watch_update = update_i.valid && update_i.park == watch_i;
   assign watch_take = take_i && free_idx == watch_i;
   assign wake_now = waiting_q && woken(wait_kind_q, wait_id_q, 1'b0);
-  assign wake_fresh = watch_update && !update_i.done
-      && woken(update_i.wait_kind, update_i.wait_id, update_i.fresh);
+  assign wake_fresh = watch_update && !update_i.done && woken(
+      update_i.wait_kind, update_i.wait_id, update_i.fresh
+  );
 
   always_ff @(posedge clk_i) watch_q <= watch_i;
   always_comb if (!initial_q) assume (watch_i == watch_q);
@@ -157,9 +158,9 @@ module fv_tree_park_hold
       if (watch_update) begin
         walk_mark_q <= 1'b0;
         mshr_mark_q <= 1'b0;
-        waiting_q <= !update_i.done && !wake_fresh;
+        waiting_q   <= !update_i.done && !wake_fresh;
         wait_kind_q <= update_i.wait_kind;
-        wait_id_q <= update_i.wait_id;
+        wait_id_q   <= update_i.wait_id;
         if (wake_fresh && update_i.wait_kind == WaitWalk
             && walk_hold_i[update_i.wait_id[WalkIdxWidth-1:0]]) begin
           walk_mark_q <= 1'b1;
@@ -171,7 +172,7 @@ module fv_tree_park_hold
         end
       end
       if (watch_take) begin
-        waiting_q <= 1'b0;
+        waiting_q   <= 1'b0;
         walk_mark_q <= 1'b0;
         mshr_mark_q <= 1'b0;
       end

@@ -295,7 +295,9 @@ module tb_tree_hold;
     exec_op.hold_tree = 1'b0;
     exec_op.hold_mac = 1'b0;
     exec_op.ctr_op = ctr_op_e'($urandom_range(5, 0));
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0, 1, 2: exec_op.kind = PipeInstall;
       3: exec_op.kind = PipeEvict;
       4: exec_op.kind = PipeDrop;
@@ -315,7 +317,7 @@ module tb_tree_hold;
     end
     for (int way = 0; way < Ways; way++) begin
       exec_tree_held[way] = ($urandom_range(99, 0) < 30);
-      exec_mac_held[way] = ($urandom_range(99, 0) < 30);
+      exec_mac_held[way]  = ($urandom_range(99, 0) < 30);
     end
 
     // the stage-1 choice never offers a held way, but a hold can start while
@@ -330,9 +332,9 @@ module tb_tree_hold;
   initial $assertoff(0, u_exec);
 
   tree_state_t [Ways-1:0] exec_tree_set_state;
-  mac_state_t [Ways-1:0] exec_mac_set_state;
+  mac_state_t  [Ways-1:0] exec_mac_set_state;
   assign exec_tree_set_state = exec_tree_state[u_exec.tree_set];
-  assign exec_mac_set_state = exec_mac_state[u_exec.mac_set];
+  assign exec_mac_set_state  = exec_mac_state[u_exec.mac_set];
 
   for (genvar way = 0; way < Ways; way++) begin : gen_exec_way
     hold_tree_kept :
@@ -487,14 +489,14 @@ module tb_tree_hold;
     park_replay_ready = ($urandom_range(99, 0) < 70);
     for (int w = 0; w < NumWalkSlots; w++) begin
       walk_active[w] = ($urandom_range(99, 0) < 60);
-      walk_done[w] = ($urandom_range(99, 0) < 8);
-      walk_hold[w] = ($urandom_range(99, 0) < 60);
-      walk_fault[w] = ($urandom_range(99, 0) < 90) ? ErrNone : ErrMetaRead;
-      walk_page[w] = PageRelWidth'($urandom_range(3, 0));
+      walk_done[w]   = ($urandom_range(99, 0) < 8);
+      walk_hold[w]   = ($urandom_range(99, 0) < 60);
+      walk_fault[w]  = ($urandom_range(99, 0) < 90) ? ErrNone : ErrMetaRead;
+      walk_page[w]   = PageRelWidth'($urandom_range(3, 0));
     end
     for (int m = 0; m < NumMshrs; m++) begin
       park_mshr_valid[m] = ($urandom_range(99, 0) < 70);
-      park_mshr_hold[m] = ($urandom_range(99, 0) < 60);
+      park_mshr_hold[m]  = ($urandom_range(99, 0) < 60);
     end
     fill_done = ($urandom_range(99, 0) < 20);
     fill_done_idx = MshrIdxWidth'($urandom);
@@ -515,14 +517,16 @@ module tb_tree_hold;
         if (miss_q[pick] == 2'd3) begin
           park_update.wait_kind = ($urandom_range(1, 0) != 0) ? WaitContext : WaitAny;
         end else begin
-          case ($urandom_range(5, 0))
+          case ($urandom_range(
+              5, 0
+          ))
             0, 1, 2: park_update.wait_kind = WaitWalk;
             3, 4: park_update.wait_kind = WaitMshr;
             default: park_update.wait_kind = WaitContext;
           endcase
         end
-        park_update.wait_id = MshrIdxWidth'(park_update.wait_kind == WaitWalk
-                                            ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
+        park_update.wait_id = MshrIdxWidth
+            '(park_update.wait_kind == WaitWalk ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
       end
     end
   end
@@ -607,11 +611,11 @@ module tb_tree_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mshr_valid <= '0;
+      mshr_valid   <= '0;
       mshr_blocked <= '0;
     end else begin
-      mshr_valid[$urandom_range(NumMshrs - 1, 0)] <= $urandom;
-      mshr_blocked[$urandom_range(NumMshrs - 1, 0)] <= ($urandom_range(99, 0) < 40);
+      mshr_valid[$urandom_range(NumMshrs-1, 0)]   <= $urandom;
+      mshr_blocked[$urandom_range(NumMshrs-1, 0)] <= ($urandom_range(99, 0) < 40);
     end
   end
 
@@ -630,7 +634,7 @@ module tb_tree_hold;
       mac_way_q <= '0;
     end else begin
       block_q <= block_q & keep;
-      mac_q <= mac_q & keep;
+      mac_q   <= mac_q & keep;
       if (fill_block) begin
         block_q[fill_block_mshr] <= 1'b1;
         block_set_q[fill_block_mshr] <= fill_block_set;

@@ -2,40 +2,40 @@ module fv_tree_walk_admit
   import ang_pkg::*;
   import ang_tree_pkg::*;
 (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input logic [LevelWidth-1:0]                    top_level_i,
-    input level_bases_t                             bases_i,
-    input logic [NumRoot-1:0][NodeCounterWidth-1:0] root_i,
-    input logic                                     start_i,
-    input walk_kind_e                               start_kind_i,
-    input logic [PageRelWidth-1:0]                  start_page_i,
-    input logic                                     stale_i,
-    input logic [WalkIdxWidth-1:0]                  stale_walk_i,
-    input logic [NumWalkSlots-1:0]                  blocked_i,
-    input logic                                     op_ready_i,
-    input pipe_result_t                             result_i,
-    input logic [MshrIdxWidth:0]                    mshr_free_count_i,
-    input logic                                     mshr_alloc_ready_i,
-    input logic [WalkLines-1:0][MshrIdxWidth-1:0]   mshr_alloc_idx_i,
-    input logic [NumMshrs-1:0]                      mshr_valid_i,
-    input logic [NumMshrs-1:0]                      mshr_done_i,
-    input logic [NumMshrs-1:0]                      mshr_failed_i,
-    input logic [NumMshrs-1:0]                      mshr_walk_owned_i,
-    input meta_id_t [NumMshrs-1:0]                  mshr_line_i,
-    input logic                                     fill_valid_i,
-    input logic [MshrIdxWidth-1:0]                  fill_idx_i,
-    input logic [DataWidth-1:0]                     fill_data_i,
-    input logic                                     fill_err_i,
-    input logic                                     mshr_read_busy_i,
-    input logic [DataWidth-1:0]                     mshr_read_data_i,
-    input logic [NumWb-1:0]                         wb_active_i,
-    input meta_id_t [NumWb-1:0]                     wb_line_i,
-    input logic                                     job_ready_i,
-    input logic                                     job_result_valid_i,
-    input logic [OwnerWidth-1:0]                    job_result_owner_i,
-    input logic [LevelWidth-1:0]                    job_result_level_i,
-    input logic [MacWidth-1:0]                      job_result_tag_i
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic         [  LevelWidth-1:0]                       top_level_i,
+    input level_bases_t                                          bases_i,
+    input logic         [     NumRoot-1:0][NodeCounterWidth-1:0] root_i,
+    input logic                                                  start_i,
+    input walk_kind_e                                            start_kind_i,
+    input logic         [PageRelWidth-1:0]                       start_page_i,
+    input logic                                                  stale_i,
+    input logic         [WalkIdxWidth-1:0]                       stale_walk_i,
+    input logic         [NumWalkSlots-1:0]                       blocked_i,
+    input logic                                                  op_ready_i,
+    input pipe_result_t                                          result_i,
+    input logic         [  MshrIdxWidth:0]                       mshr_free_count_i,
+    input logic                                                  mshr_alloc_ready_i,
+    input logic         [   WalkLines-1:0][    MshrIdxWidth-1:0] mshr_alloc_idx_i,
+    input logic         [    NumMshrs-1:0]                       mshr_valid_i,
+    input logic         [    NumMshrs-1:0]                       mshr_done_i,
+    input logic         [    NumMshrs-1:0]                       mshr_failed_i,
+    input logic         [    NumMshrs-1:0]                       mshr_walk_owned_i,
+    input meta_id_t     [    NumMshrs-1:0]                       mshr_line_i,
+    input logic                                                  fill_valid_i,
+    input logic         [MshrIdxWidth-1:0]                       fill_idx_i,
+    input logic         [   DataWidth-1:0]                       fill_data_i,
+    input logic                                                  fill_err_i,
+    input logic                                                  mshr_read_busy_i,
+    input logic         [   DataWidth-1:0]                       mshr_read_data_i,
+    input logic         [       NumWb-1:0]                       wb_active_i,
+    input meta_id_t     [       NumWb-1:0]                       wb_line_i,
+    input logic                                                  job_ready_i,
+    input logic                                                  job_result_valid_i,
+    input logic         [  OwnerWidth-1:0]                       job_result_owner_i,
+    input logic         [  LevelWidth-1:0]                       job_result_level_i,
+    input logic         [    MacWidth-1:0]                       job_result_tag_i
 );
 
   logic [NumWalkSlots-1:0] active;
@@ -231,11 +231,11 @@ module fv_tree_walk_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_seen_q <= '0;
-      hold_way_q <= '0;
+      hold_way_q  <= '0;
       hold_page_q <= '0;
     end else begin
       hold_seen_q <= hold_active;
-      hold_way_q <= hold_way;
+      hold_way_q  <= hold_way;
       hold_page_q <= page;
     end
   end

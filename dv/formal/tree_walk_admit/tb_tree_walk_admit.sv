@@ -214,21 +214,21 @@ module tb_tree_walk_admit;
   logic [3:0] job_bad_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_pipe_q <= '0;
+      job_pipe_q  <= '0;
       job_owner_q <= '0;
       job_level_q <= '0;
-      job_bad_q <= '0;
+      job_bad_q   <= '0;
     end else begin
-      job_pipe_q <= {job_pipe_q[2:0], job_valid && job_ready};
+      job_pipe_q  <= {job_pipe_q[2:0], job_valid && job_ready};
       job_owner_q <= {job_owner_q[2:0], job_owner};
       job_level_q <= {job_level_q[2:0], job_level};
-      job_bad_q <= {job_bad_q[2:0], ($urandom_range(99, 0) < 8)};
+      job_bad_q   <= {job_bad_q[2:0], ($urandom_range(99, 0) < 8)};
     end
   end
   assign job_result_valid = job_pipe_q[3];
   assign job_result_owner = job_owner_q[3];
   assign job_result_level = job_level_q[3];
-  assign job_result_tag = job_bad_q[3] ? MacWidth'(1) : '0;
+  assign job_result_tag   = job_bad_q[3] ? MacWidth'(1) : '0;
 
   // memory: reads come back out of order, some with an error response. The
   // mac field of every line is zero and its counters are not
@@ -239,14 +239,14 @@ module tb_tree_walk_admit;
 
   always_comb begin
     fill_valid = 1'b0;
-    fill_idx = '0;
-    mem_pick = 0;
-    mem_slot = 0;
+    fill_idx   = '0;
+    mem_pick   = 0;
+    mem_slot   = 0;
     for (int s = MemDepth - 1; s >= 0; s--) begin
       if (mem_busy_q[s] && mem_wait_q[s] == 0) begin
         fill_valid = 1'b1;
-        fill_idx = mem_idx_q[s];
-        mem_pick = s;
+        fill_idx   = mem_idx_q[s];
+        mem_pick   = s;
       end
       if (!mem_busy_q[s]) mem_slot = s;
     end
@@ -256,10 +256,10 @@ module tb_tree_walk_admit;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_busy_q <= '0;
-      mem_idx_q <= '0;
+      mem_idx_q  <= '0;
       mem_wait_q <= '0;
-      fill_err <= 1'b0;
-      fill_data <= '0;
+      fill_err   <= 1'b0;
+      fill_data  <= '0;
     end else begin
       for (int s = 0; s < MemDepth; s++) begin
         if (mem_busy_q[s] && mem_wait_q[s] != 0) mem_wait_q[s] <= mem_wait_q[s] - 1'b1;
@@ -267,7 +267,7 @@ module tb_tree_walk_admit;
       if (fill_valid) mem_busy_q[mem_pick] <= 1'b0;
       if (issue_valid && issue_ready) begin
         mem_busy_q[mem_slot] <= 1'b1;
-        mem_idx_q[mem_slot] <= issue_idx;
+        mem_idx_q[mem_slot]  <= issue_idx;
         mem_wait_q[mem_slot] <= 8'($urandom_range(40, 2));
       end
       fill_err <= ($urandom_range(99, 0) < 6);
@@ -328,19 +328,23 @@ module tb_tree_walk_admit;
         wb_active[b] <= !wb_active[b];
         wb_line[b] <= '{
             is_mac: 1'b0,
-            id: path_id(PageRelWidth'($urandom_range(31, 0) * 9), LevelWidth'($urandom_range(3, 0)))
+            id:
+            path_id
+            (
+                PageRelWidth'($urandom_range(31, 0) * 9), LevelWidth'($urandom_range(3, 0))
+            )
         };
       end
       // slots and mshrs held for parked operations, freed again at random
       if ($urandom_range(99, 0) < 3) begin
-        walk_blocked[$urandom_range(NumWalkSlots - 1, 0)] <= ($urandom_range(99, 0) < 30);
+        walk_blocked[$urandom_range(NumWalkSlots-1, 0)] <= ($urandom_range(99, 0) < 30);
       end
       if ($urandom_range(99, 0) < 3) begin
-        mshr_blocked[$urandom_range(NumMshrs - 1, 0)] <= ($urandom_range(99, 0) < 30);
+        mshr_blocked[$urandom_range(NumMshrs-1, 0)] <= ($urandom_range(99, 0) < 30);
       end
       if ($urandom_range(999, 0) == 0) begin
         start_percent <= $urandom_range(100, 5);
-        fill_percent <= $urandom_range(40, 0);
+        fill_percent  <= $urandom_range(40, 0);
       end
     end
   end
@@ -387,7 +391,8 @@ module tb_tree_walk_admit;
         if (wb_active[b] && wb_line[b] == walk_alloc_line[l]) line_written[l] = 1'b1;
       end
       for (int m = l + 1; m < WalkLines; m++) begin
-        if (walk_alloc_need[l] && walk_alloc_need[m] && walk_alloc_line[l] == walk_alloc_line[m]) begin
+        if (walk_alloc_need[l] && walk_alloc_need[m]
+            && walk_alloc_line[l] == walk_alloc_line[m]) begin
           lines_repeat = 1'b1;
         end
       end
@@ -406,9 +411,13 @@ module tb_tree_walk_admit;
     walk_alloc |-> walk_alloc_ready && u_walk.slot_admit[slot]);
 
   walk_admit_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_alloc |-> walk_alloc_need == path
-                   && (NumLevels == 0 || (path_line & walk_alloc_need) == (walk_alloc_line & walk_alloc_need)));
+  assert property (@(posedge clk) disable iff (!rst_n) walk_alloc |-> walk_alloc_need == path);
+
+  for (genvar l = 0; l < WalkLines; l++) begin : gen_path_line
+    walk_admit_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_alloc && path[l] |-> walk_alloc_line[l] == path_line[l]);
+  end
 
   walk_admit_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -420,7 +429,8 @@ module tb_tree_walk_admit;
 
   walk_admit_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_alloc |-> walk_alloc_zero[NumLevels-1:0] == (parent_counter == '0 ? path[NumLevels-1:0] : '0));
+    walk_alloc |-> walk_alloc_zero[NumLevels-1:0]
+                   == (parent_counter == '0 ? path[NumLevels-1:0] : '0));
 
   // the contract that the mshr proof assumes of its users
   walk_admit_slot_empty :
@@ -436,8 +446,9 @@ module tb_tree_walk_admit;
 
   property fill_answered;
     logic [MshrIdxWidth-1:0] entry;
-    (issue_valid && issue_ready, entry = issue_idx) |=>
-        mshr_valid[entry] until_with (fill_valid && fill_idx == entry);
+    (issue_valid && issue_ready,
+    entry = issue_idx
+    ) |=> mshr_valid[entry] until_with (fill_valid && fill_idx == entry);
   endproperty
 
   walk_read_held :
@@ -450,8 +461,11 @@ module tb_tree_walk_admit;
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_hold
     walk_hold_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hold_active[w] ##1 walk_blocked[w] |-> hold_active[w] && $stable(hold_way[w])
-                                              && $stable(page[w]));
+      hold_active[w] ##1 walk_blocked[w] |-> hold_active[w] && $stable(
+        hold_way[w]
+    ) && $stable(
+        page[w]
+    ));
   end
 
   // how far the stimulus got
