@@ -150,9 +150,10 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took 2 minutes 21 seconds for all 26
-proofs and cover tasks, and ``make formal-sim`` 22 seconds for its 20 runs.
-The lock proof is the longest, at about 65 seconds.
+Limited to two cores, ``make formal`` took 3 minutes 4 seconds for all 28
+proofs and cover tasks, and ``make formal-sim`` 17 seconds for its 20 runs.
+The MSHR proof is the longest, at 110 to 150 seconds, then the lock proof at
+50 to 65 seconds.
 
 Assumptions
 -----------
@@ -251,7 +252,7 @@ compare for equality.
        The free count and the fill ready match the entries neither held nor
        blocked
      - ``ang_mcache_mshr``
-     - 4 MSHRs, 4 walk lines, 2 walks, 7-bit line identities
+     - 8 MSHRs, 4 walk lines, 2 walks, 7-bit line identities
      - abc pdr
      - unbounded
      - pass
@@ -341,8 +342,8 @@ Held lines
 
 A line that a walk or a MAC-line fill brings in for parked operations must
 stay cached until each operation that the walk or fill woke has replayed,
-or two installs can take the same way in turn for ever (ang_mcache, Held
-lines). The rule rests on four links, each proved on its own unit with the
+or two installs can take the same way in turn for ever (Unit interfaces,
+ang_mcache, Held lines). The rule rests on five links, each proved on its own unit with the
 other units' signals left free:
 
 #. The park (``ang_tree_park``) marks an operation that a walk or fill wakes
@@ -353,9 +354,13 @@ other units' signals left free:
 #. The hold table (``ang_tree_hold``) reports the held way on every lookup
    of the line's set: a walk's block while the walk holds it, and a fill's
    block and MAC line while the MSHR is busy or blocked.
+#. The stage-1 lookup (``ang_tree_pipe_lookup``) offers a held way as the
+   victim of an install or fill only when no way can be taken. An eviction
+   names its own way.
 #. The last pipeline stage (``ang_tree_exec``) never installs over, evicts,
    drops or retags a valid line in a way that is reported held, in either
-   bank.
+   bank. A hold that starts while an install moves from stage 1 to stage 3
+   is caught here.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +402,15 @@ other units' signals left free:
      - unbounded
      - pass
      - ``formal-tree-hold-ways``
+   * - The victim of an install or fill is an empty way whenever one is
+       there, and otherwise a way that is neither held nor a parent (tree)
+       or filling (MAC) whenever one is there
+     - ``ang_tree_pipe_lookup``
+     - 2 sets of 8 ways
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-lookup-hold``
    * - A valid line in a held way is never installed over, invalidated or
        given another tag, in the tree bank and in the MAC bank
      - ``ang_tree_exec``
@@ -412,24 +426,26 @@ pipeline takes only a free entry and sends one update for each operation in
 flight (taken or replayed), naming a wait when it parks it. The walk harness
 assumes that a walk starts only in the slot that the walk engine offers. The
 hold harness assumes that a fill installs its MAC line only while its MSHR
-is busy. The exec proof assumes nothing, as the unit has no state. The
-cover tasks ``formal-tree-park-hold-cover``, ``formal-tree-hold-ways-cover``
-and ``formal-tree-exec-hold-cover`` reach a replay with a held block, a
-fill's lines held by a blocked MSHR alone, and installs beside held ways in
-both banks.
+is busy. The lookup and exec proofs assume nothing, as those units have no
+state. The cover tasks ``formal-tree-park-hold-cover``,
+``formal-tree-hold-ways-cover``, ``formal-tree-lookup-hold-cover`` and
+``formal-tree-exec-hold-cover`` reach a replay with a held block, a fill's
+lines held by a blocked MSHR alone, an install into a set with held ways,
+and installs beside held ways in both banks.
 
 The proofs failed on each planted fault: a mark not set when an update
 wakes its operation at once, a fill's mark not set in place, an MSHR wait
 that does not block, a blocked slot offered for a walk, a fill's block
 released while its MSHR is only blocked, an install not reported to the
-park, and the held check left out of a clean victim, a dirty MAC victim or
-a drop.
+park, the held check left out of the lookup's clean tree ways or dirty MAC
+ways, and the held check left out of the last stage's clean victim, dirty
+MAC victim or drop.
 
 The testbench ``tb_tree_hold`` runs the park and the hold table at their
-shipped sizes under the same contracts, and drives the last pipeline stage
-with random inputs, so that unit's own assertions, which state its pipeline
-contract, are turned off there. It offers a held victim in half of the
-installs. The walk engine's properties run in ``tb_tree_walk_admit`` with
+shipped sizes under the same contracts, and drives the stage-1 lookup and
+the last pipeline stage with random inputs, so those units' own assertions,
+which state their pipeline contract, are turned off there. It offers the
+last stage a held victim in half of the installs. The walk engine's properties run in ``tb_tree_walk_admit`` with
 random blocking. The rule through the whole unit is left to the tree unit
 tests (tree-livelock), which are not part of ``make formal-sim``.
 
@@ -439,8 +455,6 @@ The following are not proved:
   assume (the walk's active hold into the park and the hold table, the held
   ways of the stage-3 set into the last stage, and the fill's block and
   install at the right set, way and MSHR) is not proved.
-* The stage-1 victim choice, which leaves held ways out, is not proved. The
-  last stage is the guard that the proof covers.
 * The bound of three walks and fills that an operation waits for in a row
   is checked only by the assertion ``park_miss_bound`` in simulation. The
   park testbench keeps to that bound in its stimulus, so it does not test

@@ -34,7 +34,9 @@ FORMAL_RUNS := \
   tree-park-hold:tree_hold/tree_park_hold.sby:prove \
   tree-park-hold-cover:tree_hold/tree_park_hold.sby:cover \
   tree-hold-ways:tree_hold/tree_hold_ways.sby:prove \
-  tree-hold-ways-cover:tree_hold/tree_hold_ways.sby:cover
+  tree-hold-ways-cover:tree_hold/tree_hold_ways.sby:cover \
+  tree-lookup-hold:tree_hold/tree_lookup_hold.sby:prove \
+  tree-lookup-hold-cover:tree_hold/tree_lookup_hold.sby:cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -49,8 +51,8 @@ FORMAL_SIZES := \
   tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:15 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumLevels:3 \
-  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
-  mcache_mshr:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumMshrs:8 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:3 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
   tree_walk_admit:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:16 \
   tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \

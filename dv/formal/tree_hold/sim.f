@@ -3,6 +3,7 @@ rtl/pkg/ang_pkg.sv
 rtl/tree/ang_tree_pkg.sv
 rtl/common/ang_rr_arb.sv
 rtl/common/ang_ram_1r1w.sv
+rtl/tree/ang_tree_pipe_lookup.sv
 rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_park.sv
 rtl/tree/ang_tree_hold.sv

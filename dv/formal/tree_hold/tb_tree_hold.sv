@@ -328,7 +328,8 @@ module tb_tree_hold;
   end
 
   // the exec unit is driven outside its pipeline contract, so its own
-  // assertions are off and only the held-way properties below are checked
+  // assertions are off and only the held-way properties below are checked.
+  // the same goes for the lookup below
   initial $assertoff(0, u_exec);
 
   tree_state_t [Ways-1:0] exec_tree_set_state;
@@ -351,6 +352,123 @@ module tb_tree_hold;
             && (exec_mac_line_install || !exec_mac_line_state.valid))
           && !(exec_mac_tag_write && exec_mac_tag_row[way] != exec_mac_tags[way]));
   end
+
+  // stage-1 victim choice on random inputs
+  logic lookup_valid;
+  pipe_op_t lookup_op;
+  logic lookup_tree_tag;
+  logic lookup_mac_tag;
+  logic [SetWidth-1:0] lookup_tree_set;
+  logic [SetWidth-1:0] lookup_mac_set;
+  logic [Ways-1:0][MetaIdWidth-1:0] lookup_tree_tags;
+  tree_state_t [Sets-1:0][Ways-1:0] lookup_tree_state;
+  logic [Sets-1:0][WayWidth-1:0] lookup_tree_victim_ptr;
+  logic [Ways-1:0][MetaIdWidth-1:0] lookup_mac_tags;
+  mac_state_t [Sets-1:0][Ways-1:0] lookup_mac_state;
+  logic [Sets-1:0][WayWidth-1:0] lookup_mac_victim_ptr;
+  logic [Ways-1:0] lookup_tree_held;
+  logic [Ways-1:0] lookup_mac_held;
+  logic lookup_tree_skip;
+  logic lookup_mac_skip;
+  logic [Ways-1:0] lookup_tree_match;
+  logic lookup_tree_hit;
+  logic [WayWidth-1:0] lookup_tree_way;
+  logic [WayWidth-1:0] lookup_tree_victim;
+  logic lookup_tree_read;
+  logic [WayWidth-1:0] lookup_tree_read_way;
+  logic [Ways-1:0] lookup_mac_match;
+  logic lookup_mac_hit;
+  logic [WayWidth-1:0] lookup_mac_way;
+  logic [WayWidth-1:0] lookup_mac_victim;
+  logic lookup_mac_read;
+  logic [WayWidth-1:0] lookup_mac_read_way;
+
+  ang_tree_pipe_lookup #(
+      .Sets(Sets)
+  ) u_lookup (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .valid_i          (lookup_valid),
+      .op_i             (lookup_op),
+      .tree_tag_i       (lookup_tree_tag),
+      .mac_tag_i        (lookup_mac_tag),
+      .tree_set_i       (lookup_tree_set),
+      .mac_set_i        (lookup_mac_set),
+      .tree_tags_i      (lookup_tree_tags),
+      .tree_state_i     (lookup_tree_state),
+      .tree_victim_ptr_i(lookup_tree_victim_ptr),
+      .mac_tags_i       (lookup_mac_tags),
+      .mac_state_i      (lookup_mac_state),
+      .mac_victim_ptr_i (lookup_mac_victim_ptr),
+      .tree_held_i      (lookup_tree_held),
+      .mac_held_i       (lookup_mac_held),
+      .tree_skip_i      (lookup_tree_skip),
+      .mac_skip_i       (lookup_mac_skip),
+      .tree_match_o     (lookup_tree_match),
+      .tree_hit_o       (lookup_tree_hit),
+      .tree_way_o       (lookup_tree_way),
+      .tree_victim_o    (lookup_tree_victim),
+      .tree_read_o      (lookup_tree_read),
+      .tree_read_way_o  (lookup_tree_read_way),
+      .mac_match_o      (lookup_mac_match),
+      .mac_hit_o        (lookup_mac_hit),
+      .mac_way_o        (lookup_mac_way),
+      .mac_victim_o     (lookup_mac_victim),
+      .mac_read_o       (lookup_mac_read),
+      .mac_read_way_o   (lookup_mac_read_way)
+  );
+
+  always @(negedge clk) begin
+    lookup_valid = $bits(lookup_valid)'(random_bits());
+    lookup_op = $bits(lookup_op)'(random_bits());
+    lookup_tree_tag = $bits(lookup_tree_tag)'(random_bits());
+    lookup_mac_tag = $bits(lookup_mac_tag)'(random_bits());
+    lookup_tree_set = $bits(lookup_tree_set)'(random_bits());
+    lookup_mac_set = $bits(lookup_mac_set)'(random_bits());
+    lookup_tree_tags = $bits(lookup_tree_tags)'(random_bits());
+    lookup_tree_state = $bits(lookup_tree_state)'(random_bits());
+    lookup_tree_victim_ptr = $bits(lookup_tree_victim_ptr)'(random_bits());
+    lookup_mac_tags = $bits(lookup_mac_tags)'(random_bits());
+    lookup_mac_state = $bits(lookup_mac_state)'(random_bits());
+    lookup_mac_victim_ptr = $bits(lookup_mac_victim_ptr)'(random_bits());
+    lookup_tree_held = $bits(lookup_tree_held)'(random_bits());
+    lookup_mac_held = $bits(lookup_mac_held)'(random_bits());
+    lookup_tree_skip = $bits(lookup_tree_skip)'(random_bits());
+    lookup_mac_skip = $bits(lookup_mac_skip)'(random_bits());
+    lookup_op.kind = ($urandom_range(3, 0) == 0) ? PipeMacFill : PipeInstall;
+    for (int set = 0; set < Sets; set++) begin
+      for (int way = 0; way < Ways; way++) begin
+        lookup_tree_state[set][way].valid = ($urandom_range(99, 0) < 90);
+        lookup_tree_state[set][way].children = ($urandom_range(99, 0) < 60) ? '0 : ChildWidth'(1);
+        lookup_mac_state[set][way].valid = ($urandom_range(99, 0) < 90);
+        lookup_mac_state[set][way].filling = ($urandom_range(99, 0) < 20);
+      end
+    end
+  end
+
+  initial $assertoff(0, u_lookup);
+
+  logic [Ways-1:0] lookup_tree_fit, lookup_tree_free, lookup_mac_fit, lookup_mac_free;
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      lookup_tree_free[way] = !lookup_tree_state[lookup_tree_set][way].valid;
+      lookup_tree_fit[way] = lookup_tree_free[way] || (!lookup_tree_held[way]
+          && lookup_tree_state[lookup_tree_set][way].children == '0);
+      lookup_mac_free[way] = !lookup_mac_state[lookup_mac_set][way].valid;
+      lookup_mac_fit[way] = lookup_mac_free[way] || (!lookup_mac_held[way]
+          && !lookup_mac_state[lookup_mac_set][way].filling);
+    end
+  end
+
+  hold_victim_tree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lookup_tree_fit != '0 |-> lookup_tree_fit[lookup_tree_victim])
+    and (lookup_tree_free != '0 |-> lookup_tree_free[lookup_tree_victim]));
+
+  hold_victim_mac :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lookup_mac_fit != '0 |-> lookup_mac_fit[lookup_mac_victim])
+    and (lookup_mac_free != '0 |-> lookup_mac_free[lookup_mac_victim]));
 
   // park: operations taken, updated and woken under the pipeline's contract
   logic park_free, park_take, park_replay_valid, park_replay_ready, park_busy;
@@ -678,7 +796,7 @@ module tb_tree_hold;
   assert property (@(posedge clk) disable iff (!rst_n) fill_install |-> mshr_hold[fill_mshr]);
 
   // how far the stimulus got
-  int unsigned exec_installs, exec_fills, walk_marks, mshr_marks, blocked_only;
+  int unsigned exec_installs, exec_fills, walk_marks, mshr_marks, blocked_only, victims_held;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_installs <= 0;
@@ -686,12 +804,14 @@ module tb_tree_hold;
       walk_marks <= 0;
       mshr_marks <= 0;
       blocked_only <= 0;
+      victims_held <= 0;
     end else begin
       exec_installs <= exec_installs + (exec_tree_line_install && exec_tree_held[exec_tree_victim]);
       exec_fills <= exec_fills + (exec_mac_line_install && exec_mac_held[exec_mac_victim]);
       walk_marks <= walk_marks + $countones(walk_mark_q);
       mshr_marks <= mshr_marks + $countones(mshr_mark_q);
       blocked_only <= blocked_only + $countones((block_q | mac_q) & ~mshr_valid & mshr_blocked);
+      victims_held <= victims_held + (lookup_tree_fit != '0 && lookup_tree_fit != '1);
     end
   end
 
@@ -701,9 +821,10 @@ module tb_tree_hold;
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
     if (exec_installs < 200 || exec_fills < 200 || walk_marks < 1000 || mshr_marks < 1000
-        || blocked_only < 1000) begin
+        || blocked_only < 1000 || victims_held < 1000) begin
       $display("installs %0d, fills %0d, walk marks %0d, mshr marks %0d, blocked only %0d",
                exec_installs, exec_fills, walk_marks, mshr_marks, blocked_only);
+      $display("victim choices beside ways that do not fit %0d", victims_held);
       $error("stimulus too weak");
     end else begin
       $display("TEST PASSED tree_hold (%0d installs offered a held way, %0d marked cycles)",
