@@ -246,9 +246,9 @@ compare for equality.
      - Target
    * - A fill takes a free entry, and a walk takes a different free entry for
        each of its lines, never one that is blocked for parked operations.
-       Entries are held exactly as their users were told,
-       with the line and walk given at allocation, until they are released,
-       no two hold the same line, and a lookup finds the entry of its line.
+       Entries are held exactly as their users were told, with the line and
+       walk given at allocation, until they are released, no two hold the
+       same line, and a lookup finds the entry of its line.
        The free count and the fill ready match the entries neither held nor
        blocked
      - ``ang_mcache_mshr``
@@ -272,9 +272,9 @@ compare for equality.
        is ready, with exactly the lines of its missing path: the levels from
        its first miss up to the one below its cached parent (or the top
        level under the root), and the MAC line when the parent counter is
-       not zero. Their number is at most the free count,
-       none has an MSHR or a write-back slot, none is asked twice, and the
-       lines under a zero counter are marked zero
+       not zero. Their number is at most the free count, none has an MSHR or
+       a write-back slot, none is asked twice, and the lines under a zero
+       counter are marked zero
      - ``ang_tree_walk``
      - 2 walk slots, 4 MSHRs, 9 walk lines as shipped, 4-bit page indexes
      - abc pdr
@@ -288,9 +288,9 @@ reach a walk of three or more lines, a second error response while no entry
 is available, and a walk refused while the MSHR file is ready.
 
 Both proofs were also run against planted faults in copies of the RTL and
-failed on every one: a walk taken beside a single fill, a read left to be issued
-again, a wrong rank in the walk's entry choice, a release of a free entry
-that is being allocated, the retry decision inverted, a lookup that
+failed on every one: a walk taken beside a single fill, a read left to be
+issued again, a wrong rank in the walk's entry choice, a release of a free
+entry that is being allocated, the retry decision inverted, a lookup that
 matches free entries, a zero line that is read, and a wrong free count for
 the MSHR file, and for the admission a walk admitted without the room check
 and one admitted over a line that has an MSHR.
@@ -325,13 +325,16 @@ refetches and walks refused for room.
 The following are not proved:
 
 * The sizes above are smaller than the shipped 16 MSHRs and 4 walk slots. At
-  the shipped sizes the admission proof did not finish: smtbmc with yices
-  timed out at 600 seconds in its first induction step, and abc pdr was
-  stopped after about eight minutes with one property still open.
-* That an admitted walk slot holds no MSHR, that releases wait for every
-  read, and that a single fill is allocated only for a line that no entry
-  holds are checked in simulation, not proved. The pipeline, which joins
-  reads to a fill already in flight, is not part of either proof.
+  the shipped sizes the admission proof, run on the RTL before the held
+  lines were added, did not finish: smtbmc with yices timed out at 600
+  seconds in its first induction step, and abc pdr was stopped after about
+  eight minutes with one property still open.
+* That an admitted walk slot holds no MSHR and that releases wait for every
+  read are checked in simulation, not proved. That a single fill is
+  allocated only for a line that no entry holds is checked only by the MSHR
+  file's own assertion ``mshr_fill_line_unique`` where the whole unit is
+  simulated, because neither testbench here contains the pipeline, which
+  joins reads to a fill already in flight.
 * The walk engine holds ``mshr_refetch_o`` low. The MSHR proof allows
   refetches, so it covers more than is used.
 * A walk that is refused waits without bound. No progress is claimed, as
@@ -343,8 +346,8 @@ Held lines
 A line that a walk or a MAC-line fill brings in for parked operations must
 stay cached until each operation that the walk or fill woke has replayed,
 or two installs can take the same way in turn for ever (Unit interfaces,
-ang_mcache, Held lines). The rule rests on five links, each proved on its own unit with the
-other units' signals left free:
+ang_mcache, Held lines). The rule rests on five links, each proved on its
+own unit with the other units' signals left free:
 
 #. The park (``ang_tree_park``) marks an operation that a walk or fill wakes
    while that walk or fill holds its line, and keeps the walk slot or MSHR
@@ -445,16 +448,20 @@ The testbench ``tb_tree_hold`` runs the park and the hold table at their
 shipped sizes under the same contracts, and drives the stage-1 lookup and
 the last pipeline stage with random inputs, so those units' own assertions,
 which state their pipeline contract, are turned off there. It offers the
-last stage a held victim in half of the installs. The walk engine's properties run in ``tb_tree_walk_admit`` with
-random blocking. The rule through the whole unit is left to the tree unit
-tests (tree-livelock), which are not part of ``make formal-sim``.
+last stage a held victim in half of the installs. The walk engine's
+properties run in ``tb_tree_walk_admit`` with random blocking. The rule
+through the whole unit is left to the tree unit tests (tree-livelock), which
+are not part of ``make formal-sim``.
 
 The following are not proved:
 
 * The links are proved apart. That ``ang_tree`` connects them as the proofs
-  assume (the walk's active hold into the park and the hold table, the held
-  ways of the stage-3 set into the last stage, and the fill's block and
-  install at the right set, way and MSHR) is not proved.
+  assume (the walk's hold into the park and the hold table, the held ways
+  of the stage-3 set into the last stage, and the fill's block and install
+  at the right set, way and MSHR) is not proved. The park is given the
+  walk's hold bit and the hold table its active hold. The two differ only
+  while a slot is idle and not blocked, when no operation can be woken by
+  that slot. This was reasoned from the RTL, not proved.
 * The bound of three walks and fills that an operation waits for in a row
   is checked only by the assertion ``park_miss_bound`` in simulation. The
   park testbench keeps to that bound in its stimulus, so it does not test
