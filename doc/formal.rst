@@ -150,9 +150,10 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took about a minute and ``make
-formal-sim`` about 15 seconds. The lock proof is the longest, at 40 to 50
-seconds.
+Limited to two cores, ``make formal`` took 3 minutes 4 seconds for all 28
+proofs and cover tasks, and ``make formal-sim`` 17 seconds for its 20 runs.
+The MSHR proof is the longest, at 110 to 150 seconds, then the lock proof at
+50 to 65 seconds.
 
 Assumptions
 -----------
@@ -207,8 +208,263 @@ Not proved
   checked by the top-level tests, not proved.
 * The contract of the tracker towards the lock (staging, releases and wait
   bits) is assumed above and not proved on ``ang_tracker``. The tracker as a
-  whole, the metadata cache, the tree walk and re-encryption are too large
-  for proofs at unit level and are covered by simulation.
+  whole, the metadata cache apart from its MSHR file, the tree walk apart
+  from its admission, and re-encryption are too large for proofs at unit
+  level and are covered by simulation.
 * The RTL's own concurrent assertions are not part of the proofs, because the
   formal front end reads no implications or sequences. They run in the
   testbenches of ``make formal-sim``.
+
+Metadata-cache MSHRs
+--------------------
+
+The 16 MSHRs of ``ang_mcache_mshr`` hold the lines of verify walks and
+MAC-line fills. A fill must not be lost or fetched twice, and a walk must
+never be admitted with fewer free MSHRs than lines it misses, because the
+MSHR file gives a line that finds no free entry the index of entry 0 without
+refusing the walk. The file itself admits a walk whenever no single fill is
+taken in the same cycle. The room check and the check against lines in
+flight are made by the walk engine (``ang_tree_walk``), so the rule is
+proved in two parts: the MSHR file under the contract of its users, and the
+admission in the walk engine.
+
+Both proofs run on a copy of the sources with the constants of
+``ang_tree_pkg`` set to the sizes below, as for the order table. Line
+identities are narrowed through the page index width, which the units only
+compare for equality.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - A fill takes a free entry, and a walk takes a different free entry for
+       each of its lines, never one that is blocked for parked operations.
+       Entries are held exactly as their users were told, with the line and
+       walk given at allocation, until they are released, no two hold the
+       same line, and a lookup finds the entry of its line.
+       The free count and the fill ready match the entries neither held nor
+       blocked
+     - ``ang_mcache_mshr``
+     - 8 MSHRs, 4 walk lines, 2 walks, 7-bit line identities
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-mcache-mshr``
+   * - An entry is offered to memory exactly while it needs a read and never
+       while its read is out. It is done once its read has returned without
+       error, or at once when allocated as zero, and failed after a second
+       error response. A fetched line reads back as it arrived, and a pass
+       after an error response is flagged as a retry
+     - ``ang_mcache_mshr``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-mcache-mshr``
+   * - A walk is admitted only in its admission phase and while the MSHR file
+       is ready, with exactly the lines of its missing path: the levels from
+       its first miss up to the one below its cached parent (or the top
+       level under the root), and the MAC line when the parent counter is
+       not zero. Their number is at most the free count, none has an MSHR or
+       a write-back slot, none is asked twice, and the lines under a zero
+       counter are marked zero
+     - ``ang_tree_walk``
+     - 2 walk slots, 4 MSHRs, 9 walk lines as shipped, 4-bit page indexes
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-walk-admit``
+
+The cover tasks ``formal-mcache-mshr-cover`` and
+``formal-tree-walk-admit-cover`` are bounded searches of 12 cycles. They
+reach a walk of three or more lines, a second error response while no entry
+is available, and a walk refused while the MSHR file is ready.
+
+Both proofs were also run against planted faults in copies of the RTL and
+failed on every one: a walk taken beside a single fill, a read left to be
+issued again, a wrong rank in the walk's entry choice, a release of a free
+entry that is being allocated, the retry decision inverted, a lookup that
+matches free entries, a zero line that is read, and a wrong free count for
+the MSHR file, and for the admission a walk admitted without the room check
+and one admitted over a line that has an MSHR.
+
+The harnesses assume the following.
+
+=====================  =========================================================
+unit                   assumed
+=====================  =========================================================
+``ang_mcache_mshr``    a single fill only while ready and only of a line that no
+                       entry holds, a walk only with distinct lines that no
+                       entry holds, at most as many as the free count and only
+                       for a walk slot that holds no entry, each read answered
+                       once by memory, and the release of a walk, a refetch and
+                       the release of a single fill only when every read of the
+                       entries concerned has returned
+``ang_tree_walk``      a walk started only in the slot that the walk engine
+                       offers. The MSHR state, write-backs, pipeline results,
+                       blocking and memory are left free
+=====================  =========================================================
+
+The testbench of the walk engine (``tb_tree_walk_admit``) runs it against
+the MSHR file at the shipped sizes, with a model of the pipeline, the tag
+unit and memory, and checks the admission properties there together with
+the MSHR file's assumptions that concern the walk engine: an admitted slot
+holds no entry, a walk is released only when all its reads have returned,
+and a single release only frees a finished fill. The testbench of the MSHR
+file (``tb_mcache_mshr``) runs it alone at the shipped 16 entries. Both fail
+when their stimulus has not reached a full MSHR file, large walks, retries,
+refetches and walks refused for room.
+
+The following are not proved:
+
+* The sizes above are smaller than the shipped 16 MSHRs and 4 walk slots. At
+  the shipped sizes the admission proof, run on the RTL before the held
+  lines were added, did not finish: smtbmc with yices timed out at 600
+  seconds in its first induction step, and abc pdr was stopped after about
+  eight minutes with one property still open.
+* That an admitted walk slot holds no MSHR and that releases wait for every
+  read are checked in simulation, not proved. That a single fill is
+  allocated only for a line that no entry holds is checked only by the MSHR
+  file's own assertion ``mshr_fill_line_unique`` where the whole unit is
+  simulated, because neither testbench here contains the pipeline, which
+  joins reads to a fill already in flight.
+* The walk engine holds ``mshr_refetch_o`` low. The MSHR proof allows
+  refetches, so it covers more than is used.
+* A walk that is refused waits without bound. No progress is claimed, as
+  the free count only rises when other walks and fills finish.
+
+Held lines
+----------
+
+A line that a walk or a MAC-line fill brings in for parked operations must
+stay cached until each operation that the walk or fill woke has replayed,
+or two installs can take the same way in turn for ever (Unit interfaces,
+ang_mcache, Held lines). The rule rests on five links, each proved on its
+own unit with the other units' signals left free:
+
+#. The park (``ang_tree_park``) marks an operation that a walk or fill wakes
+   while that walk or fill holds its line, and keeps the walk slot or MSHR
+   blocked until the operation's replay has come back.
+#. A blocked walk slot (``ang_tree_walk``) is not offered for a new walk,
+   and keeps its held block, its way and its page.
+#. The hold table (``ang_tree_hold``) reports the held way on every lookup
+   of the line's set: a walk's block while the walk holds it, and a fill's
+   block and MAC line while the MSHR is busy or blocked.
+#. The stage-1 lookup (``ang_tree_pipe_lookup``) offers a held way as the
+   victim of an install or fill only when no way can be taken. An eviction
+   names its own way.
+#. The last pipeline stage (``ang_tree_exec``) never installs over, evicts,
+   drops or retags a valid line in a way that is reported held, in either
+   bank. A hold that starts while an install moves from stage 1 to stage 3
+   is caught here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - An operation woken by a walk or fill that holds its line keeps that
+       walk slot or MSHR blocked until its next update, and an MSHR that an
+       operation waits for is blocked as well. The replay carries the
+       matching hold flags, and nothing is blocked while no operation is
+       parked
+     - ``ang_tree_park``
+     - 4 entries, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-park-hold``
+   * - A blocked slot is never offered for a walk, and a slot whose hold was
+       active stays held with the same way and page while it is blocked
+     - ``ang_tree_walk``
+     - as the admission proof
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-walk-admit``
+   * - A walk's held block is reported held on every tree lookup of its set.
+       A fill's block and MAC line are reported held from the fill's
+       allocation and install while its MSHR is busy or blocked, and the
+       park is told that the MSHR holds its line
+     - ``ang_tree_hold``
+     - 2 sets, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-hold-ways``
+   * - The victim of an install or fill is an empty way whenever one is
+       there, and otherwise a way that is neither held nor a parent (tree)
+       or filling (MAC) whenever one is there
+     - ``ang_tree_pipe_lookup``
+     - 2 sets of 8 ways
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-lookup-hold``
+   * - A valid line in a held way is never installed over, invalidated or
+       given another tag, in the tree bank and in the MAC bank
+     - ``ang_tree_exec``
+     - 2 sets of 8 ways, other sizes as for the park
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-exec-hold``
+
+The park harness follows one parked entry at a time, chosen freely, and
+states its wake-ups as the unit contract gives them. It assumes that the
+pipeline takes only a free entry and sends one update for each operation in
+flight (taken or replayed), naming a wait when it parks it. The walk harness
+assumes that a walk starts only in the slot that the walk engine offers. The
+hold harness assumes that a fill installs its MAC line only while its MSHR
+is busy. The lookup and exec proofs assume nothing, as those units have no
+state. The cover tasks ``formal-tree-park-hold-cover``,
+``formal-tree-hold-ways-cover``, ``formal-tree-lookup-hold-cover`` and
+``formal-tree-exec-hold-cover`` reach a replay with a held block, a fill's
+lines held by a blocked MSHR alone, an install into a set with held ways,
+and installs beside held ways in both banks.
+
+The proofs failed on each planted fault: a mark not set when an update
+wakes its operation at once, a fill's mark not set in place, an MSHR wait
+that does not block, a blocked slot offered for a walk, a fill's block
+released while its MSHR is only blocked, an install not reported to the
+park, the held check left out of the lookup's clean tree ways or dirty MAC
+ways, and the held check left out of the last stage's clean victim, dirty
+MAC victim or drop.
+
+The testbench ``tb_tree_hold`` runs the park and the hold table at their
+shipped sizes under the same contracts, and drives the stage-1 lookup and
+the last pipeline stage with random inputs, so those units' own assertions,
+which state their pipeline contract, are turned off there. It offers the
+last stage a held victim in half of the installs. The walk engine's
+properties run in ``tb_tree_walk_admit`` with random blocking. The rule
+through the whole unit is left to the tree unit tests (tree-livelock), which
+are not part of ``make formal-sim``.
+
+The following are not proved:
+
+* The links are proved apart. That ``ang_tree`` connects them as the proofs
+  assume (the walk's hold into the park and the hold table, the held ways
+  of the stage-3 set into the last stage, and the fill's block and install
+  at the right set, way and MSHR) is not proved. The park is given the
+  walk's hold bit and the hold table its active hold. The two differ only
+  while a slot is idle and not blocked, when no operation can be woken by
+  that slot. This was reasoned from the RTL, not proved.
+* The bound of three walks and fills that an operation waits for in a row
+  is checked only by the assertion ``park_miss_bound`` in simulation. The
+  park testbench keeps to that bound in its stimulus, so it does not test
+  it.
+* That a hold ends, and that the woken operation finds its line at its
+  replay (``exec_held_block_hit`` and ``exec_held_mac_hit``), are not proved.

@@ -24,7 +24,19 @@ FORMAL_RUNS := \
   tracker-lock:tracker_lock/tracker_lock.sby:prove \
   tracker-lock-cover:tracker_lock/tracker_lock.sby:cover \
   tracker-rob:tracker_rob/tracker_rob.sby:prove \
-  tracker-rob-cover:tracker_rob/tracker_rob.sby:cover
+  tracker-rob-cover:tracker_rob/tracker_rob.sby:cover \
+  mcache-mshr:mcache_mshr/mcache_mshr.sby:prove \
+  mcache-mshr-cover:mcache_mshr/mcache_mshr.sby:cover \
+  tree-walk-admit:tree_walk_admit/tree_walk_admit.sby:prove \
+  tree-walk-admit-cover:tree_walk_admit/tree_walk_admit.sby:cover \
+  tree-exec-hold:tree_hold/tree_exec_hold.sby:prove \
+  tree-exec-hold-cover:tree_hold/tree_exec_hold.sby:cover \
+  tree-park-hold:tree_hold/tree_park_hold.sby:prove \
+  tree-park-hold-cover:tree_hold/tree_park_hold.sby:cover \
+  tree-hold-ways:tree_hold/tree_hold_ways.sby:prove \
+  tree-hold-ways-cover:tree_hold/tree_hold_ways.sby:cover \
+  tree-lookup-hold:tree_hold/tree_lookup_hold.sby:prove \
+  tree-lookup-hold-cover:tree_hold/tree_lookup_hold.sby:cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -36,7 +48,24 @@ FORMAL_SIZES := \
   tracker_lock:rtl/pkg/ang_pkg.sv:LockUserWays:3 \
   tracker_lock:rtl/pkg/ang_pkg.sv:NumUserReads:4 \
   tracker_rob:rtl/pkg/ang_pkg.sv:RobDepth:2 \
-  tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8
+  tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:15 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumLevels:3 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:NumMshrs:8 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:3 \
+  mcache_mshr:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:16 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:NumWalkSlots:2 \
+  tree_walk_admit:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:16 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:NumMshrs:4 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:MshrIdxWidth:2 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:NumWalkSlots:2 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:WalkIdxWidth:1 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:ParkDepth:4 \
+  tree_hold:rtl/tree/ang_tree_pkg.sv:ParkIdxWidth:2
 
 FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(run))))
 formal_sby = dv/formal/$(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
@@ -52,7 +81,10 @@ FORMAL_BENCHES := \
   mem-id-pool:id_pool/sim.f:tb_mem_id_pool \
   front-order:front_order/sim.f:tb_front_order \
   tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
-  tracker-rob:tracker_rob/sim.f:tb_tracker_rob
+  tracker-rob:tracker_rob/sim.f:tb_tracker_rob \
+  mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr \
+  tree-walk-admit:tree_walk_admit/sim.f:tb_tree_walk_admit \
+  tree-hold:tree_hold/sim.f:tb_tree_hold
 
 FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
   $(word 1,$(subst :, ,$(bench)))-seed$(seed)))
