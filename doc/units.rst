@@ -111,6 +111,16 @@ keystream and the pad from the tracker's own stores and asks ``ang_mac``
 ahead of write-once tags waiting in the tracker. A write-once commit forms its
 tag after its encryption, from a copy of the committed line.
 
+Command fence
+~~~~~~~~~~~~~
+
+``epoch_busy_o`` has one bit for each value of the command epoch
+(``cfg_i.epoch``). A bit is set while an operation taken in that epoch is
+still in the unit: a user line until its response has left, and a walk,
+command or sweep line until its last step. The lines of a table page's sweep
+are left out, so no command waits for that sweep. It holds no key ID, and
+it writes its lines back with their contents unchanged.
+
 ang_aes
 -------
 

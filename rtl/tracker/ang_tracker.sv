@@ -867,7 +867,10 @@ module ang_tracker
   always_comb begin
     hold_epoch_busy = '0;
     for (int unsigned h = 0; h < 2; h++) begin
-      if (hold_valid_q[h]) hold_epoch_busy[hold_q[h].epoch] = 1'b1;
+      if (hold_valid_q[h] && (hold_q[h].client == ClientUser
+                              || fenced(hold_q[h].client, hold_q[h].table_line))) begin
+        hold_epoch_busy[hold_q[h].epoch] = 1'b1;
+      end
     end
   end
 

@@ -513,7 +513,7 @@ module ang_tracker_crypto
   logic [IntTagWidth-1:0] int_tag_q[NumLocks];
   logic [BurstIdxWidth-1:0] burst_q[NumLocks];
   logic [KeyIdWidth-1:0] key_q[NumLocks];
-  logic [NumLocks-1:0] epoch_q, flags_valid_q, key_valid_q, store_due_q, written_q;
+  logic [NumLocks-1:0] epoch_q, fenced_q, flags_valid_q, key_valid_q, store_due_q, written_q;
 
   logic [2:0] meta_k;
 
@@ -656,6 +656,7 @@ module ang_tracker_crypto
         fault_q[lock] <= ErrNone;
         client_q[lock] <= ClientUser;
         epoch_q[lock] <= 1'b0;
+        fenced_q[lock] <= 1'b0;
         flags_valid_q[lock] <= 1'b0;
         store_due_q[lock] <= 1'b0;
       end else if (open) begin
@@ -664,6 +665,7 @@ module ang_tracker_crypto
         fault_q[lock] <= ErrNone;
         client_q[lock] <= slot_i.client;
         epoch_q[lock] <= slot_i.epoch;
+        fenced_q[lock] <= fenced(slot_i.client, slot_i.table_line);
         flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
         store_due_q[lock] <= commit_in.stored || (EnableTree && slot_i.mac);
       end else if (respond) begin
@@ -814,7 +816,7 @@ module ang_tracker_crypto
   always_comb begin
     epoch_busy_o = '0;
     for (int unsigned lock = 0; lock < NumLocks; lock++) begin
-      if (active_q[lock] && client_q[lock] != ClientUser) epoch_busy_o[epoch_q[lock]] = 1'b1;
+      if (active_q[lock] && fenced_q[lock]) epoch_busy_o[epoch_q[lock]] = 1'b1;
     end
   end
 

@@ -397,9 +397,9 @@ module ang_tracker_ctr
   logic [1:0][EpochCountWidth-1:0] epoch_count_q;
   logic enter_internal, insert_internal, drop_internal;
 
-  assign enter_internal  = start_valid_i && (start_slot_i.client != ClientUser);
-  assign insert_internal = insert_valid_o && (insert_slot_o.client != ClientUser);
-  assign drop_internal   = arrive && !pass && (landing.slot.client != ClientUser);
+  assign enter_internal = start_valid_i && fenced(start_slot_i.client, start_slot_i.table_line);
+  assign insert_internal = insert_valid_o && fenced(insert_slot_o.client, insert_slot_o.table_line);
+  assign drop_internal = arrive && !pass && fenced(landing.slot.client, landing.slot.table_line);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

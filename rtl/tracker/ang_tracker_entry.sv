@@ -339,7 +339,7 @@ module ang_tracker_entry
   assign strb_o = strb;
   // a write whose counter update failed contains its key id whatever the policy
   assign contain_o = contain_q || (IsWrite && ctr_failed_q);
-  assign internal_busy_o = valid_q && (client_q != ClientUser);
+  assign internal_busy_o = valid_q && fenced(client_q, table_q);
   assign sweep_o = sweep;
   assign read_retry_o = read_again_q;
   assign epoch_o = epoch_q;

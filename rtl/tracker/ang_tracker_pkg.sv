@@ -195,6 +195,12 @@ package ang_tracker_pkg;
     return fault;
   endfunction
 
+  // internal operations that the command fence waits for. a table page's sweep
+  // holds no key id and rewrites its lines unchanged, so its lines stay out
+  function automatic logic fenced(input client_e client, input logic table_line);
+    return (client != ClientUser) && !(client == ClientSweep && table_line);
+  endfunction
+
   // block of a domain byte, the line index and the counters, as aes input
   function automatic logic [BlockWidth-1:0] counter_block(
       input logic [7:0] domain, input logic [LineIdxWidth-1:0] line,
