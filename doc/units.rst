@@ -84,9 +84,20 @@ A finished counter-mode line therefore completes at most 16 cycles
 counter-mode line waits.
 
 A lane step or returning data of an AES-128 key cannot issue exactly 4 cycles
-after an AES-256 operation, because the two results would meet in the same cycle
-(``ang_aes``, Data lanes). Neither path gives way to the other key size, so a
-stream of AES-256 operations can hold an AES-128 step back.
+after an AES-256 operation, because the two results would meet in the same
+cycle (``ang_aes``, Data lanes). AES-128 lane steps (XTS deliveries, merges
+and commits) therefore take turns, round robin over the trackers that have one
+due. Once a step has held the turn for 4 cycles (``ShortWaitLimit``), it is
+the step choice in every cycle in which it could launch, and no AES-256
+operation issues on the lanes, except a keystream choice that has itself
+waited 4 cycles. Returning AES-256 read data is parked meanwhile. The AES-256
+results issued before take up to 4 more cycles to pass, the choice ahead of
+the launch takes one, and a held keystream and a completion gap take at most
+3, so the step launches at most 12 cycles (``ShortWaitMax``) after it took the
+turn. The turn then passes on. While k AES-128 lane steps are due, each of
+them launches within 14k cycles. A commit keeps the turn only while the commit
+queue has room. The assertion ``ops_short_wait_bound`` checks the 12 cycles,
+and the keystream and completion bounds above still hold.
 
 =======================  ================  =================  ==============
 launch                   data lanes        pad lane           ``ang_mac``

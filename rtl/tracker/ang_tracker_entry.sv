@@ -120,6 +120,7 @@ module ang_tracker_entry
     output action_e                    act_kind_o,
     output logic                       act_request_o,
     output logic                       keystream_due_o,
+    output logic                       short_lane_o,
     output slot_t                      slot_o,
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
@@ -302,6 +303,11 @@ module ang_tracker_entry
       default: act_request_o = 1'b0;
     endcase
   end
+
+  // an aes-128 lane step, whether or not its result cycle is free
+  assign short_lane_o = !aes256_q && lanes_up_i
+                        && ((act_kind_o inside {ActDeliverLane, ActMergeLane})
+                            || (act_kind_o == ActCommitLane && commit_room_i));
 
   // completion record, kind and source set at launch
   always_comb begin

@@ -120,7 +120,7 @@ module ang_tracker_ops
   logic [MacWidth-1:0] mac_expected[Num];
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
-  logic [Num-1:0] keystream_due;
+  logic [Num-1:0] keystream_due, short_lane;
   logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain;
   ctr_op_e ctr_op[Num];
   logic [MajorWidth-1:0] major[Num];
@@ -130,7 +130,7 @@ module ang_tracker_ops
   logic [StrbWidth-1:0] entry_strb[Num];
 
   // timeline
-  logic lanes_up, short_free, long_free, plain_free;
+  logic lanes_up, short_free, long_free, long_open, plain_free;
 
   // channel pickers
   logic pol_valid, pol_from_hold, pol_fire, pol_stuck;
@@ -148,6 +148,9 @@ module ang_tracker_ops
   action_e act;
   logic keystream_go, keystream_first_q, lanes_held;
   logic [TrackerIdxWidth-1:0] keystream_idx;
+  logic short_grant_valid, short_owner_valid_q, short_turn_q, short_release, short_pick;
+  logic [TrackerIdxWidth-1:0] next_short_owner, short_owner_q;
+  logic [ ShortWaitWidth-1:0] short_wait_q;
 
   // port
   logic [TrackerIdxWidth-1:0] port_idx;
@@ -276,7 +279,7 @@ module ang_tracker_ops
         .lock_release_way_i(wait_release_way_q),
         .lanes_up_i(lanes_up),
         .short_free_i(short_free),
-        .long_free_i(long_free),
+        .long_free_i(long_open),
         .plain_free_i(plain_free),
         .commit_room_i(commit_room_i),
         .err_room_i(err_room_i),
@@ -308,6 +311,7 @@ module ang_tracker_ops
         .act_kind_o(act_kind[i]),
         .act_request_o(act_request[i]),
         .keystream_due_o(keystream_due[i]),
+        .short_lane_o(short_lane[i]),
         .slot_o(entry_slot[i]),
         .strb_o(entry_strb[i]),
         .contain_o(contain[i]),
@@ -596,7 +600,7 @@ module ang_tracker_ops
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(act_request),
-      .accept_i(act_grant_valid),
+      .accept_i(act_grant_valid && !short_pick),
       .grant_idx_o(next_act_idx),
       .grant_valid_o(act_grant_valid)
   );
@@ -607,6 +611,11 @@ module ang_tracker_ops
       pick_kind_q <= ActNone;
       pick_short_q <= 1'b0;
       act_idx <= '0;
+    end else if (short_pick) begin
+      pick_valid_q <= 1'b1;
+      pick_kind_q <= act_kind[short_owner_q];
+      pick_short_q <= 1'b1;
+      act_idx <= short_owner_q;
     end else begin
       // a choice of the entry launching now is dropped, it is no longer due
       pick_valid_q <= act_grant_valid && !(act_go && next_act_idx == act_idx);
@@ -619,10 +628,10 @@ module ang_tracker_ops
   always_comb begin
     unique case (pick_kind_q)
       ActDeliverLane, ActMergeLane: begin
-        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_free);
+        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_open);
       end
       ActCommitLane: begin
-        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_free)
+        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_open)
                         && commit_room_i;
       end
       ActDeliverPlain, ActMergePlain: pick_feasible = plain_free;
@@ -643,6 +652,45 @@ module ang_tracker_ops
   assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
                                  ActCheck, ActCtrCheck};
   assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain, ActCommitCtr};
+
+  // aes-128 lane steps take turns, because an aes-256 keystream or read issued
+  // in every cycle would otherwise take every result cycle they could use.
+  // the turn passes on when its step launches or is no longer due
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_short_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(short_lane),
+      .accept_i(!short_owner_valid_q),
+      .grant_idx_o(next_short_owner),
+      .grant_valid_o(short_grant_valid)
+  );
+
+  assign short_release = (act_go && act_idx == short_owner_q) || !short_lane[short_owner_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_owner_valid_q <= 1'b0;
+      short_owner_q <= '0;
+      short_wait_q <= '0;
+      short_turn_q <= 1'b0;
+    end else if (!short_owner_valid_q || short_release) begin
+      short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
+      if (!short_owner_valid_q) short_owner_q <= next_short_owner;
+      short_wait_q <= '0;
+      short_turn_q <= 1'b0;
+    end else begin
+      if (short_wait_q != '1) short_wait_q <= short_wait_q + 1'b1;
+      if (short_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) short_turn_q <= 1'b1;
+    end
+  end
+
+  // the turn's step is chosen whenever it could launch, and the round robin
+  // choice fills the other cycles
+  assign short_pick = short_turn_q && act_request[short_owner_q]
+                      && !(act_go && act_idx == short_owner_q);
+  assign long_open = long_free && !short_turn_q;
 
   // keystreams launch on a path of their own, beside the step above, because
   // every counter-mode line needs one ahead of its check or commit. they take
@@ -698,7 +746,8 @@ module ang_tracker_ops
   end
 
   assign keystream_go = keystream_pick_valid_q && lanes_up && !act_lane
-                        && (keystream_short_q ? short_free : long_free);
+                        && (keystream_short_q ? short_free
+                                              : (long_free && (!short_turn_q || keystream_first_q)));
 
   // a finished counter-mode line enters slot 0 of the timeline only when slot
   // 1 is empty, which lane issues in every cycle never leave. one that has
@@ -1060,6 +1109,11 @@ module ang_tracker_ops
   `ANG_ASSERT(ops_completion_wait_bound,
               completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
   `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
+  `ANG_ASSERT(ops_short_wait_bound, short_wait_q <= ShortWaitWidth'(ShortWaitMax))
+  `ANG_ASSERT(
+      ops_short_turn,
+      short_turn_q |-> !(act_lane && !pick_short_q) && !(port_lane && !short[port_idx]) && !(keystream_go && !keystream_short_q && !keystream_first_q))
+  `ANG_ASSERT(ops_short_owner_due, short_turn_q |-> short_owner_valid_q)
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
   `ANG_ASSERT(ops_lane_rd_tag, port_lane |-> lane_rd_tag_i == data_rd_rsp_i.tag)
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])

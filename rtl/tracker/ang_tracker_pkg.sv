@@ -32,6 +32,16 @@ package ang_tracker_pkg;
   localparam int unsigned KeystreamWaitMax = KeystreamWaitLimit + Aes256Rounds - Aes128Rounds;
   localparam int unsigned KeystreamWaitWidth = $clog2(KeystreamWaitMax + 2);
 
+  // an aes-128 lane step that has held its turn this many cycles is chosen in
+  // every cycle it could launch, and no aes-256 lane issue is made but a
+  // keystream pick that has waited its own limit. the aes-256 results issued
+  // before take 4 more cycles to pass, the choice ahead of the launch one, and
+  // a keystream pick and a completion gap at most 3, so the step launches
+  // within ShortWaitMax cycles of taking its turn
+  localparam int unsigned ShortWaitLimit = 4;
+  localparam int unsigned ShortWaitMax = ShortWaitLimit + Aes256Rounds - Aes128Rounds + 4;
+  localparam int unsigned ShortWaitWidth = $clog2(ShortWaitMax + 2);
+
   // a counter-mode line that has waited this many cycles for its completion
   // slot leaves one lane issue cycle empty, and then waits only for that gap
   // to reach the end of the timeline
