@@ -130,6 +130,12 @@ module ang_tracker_crypto
     logic [MacWidth-1:0] tag56;
   } meta_entry_t;
 
+  typedef struct packed {
+    logic [LockIdxWidth-1:0] lock;
+    logic [LineIdxWidth-1:0] line;
+    logic [LineIdxWidth-1:0] mac_line;
+  } commit_line_t;
+
   function automatic logic [DataWidth-1:0] byte_mask(input logic [StrbWidth-1:0] strb);
     logic [DataWidth-1:0] mask;
     for (int unsigned b = 0; b < StrbWidth; b++) mask[8*b+:8] = {8{strb[b]}};
@@ -476,14 +482,50 @@ module ang_tracker_crypto
 
   // mac line writes
 
-  assign meta_fifo_push = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCommit);
-  // the mac line address is formed on the way in, away from the request port
-  assign info_entry_o[0] = LockIdxWidth'(pad_rsp_i.tag);
-  assign meta_fifo_in = '{
-          lock: LockIdxWidth'(pad_rsp_i.tag),
+  // a commit tag's line and mac line are looked up when its pad request
+  // leaves, so the pad lane's response reaches neither the lock table nor the
+  // address adder. the pad lane returns blocks under Ki in the order they were
+  // issued, so the response takes the oldest entry
+  localparam int unsigned CommitLineDepth = 16;
+  localparam int unsigned CommitLineCountWidth = $clog2(CommitLineDepth + 1);
+
+  logic commit_line_push, commit_line_valid;
+  logic [CommitLineCountWidth-1:0] commit_line_count;
+  commit_line_t commit_line_in, commit_line_head;
+
+  assign commit_line_push = pad_req_valid_o && pad_req_ready_i
+                            && (pad_q.tag[PadTagWidth-1-:2] == PadKindCommit);
+  assign info_entry_o[0] = LockIdxWidth'(pad_q.tag);
+  assign commit_line_in = '{
+          lock: LockIdxWidth'(pad_q.tag),
           line: info_line_i[0],
-          mac_line: mac_line(cfg_i, info_line_i[0]),
-          slot: info_line_i[0][2:0],
+          mac_line: mac_line(cfg_i, info_line_i[0])
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_fifo #(
+      .Width($bits(commit_line_t)),
+      .Depth(CommitLineDepth)
+  ) u_commit_line (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .push_valid_i(commit_line_push),
+      .push_ready_o(),
+      .push_data_i(commit_line_in),
+      .pop_valid_o(commit_line_valid),
+      .pop_ready_i(meta_fifo_push),
+      .pop_data_o(commit_line_head),
+      .count_o(commit_line_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign meta_fifo_push = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCommit);
+  assign meta_fifo_in = '{
+          lock: commit_line_head.lock,
+          line: commit_line_head.line,
+          mac_line: commit_line_head.mac_line,
+          slot: commit_line_head.line[2:0],
           tag56: trunc56(pad_rsp_i.block)
       };
 
@@ -826,6 +868,11 @@ module ang_tracker_crypto
               pad_fifo_push |-> pad_used_q <= (PadCountWidth + 1)'(PadFifoDepth))
   `ANG_ASSERT(crypto_meta_no_overflow,
               meta_fifo_push |-> meta_used_q <= (MetaCountWidth + 1)'(MetaFifoDepth))
+  `ANG_ASSERT(crypto_commit_line_room,
+              commit_line_push |-> commit_line_count < CommitLineCountWidth'(CommitLineDepth))
+  `ANG_ASSERT(
+      crypto_commit_line_order,
+      meta_fifo_push |-> commit_line_valid && commit_line_head.lock == LockIdxWidth'(pad_rsp_i.tag))
   `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> mac_in_ready)
   `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
