@@ -645,9 +645,24 @@ module ang_tracker_crypto
   end
 
   assign info_entry_o[1] = rsp_lock;
-  assign release_valid_o = rsp_last;
-  assign release_set_o = rsp_lock[LockIdxWidth-1:LockWayWidth];
-  assign release_way_o = rsp_lock[LockWayWidth-1:0];
+
+  // the lock is released a cycle after the last write response, which keeps
+  // the response select off the lock table's reader counts and wait masks
+  logic release_q;
+  logic [LockIdxWidth-1:0] release_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) release_q <= 1'b0;
+    else release_q <= rsp_last;
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_lock_q <= rsp_lock;
+  end
+
+  assign release_valid_o = release_q;
+  assign release_set_o = release_lock_q[LockIdxWidth-1:LockWayWidth];
+  assign release_way_o = release_lock_q[LockWayWidth-1:0];
   assign burst_done_valid_o = rsp_last && (client_q[rsp_lock] == ClientUser);
   assign burst_done_idx_o = burst_q[rsp_lock];
   assign burst_done_err_o = (rsp_fault != ErrNone);
