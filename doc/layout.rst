@@ -248,7 +248,47 @@ The worst paths of the placed design fall into these groups:
 
 After that run, the tag and error of the read response were given the data
 class valid as their select, which takes the first group off the wide data
-select. The tracker has not been placed again since.
+select.
+
+Synthesis of the tracker alone (``make synth-unit UNIT=ang_tracker
+FILES=rtl/tracker/tracker.f``) is timed at the slow corner without wires.
+Before the changes below it missed the clock by 25 ps on the first group,
+from ``data_rd_rsp_valid_i`` through the tag decode and the release of a
+read's line lock into the lock table's wait masks and the entries'
+``discard_q``. A path of the same kind runs from the write responses through
+the crypto stage's release of the line lock. Three changes were made to the
+RTL:
+
+* the release of a read delivered from the memory port reaches the lock
+  table a cycle after the data leaves, while the tracker is still freed at
+  once;
+* the release of a written line's lock follows its last write response by a
+  cycle in the same way;
+* the line and MAC line address of a commit tag are looked up when its pad
+  request leaves and wait in issue order in a FIFO, so ``pad_rsp_i`` only
+  takes the oldest entry on its way into the metadata FIFO.
+
+A lock is held for one more cycle, and no latency or throughput figure of
+the tests changed.
+
+================================  =========  =========  =========  =========
+revision                          cells      setup      setup      hold
+                                             worst (ps) total (ps) worst (ps)
+================================  =========  =========  =========  =========
+before the changes                436,547    -25        -136       +7
+after the changes                 435,745    +97        0          +7
+================================  =========  =========  =========  =========
+
+The worst path in synthesis now runs from the step launch's register
+(``u_ops.act_idx``) into the entries' ``discard_q``. The groups from
+``wr_line_i`` through the intake, from the entry state through the request
+picks to ``data_rd_req_o``, ``pol_req_o`` and ``ctr_req_o``, and from the
+policy pick into ``u_crypto.pad_q`` have not been changed. A register stage
+after the read request pick would add a cycle to the first read beat, which
+is at its 14-cycle limit in XTS regions, so that group needs its request
+vectors registered in the entries instead.
+
+The tracker has not been placed again since these changes.
 
 Equivalence
 -----------
