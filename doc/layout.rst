@@ -288,7 +288,14 @@ after the read request pick would add a cycle to the first read beat, which
 is at its 14-cycle limit in XTS regions, so that group needs its request
 vectors registered in the entries instead.
 
-The tracker has not been placed again since these changes.
+``make pnr-ang_tracker`` was run again on these changes. After the clock
+tree, its setup repair started from -619 ps at the slow corner with 2,847
+failing endpoints and ended at -216 ps, with 301 failing endpoints and
+-20.4 ns in total. The worst paths run from the entry state through the read
+request pick to ``data_rd_req_o``, and from the read pick's held index
+(``u_ops.u_rd_pick.stuck_idx_q``) into the step launch's choice
+(``u_ops.pick_kind_q``). Global routing had not finished when these figures
+were taken.
 
 Equivalence
 -----------
