@@ -120,6 +120,7 @@ module ang_tracker_entry
     output action_e                    act_kind_o,
     output logic                       act_request_o,
     output logic                       keystream_due_o,
+    output logic                       short_lane_o,
     output slot_t                      slot_o,
     output logic    [   StrbWidth-1:0] strb_o,
     output logic                       contain_o,
@@ -303,6 +304,11 @@ module ang_tracker_entry
     endcase
   end
 
+  // an aes-128 lane step, whether or not its result cycle is free
+  assign short_lane_o = !aes256_q && lanes_up_i
+                        && ((act_kind_o inside {ActDeliverLane, ActMergeLane})
+                            || (act_kind_o == ActCommitLane && commit_room_i));
+
   // completion record, kind and source set at launch
   always_comb begin
     slot_o.kind = EvNone;
@@ -339,7 +345,7 @@ module ang_tracker_entry
   assign strb_o = strb;
   // a write whose counter update failed contains its key id whatever the policy
   assign contain_o = contain_q || (IsWrite && ctr_failed_q);
-  assign internal_busy_o = valid_q && (client_q != ClientUser);
+  assign internal_busy_o = valid_q && fenced(client_q, table_q);
   assign sweep_o = sweep;
   assign read_retry_o = read_again_q;
   assign epoch_o = epoch_q;

@@ -32,6 +32,16 @@ package ang_tracker_pkg;
   localparam int unsigned KeystreamWaitMax = KeystreamWaitLimit + Aes256Rounds - Aes128Rounds;
   localparam int unsigned KeystreamWaitWidth = $clog2(KeystreamWaitMax + 2);
 
+  // an aes-128 lane step that has held its turn this many cycles is chosen in
+  // every cycle it could launch, and no aes-256 lane issue is made but a
+  // keystream pick that has waited its own limit. the aes-256 results issued
+  // before take 4 more cycles to pass, the choice ahead of the launch one, and
+  // a keystream pick and a completion gap at most 3, so the step launches
+  // within ShortWaitMax cycles of taking its turn
+  localparam int unsigned ShortWaitLimit = 4;
+  localparam int unsigned ShortWaitMax = ShortWaitLimit + Aes256Rounds - Aes128Rounds + 4;
+  localparam int unsigned ShortWaitWidth = $clog2(ShortWaitMax + 2);
+
   // a counter-mode line that has waited this many cycles for its completion
   // slot leaves one lane issue cycle empty, and then waits only for that gap
   // to reach the end of the timeline
@@ -193,6 +203,12 @@ package ang_tracker_pkg;
       return ErrTableWalk;
     end
     return fault;
+  endfunction
+
+  // internal operations that the command fence waits for. a table page's sweep
+  // holds no key id and rewrites its lines unchanged, so its lines stay out
+  function automatic logic fenced(input client_e client, input logic table_line);
+    return (client != ClientUser) && !(client == ClientSweep && table_line);
   endfunction
 
   // block of a domain byte, the line index and the counters, as aes input
