@@ -71,10 +71,16 @@ TOP_TREE_SMALL += node-tamper:node_tamper:1 node-meta-errors:node_meta_errors:1 
   metadata-pressure:metadata_pressure:1 init-first-race:init_first_race:1 \
   mac-buffer-retry:mac_buffer_retry:1 large-range-evict:large_range_evict:1
 
-# random tests of the seeded regression, outside the per-landing run
-TOP_RANDOM := xts-random:xts_random:default bypass-random:bypass_random:default \
-  counter-random:counter_random:default
+# random tests of the seeded regression, outside the per-landing run, as
+# name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
+REGRESS_TREE_SEEDS ?= $(shell seq 1 100)
+TOP_RANDOM := xts-random:xts_random:default:REGRESS_SEEDS \
+  bypass-random:bypass_random:default:REGRESS_SEEDS \
+  counter-random:counter_random:default:REGRESS_TREE_SEEDS \
+  counter-random:counter_random:small_cache:REGRESS_TREE_SEEDS \
+  sweep-random:sweep_random:default:REGRESS_TREE_SEEDS \
+  sweep-random:sweep_random:small_cache:REGRESS_TREE_SEEDS
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_case = $(word 2,$(subst :, ,$(1)))
@@ -98,7 +104,11 @@ $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_T
 $(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
 
-$(foreach t,$(TOP_RANDOM),$(foreach seed,$(REGRESS_SEEDS),$(eval $(call top_test,regress-$(call top_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(word 3,$(subst :, ,$(t)))),TOP_REGRESS_TESTS))))
+top_build = $(word 3,$(subst :, ,$(1)))
+top_seeds = $($(word 4,$(subst :, ,$(1))))
+regress_name = regress-$(call top_name,$(1))-$(subst small_cache,small,$(call top_build,$(1)))
+
+$(foreach t,$(TOP_RANDOM),$(foreach seed,$(call top_seeds,$(t)),$(eval $(call top_test,$(call regress_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(call top_build,$(t))),TOP_REGRESS_TESTS))))
 
 TOP_SIM_TESTS := $(TOP_DEFAULT_TESTS) $(TOP_MINIMAL_TESTS)
 TOP_TESTS += $(TOP_SIM_TESTS)
@@ -140,9 +150,13 @@ $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 TOP_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME \
   --x-assign unique --x-initial unique
 
-# seeded random regression of the default build
+# seeded random regression; REGRESS_ONLY narrows it to the targets that
+# start with one name, for example regress-sweep-random-small
+REGRESS_ONLY ?=
+regress_tests = $(if $(REGRESS_ONLY),$(filter $(REGRESS_ONLY)-seed%,$(TOP_REGRESS_TESTS)),$(TOP_REGRESS_TESTS))
+
 regress:
 	@mkdir -p $(TOP_RESULTS)
-	@rm -f $(addprefix $(TOP_RESULTS)/,$(addsuffix .result,$(TOP_REGRESS_TESTS)))
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TOP_REGRESS_TESTS))
-	@sh dv/summarize.sh $(TOP_RESULTS) $(TOP_REGRESS_TESTS)
+	@rm -f $(addprefix $(TOP_RESULTS)/,$(addsuffix .result,$(regress_tests)))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(regress_tests))
+	@sh dv/summarize.sh $(TOP_RESULTS) $(regress_tests)
