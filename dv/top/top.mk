@@ -71,6 +71,9 @@ TOP_TREE_SMALL += node-tamper:node_tamper:1 node-meta-errors:node_meta_errors:1 
   metadata-pressure:metadata_pressure:1 init-first-race:init_first_race:1 \
   mac-buffer-retry:mac_buffer_retry:1 large-range-evict:large_range_evict:1
 
+# seeds of the regression that failed, kept with their build in the name
+TOP_TREE_SMALL += sweep-random-small-seed91:sweep_random:91
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
