@@ -294,9 +294,8 @@ or says that none does yet.
      - ``test-top-sweep-table-write`` (a table page overflows beside two
        sweeps), ``test-top-table-sweep-fail`` (a tampered line of a table
        page under sweep) and ``test-top-sweep-table-fail`` (the same with
-       the sweep's reads held while ``KEY_RETIRE`` runs; failing, because
-       ``KEY_RETIRE`` waits for the sweep's line operations in flight, see
-       the README's known issues)
+       the sweep's reads held while ``KEY_RETIRE`` runs; it failed while the
+       command fence still counted a table page's sweep lines)
    * - 30
      - A sweep line's data write gets an error B after its counter and MAC
        have committed. Memory keeps the old ciphertext, and the tenant's next
@@ -407,3 +406,18 @@ or says that none does yet.
        gives one log entry.
      - ``test-tree-mac-write-fail`` (hung at the watchdog before the fix)
        and top-level test to be named
+   * - 37
+     - An AES-256 XTS read stream returns data at one beat a cycle beside
+       AES-256 writes, and an AES-128 XTS read's data returns from memory.
+       Its lane step cannot issue exactly 4 cycles after an AES-256
+       operation, because both results would meet in the same cycle, and
+       an AES-256 operation issues in every cycle. The AES-128 step waits
+       with its tracker, line lock and reorder-buffer slot held for as long
+       as the stream runs.
+     - medium, starvation
+     - AES-128 lane steps take turns, round robin over the trackers with
+       one due. A step that has held the turn for 4 cycles blocks AES-256
+       lane issues, except a keystream that has waited its own limit, and
+       launches within 12 cycles of taking the turn. The assertion
+       ``ops_short_wait_bound`` checks it.
+     - ``test-top-lanes-mixed-aes`` and ``test-top-keystream-bound``
