@@ -36,6 +36,8 @@ module fv_tree_exec_hold
     input logic                                                           victim_held_i,
     input logic                                                           fwb_hit_i,
     input logic        [           FwbIdxWidth-1:0]                       fwb_idx_i,
+    input logic        [             DataWidth-1:0]                       fwb_data_i,
+    input logic        [             NumFields-1:0]                       fwb_fields_i,
     input logic                                                           mac_in_wb_i,
     input logic                                                           fill_ready_i,
     input logic        [          MshrIdxWidth-1:0]                       fill_idx_i,
@@ -64,6 +66,7 @@ module fv_tree_exec_hold
   logic [WayWidth-1:0] fill_block_way;
   logic fwb_free;
   logic [FwbIdxWidth-1:0] fwb_free_idx;
+  logic fwb_mac_push;
   logic stale;
   logic rsp_valid;
   ctr_rsp_t rsp;
@@ -155,8 +158,11 @@ module fv_tree_exec_hold
       .victim_held_i       (victim_held_i),
       .fwb_hit_i           (fwb_hit_i),
       .fwb_idx_i           (fwb_idx_i),
+      .fwb_data_i          (fwb_data_i),
+      .fwb_fields_i        (fwb_fields_i),
       .fwb_free_o          (fwb_free),
       .fwb_free_idx_o      (fwb_free_idx),
+      .fwb_mac_push_o      (fwb_mac_push),
       .stale_o             (stale),
       .mac_in_wb_i         (mac_in_wb_i),
       .fill_ready_i        (fill_ready_i),

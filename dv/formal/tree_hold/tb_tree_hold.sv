@@ -55,8 +55,11 @@ module tb_tree_hold;
   logic exec_victim_held;
   logic exec_fwb_hit;
   logic [FwbIdxWidth-1:0] exec_fwb_idx;
+  logic [DataWidth-1:0] exec_fwb_data;
+  logic [NumFields-1:0] exec_fwb_fields;
   logic exec_fwb_free;
   logic [FwbIdxWidth-1:0] exec_fwb_free_idx;
+  logic exec_fwb_mac_push;
   logic exec_stale;
   logic exec_mac_in_wb;
   logic exec_fill_ready;
@@ -167,8 +170,11 @@ module tb_tree_hold;
       .victim_held_i       (exec_victim_held),
       .fwb_hit_i           (exec_fwb_hit),
       .fwb_idx_i           (exec_fwb_idx),
+      .fwb_data_i          (exec_fwb_data),
+      .fwb_fields_i        (exec_fwb_fields),
       .fwb_free_o          (exec_fwb_free),
       .fwb_free_idx_o      (exec_fwb_free_idx),
+      .fwb_mac_push_o      (exec_fwb_mac_push),
       .stale_o             (exec_stale),
       .mac_in_wb_i         (exec_mac_in_wb),
       .fill_ready_i        (exec_fill_ready),
@@ -271,6 +277,8 @@ module tb_tree_hold;
     exec_victim_held = $bits(exec_victim_held)'(random_bits());
     exec_fwb_hit = $bits(exec_fwb_hit)'(random_bits());
     exec_fwb_idx = $bits(exec_fwb_idx)'(random_bits());
+    exec_fwb_data = $bits(exec_fwb_data)'(random_bits());
+    exec_fwb_fields = $bits(exec_fwb_fields)'(random_bits());
     exec_mac_in_wb = $bits(exec_mac_in_wb)'(random_bits());
     exec_fill_ready = $bits(exec_fill_ready)'(random_bits());
     exec_fill_idx = $bits(exec_fill_idx)'(random_bits());
