@@ -150,10 +150,11 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took 3 minutes 4 seconds for all 28
-proofs and cover tasks, and ``make formal-sim`` 17 seconds for its 20 runs.
-The MSHR proof is the longest, at 110 to 150 seconds, then the lock proof at
-50 to 65 seconds.
+Limited to two cores, ``make formal`` took 2 minutes 17 seconds for all 28
+proofs and cover tasks, and ``make formal-sim`` 19 seconds for its 20 runs.
+The MSHR proof was the longest, at 107 seconds, then the lock proof at 30
+seconds and the walk admission proof and its cover task at 23 and 24
+seconds. The held-line proof of the last stage took 5 seconds.
 
 Assumptions
 -----------
@@ -360,10 +361,10 @@ own unit with the other units' signals left free:
 #. The stage-1 lookup (``ang_tree_pipe_lookup``) offers a held way as the
    victim of an install or fill only when no way can be taken. An eviction
    names its own way.
-#. The last pipeline stage (``ang_tree_exec``) never installs over, evicts,
-   drops or retags a valid line in a way that is reported held, in either
-   bank. A hold that starts while an install moves from stage 1 to stage 3
-   is caught here.
+#. The last pipeline stage (``ang_tree_exec``, with its MAC-line module
+   ``ang_tree_exec_mac``) never installs over, evicts, drops or retags a
+   valid line in a way that is reported held, in either bank. A hold that
+   starts while an install moves from stage 1 to stage 3 is caught here.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +417,7 @@ own unit with the other units' signals left free:
      - ``formal-tree-lookup-hold``
    * - A valid line in a held way is never installed over, invalidated or
        given another tag, in the tree bank and in the MAC bank
-     - ``ang_tree_exec``
+     - ``ang_tree_exec`` and ``ang_tree_exec_mac``
      - 2 sets of 8 ways, other sizes as for the park
      - abc pdr
      - unbounded
@@ -436,22 +437,33 @@ state. The cover tasks ``formal-tree-park-hold-cover``,
 lines held by a blocked MSHR alone, an install into a set with held ways,
 and installs beside held ways in both banks.
 
+Stores and fills of MAC lines are made in ``ang_tree_exec_mac``, which the
+last stage contains and selects by operation kind. Its proof instantiates
+the whole stage and states the properties on the stage's line and tag write
+ports, which carry the writes of both modules. The MAC module is not proved
+alone, because the held check of its victim is made in the stage, which
+offers the module a victim only when the way is free, or clean or dirty and
+not held. The failed-write-back data and fields are left free.
+
 The proofs failed on each planted fault: a mark not set when an update
 wakes its operation at once, a fill's mark not set in place, an MSHR wait
 that does not block, a blocked slot offered for a walk, a fill's block
 released while its MSHR is only blocked, an install not reported to the
 park, the held check left out of the lookup's clean tree ways or dirty MAC
-ways, and the held check left out of the last stage's clean victim, dirty
-MAC victim or drop.
+ways, the held check left out of the last stage's clean victim, dirty
+MAC victim or drop, and a MAC-line install that writes the new tag into the
+looked-up way instead of the victim. The five faults of the last stage were
+run on the RTL with the separate MAC-line module, the others on the RTL
+before that split.
 
 The testbench ``tb_tree_hold`` runs the park and the hold table at their
-shipped sizes under the same contracts, and drives the stage-1 lookup and
-the last pipeline stage with random inputs, so those units' own assertions,
-which state their pipeline contract, are turned off there. It offers the
-last stage a held victim in half of the installs. The walk engine's
-properties run in ``tb_tree_walk_admit`` with random blocking. The rule
-through the whole unit is left to the tree unit tests (tree-livelock), which
-are not part of ``make formal-sim``.
+shipped sizes under the same contracts. It drives the stage-1 lookup and the
+last pipeline stage, MAC-line module included, with random inputs, so the
+assertions of those units, which state their pipeline contract, are turned
+off there. It offers the last stage a held victim in half of the installs.
+The walk engine's properties run in ``tb_tree_walk_admit`` with random
+blocking. The rule through the whole unit is left to the tree unit tests
+(tree-livelock), which are not part of ``make formal-sim``.
 
 The following are not proved:
 
