@@ -452,9 +452,10 @@ released while its MSHR is only blocked, an install not reported to the
 park, the held check left out of the lookup's clean tree ways or dirty MAC
 ways, the held check left out of the last stage's clean victim, dirty
 MAC victim or drop, and a MAC-line install that writes the new tag into the
-looked-up way instead of the victim. The five faults of the last stage were
-run on the RTL with the separate MAC-line module, the others on the RTL
-before that split.
+looked-up way instead of the victim. On the RTL with the separate MAC-line
+module, the last stage's proof was run again against six faults: the held
+check left out of the clean and dirty victims of each bank and of the drop,
+and the retag above. It failed on each.
 
 The testbench ``tb_tree_hold`` runs the park and the hold table at their
 shipped sizes under the same contracts. It drives the stage-1 lookup and the
