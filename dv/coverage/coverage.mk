@@ -3,18 +3,21 @@
 
 COV_BUILD := $(BUILD_DIR)/coverage
 COV_BUILDS := default minimal small_cache
-COV_RUN_JOBS ?= $(JOBS)
+COV_JOBS ?= 4
+COV_RUN_JOBS ?= $(COV_JOBS)
 COV_TIMEOUT ?= 3600
 COV_OPT ?= -O1
 
-# The generated C++ of the whole testbench is over 100 MB, so it is compiled
-# without optimization, as the cipher unit's Verilator build is. The build
-# runs its own make with TOP_JOBS jobs outside the calling make's job server,
-# which would otherwise hold it to one job.
+# The generated C++ is split into small files and functions so that it compiles
+# over COV_JOBS jobs. The verilated make runs outside the calling make's job
+# server, which would otherwise hold it to one job. Code that runs once (the
+# __Slow files) is compiled at -O0.
+COV_SPLIT ?= 20000
 COV_VERILATOR_FLAGS = $(TOP_VERILATOR_FLAGS) --coverage-line --coverage-user \
-  -j $(TOP_JOBS) --build-jobs $(TOP_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0"
+  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT) \
+  -j $(COV_JOBS) --build-jobs $(COV_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0"
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/top/* dv/model/*.sv) \
-  dv/coverage/ang_cover_points.sv
+  dv/coverage/ang_cover_points.sv dv/coverage/coverage.vlt
 
 # Cases are name:case:seed from dv/top/top.mk, on their first seed. The
 # default build runs the tree cases and those base cases whose paths differ
@@ -56,11 +59,12 @@ $(COV_BUILD)/%.obj/tb_top: $(if $(COV_NO_BUILD),,$(COV_SOURCES) $(TOP_DPI).so)
 	@mkdir -p $(COV_BUILD)
 	@echo "coverage build: $*"
 	@start=$$(date +%s); \
-	MAKEFLAGS= $(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb_top -f $(TOP_FILELIST) \
-	  dv/coverage/ang_cover_points.sv $(top_$*) --Mdir $(@D) -o tb_top \
+	MAKEFLAGS= $(VERILATOR) $(COV_VERILATOR_FLAGS) --top-module tb_top dv/coverage/coverage.vlt \
+	  -f $(TOP_FILELIST) dv/coverage/ang_cover_points.sv $(top_$*) --Mdir $(@D) -o tb_top \
 	  -LDFLAGS "$(abspath $(TOP_DPI).so) -lcrypto" > $(COV_BUILD)/$*.build.log 2>&1 \
 	  || { tail -n 20 $(COV_BUILD)/$*.build.log; echo "FAIL coverage build $*"; exit 1; }; \
-	echo "coverage build $*: $$(( $$(date +%s) - start )) s"
+	echo "coverage build $*: $$(( $$(date +%s) - start )) s"; \
+	grep -h 'Verilator: Walltime' $(COV_BUILD)/$*.build.log
 
 # A run counts only with a clean exit, the pass line and its coverage data, so
 # a crash, a hang cut off by the time-out or a missing line fails it.
@@ -84,8 +88,9 @@ $(COV_BUILD)/minimal/%.dat: $(COV_BUILD)/minimal.obj/tb_top
 $(COV_BUILD)/small_cache/%.dat: $(COV_BUILD)/small_cache.obj/tb_top
 	@$(call cov_exec,small_cache)
 
+# one build at a time, each over COV_JOBS jobs
 coverage-builds:
-	@$(MAKE) --no-print-directory -j$(words $(COV_BUILDS)) $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
+	@$(MAKE) --no-print-directory -j1 $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
 
 coverage: coverage-builds
 	@start=$$(date +%s); \
@@ -109,7 +114,7 @@ coverage-report:
 	@verilator_coverage --write $(COV_BUILD)/merged.dat \
 	  $(foreach build,$(cov_present_builds),$(COV_BUILD)/$(build).dat) > /dev/null
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt \
+	  --exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
 	  $(foreach build,$(cov_present_builds),--build $(build)=$(COV_BUILD)/$(build).dat) \
 	  $(foreach run,$(COV_LEFT_OUT),--left-out $(run)) --holes $(COV_BUILD)/holes.txt \
 	  | tee $(COV_BUILD)/report.txt

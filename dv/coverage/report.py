@@ -50,6 +50,26 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_build_exclusions(path):
+    # rtl ranges kept out of the build by coverage_off, each under its reason
+    ranges = []
+    reason = ""
+    with open(path, encoding="utf-8") as config:
+        for number, text in enumerate(config, 1):
+            text = text.strip()
+            if text.startswith("//"):
+                reason = (reason + " " + text[2:].strip()).strip()
+                continue
+            match = re.match(r'coverage_off\s+-file\s+"(rtl/[^"]+)"(?:\s+-lines\s+(\d+)(?:-(\d+))?)?', text)
+            if match:
+                if not match.group(2) or not reason:
+                    sys.exit(f"{path}:{number}: an rtl range needs its lines and a reason above it")
+                ranges.append((match.group(1), match.group(2), match.group(3) or match.group(2), reason))
+            if not text.startswith("//"):
+                reason = ""
+    return ranges
+
+
 def excluded(exclusions, name, line):
     for entry in exclusions:
         if entry[0] == name and entry[1] <= line <= entry[2]:
@@ -67,21 +87,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--merged", required=True)
-    parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
-    parser.add_argument("--holes", metavar="FILE")
-    args = parser.parse_args()
-
-    exclusions = read_exclusions(args.exclusions)
-
-    # a line or branch counts as hit in any module specialization
+def count_points(points, exclusions):
     lines = defaultdict(int)
     branches = defaultdict(int)
-    for fields, count in read_points(args.merged):
+    for fields, count in points:
         name = fields.get("f", "")
         if not name.startswith("rtl/"):
             continue
@@ -96,7 +105,10 @@ def main():
             for line in span(fields.get("S"), first):
                 if not excluded(exclusions, name, line):
                     lines[(name, line)] = max(lines[(name, line)], count)
+    return lines, branches
 
+
+def unit_table(lines, branches):
     table = defaultdict(lambda: [0, 0, 0, 0])
     for (name, _), count in lines.items():
         table[unit_of(name)][0] += count > 0
@@ -104,7 +116,25 @@ def main():
     for (name, *_), count in branches.items():
         table[unit_of(name)][2] += count > 0
         table[unit_of(name)][3] += 1
+    return table
 
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--config", required=True)
+    parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
+    parser.add_argument("--holes", metavar="FILE")
+    args = parser.parse_args()
+
+    exclusions = read_exclusions(args.exclusions)
+    build_exclusions = read_build_exclusions(args.config)
+
+    # a line or branch counts as hit in any module specialization
+    lines, branches = count_points(read_points(args.merged), exclusions)
+    table = unit_table(lines, branches)
     print(f"{'unit':<12} {'lines':>20} {'branches':>20}")
     totals = [0, 0, 0, 0]
     for unit in sorted(table):
@@ -125,6 +155,9 @@ def main():
             for name, line, _, comment in sorted(unhit, key=lambda key: (key[0], key[1], str(key[2]))):
                 holes.write(f"branch {name}:{line} {comment}\n")
 
+    print(f"excluded from the builds: {len(build_exclusions)} ranges")
+    for name, first, last, reason in build_exclusions:
+        print(f"  {name}:{first}-{last} {reason}")
     unused = [entry for entry in exclusions if entry[4] == 0]
     print(f"exclusions: {len(exclusions)} ranges, {len(unused)} matching no point")
     for entry in unused:
@@ -154,12 +187,28 @@ def main():
     print(f"runs left out as known failures: {len(args.left_out)}"
           + (f" ({', '.join(args.left_out)})" if args.left_out else ""))
 
-    if line_total < TARGET or branch_total < TARGET:
-        print(f"TARGET MISSED: lines {line_total:.1f}%, branches {branch_total:.1f}%,"
-              f" target {TARGET:.0f}% each")
-    else:
-        print(f"target met: lines {line_total:.1f}%, branches {branch_total:.1f}%")
+    # the target applies to each build over its own code
+    missed_builds = []
+    print(f"{'build':<12} {'lines':>20} {'branches':>20}")
+    for build in args.build:
+        label, _, path = build.partition("=")
+        build_lines, build_branches = count_points(read_points(path), [list(entry) for entry in exclusions])
+        totals = [0, 0, 0, 0]
+        for row in unit_table(build_lines, build_branches).values():
+            totals = [a + b for a, b in zip(totals, row)]
+        line_share = percent(totals[0], totals[1])
+        branch_share = percent(totals[2], totals[3])
+        print(f"{label:<12} {totals[0]:>6}/{totals[1]:<6} {line_share:5.1f}%"
+              f" {totals[2]:>6}/{totals[3]:<6} {branch_share:5.1f}%")
+        if line_share < TARGET or branch_share < TARGET:
+            missed_builds.append(f"{label} lines {line_share:.1f}%, branches {branch_share:.1f}%")
 
+    if missed_builds:
+        print(f"TARGET MISSED ({TARGET:.0f}% of lines and branches in each build): "
+              + "; ".join(missed_builds))
+        sys.exit(1)
+    print(f"target met: every build at {TARGET:.0f}% of lines and branches or more,"
+          f" all builds together lines {line_total:.1f}%, branches {branch_total:.1f}%")
 
 if __name__ == "__main__":
     main()

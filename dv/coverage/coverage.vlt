@@ -1,0 +1,9 @@
+`verilator_config
+
+// testbench and reference model
+coverage_off -file "dv/top/*"
+coverage_off -file "dv/model/*"
+
+// The s-box field arithmetic and basis changes are fixed functions of one byte. Their
+// points are unrolled into every s-box copy and made most of the generated code.
+coverage_off -file "rtl/aes/ang_aes_sbox.sv" -lines 22-86
