@@ -9,12 +9,14 @@ COV_TIMEOUT ?= 3600
 COV_OPT ?= -O1
 
 # The generated C++ is split into small files and functions so that it compiles
-# over COV_JOBS jobs. The verilated make runs outside the calling make's job
-# server, which would otherwise hold it to one job. Code that runs once (the
-# __Slow files) is compiled at -O0.
+# over COV_JOBS jobs. Verilator would otherwise group the files into as many
+# units as build jobs, each of tens of megabytes and compiled on one core. The
+# verilated make runs outside the calling make's job server, which would
+# otherwise hold it to one job. Code that runs once (the __Slow files) is
+# compiled at -O0.
 COV_SPLIT ?= 20000
 COV_VERILATOR_FLAGS = $(TOP_VERILATOR_FLAGS) --coverage-line --coverage-user \
-  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT) \
+  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT) --output-groups 0 \
   -j $(COV_JOBS) --build-jobs $(COV_JOBS) -MAKEFLAGS "OPT_FAST=$(COV_OPT) OPT_SLOW=-O0"
 COV_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh dv/top/* dv/model/*.sv) \
   dv/coverage/ang_cover_points.sv dv/coverage/coverage.vlt
