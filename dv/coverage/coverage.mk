@@ -75,7 +75,7 @@ cov_exec = mkdir -p $(@D); rm -f $@ $@.part; start=$$(date +%s); \
     +verilator+coverage+file+$@.part +test=$(COV_CASE) +name=$* > $(@D)/$*.log 2>&1; \
   status=$$?; \
   if [ $$status -eq 0 ] && grep -q '^TEST PASSED $*$$' $(@D)/$*.log && [ -s $@.part ]; then \
-    mv $@.part $@; echo "PASS $(1) $* ($$(( $$(date +%s) - start )) s, cpu $$(times | awk 'END { print $$1 }'))"; \
+    mv $@.part $@; echo "PASS $(1) $* ($$(( $$(date +%s) - start )) s)"; \
   else \
     grep -m 10 -E '^(ERROR|TEST)|%Error' $(@D)/$*.log; tail -n 3 $(@D)/$*.log; \
     echo "FAIL $(1) $* (exit $$status, log $(@D)/$*.log)"; exit 1; \
