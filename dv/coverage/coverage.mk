@@ -109,6 +109,13 @@ coverage: coverage-builds
 cov_present_runs = $(filter $(COV_BUILD)/$(1)/%,$(wildcard $(COV_RUNS)))
 cov_present_builds = $(foreach build,$(COV_BUILDS),$(if $(call cov_present_runs,$(build)),$(build)))
 
+# The target is judged on each shipped build. The small-cache runs are cases of
+# the default build and count towards it.
+cov_target_files_default = $(filter default small_cache,$(cov_present_builds))
+cov_target_files_minimal = minimal
+cov_target = $(1)=$(subst $(eval) ,$(comma),$(foreach build,$(cov_target_files_$(1)),$(COV_BUILD)/$(build).dat))
+comma := ,
+
 coverage-report:
 	@echo "coverage data: $(words $(wildcard $(COV_RUNS))) of $(words $(COV_RUNS)) runs"
 	@$(foreach build,$(cov_present_builds),verilator_coverage --write $(COV_BUILD)/$(build).dat \
@@ -118,5 +125,6 @@ coverage-report:
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
 	  $(foreach build,$(cov_present_builds),--build $(build)=$(COV_BUILD)/$(build).dat) \
+	  $(foreach build,$(filter default minimal,$(cov_present_builds)),--target $(call cov_target,$(build))) \
 	  $(foreach run,$(COV_LEFT_OUT),--left-out $(run)) --holes $(COV_BUILD)/holes.txt \
-	  | tee $(COV_BUILD)/report.txt
+	  > $(COV_BUILD)/report.txt; status=$$?; cat $(COV_BUILD)/report.txt; exit $$status

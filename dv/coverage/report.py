@@ -123,6 +123,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--merged", required=True)
     parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
+    parser.add_argument("--target", action="append", default=[], metavar="NAME=FILE[,FILE]")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--config", required=True)
     parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
@@ -187,12 +188,13 @@ def main():
     print(f"runs left out as known failures: {len(args.left_out)}"
           + (f" ({', '.join(args.left_out)})" if args.left_out else ""))
 
-    # the target applies to each build over its own code
+    # the target applies to each shipped build over its own code
     missed_builds = []
     print(f"{'build':<12} {'lines':>20} {'branches':>20}")
-    for build in args.build:
-        label, _, path = build.partition("=")
-        build_lines, build_branches = count_points(read_points(path), [list(entry) for entry in exclusions])
+    for target in args.target:
+        label, _, paths = target.partition("=")
+        points = [point for path in paths.split(",") for point in read_points(path)]
+        build_lines, build_branches = count_points(points, [list(entry) for entry in exclusions])
         totals = [0, 0, 0, 0]
         for row in unit_table(build_lines, build_branches).values():
             totals = [a + b for a, b in zip(totals, row)]
