@@ -4,8 +4,8 @@ Coverage
 Line and branch coverage of the RTL is collected in Verilator from the
 top-level testbench, because the simulator of the flow counts neither. The
 testbench is built three times, once for each shipped build and once for the
-default build with the 8 KiB metadata cache, and each build runs many test
-cases, each chosen at run time with ``+test=<case>``.
+default build with the 8 KiB metadata cache. Each build is shared by all of
+its cases, and each case is chosen at run time with ``+test=<case>``.
 
 Collection
 ----------
@@ -34,28 +34,36 @@ Collection
 The case lists are those of ``dv/top/top.mk``, and the ``small_cache`` build
 takes the parameters of ``top_small_cache`` there. Its cases rely on metadata
 being evicted before the attacker acts, so they run with the 8 KiB cache as
-they do in the simulator. The base cases of the default build are errors,
-read and write errors, the error log, write-once lines, register rules, the
-table race, reset and random state.
+they do in the simulator. The cache size is a parameter that sizes the
+cache's arrays, so these cases cannot run in the default build with a
+run-time choice, and the third build stays. The base cases of the default
+build are errors, read and write errors, the error log, write-once lines,
+register rules, the table race, reset and random state.
 
 The cover points of ``dv/coverage/ang_cover_points.sv`` are bound into
 ``tb_top`` in these builds only. The builds take ``TOP_VERILATOR_FLAGS`` of
-``dv/top/top.mk`` (assertions on, variables started from random values). The
-generated C++ exceeds 100 MB per build. Its run-time code is compiled at
-``-O1`` (``COV_OPT``) and its initialization code at ``-O0``, because at
-``-O0`` the tree cases ran more than five times longer, and optimizing code
-that runs once only lengthens the build. The three builds run side by side,
-each compiling with ``TOP_JOBS`` jobs, and the runs take ``COV_RUN_JOBS``
-(by default ``JOBS``) at a time.
+``dv/top/top.mk`` (assertions on, variables started from random values) and
+the configuration file ``dv/coverage/coverage.vlt``, which turns coverage off
+in the testbench, the reference model and the S-box functions (see
+Exclusions). The generated C++ is split into files and functions of at most
+20,000 statements (``COV_SPLIT``) and compiled file by file over ``COV_JOBS``
+jobs (4 by default). Verilator's grouping of these files into one unit per
+job is turned off with ``--output-groups 0``. Run-time code is compiled at
+``-O1`` (``COV_OPT``) and the code that runs once at ``-O0``. At ``-O0`` the
+tree cases ran more than five times longer. The builds are made one after
+the other, and the runs then take ``COV_RUN_JOBS`` (by default ``COV_JOBS``)
+at a time.
 
 Each case runs in its own process and writes its own coverage file. A run
 counts only when it exits cleanly, prints the testbench's pass line and
 leaves its coverage file, so a failing check, a crash, a hang cut off by the
 time-out (``COV_TIMEOUT``, one hour) or a missing run fails the target before
-any figure is reported. ``verilator_coverage`` merges the runs of each build
-and then the three builds. Tests listed in ``dv/known_failures.txt`` are left
-out until they pass, because a failing run fails the target, and the report
-names every run left out this way.
+any figure is reported. Each run's log ends with Verilator's report of its wall
+time and processor time.
+``verilator_coverage`` merges the runs of each build and then the three
+builds. Tests listed in ``dv/known_failures.txt`` are left out until they
+pass, because a failing run fails the target, and the report names every run
+left out this way.
 
 Counting
 --------
@@ -64,23 +72,27 @@ Only files under ``rtl/`` are counted, grouped by unit directory. A line is a
 source line inside a procedural block that Verilator marks with a line point.
 Continuous assignments carry no points, so they are not counted. A branch is
 an arm of an ``if`` (the implicit ``else`` included) or of a ``?:`` inside a
-procedural block, or an item of a ``case``. A line or branch counts as hit
-when any specialization of its module hits it in any build, so code that
-exists in one build only is judged on that build.
+procedural block, or an item of a ``case``.
 
-``dv/coverage/report.py`` prints the table, the exclusions that matched no
-point, the cover points with their counts per build, the runs left out as known
-failures, and the target result. It also writes every line and branch not
-hit to ``holes.txt`` in the build folder.
-A figure below 90 % is reported as ``TARGET MISSED`` with its value. It does
-not fail the target, and it stands in the known issues of the README.
+The target is 90 % of lines and 90 % of branches in every build, each build
+judged on the code it contains. A build below the target fails ``make
+coverage`` after the report is printed. The table of units merges the three
+builds, and there a line or branch counts as hit when any specialization of
+its module hits it in any build.
+
+``dv/coverage/report.py`` prints the table of units, the exclusions, the
+cover points with their counts per build, the runs left out as known
+failures, the figures of each build and the target result. It also writes
+every line and branch not hit to ``holes.txt`` in the build folder.
 
 Cover points
 ------------
 
 The cover points are cover properties in ``dv/coverage/ang_cover_points.sv``,
 which observe the design through hierarchical references and never drive it.
-Points under the tree exist only in the two builds with the tree.
+Points under the tree exist only in the two builds with the tree. A cover
+point that is not hit is reported by name and does not fail the target. The
+points not hit, and the reason for each, are listed under Results.
 
 .. list-table::
    :header-rows: 1
@@ -137,18 +149,211 @@ reason, or naming a whole file, is refused. Every line and branch point in
 the range is left out of both counts. The report lists rows that no longer
 match any point, so a stale row is seen after the RTL moves.
 
+Ranges of the RTL can also be kept out of the builds by ``coverage_off``
+lines in ``dv/coverage/coverage.vlt``. Each one needs its lines and a comment
+with the reason directly above it, or the report refuses the file, and the
+report prints every such range with its reason. There is one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Range
+     - Reason
+   * - ``rtl/aes/ang_aes_sbox.sv:22-86``
+     - The field arithmetic and basis changes of the S-box are fixed
+       functions of one byte. They are inlined and their loops unrolled into
+       each of the S-box copies, so their points made 85 % of the coverage
+       increments of the generated code. The S-box's two direction branches
+       (lines 91 to 101) stay counted. The range also holds the check of the
+       basis tables, which runs only at elaboration.
+
+Build time
+----------
+
+The figures below are processor seconds of the default build, measured
+object by object on an eight-core machine that other work kept at a load of
+40 to 70, with at most four jobs for these builds. Processor time is given
+because wall time on that machine was two to five times longer and varied
+with the load. Before is the configuration of the previous revision, in which
+the generated C++ was compiled file by file for the measurement. After is the
+present one, measured in ``make coverage``.
+
+.. list-table:: Default build, processor seconds
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Part
+     - Before
+     - After
+   * - Verilator passes (elaboration to C++)
+     - 147
+     - 120
+   * - generated C++ of the design, run-time code at ``-O1``
+     - 882 (112 MB)
+     - 705 (93 MB)
+   * - generated C++ of the design, code run once at ``-O0``
+     - 172 (72 MB)
+     - 142 (58 MB)
+   * - testbench classes
+     - 135 (2.6 MB)
+     - 132 (2.2 MB)
+   * - reference model classes
+     - 22
+     - 24
+   * - Verilator runtime, precompiled header and main
+     - 47
+     - 44
+   * - DPI-C model (``-O2``)
+     - 0.4
+     - 0.4
+   * - C++ total
+     - 1,259
+     - 1,046
+
+No single Verilator pass dominates. The largest in the earlier build were the
+C++ emitter (14 s) and the DFG, ordering and scheduling passes (5 to 6 s
+each). The minimal build takes 91 s in Verilator and 854 s of C++.
+
+The long builds of the previous revision came from Verilator's grouping of
+output files. Since Verilator 5.036 the generated files are concatenated into
+as many units as there are build jobs, and each unit is compiled at ``-O1``
+on one core. With four jobs the run-time units held 22 to 26 MB of generated
+code each. In a trial of that grouped build on the loaded machine, none of
+the four units had finished after seven minutes, and the trial was stopped.
+The same code compiled file by file takes 705 processor seconds in all. The
+steps and their effects:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Effect
+   * - ``--output-groups 0``, files compiled one by one over ``COV_JOBS``
+     - The compile spreads over every job. The default build took 847 s of
+       wall time with four jobs (718 s of it the C++), and the minimal build
+       711 s, against 4,907 s and 5,741 s before (three builds side by side
+       with three jobs each).
+   * - ``coverage_off`` on ``dv/top`` and ``dv/model``
+     - 2,410 fewer points, the testbench C++ from 2.6 MB to 2.2 MB. The
+       effect on the compile is within the noise of the machine.
+   * - ``coverage_off`` on the S-box functions
+     - Coverage increments in the generated code from 438,645 to 67,773,
+       generated C++ from 185 MB to 153 MB, design compile from 1,054 to
+       847 processor seconds.
+   * - ``--output-split-cfuncs 20000``
+     - Not measured alone.
+   * - code run once at ``-O0``
+     - Already in place before. Not measured against ``-O1``.
+   * - one build per configuration, shared by its cases
+     - Already in place before.
+   * - builds made one at a time over every job
+     - The three builds no longer share the cores.
+
+The test cases are split like the rest of the code. The largest object of
+the default build is a file of the design, at 52 processor seconds. Three
+cases ran with 10 % to 14 % less processor time in the present build than
+in the earlier one (``counter_smoke`` 27.6 s to 24.7 s, ``errors`` 26.3 s to
+23.1 s, ``xts_random`` 29.7 s to 25.5 s).
+
+Place in CI
+-----------
+
+``make coverage`` is not part of ``make ci``. The time it needs was
+measured, and the projection below does not show it fitting in the 30
+minutes on eight cores and 90 minutes on two that CI is allowed.
+
+The runs of the full pass (see Results) took these processor times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 30 30
+
+   * - Build
+     - Runs
+     - Processor time, all runs
+     - Longest run
+   * - ``default``
+     - 37
+     - 1,299 s
+     - 189 s
+   * - ``minimal``
+     - 30
+     - 231 s
+     - 44 s
+   * - ``small_cache``
+     - 25
+     - 2,824 s
+     - 163 s
+
+On an idle machine every part except the Verilator passes scales with the
+cores, so the two shipped builds with all their cases take about 640 s on
+eight cores (Verilator 211 s, C++ 238 s, runs 191 s) and about 1,930 s on
+two (Verilator 211 s, C++ 950 s, runs 765 s). That is 11 and 32 minutes.
+Each link takes under a second of processor time. The small-cache build
+would add about 11 minutes on eight cores (Verilator 123 s, C++ 156 s, runs
+353 s) and 36 on two.
+
+Two placements were weighed:
+
+* Both shipped builds with all their cases. The 11 minutes on eight cores
+  fit only if the rest of ``make ci`` takes less than 19 minutes there, and
+  its last recorded run (Angrboda-IME, Building and testing) took 36. On two cores
+  the rest of ``make ci`` has not been measured, and the 32 minutes fit only
+  if it takes less than 58.
+* Both shipped builds with a chosen subset of cases that still reaches 90 %
+  in each build. Chosen from the per-run coverage files of the full pass,
+  three default-build cases (``register_rules``, ``large_range``,
+  ``counter_random``, 82 processor seconds) reach 94.2 % of lines and
+  90.2 % of branches, and eleven minimal-build cases (54 s) reach 96.0 % and
+  90.0 %. With the runs cut to about 35 s on eight cores and 70 s on two,
+  the builds are nearly all of the time, about 8 minutes on eight cores and
+  21 on two. The subset leaves most cover points unreached, and a subset
+  picked to land just above 90 % would fail at the next small change of the
+  RTL or the cases, so it was not adopted.
+
+Only the runs of the minimal build were measured pinned to two cores
+(``taskset -c 0,1``, two jobs, on the shared machine). Its 30 runs took
+144 s of wall time and 216 s of processor time, against the 116 s that the
+projection gives them. The builds and the other runs were not measured
+pinned.
+
+Coverage can join ``make ci`` once ``make ci`` without it is measured at 19
+minutes or less on eight cores and 58 or less on two. ``make coverage
+COV_BUILDS="default minimal"`` runs the two shipped builds alone.
+
 Results
 -------
 
-The figures below were measured by one full pass of ``make coverage`` on the
-RTL of commit ``cf50cf2``. Every one of its 80 runs passed (35 in the
-default build, 30 in the minimal build and 15 in the small-cache build), and
-one run was left out as a known failure (``top-writeback-buffer-full`` of the
-small-cache build). Both totals and every unit are above the 90 % target.
-The RTL has changed since then (the tree's victim choice and the forwarding
-of MAC fills), and that change has not been measured.
+The figures below were measured by one full pass of ``make coverage`` on
+the RTL of commit ``c68c86f``, with four jobs on the shared machine. Every
+one of its 92 runs passed (37 in the default build, 30 in the minimal build
+and 25 in the small-cache build), and one run was left out as a known
+failure (``top-sweep-table-fail`` of the default build). The pass took
+4,370 s: the builds 847 s (default), 711 s (minimal) and 781 s (small
+cache), and the runs 2,009 s.
 
-.. list-table:: Lines and branches hit, after exclusions
+.. list-table:: Lines and branches hit in each shipped build, after exclusions
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Build
+     - Lines
+     - Branches
+   * - ``default`` (with the small-cache runs)
+     - 98.0 % (2505/2557)
+     - 95.9 % (2174/2267)
+   * - ``minimal``
+     - 96.0 % (1373/1430)
+     - 90.2 % (1326/1470)
+
+Both shipped builds meet the target. The minimal build's branches are
+0.2 points above it. The default build's own runs, without the small-cache
+runs, reach 96.8 % of lines and 93.9 % of branches, and the small-cache runs
+alone 93.7 % and 89.2 %.
+
+.. list-table:: Lines and branches hit in all builds together, after exclusions
    :header-rows: 1
    :widths: 30 35 35
 
@@ -156,59 +361,58 @@ of MAC fills), and that change has not been measured.
      - Lines
      - Branches
    * - ``rtl/aes``
-     - 100.0% (139/139)
-     - 100.0% (116/116)
+     - 100.0 % (103/103)
+     - 100.0 % (114/114)
    * - ``rtl/common``
-     - 100.0% (23/23)
-     - 97.8% (44/45)
+     - 100.0 % (23/23)
+     - 97.8 % (44/45)
    * - ``rtl/err``
-     - 100.0% (9/9)
-     - 100.0% (20/20)
+     - 100.0 % (9/9)
+     - 100.0 % (20/20)
    * - ``rtl/front``
-     - 100.0% (124/124)
-     - 100.0% (101/101)
+     - 100.0 % (124/124)
+     - 100.0 % (101/101)
    * - ``rtl/mac``
-     - 100.0% (42/42)
-     - 100.0% (27/27)
+     - 100.0 % (42/42)
+     - 100.0 % (27/27)
    * - ``rtl/mcache``
-     - 100.0% (74/74)
-     - 97.1% (67/69)
+     - 100.0 % (77/77)
+     - 97.2 % (69/71)
    * - ``rtl/mem``
-     - 100.0% (87/87)
-     - 98.9% (87/88)
+     - 100.0 % (87/87)
+     - 98.9 % (87/88)
    * - ``rtl/policy``
-     - 100.0% (167/167)
-     - 97.0% (159/164)
+     - 100.0 % (167/167)
+     - 97.0 % (159/164)
    * - ``rtl/reenc``
-     - 100.0% (31/31)
-     - 100.0% (26/26)
+     - 100.0 % (31/31)
+     - 100.0 % (26/26)
    * - ``rtl/regs``
-     - 95.2% (276/290)
-     - 94.6% (296/313)
+     - 95.2 % (276/290)
+     - 94.6 % (296/313)
    * - ``rtl/top``
-     - 100.0% (8/8)
-     - 100.0% (24/24)
+     - 100.0 % (8/8)
+     - 100.0 % (24/24)
    * - ``rtl/tracker``
-     - 100.0% (612/612)
-     - 98.0% (646/659)
+     - 100.0 % (616/616)
+     - 98.0 % (650/663)
    * - ``rtl/tree``
-     - 97.7% (999/1023)
-     - 93.7% (595/635)
+     - 97.7 % (957/980)
+     - 95.6 % (584/611)
    * - total
-     - 98.6% (2591/2629)
-     - 96.5% (2208/2287)
+     - 98.6 % (2520/2557)
+     - 97.1 % (2201/2267)
 
-Of the 40 cover points, 37 were hit and 3 were not:
+Of the 40 cover points, 38 were hit and 2 were not:
 
 * ``command_queue_full``, because no case queues 8 commands before the
   engine takes the first.
-* ``failed_write_back_dropped``, because the only case that fills the
-  failed write-back buffer (``top-writeback-buffer-full``) was left out.
 * ``metadata_refetch``, because no case corrupts a metadata line so that it
   fails its check and is fetched again. The metadata cases inject read
   errors or alter data lines instead.
 
-The lines and branches not hit fall into a few groups:
+The lines and branches not hit fall into the same groups as in the pass
+before:
 
 * ``rtl/regs``: the refusals of page initialization and table commands
   issued before the configuration lock or the integrity key (result
@@ -226,12 +430,4 @@ The lines and branches not hit fall into a few groups:
 
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
-because they are few and no unit falls below the target with them counted.
-
-The three builds took 4,907 s (default), 5,741 s (minimal) and 4,894 s
-(small cache), built side by side with three jobs each on an eight-core
-machine shared with other work. Most of each build is the testbench classes
-at ``-O1``. With three to five runs at a time, a default-build case took
-37 s to 420 s, a minimal-build case 5 s to 132 s, and a small-cache case
-157 s to 897 s. ``make coverage`` therefore does not fit in the time of ``make ci``
-and runs outside it.
+because they are few and no build falls below the target with them counted.
