@@ -407,9 +407,10 @@ Of the 40 cover points, 38 were hit and 2 were not:
 
 * ``command_queue_full``, because no case queues 8 commands before the
   engine takes the first.
-* ``metadata_refetch``, because no case corrupts a metadata line so that it
-  fails its check and is fetched again. The metadata cases inject read
-  errors or alter data lines instead.
+* ``metadata_refetch``, because it watched the MSHR file's refetch input,
+  which the walk ties off. A walk whose check fails starts again and fetches
+  its path anew, and the point now watches that restart. The pass above was
+  made before this change, so the point has not been counted since.
 
 The lines and branches not hit fall into the same groups as in the pass
 before:

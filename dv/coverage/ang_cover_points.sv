@@ -91,8 +91,14 @@ module ang_cover_points #(
       tb_top.dut.gen_tree.sweep_start_valid && tb_top.dut.gen_tree.sweep_start_ready);
     sweep_contexts_busy: cover property (@(posedge clk) disable iff (!rst_n)
       &tb_top.dut.gen_tree.u_reenc.busy_q);
+    // a walk whose check failed starts again with a fresh fetch of its path
+    logic [ang_tree_pkg::NumWalkSlots-1:0] walk_refetch;
+    for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_walk
+      assign walk_refetch[w] = tb_top.dut.gen_tree.u_tree.u_walk.gen_slot[w].u_slot.slot_d.refetched
+          && !tb_top.dut.gen_tree.u_tree.u_walk.gen_slot[w].u_slot.slot_q.refetched;
+    end
     metadata_refetch: cover property (@(posedge clk) disable iff (!rst_n)
-      tb_top.dut.gen_tree.u_tree.mshr_refetch);
+      walk_refetch != '0);
     metadata_read_error: cover property (@(posedge clk) disable iff (!rst_n)
       tb_top.dut.gen_tree.u_tree.u_mcache.u_mshr.fill_valid_i &&
       tb_top.dut.gen_tree.u_tree.u_mcache.u_mshr.fill_err_i);
