@@ -40,6 +40,12 @@ group                              direction  peer and use
 ``retry_pass_o``                   out        ``ang_err``, one pulse for each line that passed on its retry
 =================================  =========  =============================================================
 
+A line read on ``data_*`` or ``reenc_*`` carries the tracker index as its tag,
+so a tracker is not freed while its read is outstanding (assertion
+``entry_free_read_idle`` in ``ang_tracker_entry``). A sweep line whose CtrRead
+finds the line already swept rewrites nothing. It sends no read from then on,
+waits for a read that has already left, and leaves as a drop without a fault.
+
 Launches
 ~~~~~~~~
 

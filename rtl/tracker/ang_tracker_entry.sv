@@ -202,7 +202,9 @@ module ang_tracker_entry
 
   // requests on the shared channels
   assign pol_request_o = live_q && pol_pend_q && !fail_q;
-  assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q
+  // a sweep line found swept sends no read, because its drop is chosen a cycle
+  // ahead and may launch in the cycle the read would be taken
+  assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q && !sweep_skip_q
                         && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
   assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear;
   assign ctr_request_o = live_q && pol_done_q && uses_ctr && !ctr_out_q && !ctr_done_q && !fail_q
@@ -767,6 +769,8 @@ module ang_tracker_entry
   `ANG_ASSERT(entry_claim_free, claim |-> !valid_q)
   `ANG_ASSERT(entry_init_claimed, init |-> valid_q && !live_q)
   `ANG_ASSERT(entry_rsp_expected, port_rsp |-> live_q && rd_out_q)
+  // a freed tracker's read would come back under the tag of its next use
+  `ANG_ASSERT(entry_free_read_idle, !valid_q |-> !rd_out_q)
   `ANG_ASSERT(entry_meta_expected, meta_rsp |-> live_q && ml_out_q)
   `ANG_ASSERT(entry_pol_expected, pol_rsp |-> live_q && pol_out_q)
   `ANG_ASSERT(entry_check_expected, check_rsp || result |-> live_q && check_busy_q)
