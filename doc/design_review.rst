@@ -378,8 +378,8 @@ or says that none does yet.
        unread order was removed. ``park_miss_bound`` checks that a parked
        operation waits for at most three walks and fills in a row.
      - ``test-tree-livelock`` (counter blocks fetched three and four times
-       for one burst of reads before the fix) and top-level test to be
-       named
+       for one burst of reads before the fix) and
+       ``test-top-mcache-livelock``
    * - 35
      - A first initialization drops a dirty level-1 node. Its level-2
        parent, no longer pinned, is evicted and written back before the new
@@ -401,9 +401,16 @@ or says that none does yet.
      - A MAC line whose write-back fails twice is merged into the cache
        only when the cache holds the line again, and otherwise moves to the
        failed-write-back buffer with its failed fields, taking no way. A
-       fill or store allocation of the line takes those fields back, dirty.
-       A line that finds the buffer full is dropped, and its stale copy in
-       memory fails the next check of its data lines. Each double failure
-       gives one log entry.
+       fill installs the line clean and leaves the entry, and the first
+       store or block MAC that changes the line takes the fields back,
+       dirty. A line that finds the buffer full is dropped, and its stale
+       copy in memory fails the next check of its data lines. Each double
+       failure gives one log entry. A write-back operation that the issue
+       stage passed over for a walk goes ahead of the walks next time, and
+       restores go ahead of the other write-back operations, so a walk fill
+       that retries into the full set cannot hold back the restore that
+       frees a MAC write-back slot for it.
      - ``test-tree-mac-write-fail`` (hung at the watchdog before the fix)
-       and top-level test to be named
+       and ``test-top-mac-writeback-twice`` (hung with both MAC write-back
+       slots waiting to restore before the change of issue order, and wrote
+       each line six times before the fill installed it clean)

@@ -511,15 +511,18 @@ flight together.
 A MAC line whose write-back fails twice is logged once, like a tree line.
 When the cache holds the line again, because a store has allocated it since
 the write-back started, the failed fields are merged into it under the
-fields that stores have written since. Otherwise the line moves to the failed-write-back buffer
-with its failed fields and takes no way, so that fills of its set go on. The
-line is still fetched from memory, and the fill that installs it takes the
-buffered fields, dirty, from the buffer, as does a store that allocates it.
-A walk takes the block MAC from the buffer when the buffer holds it. A line
-that finds the buffer full is dropped, and the stale fields in memory fail
-the next check of their data lines. Tree lines take the lowest free entry
-and MAC lines the highest, and a tree line wins an entry pushed in the same
-cycle.
+fields that stores have written since. Otherwise the line moves to the
+failed-write-back buffer with its failed fields and takes no way, so that
+fills of its set go on. The line is still fetched from memory. The fill that
+installs it takes the buffered fields and leaves the line clean and the
+entry in place, so evicting the line writes nothing and a later fill finds
+the entry again. The first store or block MAC that changes the line, whether
+it hits the filled line or allocates the line, takes the buffered fields
+dirty and frees the entry. A walk takes the block MAC from the buffer when
+the buffer holds it. A line that finds the buffer full is dropped, and the
+stale fields in memory fail the next check of their data lines. Tree lines
+take the lowest free entry and MAC lines the highest, and a tree line wins
+an entry pushed in the same cycle.
 
 Held lines
 ~~~~~~~~~~
@@ -555,8 +558,18 @@ A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
 install into it takes no way and its walk tries again 8 cycles later. This
 cannot deadlock: holds end at replays, which need only the pipeline's issue
-port, write-back slots free when memory answers, and children counts fall
-as the unit evicts leaves elsewhere.
+port, write-back slots free when memory answers or, for a MAC line that
+failed twice, after one restore operation, and children counts fall as the
+unit evicts leaves elsewhere.
+
+The issue stage takes advances, walk operations and write-back operations
+ahead of the rest, in that order, with one exception. A write-back
+operation that was passed over for a walk operation goes ahead of the walks
+at its next chance. Without it, a walk fill that retries into a full MAC set
+takes every free cycle of the MAC bank, and the write-back operation, with
+the restore that would free a MAC write-back slot for that fill behind it,
+never issues. Among the write-back slots a restore goes first, because it
+always completes.
 
 MSHRs
 ~~~~~

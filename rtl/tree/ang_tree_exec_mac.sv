@@ -89,6 +89,12 @@ module ang_tree_exec_mac
             mac_line_write_o = 1'b1;
             mac_line_state_o.fields[op_i.field] = 1'b1;
             mac_line_state_o.dirty[op_i.field] = 1'b1;
+            // the first change of a line that a fill took from the failed-write-back
+            // buffer moves the buffered fields into the cache, dirty
+            if (fwb_hit_i) begin
+              mac_line_state_o.dirty = mac_line_state_o.dirty | fwb_fields_i;
+              fwb_free_o = 1'b1;
+            end
             ok_o = 1'b1;
           end else if ((op_i.kind == PipeMacWrite) && mac_room_i) begin
             if (mac_victim_dirty_i) begin
@@ -188,9 +194,9 @@ module ang_tree_exec_mac
             mac_line_install_o = 1'b1;
             mac_line_state_o = '0;
             mac_line_state_o.valid = 1'b1;
+            // a line in the failed-write-back buffer is installed clean, and the
+            // buffer keeps serving its fields until the line changes
             mac_line_state_o.fields = '1;
-            mac_line_state_o.dirty = fwb_hit_i ? fwb_fields_i : '0;
-            fwb_free_o = fwb_hit_i;
             ok_o = 1'b1;
             fill_install_o = 1'b1;
             fill_way_o = mac_victim_i;

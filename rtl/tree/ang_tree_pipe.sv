@@ -354,7 +354,7 @@ module ang_tree_pipe
 
   assign mshr_find_line_o[0] = '{is_mac: 1'b0, id: op_q[2].tree_id};
   assign mshr_find_line_o[1] = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)};
-  assign fwb_find_line_o = (op_q[2].kind inside {PipeMacFill, PipeMacWrite, PipeProbe}) ?
+  assign fwb_find_line_o = (op_q[2].kind inside {PipeMacFill, PipeMacWrite, PipeStore, PipeProbe}) ?
       '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)} :
       '{is_mac: 1'b0, id: op_q[2].tree_id};
   assign mshr_find_line_o[2] = '{is_mac: 1'b0, id: tree_tags_q[2][tree_victim_q[2]]};
@@ -632,7 +632,7 @@ module ang_tree_pipe
       tree_read_way_q <= {tree_read_way_q[2], tree_read_way1};
       mac_read_way_q <= {mac_read_way_q[2], mac_read_way1};
       tree_mshr_hit_q <= mshr_find_hit_i[0];
-      fwb_hit_q <= fwb_find_hit_i;
+      fwb_hit_q <= fwb_find_hit_i && !(fwb_free_o && (fwb_free_idx_o == fwb_find_idx_i));
       fwb_idx_q <= fwb_find_idx_i;
       victim_mshr_hit_q <= mshr_find_hit_i[2] && mshr_walk_owned_i[mshr_find_idx_i[2]];
       stale_walk_o <= mshr_walk_i[mshr_find_idx_i[2]];

@@ -297,13 +297,20 @@ module ang_tree_pipe_issue
     endcase
   end
 
-  // fixed priority, internal work first
-  logic [NumSources-1:0] pick;
+  // fixed priority, internal work first, except that a write-back operation
+  // passed over once goes ahead of the walks next time. A walk fill that finds
+  // its MAC set full retries each time the bank frees, and the restore that
+  // would free a MAC write-back slot for it waits behind the write-back
+  // operation, so strict priority can lock both out.
+  logic [NumSources-1:0] pick, contend;
+  logic wb_turn_q;
   usage_t use0;
   always_comb begin
+    contend = source_eligible;
+    if (wb_turn_q && source_eligible[2]) contend[1] = 1'b0;
     pick = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin
-      if (source_eligible[s]) pick = NumSources'(1) << s;
+      if (contend[s]) pick = NumSources'(1) << s;
     end
     op_o = user_op;
     for (int unsigned s = 0; s < NumSources - 1; s++) begin
@@ -332,7 +339,10 @@ module ang_tree_pipe_issue
       tree_busy_q <= '0;
       mac_busy_q <= '0;
       use_q <= '0;
+      wb_turn_q <= 1'b0;
     end else begin
+      if (pick[2]) wb_turn_q <= 1'b0;
+      else if (source_eligible[2] && pick[1]) wb_turn_q <= 1'b1;
       if (issue_o && use0.tree_struct) tree_busy_q <= 3'd4;
       else if (tree_busy_q != '0) tree_busy_q <= tree_busy_q - 1'b1;
       if (issue_o && use0.mac_struct) mac_busy_q <= 3'd4;

@@ -186,6 +186,11 @@ module ang_tree_wb
       if (want_hash[s]) job_slot = WbIdxWidth'(s);
       if (want_write[s]) write_slot = WbIdxWidth'(s);
     end
+    // a restore goes first because it never fails and frees a MAC slot, which
+    // a block MAC write of a lower slot may be retrying for
+    for (int s = NumWb - 1; s >= 0; s--) begin
+      if (want_op[s] && (slot_q[s].state == SlotRestore)) op_slot = WbIdxWidth'(s);
+    end
   end
 
   assign op_load = (!op_valid_q || op_ready_i) && (want_op != '0);

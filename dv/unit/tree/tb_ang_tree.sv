@@ -2122,9 +2122,32 @@ module tb_ang_tree #(
       end
     end
 
+    // two more lines fail while walks, fills and block write-backs of other
+    // pages compete for the same set
+    for (int k = 6; k < 8; k++) begin
+      failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+      wr_fail_plan[failing[k]] = 1000;
+    end
+    for (int k = 6; k < 8; k++) begin
+      for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[k], slot));
+    end
+    fork
+      thrash(300);
+      for (int k = 0; k < 8; k++) begin
+        for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
+      end
+    join
+    wait_quiet("failed MAC-line write-backs beside other traffic");
+    for (int k = 6; k < 8; k++) begin
+      if (!double_failures_of.exists(failing[k]) || (double_failures_of[failing[k]] != 1)) begin
+        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
+                       double_failures_of.exists(failing[k]) ? double_failures_of[failing[k]] : 0));
+      end
+    end
+
     // the held lines come back with their stores, and the dropped ones serve their stale copies
     wr_fail_plan.delete();
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 8; k++) begin
       for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
     end
     thrash(100);
