@@ -63,41 +63,65 @@ operation, in this order:
 #. the held keystream,
 #. returning read data.
 
-A keystream choice that has been held for 4 cycles (``KeystreamWaitLimit``)
-turns away the step's lane launches and the returning data, which is then
-parked. It launches once its result cycle is free, which an AES-256 operation
-issued before the turn can hold for 4 more cycles, so a keystream launches at
-most 8 cycles (``KeystreamWaitMax``) after it was chosen. While k keystreams
-are due, each of them launches within 9k cycles. The assertion
-``ops_keystream_wait_bound`` in ``ang_tracker_ops`` checks the 8 cycles.
+A keystream choice that has been held for 4 cycles (``KeystreamWaitLimit``,
+counted in the cycles in which the lanes are up, from the first cycle the
+choice is held) turns away the step's lane launches and the returning data,
+which is then parked. It launches once its result cycle is free, which an
+AES-256 operation issued before the turn can hold for 4 more cycles, so a
+keystream launches at most 8 cycles (``KeystreamWaitMax``) after it was
+chosen. While k keystreams are due, each of them launches within 9k cycles.
+The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_ops`` checks the
+8 cycles.
 
-Lines complete one a cycle through a timeline of 16 places, in which a lane
-operation takes its place at issue and a finished counter-mode check or
-commit enters at the end, behind the place about to leave. A lane operation
-issued every cycle leaves no place free there, so a counter-mode line that has waited 2 cycles
-(``CompletionWaitLimit``) turns away the step's lane launches and the
-returning data until an AES-128 result place is free. That empty place
-reaches the end of the timeline 10 cycles later, and no other is made before.
-A finished counter-mode line therefore completes at most 16 cycles
-(``CompletionWaitMax``) after it finished, which the assertion
-``ops_completion_wait_bound`` checks. Plain completions wait while a
-counter-mode line waits.
+Lines complete one a cycle through a timeline of 16 places. A lane operation
+takes its place at issue, 10 places from the end for an AES-128 key and 14
+for AES-256, and its result returns as it leaves. A keystream takes a lane
+result cycle but no place, because its result goes to the tracker's keystream
+store. A finished counter-mode check or commit enters at the end, behind the
+place about to leave, when that place is empty. Finished counter-mode lines
+wait there oldest first. A lane operation issued every cycle leaves no place
+empty, so once the oldest line has waited 2 cycles (``CompletionWaitLimit``),
+the step's lane launches and the returning data are turned away until the
+AES-128 issue position is free (no AES-256 operation was issued 4 cycles
+before). That cycle issues nothing into the timeline, and the
+empty place it leaves reaches the end 10 cycles later. No other gap is made
+while one travels, and the next oldest line starts its count of 2 only after
+the line before has entered. Keystreams are not turned away. The oldest line
+therefore completes at most 16 cycles (``CompletionWaitMax``) after it became
+the oldest, which the assertion ``ops_completion_wait_bound`` checks. Plain
+completions wait while a counter-mode line waits.
 
 A lane step or returning data of an AES-128 key cannot issue exactly 4 cycles
-after an AES-256 operation, because the two results would meet in the same
-cycle (``ang_aes``, Data lanes). AES-128 lane steps (XTS deliveries, merges
-and commits) therefore take turns, round robin over the trackers that have one
-due. Once a step has held the turn for 4 cycles (``ShortWaitLimit``), it is
-the step choice in every cycle in which it could launch, and no AES-256
-operation issues on the lanes, except a keystream choice that has itself
-waited 4 cycles. Returning AES-256 read data is parked meanwhile. The AES-256
-results issued before take up to 4 more cycles to pass, the choice ahead of
-the launch takes one, and a held keystream and a completion gap take at most
-3, so the step launches at most 12 cycles (``ShortWaitMax``) after it took the
-turn. The turn then passes on. While k AES-128 lane steps are due, each of
-them launches within 14k cycles. A commit keeps the turn only while the commit
-queue has room. The assertion ``ops_short_wait_bound`` checks the 12 cycles,
-and the keystream and completion bounds above still hold.
+after an AES-256 operation, keystreams included, because the two results would
+meet in the same cycle (``ang_aes``, Data lanes). AES-128 lane steps (XTS
+deliveries, merges and commits) therefore take turns, round robin over the
+trackers that have one due. A tracker takes the turn in the cycle after its
+step becomes due, unless another holds it, and keeps it until the step
+launches or is no longer due. From the fifth cycle of the turn (after
+``ShortWaitLimit``, 4 cycles), the step is the step choice in every cycle in
+which it could launch, and no AES-256 operation issues on the lanes except a
+keystream choice at its own limit. Returning AES-256 read data is parked
+meanwhile.
+
+A completion hold and the turn's step need the same free AES-128 issue
+position. The hold wins that cycle, and the step launches in a later cycle
+in which the position is free, because no other hold follows for 10 cycles.
+The AES-256 results issued before the turn take up to 4 more cycles to pass,
+the choice ahead of the launch takes one, and keystream choices at their
+limit and one completion gap take at most 3, so the step launches at most 12
+cycles (``ShortWaitMax``) after it took the turn. The assertion
+``ops_short_wait_bound`` checks the 12 cycles. The next tracker takes the turn
+2 cycles after the launch, so while k trackers have an AES-128 lane step due,
+counting the step itself, each step launches within 14k cycles of becoming
+due. Neither bound gives way to the other, and ``test-top-lane-turn`` runs
+the case in which they meet: an AES-128 XTS read returns while full-line
+AES-256 XTS writes commit in every cycle, beside bursts of counter-mode reads
+that finish one a cycle.
+
+A commit is due only while the commit queue has room. A full queue ends its
+turn, and it takes a new turn, round robin, once the queue has room again, so
+the wait of an AES-128 commit has no stated bound while the commit queue
+stays full.
 
 =======================  ================  =================  ==============
 launch                   data lanes        pad lane           ``ang_mac``
