@@ -751,9 +751,11 @@ module ang_tracker_ops
 
   // a finished counter-mode line enters slot 0 of the timeline only when slot
   // 1 is empty, which lane issues in every cycle never leave. one that has
-  // waited CompletionWaitLimit cycles holds lane issues off until the aes-128
-  // result place is free, so that this place comes down the timeline empty.
-  // no other gap is made while it travels
+  // waited CompletionWaitLimit cycles holds the step's and the port's lane
+  // issues off, the aes-128 turn's step included, until the aes-128 result
+  // place is free, so that this place comes down the timeline empty.
+  // keystreams take no place and still issue. no other gap is made while it
+  // travels, so the turn's step loses at most one cycle to it
   logic [CompletionWaitWidth-1:0] completion_wait_q;
   logic [GapTravelWidth-1:0] gap_travel_q;
   logic completion_first_q, completion_hold, gap_made;
