@@ -370,6 +370,15 @@ node above is not evicted while the walk runs, because nothing pins it
 between the drop of the old level-1 node and the install of the new one, and
 it must not be written back with a counter for the dropped image.
 
+A sibling counter block that is held for parked operations (ang_mcache, Held
+lines) is never skipped. Its drop fails, and the walk tries it again 8 cycles
+later, until the hold ends. While the walk runs, no new hold can start on a
+block of its group. An operation of the group that misses its counter block
+parks behind the walk, and so does a CtrRead that hits its block but would
+start or join a MAC-line fill, unless a walk woke it. Holds that exist when
+the walk starts end at their replays, so the drop waits a bounded time
+(``test-tree-init-held``).
+
 A write parked for an overflow is offered again whenever a context frees or
 its page's counter block changes. A write that would overflow a page under
 sweep waits in the unit while the

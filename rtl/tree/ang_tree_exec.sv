@@ -66,6 +66,8 @@ module ang_tree_exec
   input  logic [MshrIdxWidth-1:0] fill_idx_i,
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
+  input  logic                    walk_group_hit_i,
+  input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
   input  logic                    walk_free_i,
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
   input  logic                    tree_wb_free_i,
@@ -401,6 +403,12 @@ module ang_tree_exec
                 end else if (mac_hit && line_fields[field[MacGroupShift-1:0]] && !op_i.retry) begin
                   served = 1'b1;
                   mac_value = mac_field(mac_data_i, field);
+                end else if (walk_group_hit_i && !op_i.hold_tree) begin
+                  // a fill would hold the block that the group's first
+                  // initialization must drop, so a read that no walk woke waits
+                  // for that walk instead
+                  park_o.wait_kind = WaitWalk;
+                  park_o.wait_id   = MshrIdxWidth'(walk_group_idx_i);
                 end else if (mac_mshr_hit_i) begin
                   park_o.wait_kind = WaitMshr;
                   park_o.wait_id = mac_mshr_idx_i;

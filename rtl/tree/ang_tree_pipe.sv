@@ -378,19 +378,25 @@ module ang_tree_pipe
   logic [PageRelWidth-SlotWidth-1:0] init_group_q;
 
   // stage 3 context
-  logic walk_page_hit;
-  logic [WalkIdxWidth-1:0] walk_page_idx;
+  logic walk_page_hit, walk_group_hit;
+  logic [WalkIdxWidth-1:0] walk_page_idx, walk_group_idx;
   logic store_line_hit, store_field_hit;
   logic [MacWidth-1:0] store_value;
   always_comb begin
     walk_page_hit = 1'b0;
     walk_page_idx = '0;
+    walk_group_hit = 1'b0;
+    walk_group_idx = '0;
     for (int unsigned w = 0; w < NumWalkSlots; w++) begin
       // a first initialization also holds the pages under its level-1 node
       if (walk_active_i[w] && ((walk_page_i[w] == op_q[3].page)
           || (walk_init_first_i[w] && ((walk_page_i[w] >> 3) == (op_q[3].page >> 3))))) begin
         walk_page_hit = 1'b1;
         walk_page_idx = WalkIdxWidth'(w);
+      end
+      if (walk_active_i[w] && walk_init_first_i[w] && ((walk_page_i[w] >> 3) == (op_q[3].page >> 3))) begin
+        walk_group_hit = 1'b1;
+        walk_group_idx = WalkIdxWidth'(w);
       end
     end
   end
@@ -479,6 +485,8 @@ module ang_tree_pipe
     .fill_idx_i(fill_alloc_idx_i),
     .walk_page_hit_i(walk_page_hit),
     .walk_page_idx_i(walk_page_idx),
+    .walk_group_hit_i(walk_group_hit),
+    .walk_group_idx_i(walk_group_idx),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .tree_wb_free_i(tree_wb_free_i),

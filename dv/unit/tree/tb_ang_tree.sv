@@ -2228,6 +2228,116 @@ module tb_ang_tree #(
     if (sweeps_started == 0) fail("cover: no sweep was running at the reset");
   endtask
 
+  // reads of a sibling page keep taking MAC-line fills, each of which holds
+  // the sibling's counter block, while a first tree of the group waits to drop it
+  task automatic test_init_held();
+    longint group;
+    longint page;
+    longint sibling;
+    longint started;
+    longint waited;
+    bit done;
+    group = 8 * 50;
+    page = group + 2;
+    sibling = group + 5;
+    pages_list.delete();
+    pages_list.push_back(page);
+    pages_list.push_back(sibling);
+    setup_pages(pages_list);
+    for (int slot = 0; slot < LinesPerPage; slot += 8) write_line(layout.data_line(sibling, slot));
+    wait_quiet("init held setup");
+
+    done = 1'b0;
+    started = cycle;
+    fork
+      for (int client = 0; client < 8; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = 0; !done && cycle < started + 6000; n++) begin
+              // a read with retry fetches its MAC line again, so each one takes a fill
+              read_line(layout.data_line(sibling, ((first + n) % 8) * 8 + n % 8), 1'b1);
+            end
+          end
+        join_none
+      end
+      begin
+        ctr_rsp_t rsp;
+        tick(300);
+        started = cycle;
+        init_page(page, 1'b1, rsp, 1'b0);
+        waited = cycle - started;
+        done = 1'b1;
+        if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", page, rsp.fault));
+      end
+    join
+    wait fork;
+    $display("first tree of page %0d took %0d cycles beside reads of page %0d", page, waited, sibling);
+    if (waited > 1000) begin
+      fail($sformatf("first tree of page %0d took %0d cycles while reads of sibling page %0d went on", page, waited,
+                     sibling));
+    end
+  endtask
+
+  // a store to a MAC line that waits in the failed-write-back buffer, then a
+  // fill of that line, must keep the stored field
+  task automatic test_fwb_store();
+    line_idx_t failing[$];
+    spread_pages(4, 37, 3);
+    setup_pages(pages_list);
+    for (int k = 0; k < 2; k++) begin
+      failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+      wr_fail_plan[failing[k]] = 2;
+      for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[k], slot));
+    end
+    thrash(300);
+    wait_quiet("failed MAC-line write-backs");
+    foreach (failing[k]) begin
+      if (!double_failures_of.exists(failing[k])) fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
+    end
+
+    // store first, then fill through another field, then read the stored one
+    for (int k = 0; k < 2; k++) begin
+      write_line(layout.data_line(pages_list[k], 11));
+      read_line(layout.data_line(pages_list[k], 13));
+      read_line(layout.data_line(pages_list[k], 11));
+    end
+    thrash(300);
+    wait_quiet("buffered MAC lines stored");
+    for (int k = 0; k < 2; k++) begin
+      for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
+    end
+  endtask
+
+  // MAC lines that failed twice must not take the entries that tree lines need
+  task automatic test_fwb_tree_room();
+    line_idx_t failing[$];
+    line_idx_t node;
+    ctr_rsp_t rsp;
+    spread_pages(6, 37, 3);
+    setup_pages(pages_list);
+    for (int k = 0; k < 4; k++) begin
+      failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+      wr_fail_plan[failing[k]] = 2;
+      write_line(layout.data_line(pages_list[k], 8));
+    end
+    thrash(300);
+    wait_quiet("failed MAC-line write-backs");
+
+    // a level-1 node whose write-back then fails twice
+    node = layout.node_line(1, pages_list[5] >> 3);
+    wr_fail_plan[node] = 2;
+    write_line(layout.data_line(pages_list[5], 1));
+    thrash(300);
+    wait_quiet("failed node write-back");
+    if (!double_failures_of.exists(node)) fail($sformatf("%s was never written back twice", layout.describe(node)));
+    user_read(layout.data_line(pages_list[5], 1), 1'b0, rsp);
+    if (rsp.fault != ErrNone) begin
+      fail($sformatf("page %0d fails with fault %0d after its level-1 node failed its write-back twice",
+                     pages_list[5], rsp.fault));
+    end
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2272,6 +2382,9 @@ module tb_ang_tree #(
       "random-evict": test_random_evict();
       "livelock": test_livelock();
       "mac-write-fail": test_mac_write_fail();
+      "init-held": test_init_held();
+      "fwb-store": test_fwb_store();
+      "fwb-tree-room": test_fwb_tree_room();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
