@@ -528,7 +528,10 @@ A walk takes the block MAC from the buffer when the buffer holds it. A line
 that finds the buffer full is dropped, and the stale fields in memory fail
 the next check of their data lines. Tree lines take the lowest free entry
 and MAC lines the highest, and a tree line wins an entry pushed in the same
-cycle.
+cycle. MAC lines never take the two lowest entries, so at most two MAC lines
+are buffered at once. A buffered MAC line leaves only when a fill or a store
+brings it back, which may never happen for a page that is no longer read,
+while a dropped node fails every page under it (``test-tree-fwb-tree-room``).
 
 Held lines
 ~~~~~~~~~~

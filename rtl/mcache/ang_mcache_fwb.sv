@@ -41,21 +41,25 @@ module ang_mcache_fwb
   logic [NumFwb-1:0][DataWidth-1:0] data_q;
   logic [NumFwb-1:0][NumFields-1:0] fields_q;
 
-  // a tree line takes the lowest free entry and a mac line the highest
+  // a tree line takes the lowest free entry and a mac line the highest. mac
+  // lines never take the lowest two entries, because a buffered mac line can
+  // stay for good and a dropped node fails every page under it
+  localparam int unsigned FwbTreeOnly = 2;
+
   logic room, mac_room;
   logic [FwbIdxWidth-1:0] room_idx, mac_room_idx;
   always_comb begin
     room_idx = '0;
-    mac_room_idx = '0;
+    mac_room_idx = FwbIdxWidth'(NumFwb - 1);
     for (int e = NumFwb - 1; e >= 0; e--) begin
       if (!valid_q[e]) room_idx = FwbIdxWidth'(e);
     end
-    for (int e = 0; e < NumFwb; e++) begin
+    for (int e = FwbTreeOnly; e < NumFwb; e++) begin
       if (!valid_q[e]) mac_room_idx = FwbIdxWidth'(e);
     end
   end
   assign room = (valid_q != '1);
-  assign mac_room = room && !(push_i && (room_idx == mac_room_idx));
+  assign mac_room = (valid_q[NumFwb-1:FwbTreeOnly] != '1) && !(push_i && room && (room_idx == mac_room_idx));
   assign dropped_o = push_i && !room;
   assign mac_dropped_o = mac_push_i && !mac_room;
 

@@ -619,6 +619,13 @@ module tb_ang_tree #(
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  // MAC lines take at most the upper two entries of the failed-write-back buffer
+  function automatic int stale_macs();
+    int count = 0;
+    foreach (stale_lines[line]) if (layout.place(line).kind == KindMac) count++;
+    return count;
+  endfunction
+
   // a read of a line whose memory copy differs from the unit's last write
   // A counter block or node whose write-back failed twice stays on chip if
   // the four-entry buffer had room when it failed, so fetching its stale copy
@@ -782,7 +789,8 @@ module tb_ang_tree #(
             double_failures_of[txn.line] = (double_failures_of.exists(txn.line) ? double_failures_of[txn.line] : 0) + 1;
             expected_events.push_back(txn.line);
             wr_failed_last.delete(txn.line);
-            stale_lines[txn.line] = stale_lines.num() >= FailedWriteBackEntries;
+            stale_lines[txn.line] = (stale_lines.num() >= FailedWriteBackEntries) ||
+                ((layout.place(txn.line).kind == KindMac) && (stale_macs() >= FailedWriteBackEntries - 2));
           end else begin
             wr_failed_last[txn.line] = 1'b1;
           end
