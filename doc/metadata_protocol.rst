@@ -60,7 +60,10 @@ Write-backs
 9. A masked MAC write waits while any write to its MAC line is in flight,
    including that line's own write-back and its retry, because memory can
    complete two writes to one line in either order
-   (``model_block_tag_overtakes_mac_write_back``).
+   (``model_block_tag_overtakes_mac_write_back``). The RTL meets rules 8
+   and 9 by allocating the MAC line in the cache instead of sending a masked
+   write, so the MAC reaches memory with the line's next write-back and two
+   writes of one MAC line are never in flight together.
 10. An error B on either part of a write-back reissues that part once. A
     write that gets an error B is taken as not done.
 11. After a second error the line goes to the failed-write-back buffer, which

@@ -344,10 +344,12 @@ and ``TABLE_WRITE`` on such a line still complete with ``UNINIT``.
 
 A data line's ``mac_store`` follows the rule of a counter block's MAC. It
 updates the MAC line when the line is cached, is held and merged when the
-line has a fill outstanding, and otherwise goes out as a byte-masked write,
-and a fill of that MAC line waits for every write to it still in flight. A
-retry's refetch never replaces a MAC line held in the failed-write-back
-buffer, because the engine wrote that copy itself.
+line has a fill outstanding, and otherwise allocates the line in the cache
+(ang_mcache, MAC lines). No store goes to memory by itself, so the only
+writes of a MAC line are its own write-backs, and a fill of that MAC line
+waits for every such write still in flight. A retry's refetch never replaces
+a MAC line held in the failed-write-back buffer, because the engine wrote
+that copy itself.
 
 A CtrInitFirst and the overflows of its group of eight pages are ordered in
 the last pipeline stage, where both are decided. A CtrInitFirst waits there,
@@ -508,9 +510,12 @@ MAC lines
 ~~~~~~~~~
 
 A store to a MAC line that is not cached allocates the line without a fetch,
-with only the stored field valid and dirty. A read of another field fills
-the line, and the fill replaces only fields that are not dirty, as does the
-refetch of a CtrRead with ``retry``. A write-back writes the dirty fields
+with only the stored field valid and dirty. The unit never sends a store, or
+a counter block's MAC, to memory as a masked write of its own. A store that
+cannot allocate at once waits in the four-entry store buffer and is tried
+again. A read of another field fills the line, and the fill replaces only
+fields that are not dirty, as does the refetch of a CtrRead with
+``retry``. A write-back writes the dirty fields
 with a byte mask, so a stored MAC reaches memory when its line is written
 back, not at the store. A counter block's MAC goes the same way. A line
 with a fill outstanding is never evicted, a fill is never started while a
@@ -532,6 +537,16 @@ cycle. MAC lines never take the two lowest entries, so at most two MAC lines
 are buffered at once. A buffered MAC line leaves only when a fill or a store
 brings it back, which may never happen for a page that is no longer read,
 while a dropped node fails every page under it (``test-tree-fwb-tree-room``).
+
+A store that allocates a buffered MAC line takes the buffered fields, dirty,
+with the stored field written over them, and frees the entry. A later fill
+then finds the line cached and replaces none of its dirty fields, so the
+stored value is never lost to the older buffered one
+(``test-tree-fwb-store``). A buffered MAC line is never cached at the same
+time, because the write-back that would push it merges into a cached copy
+instead. The pipeline issues no MAC-line lookup for 4 cycles after it issues
+a MAC-line fill or allocation, so the buffer lookup of stage 2 always sees
+the latest push and free.
 
 Held lines
 ~~~~~~~~~~
