@@ -420,6 +420,11 @@ three lines in four cycles.
 
 An operation that misses is parked and offered again when the walk, fill or
 context it waits for is done. Parked operations are answered in any order.
+The unit's own work (counter advances, walk operations, write-backs, buffered
+stores and evictions) takes the pipeline's issue port first, in that order.
+Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
+left in round robin, so a replay waits for at most two other requests of
+that group.
 The lines that a walk or fill brings in stay cached until the operations it
 woke have replayed (ang_mcache, Held lines), which bounds the walks and
 fills that one operation can wait for.
@@ -442,8 +447,9 @@ ang_mcache
 The metadata cache holds counter blocks and tree nodes in one bank and MAC
 lines in the other, so the counter and MAC lookups of one operation are done
 in the same cycle. Each bank has ``McacheKiB`` sets of 8 ways of 64-byte
-lines (a size of 32 gives 32 KiB in all), and any power of two from 1 is a
-legal size. Tags and lines are single-port SRAM behind ``ang_ram_1rw``, one
+lines (a size of 32 gives 32 KiB in all). The unit works with any power of
+two from 1, and its unit tests use 1 and 4 to force evictions, while the
+engine supports the sizes that the specification lists (8, 16 and 32). Tags and lines are single-port SRAM behind ``ang_ram_1rw``, one
 word of eight tags per set and one line per word. Valid, dirty and
 bookkeeping bits are flops, so reset empties the cache in one cycle.
 
@@ -542,7 +548,9 @@ A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill
 then finds the line cached and replaces none of its dirty fields, so the
 stored value is never lost to the older buffered one
-(``test-tree-fwb-store``). A buffered MAC line is never cached at the same
+(``test-tree-fwb-store``). The same holds for a store that waits for a fill
+of the line, so wherever a store and the buffer name the same field, the
+store wins. A buffered MAC line is never cached at the same
 time, because the write-back that would push it merges into a cached copy
 instead. The pipeline issues no MAC-line lookup for 4 cycles after it issues
 a MAC-line fill or allocation, so the buffer lookup of stage 2 always sees
@@ -564,26 +572,49 @@ hold exist:
 - A walk's own fill of the block's MAC line holds that MAC line, and the
   block again, in the same way.
 
-A hold ends at the replay, whatever the replay's outcome, so no hold waits
-for memory, for another line or for a free way. At most 4 walk holds and 16
-fill holds exist at once.
+A hold ends at the replay, whatever the replay's outcome, with one
+exception. A CtrRead that its walk woke and that finds no MSHR for its
+MAC-line fill, or finds its MAC line being written back, keeps the walk's
+hold and replays again at the next walk, fill or write-back end. Its fill
+takes the block's hold over at allocation. Without this the block could be
+evicted before the read came back, and the read would be walked again
+(``test-tree-hold-mshr-wait``). At most 4 walk holds and 16 fill holds exist
+at once.
+
+The read keeps the hold only when at least one MSHR is free or serves a
+fill, and while any read keeps a hold in this way, a walk is admitted only
+when one MSHR stays free after it. A fill needs no way of the tree bank and
+always ends, so the kept hold cannot deadlock with walks that wait for a
+way. When walks own all 16 MSHRs the hold ends at the replay as usual, and
+the read may be walked again. A read that keeps the hold can still lose a
+freed MSHR to the fill of another read, so the unit does not bound its wait.
+No other hold waits for memory, for another line or for a free way.
+A walk returns its MSHRs when it has installed its lines, one walk slot a
+cycle, and not when its hold ends.
+
+A woken operation whose walk or fill failed takes the fault (2 or 4) at its
+replay and is answered with it, and its hold ends there. An operation that
+parks on a walk or fill in the cycle that the walk or fill wakes its
+operations is woken in the same cycle and holds the line as they do.
 
 A parked operation that a walk or fill woke therefore finds the block and
 MAC line it waited for at its next replay. It waits in a row for at most
 three walks and fills: the walk of its group's first initialization, its
 own walk and one MAC-line fill. Waits for a free walk slot, MSHR or
 write-back slot, and for a sweep context, end when other work ends and are
-not counted. The assertion ``park_miss_bound`` in ``ang_tree_park`` checks
-the three for every parked operation, and ``exec_held_block_hit`` and
-``exec_held_mac_hit`` in ``ang_tree_exec`` check that a woken operation
-finds its lines.
+not counted, and each of them starts the count again. The assertion
+``park_miss_bound`` in ``ang_tree_park`` checks the three for every parked
+operation, and ``exec_held_block_hit`` and ``exec_held_mac_hit`` in
+``ang_tree_exec`` check that a woken operation finds its lines.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
 install into it takes no way and its walk tries again 8 cycles later. This
 cannot deadlock: holds end at replays, which need only the pipeline's issue
-port, write-back slots free when memory answers, and children counts fall
-as the unit evicts leaves elsewhere.
+port or, for a read that keeps its walk's hold, an MSHR that no walk owns,
+write-back
+slots free when memory answers, and children counts fall as the unit evicts
+leaves elsewhere.
 
 MSHRs
 ~~~~~
@@ -592,8 +623,9 @@ The 16 MSHRs hold the lines of verify walks and MAC-line fills, with their
 fetched data in a register file. Operations that miss on one counter block
 join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
-cycle. A walk is admitted only when MSHRs for all its lines are free and
-none of them has an MSHR or a write-back in flight. A read that gets an
+cycle. A walk is admitted only when MSHRs for all its lines are free (one
+more while a read keeps a walk's hold, see Held lines) and none of them has
+an MSHR or a write-back in flight. A read that gets an
 error response is issued once more.
 
 A walk fetches all its missing lines at once when the parent counter of its

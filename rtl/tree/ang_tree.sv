@@ -149,6 +149,7 @@ module ang_tree
 
   // lines held for woken operations
   logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
+  logic hold_waits;
   logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
   logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
   logic fill_install, fill_block;
@@ -453,6 +454,7 @@ module ang_tree
     .walk_fault_i(walk_fault),
     .walk_page_i(walk_pages),
     .mshr_valid_i(mshr_valid),
+    .mshr_walk_owned_i(mshr_walk_owned),
     .fill_done_i(fill_done),
     .fill_done_idx_i(fill_done_idx),
     .fill_fault_i(fill_fault),
@@ -462,6 +464,7 @@ module ang_tree
     .mshr_hold_i(mshr_hold),
     .walk_blocked_o(walk_blocked),
     .mshr_blocked_o(mshr_blocked),
+    .hold_waits_o(hold_waits),
     .replay_valid_o(replay_valid),
     .replay_ready_i(replay_ready),
     .replay_o(replay_op),
@@ -669,6 +672,7 @@ module ang_tree
     .done_o(walk_done),
     .fault_o(walk_fault),
     .blocked_i(walk_blocked),
+    .hold_waits_i(hold_waits),
     .hold_o(walk_hold),
     .hold_active_o(walk_hold_active),
     .hold_way_o(walk_hold_way),

@@ -424,7 +424,10 @@ module ang_tree_exec
                     mac_line_state_o.filling = 1'b1;
                   end
                 end else begin
+                  // a read that its walk woke keeps the walk's hold on its
+                  // block while it waits for an mshr
                   park_o.wait_kind = WaitAny;
+                  park_o.keep_hold = op_i.hold_tree;
                 end
                 rsp_o.mac = mac_value;
               end

@@ -21,6 +21,7 @@ module ang_tree_park
   input logic      [NumWalkSlots-1:0]                   walk_done_i,
   input err_type_e [NumWalkSlots-1:0]                   walk_fault_i,
   input logic      [    NumMshrs-1:0]                   mshr_valid_i,
+  input logic      [    NumMshrs-1:0]                   mshr_walk_owned_i,
   input logic      [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
   input logic                                           fill_done_i,
   input logic      [MshrIdxWidth-1:0]                   fill_done_idx_i,
@@ -33,6 +34,7 @@ module ang_tree_park
   input  logic [    NumMshrs-1:0] mshr_hold_i,
   output logic [NumWalkSlots-1:0] walk_blocked_o,
   output logic [    NumMshrs-1:0] mshr_blocked_o,
+  output logic                    hold_waits_o,
 
   output logic     replay_valid_o,
   input  logic     replay_ready_i,
@@ -60,6 +62,7 @@ module ang_tree_park
   logic [ParkDepth-1:0][ WalkIdxWidth-1:0] walk_mark_id_q;
   logic [ParkDepth-1:0][ MshrIdxWidth-1:0] mac_mark_id_q;
   logic [ParkDepth-1:0][ParkMissWidth-1:0] miss_q;
+  logic walks_own_mshrs;
 
   // lowest free entry
   always_comb begin
@@ -222,7 +225,7 @@ module ang_tree_park
           end
         end
         if (update_i.valid && (update_i.park == ParkIdxWidth'(i))) begin
-          walk_mark_q[i] <= 1'b0;
+          walk_mark_q[i] <= walk_mark_q[i] && update_i.keep_hold && !walks_own_mshrs;
           mac_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
           if (!update_i.done && (update_i.wait_kind inside {WaitWalk, WaitMshr})) begin
@@ -278,6 +281,17 @@ module ang_tree_park
   end
 
   assign busy_o = (valid_q != '0);
+
+  // a read keeps its walk's hold only while some mshr serves a fill or is
+  // free, because walks that own them all may wait for the held block's way
+  assign walks_own_mshrs = ((mshr_valid_i & mshr_walk_owned_i) == '1);
+
+  always_comb begin
+    hold_waits_o = 1'b0;
+    for (int unsigned i = 0; i < ParkDepth; i++) begin
+      if (valid_q[i] && walk_mark_q[i] && (wait_q[i] == WaitAny)) hold_waits_o = 1'b1;
+    end
+  end
 
   `ANG_ASSERT_HANDSHAKE(park_replay, replay_valid_o, replay_ready_i, replay_o)
   `ANG_ASSERT(park_take_free, take_i |-> free_o)

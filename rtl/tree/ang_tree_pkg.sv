@@ -143,6 +143,7 @@ package ang_tree_pkg;
     logic clear_retry;
     logic set_second;
     logic fresh;
+    logic keep_hold;
   } park_update_t;
 
   // results of the last pipeline stage for the walk and write-back engines

@@ -28,6 +28,7 @@ module ang_tree_walk
 
   // counter blocks held for the operations woken by each walk
   input  logic [NumWalkSlots-1:0]               blocked_i,
+  input  logic                                  hold_waits_i,
   output logic [NumWalkSlots-1:0]               hold_o,
   output logic [NumWalkSlots-1:0]               hold_active_o,
   output logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way_o,
@@ -172,8 +173,10 @@ module ang_tree_walk
           end
         end
       end
+      // while a woken read keeps its walk's hold for an mshr, walks leave one
+      // mshr to fills, which never wait for a way of the tree bank
       admit_ok[w] = slot_admit[w] && !conflict && (!slot_restarted[w] || !token_valid_q)
-          && ((MshrIdxWidth + 1)'(need) <= mshr_free_count_i);
+          && ((MshrIdxWidth + 1)'(need) + (MshrIdxWidth + 1)'(hold_waits_i) <= mshr_free_count_i);
       if (admit_ok[w]) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);

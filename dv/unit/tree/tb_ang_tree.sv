@@ -121,6 +121,7 @@ module tb_ang_tree #(
   longint cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
 
+
   // configuration as the register block derives it
   tree_layout layout = new(RangeLog2, RangeBase, MetaBase);
 
@@ -2346,6 +2347,57 @@ module tb_ang_tree #(
     end
   endtask
 
+  // Counter blocks in set 0 of a 4 KiB cache: the top node and six dirty
+  // blocks leave one clean way, for which three racing pages compete. Reads
+  // with retry on other sets keep every MSHR busy, so a racer that its walk
+  // woke finds no MSHR for its MAC-line fill at its replay.
+  task automatic test_hold_mshr_wait();
+    longint dirty_pages[$] = '{32, 64, 96, 192, 224, 256};
+    longint racers[$] = '{288, 320, 352};
+    longint fillers[$] = '{321, 337, 345, 353, 369, 377, 449, 465, 473, 481, 497, 505};
+    longint worst;
+    int finished;
+    pages_list = dirty_pages;
+    foreach (racers[k]) pages_list.push_back(racers[k]);
+    foreach (fillers[k]) pages_list.push_back(fillers[k]);
+    setup_pages(pages_list);
+    wait_quiet("hold MSHR wait setup");
+
+    worst = 0;
+    for (int round = 0; round < 6; round++) begin
+      foreach (dirty_pages[k]) write_line(layout.data_line(dirty_pages[k], round));
+      finished = 0;
+      fork
+        for (int client = 0; client < 20; client++) begin
+          fork
+            automatic int first = client;
+            for (int n = 0; finished < 3 * 8; n++) begin
+              read_line(layout.data_line(fillers[(first + n) % 12], 8 + ((first + 3 * n) % 56)), 1'b1);
+            end
+          join_none
+        end
+        foreach (racers[r]) begin
+          for (int n = 0; n < 8; n++) begin
+            fork
+              automatic line_idx_t line = layout.data_line(racers[r], 8 * (1 + n % 7) + round);
+              begin
+                longint earlier;
+                longint fetched;
+                earlier = reads_of(layout.block_line(layout.page_of(line)));
+                read_line(line, 1'b1);
+                fetched = reads_of(layout.block_line(layout.page_of(line))) - earlier;
+                if (fetched > worst) worst = fetched;
+                finished++;
+              end
+            join_none
+          end
+        end
+      join
+      wait fork;
+    end
+    $display("counter blocks of the racing pages fetched at most %0d times during one read", worst);
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2393,6 +2445,7 @@ module tb_ang_tree #(
       "init-held": test_init_held();
       "fwb-store": test_fwb_store();
       "fwb-tree-room": test_fwb_tree_room();
+      "hold-mshr-wait": test_hold_mshr_wait();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
