@@ -377,8 +377,8 @@ lines) is never skipped. Its drop fails, and the walk tries it again 8 cycles
 later, until the hold ends. While the walk runs, no new hold can start on a
 block of its group. An operation of the group that misses its counter block
 parks behind the walk, and so does a CtrRead that hits its block but would
-start or join a MAC-line fill, unless a walk woke it. Holds that exist when
-the walk starts end at their replays, so the drop waits a bounded time
+start or join a MAC-line fill, unless a walk woke it. The drop therefore
+waits only for holds that existed when the walk started
 (``test-tree-init-held``).
 
 A write parked for an overflow is offered again whenever a context frees or
@@ -424,8 +424,7 @@ The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group.
-The lines that a walk or fill brings in stay cached until the operations it
+that group. The lines that a walk or fill brings in stay cached until the operations it
 woke have replayed (ang_mcache, Held lines), which bounds the walks and
 fills that one operation can wait for.
 
@@ -449,8 +448,9 @@ lines in the other, so the counter and MAC lookups of one operation are done
 in the same cycle. Each bank has ``McacheKiB`` sets of 8 ways of 64-byte
 lines (a size of 32 gives 32 KiB in all). The unit works with any power of
 two from 1, and its unit tests use 1 and 4 to force evictions, while the
-engine supports the sizes that the specification lists (8, 16 and 32). Tags and lines are single-port SRAM behind ``ang_ram_1rw``, one
-word of eight tags per set and one line per word. Valid, dirty and
+engine supports the sizes that the specification lists (8, 16 and 32). Tags
+and lines are single-port SRAM behind ``ang_ram_1rw``, one word of eight tags
+per set and one line per word. Valid, dirty and
 bookkeeping bits are flops, so reset empties the cache in one cycle.
 
 ``ang_tree`` drives the cache through a five-stage pipeline. Stage 0 reads the
@@ -520,10 +520,9 @@ with only the stored field valid and dirty. The unit never sends a store, or
 a counter block's MAC, to memory as a masked write of its own. A store that
 cannot allocate at once waits in the four-entry store buffer and is tried
 again. A read of another field fills the line, and the fill replaces only
-fields that are not dirty, as does the refetch of a CtrRead with
-``retry``. A write-back writes the dirty fields
-with a byte mask, so a stored MAC reaches memory when its line is written
-back, not at the store. A counter block's MAC goes the same way. A line
+fields that are not dirty, as does the refetch of a CtrRead with ``retry``.
+A write-back writes the dirty fields with a byte mask, so a stored MAC
+reaches memory when its line is written back, not at the store. A counter block's MAC goes the same way. A line
 with a fill outstanding is never evicted, a fill is never started while a
 write of its line is in flight, and two writes of one MAC line are never in
 flight together.
@@ -539,10 +538,11 @@ A walk takes the block MAC from the buffer when the buffer holds it. A line
 that finds the buffer full is dropped, and the stale fields in memory fail
 the next check of their data lines. Tree lines take the lowest free entry
 and MAC lines the highest, and a tree line wins an entry pushed in the same
-cycle. MAC lines never take the two lowest entries, so at most two MAC lines
-are buffered at once. A buffered MAC line leaves only when a fill or a store
-brings it back, which may never happen for a page that is no longer read,
-while a dropped node fails every page under it (``test-tree-fwb-tree-room``).
+cycle. MAC lines never take the two lowest entries, so two entries always
+remain for tree lines. A buffered MAC line leaves only when a fill or a
+store brings it back, which may never happen for a page that is no longer
+read, and a dropped node would fail every page under it
+(``test-tree-fwb-tree-room``).
 
 A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill
@@ -550,9 +550,8 @@ then finds the line cached and replaces none of its dirty fields, so the
 stored value is never lost to the older buffered one
 (``test-tree-fwb-store``). The same holds for a store that waits for a fill
 of the line, so wherever a store and the buffer name the same field, the
-store wins. A buffered MAC line is never cached at the same
-time, because the write-back that would push it merges into a cached copy
-instead. The pipeline issues no MAC-line lookup for 4 cycles after it issues
+store wins. A buffered MAC line is never cached at the same time, because
+the write-back that would push it merges into a cached copy instead. The pipeline issues no MAC-line lookup for 4 cycles after it issues
 a MAC-line fill or allocation, so the buffer lookup of stage 2 always sees
 the latest push and free.
 
@@ -588,9 +587,9 @@ always ends, so the kept hold cannot deadlock with walks that wait for a
 way. When walks own all 16 MSHRs the hold ends at the replay as usual, and
 the read may be walked again. A read that keeps the hold can still lose a
 freed MSHR to the fill of another read, so the unit does not bound its wait.
-No other hold waits for memory, for another line or for a free way.
-A walk returns its MSHRs when it has installed its lines, one walk slot a
-cycle, and not when its hold ends.
+No other hold waits for memory, for another line or for a free way. A walk
+returns its MSHRs when it has installed its lines, one walk slot a cycle,
+and not when its hold ends.
 
 A woken operation whose walk or fill failed takes the fault (2 or 4) at its
 replay and is answered with it, and its hold ends there. An operation that
@@ -612,9 +611,8 @@ lines of a first initialization) or dirty with no write-back slot free. An
 install into it takes no way and its walk tries again 8 cycles later. This
 cannot deadlock: holds end at replays, which need only the pipeline's issue
 port or, for a read that keeps its walk's hold, an MSHR that no walk owns,
-write-back
-slots free when memory answers, and children counts fall as the unit evicts
-leaves elsewhere.
+write-back slots free when memory answers, and children counts fall as the
+unit evicts leaves elsewhere.
 
 MSHRs
 ~~~~~
@@ -625,8 +623,8 @@ join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
 cycle. A walk is admitted only when MSHRs for all its lines are free (one
 more while a read keeps a walk's hold, see Held lines) and none of them has
-an MSHR or a write-back in flight. A read that gets an
-error response is issued once more.
+an MSHR or a write-back in flight. A read that gets an error response is
+issued once more.
 
 A walk fetches all its missing lines at once when the parent counter of its
 topmost line is not zero, and fetches nothing when it is zero. A lower line
