@@ -2082,11 +2082,14 @@ Failed write-backs
 
 A metadata write-back that gets an error B is issued once more. If that fails
 too, type 6 is logged with the metadata line's address and no key ID. The line
-then moves to a four-entry failed-write-back buffer on chip. From there it
+then moves to a four-entry failed-write-back buffer on chip, in which MAC
+lines can take at most two entries, so that two always remain for counter
+blocks and nodes. From there it
 still serves every lookup, so data under it stays readable, and it is
 handled as a clean line whose parent already holds the right counter for it.
 A line in the buffer that has to change moves back into the cache. When the
-buffer is full the line is dropped. Its stale copy in memory then fails its
+buffer has no entry for the line (four lines held, or two MAC lines held for
+a MAC line), the line is dropped. Its stale copy in memory then fails its
 next check after the retry (type 1 for a MAC line, type 2 for a counter block
 or node), and the data under it stays unreadable until it is initialized
 again. Counter blocks, MAC lines and level-1 nodes are recovered by page
