@@ -12,7 +12,12 @@ unit and the shared pad lane were reviewed in the same way before those units
 were wired, which gave rows 19 to 27. The later changes (sweeps run from the
 key kept in their context, sweep traffic on the re-encryption class, and the
 tracker's second launch path) were reviewed in the same way, which gave rows
-28 to 31. Every fix below has been adopted in the design, and the
+28 to 31. Rows 32 to 37 record faults found later by tests and by reading
+the design. The rules that those fixes brought in (held lines, MAC lines in
+the failed-write-back buffer and the AES-128 lane turn) were reviewed in the
+same way from the unit contracts alone, which gave rows 38 to 42. Two of
+those findings did not hold against the RTL, and their rows keep the test
+that shows it. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -428,3 +433,59 @@ or says that none does yet.
        launches within 12 cycles of taking the turn. The assertion
        ``ops_short_wait_bound`` checks it.
      - ``test-top-lanes-mixed-aes`` and ``test-top-keystream-bound``
+   * - 38
+     - A read of a sibling page hits its counter block and misses its MAC
+       line, so its fill holds the block. A ``PAGE_INIT_FIRST`` of the group
+       must drop the block, finds it held and retries, and a stream of such
+       reads keeps a hold on the block for as long as it runs.
+     - medium, starvation
+     - A read that no walk woke parks behind its group's first
+       initialization instead of starting a fill that would hold the block.
+       The drop of a held block waits and is retried, and never skips it.
+     - ``test-tree-init-held`` (the initialization waited out the whole
+       6,000-cycle read stream before the fix)
+   * - 39
+     - A read woken by its walk replays, finds its MAC line missing and all
+       16 MSHRs busy, and parks again. The hold ends at that replay, another
+       walk's install takes the block's way, and the read is walked again,
+       for as long as the MSHRs stay busy.
+     - medium, starvation
+     - Such a read keeps its walk's hold until its next replay, and while it
+       does, a walk is admitted only when one MSHR stays free. Its wait for
+       an MSHR is still not bounded, and when walks own all 16 MSHRs the
+       hold ends as before (README, known issues).
+     - ``test-tree-hold-mshr-wait`` (passes on the RTL before the fix too,
+       because a second fetch of a block cannot be told from a restart at
+       the unit's ports; a probe counted 124 replays that missed their
+       walk's block before the fix and none after)
+   * - 40
+     - Four MAC lines of pages that are no longer read fail their
+       write-backs twice and fill the failed-write-back buffer. A node's
+       write-back then fails twice, finds the buffer full and is dropped,
+       and every page under it fails until reset.
+     - medium, loss of availability
+     - MAC lines take at most two of the four entries, so two always remain
+       for counter blocks and nodes.
+     - ``test-tree-fwb-tree-room`` (fault 2 after a dropped node before the
+       fix)
+   * - 41
+     - A store to a MAC line held in the failed-write-back buffer goes out
+       as a masked write, and a later fill takes the older buffered field
+       back over it, so the line fails its check.
+     - none, the case does not arise
+     - A store that misses is held in the store buffer and written through
+       the pipeline, which takes the buffered fields and writes the stored
+       field over them. No store is a masked memory write. The documents
+       that described one were corrected.
+     - ``test-tree-fwb-store``
+   * - 42
+     - Counter-mode lines waiting for a completion place and an AES-128
+       step forced by its lane turn claim the same cycles, so one of the
+       12-cycle turn bound and the 16-cycle completion bound fails.
+     - none, the case does not arise
+     - The completion place lies ten places after the AES-128 result place,
+       only one completion gap travels at a time, and the completion hold
+       wins a shared cycle, so the forced step loses at most one cycle. The
+       unit contract now states this order.
+     - ``test-top-lane-turn`` (reaches both bounds exactly; a copy with a
+       gap for every waiting line fired ``ops_short_wait_bound``)

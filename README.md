@@ -59,26 +59,22 @@ It runs `make lint` (Verilator -Wall and slang on both shipped builds),
 `make test` (unit and top-level tests in the simulator, default build first,
 then the minimal build), `make elab` (no latch, combinational loop, undriven
 or multiply driven net), `make mutants` (30 one-line faults over every unit,
-each against the test named in `dv/mutants/mutants.tsv`; 29 are killed and
-one is waived as equivalent), `make formal` (16 SymbiYosys proofs and
-reachability checks of the FIFO, skid buffer, arbiter, write ID pool,
-front-end order table, line-lock table and reorder buffer) and `make
-formal-sim` (the same properties as concurrent assertions in the simulator).
-Tests listed in `dv/known_failures.txt` are reported and do not fail the
-run. Its last run, on a fresh clone of the final tests and of the RTL before
-one last change (the victim search of the metadata-cache lookup written as
-one function, then checked by the 25 tree unit tests, five top-level tests,
-lint and elab), took 36 minutes on 8 cores, over the 30 minutes aimed at:
-177 tests passed and the one listed test failed, elab passed, 29 mutants
-were killed and one waived, and all 16 proofs and 14 simulator runs of the
-formal properties passed.
+each against the test named in `dv/mutants/mutants.tsv`), `make formal` (28
+SymbiYosys proofs and reachability checks of the FIFO, skid buffer, arbiter,
+write ID pool, front-end order table, line-lock table, reorder buffer, the
+metadata cache's MSHR file, the admission of verify walks and the lines held
+for parked operations) and `make formal-sim` (the same properties as
+concurrent assertions in the simulator, 20 runs). Tests listed in
+`dv/known_failures.txt` are reported and do not fail the run.
+CI_RESULT
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
 both shipped builds and the default build with the 8 KiB metadata cache, and
 reports line and branch coverage and the cover points (`doc/coverage.rst`).
-`make regress` runs the random top-level tests of the default build over 20
-seeds each (xts-random, bypass-random and counter-random; all 60 runs passed
-on the RTL before the last change to the lookup's victim search), `make
+`make regress` runs the random top-level tests: xts-random and bypass-random
+at seeds 1 to 20 in the default build, and counter-random and sweep-random
+at seeds 1 to 100 in the default build and in the default build with the
+8 KiB metadata cache, each target named with its build and seed. `make
 model` checks the two Murphi models of the metadata protocol and the tracker
 pipeline (Debian package rumur, `doc/metadata_protocol.rst`), `make
 pnr-<unit>` and `make eq-<unit>` lay out a unit and prove it equal to its
@@ -104,7 +100,9 @@ Built and exercised by the top-level tests:
   walks that stop at the first cached node, lazy updates with eager counter
   advance, and write-backs that commit a parent only after its children;
 - a 32 KiB, 8-way, write-back metadata cache in SRAM macros with two banks,
-  16 MSHRs, per-field dirty bits on MAC lines and a failed-write-back buffer;
+  16 MSHRs, per-field dirty bits on MAC lines, lines held for the operations
+  parked on them until those replay, and a failed-write-back buffer for
+  counter blocks, nodes and MAC lines;
 - re-encryption sweeps of overflowed pages in two contexts, served against
   the sweep's progress, run under the key ID and key size kept in their
   context, with their memory traffic on the re-encryption class under the
@@ -117,11 +115,13 @@ Built and exercised by the top-level tests:
   reads of a line, a 96-line reorder buffer and B only after every line's
   memory B;
 - two launch paths in the tracker (one step a cycle, and counter-mode
-  keystreams beside it), each with a bounded wait for the data lanes;
+  keystreams beside it), each with a bounded wait for the data lanes, and
+  AES-128 lane steps that take turns against AES-256 lane traffic;
 - page and policy caches with a four-walk table walker;
 - the register block with write-only key slots, the integrity key, the
   command queue (page initialization, table reads and writes, invalidation,
-  key retirement that waits for sweeps of its key), the 16-entry error log,
+  key retirement that waits for sweeps of its key and not for sweeps of
+  table pages), the 16-entry error log,
   containment, fail fast, the counter source and the interrupt;
 - MAC and metadata checks retried once, poison on `RUSER[0]`, memory error
   handling, metadata write-backs retried once.
@@ -142,7 +142,8 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 7 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.664 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
-| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.529 | `make test-top-write-once-perf` |
+| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.509 | `make test-top-write-once-perf` |
+| first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 26 | `make test-top-lane-turn` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 962 / 1,061 cycles | `make test-top-sweep-time` |
 | data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
@@ -168,70 +169,69 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
 an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has been placed but
-not routed. It fails setup at the slow corner, at -680 ps with 8,608 failing
-endpoints after the repair that follows the clock tree (`make
-pnr-ang_tracker`, `doc/layout.rst`). `ang_tree` has changed since its
-layout run and has not been laid out again.
+not routed. After three register changes on its read response and commit
+paths, its setup repair after the clock tree ended at -216 ps at the slow
+corner, with 301 failing endpoints (it was -680 ps with 8,608 before), and
+global routing had not finished when the run ended (`make pnr-ang_tracker`,
+`doc/layout.rst`). Synthesis of the tracker alone now meets the clock with
++97 ps (`make synth-unit UNIT=ang_tracker FILES=rtl/tracker/tracker.f`).
+`ang_tree` and `ang_tracker` have changed since their layout runs, and `make
+pnr` and `make eq` have not been run over every unit on this revision.
 
-Synthesized against the slow corner and timed before layout (`make synth`),
-the default build has 1,136,330 cells with +54 ps setup and -0.23 ps hold
-slack, and the minimal build 727,528 cells with +64 ps setup and +7 ps hold
-slack. The worst setup path of the default build runs from the `m_axi` read
-ID into the reader bits of the tracker's line-lock table. The hold path runs
-from the MAC-bank tag row register of the 32 KiB cache into its macro's
-write-data pin and is left to the hold repair of layout, where the 8 KiB
-build of the same unit met hold. Synthesis's own estimate with wires misses
-the clock by 4 ps in the default build. Both netlists pass `make gls` (reset
-from unknown state, `bypass_smoke` and `xts_random`). All of these were run
-on the RTL before the last change to the metadata-cache lookup's victim
-search.
+SYNTH_RESULT
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) completed its
-first full pass on the RTL before this revision's change to the metadata
-cache's victim choice. It ran 80 cases in three Verilator builds (default,
-minimal, and default with the 8 KiB metadata cache for the cases that need
-it) and left out the one test then listed as failing. It counted 98.6 % of
-lines and 96.5 % of branches, every unit at 90 % or more, and 37 of the 40
-cover points hit. The three not hit are `command_queue_full`,
-`failed_write_back_dropped` and `metadata_refetch`.
+Line and branch coverage (`make coverage`, `doc/coverage.rst`) was run in
+full on the RTL at the start of this revision, before the changes to the
+metadata cache and the tracker. Each of its three Verilator builds now takes
+12 to 14 minutes (it took 80 to 95), because the generated C++ is compiled
+file by file over all jobs and the S-box functions carry no coverage points.
+All 92 runs passed. The default build (with the runs of the 8 KiB cache
+build) counted 98.0 % of lines and 95.9 % of branches, the minimal build
+96.0 % and 90.2 %, and 38 of the 40 cover points were hit. The two not hit
+were `command_queue_full`, which `test-top-command-queue-full` now reaches,
+and `metadata_refetch`, which watched a signal that is tied off and now
+watches a walk's restart after a failed check. Neither has been counted
+since.
 
 ## Known issues
 
-One test is listed as failing in `dv/known_failures.txt`:
-
-- `test-top-sweep-table-fail`: `KEY_RETIRE` of a key ID that a table page's
-  sweep does not hold waits until the sweep's line operations in flight have
-  completed, because the command's fence counts every internal operation of
-  the tracker. The specification says that `KEY_RETIRE` does not wait for a
-  table page's sweep (review row 29). With memory answering, the wait is a
-  few memory latencies. The rest of the test passes.
+KNOWN_FAILURES
 
 Other known weaknesses and checks not yet run:
 
-- `ang_tracker` fails setup in layout at the slow corner (-680 ps after the
-  repair that follows the clock tree, `make pnr-ang_tracker`). The failing
-  groups run from `wr_line_i` through the page compare and intake arbiter to
-  the write buffer and ready outputs, from `pad_rsp_i` into the crypto
-  stage's metadata FIFO, and from entry state through the request picks to
-  `data_rd_req_o`, `pol_req_o` and `ctr_req_o`. They need register stages in
-  the RTL, which cost a cycle of latency. The group from the re-encryption
-  read response was shortened after the layout run and has not been placed
-  again.
-- The tree bank of the metadata cache can show the same livelock as the MAC
-  bank did before review row 32: a walk installs a counter block into the
-  only clean way of a set whose other ways are dirty or pinned, and another
-  install takes it before the parked operations replay. It has not been seen
-  in a test. The MAC bank's unread order was also tried in the tree bank,
-  and was taken out again because its runs had not finished at landing.
-- An AES-128 step of the tracker that meets AES-256 keystreams or returning
-  AES-256 reads on the same result cycle of the data lanes has no stated
-  bound on its wait (Unit interfaces, ang_tracker).
+- `ang_tracker` fails setup in placement at the slow corner (-216 ps after
+  the repair that follows the clock tree, `make pnr-ang_tracker`), and has
+  not been routed or proved equal to its RTL. The paths left run from the
+  entry state through the read request pick to `data_rd_req_o`, from the
+  read pick's held index into the step choice, from `wr_line_i` through the
+  intake, and through the picks to `pol_req_o` and `ctr_req_o` and from the
+  policy pick into the crypto stage's pad register. A register stage after
+  the read pick would put the first XTS beat over its 14-cycle limit, so the
+  request vectors must be registered in the entries instead. `ang_tracker_ops`,
+  `ang_tracker`, `ang_tracker_crypto`, `ang_tracker_entry`, `ang_tree` and
+  `ang_tree_pipe` are still over 600 lines.
+- A read woken by a walk that finds no MSHR for its MAC-line fill keeps the
+  walk's hold, but it can lose a freed MSHR to another read's fill, so its
+  wait has no stated bound. When walks own all 16 MSHRs its hold ends and it
+  can be walked again. Waits for a walk slot, an MSHR, a write-back slot or
+  a sweep context are not counted by `park_miss_bound`.
+- A MAC line in the failed-write-back buffer is not written back again on
+  its own. It leaves the buffer only when a store changes it. A retried read
+  that refetches such a line after a fill takes the buffered fields dirty,
+  so the line can be written back and logged again (only seen as possible
+  with tampering). A walk whose probe of a block MAC is in flight when that
+  MAC line enters the buffer can fetch the stale block MAC, which fails once
+  and passes on the retry.
+- An AES-128 commit loses its lane turn whenever the commit queue is full,
+  so its wait has no bound while the queue stays full. The 12-cycle turn
+  bound and the 16-cycle completion bound are both reached exactly by
+  `test-top-lane-turn`.
+- A step launch does not check again that the chosen step is still due.
+  Only the assertion `ops_launch_still_due` would catch a stale choice, as
+  it did for the sweep-line fault fixed in this revision.
 - The counter-mode stream is limited by the tree's pipeline, which takes one
   operation a cycle, so most reads still wait for their counter after their
   data has returned.
-- `test-top-sweep-random` once failed on two tracker assertions, before the
-  tracker changes of an earlier revision. It has passed at seeds 1 to 20
-  since and the failure was never reproduced, so its cause was not traced.
 - The metadata share on `m_axi` AW is checked with protected writes in the
   traffic (`test-top-mdcap-share-writes`) only for waiting bypass writes. The
   ports do not show when a protected write's data AW is ready, so a waiting
@@ -247,23 +247,31 @@ Other known weaknesses and checks not yet run:
 - No case writes a counter-mode line under a key after the model has retired
   it, so the part of the counter-reuse check that keeps a retired key's
   counter uses until its slot takes a new key is not reached by the tests.
-- The formal proofs of the order table, the line-lock table and the reorder
-  buffer run at reduced sizes, and the tracker's use of the lock table is
-  assumed there, not proved (`doc/formal.rst`).
+- No test reaches two retry passes in one cycle, the case in which
+  `RETRY_COUNT` lost a count before this revision.
+- The formal proofs run at reduced sizes, and the tracker's use of the lock
+  table is assumed there. The held-line rule is proved one unit at a time,
+  not through the wiring of `ang_tree`, and `park_miss_bound` is not proved
+  (`doc/formal.rst`). The walk admission proof did not finish at full size.
+- The MSHR file still has a refetch input that the walk ties off.
+- The seeded regression (`make regress`, 440 runs) ran on the RTL before the
+  fixes of this revision's last hours: 439 passed, and sweep-random at seed
+  91 of the 8 KiB cache build failed on the sweep-line fault that is now
+  fixed. The earlier, untraced failure of `test-top-sweep-random` fired the
+  same two tracker assertions and is probably the same fault, but its log
+  was not kept. After the fix only sweep-random at seeds 85 to 100 of both
+  builds was run again.
 - `make gls` runs the 32 KiB cache only and without cell or wire delays.
   Register bits that synthesis turned into constants are not checked from
   unknown state.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
-- A MAC line whose write-back fails twice goes back into the cache dirty, so
-  a line that keeps failing logs a new type 6 at every later eviction.
-- `make coverage` is outside CI because each of its three Verilator builds
-  takes 80 to 95 minutes on a shared machine. No case reaches a full command
-  queue, a drop from the failed-write-back buffer or a refetch after a
-  failed metadata check, and the new cases of this revision have not been
-  run in it.
+- `make coverage` is outside CI. With both shipped builds it would add about
+  11 minutes to CI on 8 cores and 32 on 2, and the 8 KiB cache build 11 and
+  36 more, so CI would pass its 30-minute aim. CI's time on 2 cores has not
+  been measured.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
-  (`SIM_THREADS`). `make test` runs about 180 tests; on a 2-core machine CI
+  (`SIM_THREADS`). `make test` runs about 200 tests; on a 2-core machine CI
   may take over an hour.
