@@ -432,7 +432,8 @@ or says that none does yet.
        lane issues, except a keystream that has waited its own limit, and
        launches within 12 cycles of taking the turn. The assertion
        ``ops_short_wait_bound`` checks it.
-     - ``test-top-lanes-mixed-aes`` and ``test-top-keystream-bound``
+     - ``test-top-lanes-mixed-aes``, ``test-top-lane-turn`` and
+       ``test-top-keystream-bound``
    * - 38
      - A read of a sibling page hits its counter block and misses its MAC
        line, so its fill holds the block. A ``PAGE_INIT_FIRST`` of the group
