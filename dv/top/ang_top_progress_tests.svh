@@ -484,17 +484,52 @@ task test_mcache_livelock();
   monitor_summary("livelock");
 endtask
 
-// A MAC line whose write-back memory refuses, then fills into its set. Each
-// failed line is written twice and logged once, and its lines stay readable
-// from the failed-write-back buffer. Lines under it are never written again,
-// because a change would take it back into the cache and make a new
-// write-back.
+// Three MAC lines of one set whose write-backs memory refuses, then fills
+// into that set. Each failed line is written twice and logged once. MAC lines
+// take at most two entries of the failed-write-back buffer, so the first two
+// to fail keep their lines readable and the third is dropped, after which its
+// stale field fails the check of its data line until the page is initialized
+// again. Lines under the buffered ones are never written again, because a
+// change would take them back into the cache and make a new write-back.
 localparam int FailMacGroup = 6;
 localparam longint FailPhaseLimit = 60000;
 
+// Pops the log, which may hold only type 6 entries of the failed lines,
+// each at most once, and adds them to the order of failure.
+task take_failed_macs(addr_t failed[$], ref addr_t logged[$], input string what);
+  bit [31:0] count;
+  bit [31:0] info;
+  bit [31:0] low;
+  bit [31:0] high;
+  addr_t addr;
+  if (model.log_all.size() != 0) begin
+    report.fail($sformatf("%s: %0d other log events expected before the failed MAC lines",
+                          what, model.log_all.size()));
+  end
+  apb.read(RegErrStatus, count);
+  for (int n = 0; n < int'(count[4:0]); n++) begin
+    apb.read(RegErrInfo, info);
+    apb.read(RegErrAddrLo, low);
+    apb.read(RegErrAddrHi, high);
+    addr = {high[15:0], low};
+    if (info[31] != 1'b1 || info[3:0] != ErrMetaWrite || info[4] != 1'b1 || info[15] != 1'b0 ||
+        !(addr inside {failed}) || addr inside {logged}) begin
+      report.fail($sformatf("%s: log entry type %0d cause %0d key %0d addr %0h, expected type 6 once for each failed MAC line",
+                            what, info[3:0], info[4], info[15], addr));
+    end else begin
+      logged.push_back(addr);
+    end
+    apb.write(RegErrPop, 32'h1);
+  end
+  model.log_emptied();
+endtask
+
 task test_mac_writeback_twice();
   addr_t failed[$];
+  addr_t logged[$];
   int pages[$];
+  addr_t stale;
+  int dropped;
   int writes;
   require_tree();
   watchdog_cycles = LongWatchdog;
@@ -509,10 +544,8 @@ task test_mac_writeback_twice();
     model.watched[line_idx_t'(failed[n] >> 6)] = 1'b1;
   end
   foreach (pages[n]) access_line(1'b1, counter_line(pages[n], 8 * FailMacGroup + n), n);
-  foreach (failed[n]) begin
-    model.write_error[line_idx_t'(failed[n] >> 6)] = 1'b1;
-    model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, failed[n]);
-  end
+  foreach (failed[n]) model.write_error[line_idx_t'(failed[n] >> 6)] = 1'b1;
+  dropped = -1;
 
   // fills and stores in the same set of the MAC bank, with the rest of the
   // working set evicting dirty lines around them
@@ -528,6 +561,20 @@ task test_mac_writeback_twice();
     end
     await_phase(FailPhaseLimit, $sformatf("failed MAC write-back, round %0d", round));
     thrash(1);
+
+    // The third type 6 entry names the line that found both MAC entries
+    // taken. Only the field that its write-back carried is stale in memory.
+    if (dropped < 0) begin
+      take_failed_macs(failed, logged, $sformatf("failed MAC write-back, round %0d", round));
+    end
+    if (dropped < 0 && logged.size() == failed.size()) begin
+      foreach (failed[n]) if (failed[n] == logged[failed.size()-1]) dropped = n;
+      $display("failed MAC write-back: lines logged in the order %p, page %0d dropped", logged,
+               pages[dropped]);
+      stale = counter_line(pages[dropped], 8 * FailMacGroup + dropped);
+      model.line_bad[line_idx_t'(stale >> 6)] = 1'b1;
+    end
+
     foreach (pages[n]) begin
       for (int k = 0; k < 8; k++) begin
         send(make_txn(k % 4, 1'b0, counter_line(pages[n], 8 * FailMacGroup + k), 0, 6, BurstIncr));
@@ -547,7 +594,18 @@ task test_mac_writeback_twice();
     end
   end
   check_log_any("failed MAC write-backs");
+  if (dropped < 0) begin
+    finish_test($sformatf("failed MAC write-back: %0d of %0d failed MAC lines logged",
+                          logged.size(), failed.size()));
+  end
   foreach (failed[n]) model.write_error.delete(line_idx_t'(failed[n] >> 6));
+
+  // initialization recovers the dropped line's page
+  page_init(page_addr(pages[dropped]), 1'b0);
+  for (int k = 0; k < 8; k++) access_line(1'b0, counter_line(pages[dropped], 8 * FailMacGroup + k));
+  access_line(1'b1, stale);
+  access_line(1'b0, stale);
+  check_log("dropped MAC line after initialization");
   check_image("failed MAC write-backs");
   monitor_summary("failed MAC write-backs");
 endtask
