@@ -1218,7 +1218,7 @@ task test_block_mac_fill();
   require_tree();
   bring_up();
   prepare_thrash();
-  for (int page = 0; page < ThrashPages; page += 2) pages.push_back(page_addr(ThrashFirst + page));
+  for (int page = 0; page < ThrashPages; page++) pages.push_back(page_addr(ThrashFirst + page));
   thrash(1);
   ddr.set_stress();
   port.set_stress();
