@@ -454,9 +454,10 @@ The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group. The lines that a walk or fill brings in stay cached until the operations it
-woke have replayed (ang_mcache, Held lines), which bounds the walks and
-fills that one operation can wait for.
+that group. A replay passed over for a MAC-line fill or write goes ahead of
+all but the advances at its next chance. The lines that a walk or fill brings in stay cached
+until the operations it woke have replayed (ang_mcache, Held lines), which
+bounds the walks and fills that one operation can wait for.
 
 =================================  ======
 resource                           number
@@ -649,13 +650,22 @@ twice, after one restore operation, and children counts fall as the unit
 evicts leaves elsewhere.
 
 The issue stage takes advances, walk operations and write-back operations
-ahead of the rest, in that order, with one exception. A write-back
+ahead of the rest, in that order, with two exceptions. A write-back
 operation that was passed over for a walk operation goes ahead of the walks
 at its next chance. Without it, a walk fill that retries into a full MAC set
 takes every free cycle of the MAC bank, and the write-back operation, with
 the restore that would free a MAC write-back slot for that fill behind it,
 never issues. Among the write-back slots a restore goes first, because it
 always completes.
+
+Likewise, a replay that was passed over for an operation that takes the MAC
+bank (a MAC-line fill, a block MAC write or a buffered store) gives the
+shared source of replays, ``mac_store`` requests and new requests its next
+chance ahead of all work but the advances. The replays that end the holds on
+a full MAC set are user operations, and a fill or write that retries into
+that set keeps the MAC tag busy for 4 cycles at every try. A user operation
+reads the MAC tag only when it is free, so under strict priority it would
+never issue and the holds would never end (``test-top-block-mac-fill``).
 
 MSHRs
 ~~~~~

@@ -302,12 +302,17 @@ module ang_tree_pipe_issue
   // its MAC set full retries each time the bank frees, and the restore that
   // would free a MAC write-back slot for it waits behind the write-back
   // operation, so strict priority can lock both out.
+  // Likewise a replay passed over for an operation that takes the MAC bank
+  // goes ahead of everything but the advances. The replays that end the holds
+  // on a full MAC set are user operations, and the fills and writes retrying
+  // on that set would otherwise keep the MAC tag busy for good.
   logic [NumSources-1:0] pick, contend;
-  logic wb_turn_q;
+  logic wb_turn_q, user_turn_q;
   usage_t use0;
   always_comb begin
     contend = source_eligible;
     if (wb_turn_q && source_eligible[2]) contend[1] = 1'b0;
+    if (user_turn_q && source_eligible[NumSources-1]) contend[NumSources-2:1] = '0;
     pick = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin
       if (contend[s]) pick = NumSources'(1) << s;
@@ -340,9 +345,12 @@ module ang_tree_pipe_issue
       mac_busy_q <= '0;
       use_q <= '0;
       wb_turn_q <= 1'b0;
+      user_turn_q <= 1'b0;
     end else begin
       if (pick[2]) wb_turn_q <= 1'b0;
       else if (source_eligible[2] && pick[1]) wb_turn_q <= 1'b1;
+      if (user_accept) user_turn_q <= 1'b0;
+      else if (user_request[0] && issue_o && use0.mac_struct) user_turn_q <= 1'b1;
       if (issue_o && use0.tree_struct) tree_busy_q <= 3'd4;
       else if (tree_busy_q != '0) tree_busy_q <= tree_busy_q - 1'b1;
       if (issue_o && use0.mac_struct) mac_busy_q <= 3'd4;
