@@ -17,7 +17,7 @@ the design. The rules that those fixes brought in (held lines, MAC lines in
 the failed-write-back buffer and the AES-128 lane turn) were reviewed in the
 same way from the unit contracts alone, which gave rows 38 to 42. Two of
 those findings did not hold against the RTL, and their rows keep the test
-that shows it. Every fix below has been adopted in the design, and the
+that shows it. Row 43 is a fault that a test found after that review. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -168,7 +168,11 @@ or says that none does yet.
      - While the MAC line has a fill outstanding, the counter block's MAC is
        held and merged into the line as it is installed, and is not written
        to memory.
-     - protocol model (``make model``); ``test-tree-write-errors``; top level: ``test-top-block-mac-fill`` (about one write-back in twelve leaves during its MAC line's fill)
+     - protocol model (``make model``); ``test-tree-write-errors``; top
+       level: ``test-top-block-mac-fill``, which reached the case (about one
+       write-back in twelve left during its MAC line's fill) until a fill
+       began to hold the block of its read (row 34). It no longer reaches
+       the case and is listed as failing.
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
@@ -490,3 +494,16 @@ or says that none does yet.
        unit contract now states this order.
      - ``test-top-lane-turn`` (reaches both bounds exactly; a copy with a
        gap for every waiting line fired ``ops_short_wait_bound``)
+   * - 43
+     - Every way of one MAC set is held for reads that wait to replay. A
+       block MAC write and two walk fills retry into the set each time the
+       MAC bank frees, and each takes the bank for four cycles. The replays
+       need the MAC bank too and lose every free cycle to them on the issue
+       stage's fixed priority, so the holds never end and the engine stops
+       with memory idle.
+     - high, hang
+     - A replay that the issue stage passes over for an operation that takes
+       the MAC bank (a MAC-line fill, a block MAC write or a buffered store)
+       goes ahead of every source but the advances at its next chance.
+     - ``test-top-block-mac-fill`` with its traffic on all 96 pages (hung
+       before the fix, and still listed for the case of row 16)

@@ -195,7 +195,14 @@ since.
 
 ## Known issues
 
-KNOWN_FAILURES
+One test is listed as failing in `dv/known_failures.txt`:
+
+- `test-top-block-mac-fill`: the case it was written for, a counter block
+  written back while its page's first MAC line has a fill outstanding (review
+  row 16), no longer occurs in its traffic (0 of 355 write-backs), because a
+  fill now holds the counter block of its read. The check that the case was
+  reached fails. Spreading its traffic over all 96 pages first found the hang
+  of review row 43, which is fixed.
 
 Other known weaknesses and checks not yet run:
 
