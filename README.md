@@ -221,7 +221,10 @@ Other known weaknesses and checks not yet run:
   walk's hold, but it can lose a freed MSHR to another read's fill, so its
   wait has no stated bound. When walks own all 16 MSHRs its hold ends and it
   can be walked again. Waits for a walk slot, an MSHR, a write-back slot or
-  a sweep context are not counted by `park_miss_bound`.
+  a sweep context are not counted by `park_miss_bound`. A replay passed over
+  for a MAC-bank operation goes first at its next chance (review row 43),
+  but its wait is not bounded in cycles, and an install retrying into a full
+  set of the tree bank is not covered by that rule.
 - A MAC line in the failed-write-back buffer is not written back again on
   its own. It leaves the buffer only when a store changes it. A retried read
   that refetches such a line after a fill takes the buffered fields dirty,
