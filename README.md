@@ -178,7 +178,19 @@ global routing had not finished when the run ended (`make pnr-ang_tracker`,
 `ang_tree` and `ang_tracker` have changed since their layout runs, and `make
 pnr` and `make eq` have not been run over every unit on this revision.
 
-SYNTH_RESULT
+Synthesized against the slow corner and timed before layout (`make synth`),
+the default build has 1,144,354 cells with +111 ps setup slack and a hold
+slack that rounds to 0 ps (it was -0.23 ps before), and the minimal build
+726,872 cells with +134 ps setup and +8 ps hold slack. The worst setup path
+of the default build runs from the tracker's step launch register into the
+entries' `discard_q`. The hold path runs from the MAC-bank tag row register
+of the 32 KiB cache into its macro's write-data pin and is left to the hold
+repair of layout, where the 8 KiB build of the same unit met hold.
+Both netlists pass `make gls` (reset from unknown state, `bypass_smoke` and
+`xts_random`).
+These figures were taken on the RTL before the last changes of this
+revision to the tree's issue stage, its held lines and the failed-write-back
+buffer, and have not been taken again.
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) was run in
 full on the RTL at the start of this revision, before the changes to the
