@@ -100,44 +100,42 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the RTL of this revision before its
-last change, which writes the victim search of the metadata-cache lookup as
-one function, on a machine that ran nothing else, so the run times are a
-fair guide.
+The figures below were measured on the RTL of this revision before its last
+changes to the tree's issue stage, its held lines and the failed-write-back
+buffer, on a machine that was running other simulations, so the run times
+are an upper bound.
 
 ======================  ================  ================
 ``make synth``          default           minimal
 ======================  ================  ================
-cells                   1,136,330         727,528
-registers               156,200           91,447
-area (um2)              193,672.2         109,809.1
-setup worst slack       +54 ps            +64 ps
-hold worst slack        -0.23 ps          +7 ps
-synthesis run time      272 s             207 s
+cells                   1,144,354         726,872
+registers               157,755           92,645
+area (um2)              195,353.0         110,282.7
+setup worst slack       +111 ps           +134 ps
+hold worst slack        -0 ps (rounded)   +8 ps
+synthesis run time      619 s             317 s
 ======================  ================  ================
 
-The worst setup path of the default build runs from ``m_axi_rid_i`` into the
-reader bits of the tracker's line-lock table, and that of the minimal build
-from the tracker's launch index (``act_idx``) into the discard flag of a read
-entry. The only hold violation of the default build runs from the pipeline
-register of the MAC-bank tag row of the 32 KiB metadata cache straight into
-the write-data pin of its macro, and is left to the hold repair of layout.
+The worst setup path of both builds runs from the tracker's launch index
+(``act_idx``) into the discard flag of a read entry. The only hold violation
+of the default build, which rounds to 0 ps, runs from the pipeline register
+of the MAC-bank tag row of the 32 KiB metadata cache straight into the
+write-data pin of its macro, and is left to the hold repair of layout.
 Synthesis also estimates the slack with wires, the clock tree and port
-buffers. By that estimate the minimal build meets the clock with 3 ps to
-spare and the default build misses it by 4 ps, both on a path from
-``m_axi_rid_i`` into the discard flag of a read entry. 1,960 register bits
-of the minimal build and 2,466 of the default build became constants.
+buffers. By that estimate the default build meets the clock with 31 ps to
+spare, on a path from a read entry's operation into ``m_axi_araddr_o``, and
+the minimal build with 87 ps. 2,466 register bits of the default build became
+constants.
 
-Every test of ``make gls`` passed, and the whole target took 6 minutes with
-both netlists already built. Run times are wall-clock times of one test,
-with up to four tests running side by side.
+Every test of ``make gls`` passed. Run times are wall-clock times of one
+test, with up to three tests running side by side on the loaded machine.
 
 ==============================  ===========  ===========
 ``make gls``                    default      minimal
 ==============================  ===========  ===========
-``gls-reset-<build>``           pass, 22 s   pass, 8 s
-``gls-bypass-smoke-<build>``    pass, 25 s   pass, 9 s
-``gls-xts-random-<build>``      pass, 296 s  pass, 77 s
+``gls-reset-<build>``           pass, 5 s    pass, 3 s
+``gls-bypass-smoke-<build>``    pass, 6 s    pass, 3 s
+``gls-xts-random-<build>``      pass, 519 s  pass, 39 s
 ==============================  ===========  ===========
 
 Each netlist completed the 480 bursts of ``xts_random`` with the same counts
