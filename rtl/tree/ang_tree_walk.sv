@@ -105,6 +105,10 @@ module ang_tree_walk
   logic [NumWalkSlots-1:0] slot_finish;
   logic [NumWalkSlots-1:0] slot_restart;
   logic [NumWalkSlots-1:0] slot_restarted;
+  // wide enough for a whole path plus the kept mshr at any mshr count
+  localparam int unsigned AdmitWidth = (LevelWidth + 3 > MshrIdxWidth + 2) ?
+      LevelWidth + 3 : MshrIdxWidth + 2;
+
   logic [NumWalkSlots-1:0] slot_mac_need;
   logic [NumWalkSlots-1:0] slot_retry_pass;
   logic [NumWalkSlots-1:0][LevelWidth-1:0] slot_first;
@@ -176,7 +180,7 @@ module ang_tree_walk
       // while a woken read keeps its walk's hold for an mshr, walks leave one
       // mshr to fills, which never wait for a way of the tree bank
       admit_ok[w] = slot_admit[w] && !conflict && (!slot_restarted[w] || !token_valid_q)
-          && ((MshrIdxWidth + 1)'(need) + (MshrIdxWidth + 1)'(hold_waits_i) <= mshr_free_count_i);
+          && (AdmitWidth'(need) + AdmitWidth'(hold_waits_i) <= AdmitWidth'(mshr_free_count_i));
       if (admit_ok[w]) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
