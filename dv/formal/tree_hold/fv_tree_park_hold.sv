@@ -11,6 +11,7 @@ module fv_tree_park_hold
     input logic         [NumWalkSlots-1:0]                   walk_done_i,
     input err_type_e    [NumWalkSlots-1:0]                   walk_fault_i,
     input logic         [    NumMshrs-1:0]                   mshr_valid_i,
+    input logic         [    NumMshrs-1:0]                   mshr_walk_owned_i,
     input logic         [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
     input logic                                              fill_done_i,
     input logic         [MshrIdxWidth-1:0]                   fill_done_idx_i,
@@ -43,6 +44,7 @@ module fv_tree_park_hold
       .walk_done_i    (walk_done_i),
       .walk_fault_i   (walk_fault_i),
       .mshr_valid_i   (mshr_valid_i),
+      .mshr_walk_owned_i(mshr_walk_owned_i),
       .walk_page_i    (walk_page_i),
       .fill_done_i    (fill_done_i),
       .fill_done_idx_i(fill_done_idx_i),
@@ -53,6 +55,7 @@ module fv_tree_park_hold
       .mshr_hold_i    (mshr_hold_i),
       .walk_blocked_o (walk_blocked),
       .mshr_blocked_o (mshr_blocked),
+      .hold_waits_o   (),
       .replay_valid_o (replay_valid),
       .replay_ready_i (replay_ready_i),
       .replay_o       (replay),
@@ -111,6 +114,7 @@ module fv_tree_park_hold
         assume (held_q[update_i.park] && flight_q[update_i.park]);
         assume (!(take_i && free_idx == update_i.park));
         if (!update_i.done) assume (update_i.wait_kind != WaitNone);
+        if (update_i.keep_hold) assume (!update_i.done && update_i.wait_kind == WaitAny);
       end
     end
   end
@@ -156,7 +160,9 @@ module fv_tree_park_hold
         end
       end
       if (watch_update) begin
-        walk_mark_q <= 1'b0;
+        // a read that keeps its walk's hold keeps the mark
+        walk_mark_q <= walk_mark_q && update_i.keep_hold
+            && ((mshr_valid_i & mshr_walk_owned_i) != '1);
         mshr_mark_q <= 1'b0;
         waiting_q   <= !update_i.done && !wake_fresh;
         wait_kind_q <= update_i.wait_kind;

@@ -486,7 +486,7 @@ module tb_tree_hold;
   logic [NumWalkSlots-1:0] walk_active, walk_done, walk_hold, walk_blocked;
   err_type_e [NumWalkSlots-1:0] walk_fault;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page;
-  logic [NumMshrs-1:0] park_mshr_valid, park_mshr_hold, park_mshr_blocked;
+  logic [NumMshrs-1:0] park_mshr_valid, park_mshr_hold, park_mshr_blocked, park_mshr_walk_owned;
   logic fill_done, ctx_free, any;
   logic [MshrIdxWidth-1:0] fill_done_idx;
   err_type_e fill_fault;
@@ -503,6 +503,7 @@ module tb_tree_hold;
       .walk_done_i    (walk_done),
       .walk_fault_i   (walk_fault),
       .mshr_valid_i   (park_mshr_valid),
+      .mshr_walk_owned_i(park_mshr_walk_owned),
       .walk_page_i    (walk_page),
       .fill_done_i    (fill_done),
       .fill_done_idx_i(fill_done_idx),
@@ -513,6 +514,7 @@ module tb_tree_hold;
       .mshr_hold_i    (park_mshr_hold),
       .walk_blocked_o (walk_blocked),
       .mshr_blocked_o (park_mshr_blocked),
+      .hold_waits_o   (),
       .replay_valid_o (park_replay_valid),
       .replay_ready_i (park_replay_ready),
       .replay_o       (park_replay),
@@ -570,7 +572,8 @@ module tb_tree_hold;
         if (park_update.valid && park_update.park == ParkIdxWidth'(i)) begin
           id = park_update.wait_id;
           flight_q[i] <= 1'b0;
-          walk_mark_q[i] <= 1'b0;
+          walk_mark_q[i] <= walk_mark_q[i] && park_update.keep_hold
+              && ((park_mshr_valid & park_mshr_walk_owned) != '1);
           mshr_mark_q[i] <= 1'b0;
           wait_kind_q[i] <= park_update.wait_kind;
           wait_id_q[i] <= id;
@@ -622,6 +625,7 @@ module tb_tree_hold;
     end
     for (int m = 0; m < NumMshrs; m++) begin
       park_mshr_valid[m] = ($urandom_range(99, 0) < 70);
+      park_mshr_walk_owned[m] = ($urandom_range(99, 0) < 80);
       park_mshr_hold[m]  = ($urandom_range(99, 0) < 60);
     end
     fill_done = ($urandom_range(99, 0) < 20);
@@ -653,6 +657,8 @@ module tb_tree_hold;
         end
         park_update.wait_id = MshrIdxWidth
             '(park_update.wait_kind == WaitWalk ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
+        park_update.keep_hold = !park_update.done && (park_update.wait_kind == WaitAny)
+            && ($urandom_range(1, 0) != 0);
       end
     end
   end

@@ -22,6 +22,7 @@ module tb_tree_walk_admit;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] page;
   err_type_e [NumWalkSlots-1:0] fault;
   logic [NumWalkSlots-1:0] walk_blocked, hold, hold_active;
+  logic hold_waits;
   logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way;
   logic [NumMshrs-1:0] mshr_blocked;
   pipe_op_t op;
@@ -80,6 +81,7 @@ module tb_tree_walk_admit;
       .done_o              (done),
       .fault_o             (fault),
       .blocked_i           (walk_blocked),
+      .hold_waits_i        (hold_waits),
       .hold_o              (hold),
       .hold_active_o       (hold_active),
       .hold_way_o          (hold_way),
@@ -317,6 +319,7 @@ module tb_tree_walk_admit;
       wb_active <= '0;
       wb_line <= '0;
       walk_blocked <= '0;
+      hold_waits <= 1'b0;
       mshr_blocked <= '0;
       start_percent <= 40;
       fill_percent <= 10;
@@ -338,6 +341,7 @@ module tb_tree_walk_admit;
       // slots and mshrs held for parked operations, freed again at random
       if ($urandom_range(99, 0) < 3) begin
         walk_blocked[$urandom_range(NumWalkSlots-1, 0)] <= ($urandom_range(99, 0) < 30);
+        hold_waits <= ($urandom_range(99, 0) < 5);
       end
       if ($urandom_range(99, 0) < 3) begin
         mshr_blocked[$urandom_range(NumMshrs-1, 0)] <= ($urandom_range(99, 0) < 30);
