@@ -427,8 +427,13 @@ own unit with the other units' signals left free:
 The park harness follows one parked entry at a time, chosen freely, and
 states its wake-ups as the unit contract gives them. It assumes that the
 pipeline takes only a free entry and sends one update for each operation in
-flight (taken or replayed), naming a wait when it parks it. The walk harness
-assumes that a walk starts only in the slot that the walk engine offers. The
+flight (taken or replayed), naming a wait when it parks it, and that an
+update keeps its walk's hold only when it parks the operation to wait for
+any event, as the last stage sends it for a read that finds no MSHR. The
+MSHR owners are free inputs, so the hold is kept or dropped in every way
+they allow. The walk harness assumes that a walk starts only in the slot
+that the walk engine offers, and leaves the kept-hold input of admission
+free. The
 hold harness assumes that a fill installs its MAC line only while its MSHR
 is busy. The lookup and exec proofs assume nothing, as those units have no
 state. The cover tasks ``formal-tree-park-hold-cover``,
