@@ -66,7 +66,12 @@ metadata cache's MSHR file, the admission of verify walks and the lines held
 for parked operations) and `make formal-sim` (the same properties as
 concurrent assertions in the simulator, 20 runs). Tests listed in
 `dv/known_failures.txt` are reported and do not fail the run.
-CI_RESULT
+Its last run, `.ci/run` on a fresh clone of this revision's RTL and tests
+(before the documentation commits that followed), took 18 minutes on 8
+cores: 194 tests passed and the one listed test failed, elab passed, 29
+mutants were killed and one is waived as equivalent, and all 28 proofs and
+20 simulator runs of the formal properties passed. Its time on 2 cores has
+not been measured.
 
 Outside CI, `make coverage` builds the top-level testbench in Verilator for
 both shipped builds and the default build with the 8 KiB metadata cache, and
