@@ -14,20 +14,54 @@ UNIT_TESTS :=
 TOP_TESTS :=
 COVERAGE_TESTS :=
 
-.PHONY: all ci lint test elab model mutants coverage-runs synth-unit clean
+.PHONY: all ci ci-lint ci-tests ci-checks ci-test ci-mutants ci-coverage ci-proofs lint test elab model mutants coverage-runs synth-unit clean
 
 all: lint test elab
 
-# the per-landing checks, run by continuous integration; each step runs its
-# own parts side by side
+# The per-landing checks, run by continuous integration. Coverage of the two
+# shipped builds runs beside the tests, elaboration and mutants, and the proofs
+# run last because their time-outs count wall time. Every step runs, and the
+# failed ones are named at the end.
 CI_JOBS ?= $(shell nproc)
+CI_COV_JOBS = $(if $(filter 1,$(CI_JOBS)),1,$(shell expr $(CI_JOBS) / 2))
+
+# $(call ci_steps,TARGETS)
+ci_steps = failed=; \
+  for step in $(1); do \
+    step_start=$$(date +%s); \
+    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+    echo "ci step $$step: $$(( $$(date +%s) - step_start )) s"; \
+  done; \
+  [ -z "$$failed" ] || { echo "ci failed:$$failed"; exit 1; }
+
 ci:
-	$(MAKE) --no-print-directory -j4 lint
-	$(MAKE) --no-print-directory test JOBS=$(CI_JOBS)
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS)
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory formal-sim
+	@echo "ci: revision $$(git rev-parse --short HEAD 2>/dev/null), $(CI_JOBS) jobs"
+	@start=$$(date +%s); ( $(call ci_steps,ci-lint ci-tests ci-proofs) ); status=$$?; \
+	echo "ci: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ] && echo "ci passed"
+
+ci-lint:
+	@$(MAKE) --no-print-directory -j4 lint
+
+ci-tests: $(TOP_DPI).so
+	@$(MAKE) --no-print-directory -k -j2 ci-checks ci-coverage
+
+ci-checks:
+	@$(call ci_steps,ci-test elab ci-mutants)
+
+ci-test:
+	@$(MAKE) --no-print-directory test JOBS=$(CI_JOBS)
+
+ci-mutants:
+	@$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS)
+
+# the two shipped builds side by side, each over half the jobs
+ci-coverage:
+	@start=$$(date +%s); $(MAKE) --no-print-directory coverage COV_BUILDS="default minimal" \
+	  COV_JOBS=$(CI_COV_JOBS) COV_RUN_JOBS=$(CI_JOBS) COV_PARALLEL_BUILDS=2; status=$$?; \
+	echo "ci step ci-coverage: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
+
+ci-proofs:
+	@$(call ci_steps,formal formal-sim)
 
 LINT_TARGETS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 

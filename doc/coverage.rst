@@ -90,9 +90,10 @@ Cover points
 
 The cover points are cover properties in ``dv/coverage/ang_cover_points.sv``,
 which observe the design through hierarchical references and never drive it.
-Points under the tree exist only in the two builds with the tree. A cover
-point that is not hit is reported by name and does not fail the target. The
-points not hit, and the reason for each, are listed under Results.
+Points under the tree exist only in the two builds with the tree. Every
+point must be hit in some build, or be listed with its reason in the table
+below. A point that is not hit and not listed fails the target, and a listed
+point that is hit is reported so that the table can be corrected.
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +140,24 @@ points not hit, and the reason for each, are listed under Results.
      - A lookup is served from the failed write-back buffer
    * - ``failed_write_back_dropped``
      - A line is dropped because the failed write-back buffer is full
+
+.. list-table:: Cover points not hit in make ci
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Reason
+   * - ``write_back_failed_twice``
+     - Reached only by the cases of the 8 KiB cache build, which ``make ci``
+       does not build. Counted by ``make coverage``.
+   * - ``failed_write_back_hit``
+     - Same as ``write_back_failed_twice``.
+   * - ``failed_write_back_dropped``
+     - Same as ``write_back_failed_twice``.
+   * - ``metadata_refetch``
+     - Same as ``write_back_failed_twice``.
+   * - ``logged_meta_write``
+     - Same as ``write_back_failed_twice``.
 
 Exclusions
 ----------

@@ -90,9 +90,10 @@ $(COV_BUILD)/minimal/%.dat: $(COV_BUILD)/minimal.obj/tb_top
 $(COV_BUILD)/small_cache/%.dat: $(COV_BUILD)/small_cache.obj/tb_top
 	@$(call cov_exec,small_cache)
 
-# one build at a time, each over COV_JOBS jobs
+# COV_PARALLEL_BUILDS builds at a time, each over COV_JOBS jobs
+COV_PARALLEL_BUILDS ?= 1
 coverage-builds:
-	@$(MAKE) --no-print-directory -j1 $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
+	@$(MAKE) --no-print-directory -j$(COV_PARALLEL_BUILDS) $(foreach build,$(COV_BUILDS),$(COV_BUILD)/$(build).obj/tb_top)
 
 coverage: coverage-builds
 	@start=$$(date +%s); \
@@ -124,6 +125,7 @@ coverage-report:
 	  $(foreach build,$(cov_present_builds),$(COV_BUILD)/$(build).dat) > /dev/null
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
+	  --points dv/coverage/ang_cover_points.sv --not-hit doc/coverage.rst \
 	  $(foreach build,$(cov_present_builds),--build $(build)=$(COV_BUILD)/$(build).dat) \
 	  $(foreach build,$(filter default minimal,$(cov_present_builds)),--target $(call cov_target,$(build))) \
 	  $(foreach run,$(COV_LEFT_OUT),--left-out $(run)) --holes $(COV_BUILD)/holes.txt \

@@ -70,6 +70,30 @@ def read_build_exclusions(path):
     return ranges
 
 
+def read_not_hit(path):
+    # point names in the first column of the table titled "Cover points not hit"
+    names = set()
+    inside = False
+    with open(path, encoding="utf-8") as document:
+        for text in document:
+            if text.startswith(".. list-table:: Cover points not hit"):
+                inside = True
+                continue
+            if inside and text.strip() and not text.startswith(" "):
+                break
+            match = re.match(r"\s*\* - ``(\w+)``", text)
+            if inside and match:
+                names.add(match.group(1))
+    if not inside:
+        sys.exit(f"{path}: no table titled Cover points not hit")
+    return names
+
+
+def declared_points(path):
+    with open(path, encoding="utf-8") as source:
+        return set(re.findall(r"^\s*(\w+): cover property", source.read(), re.MULTILINE))
+
+
 def excluded(exclusions, name, line):
     for entry in exclusions:
         if entry[0] == name and entry[1] <= line <= entry[2]:
@@ -128,6 +152,8 @@ def main():
     parser.add_argument("--config", required=True)
     parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
     parser.add_argument("--holes", metavar="FILE")
+    parser.add_argument("--points", required=True, help="source of the cover points")
+    parser.add_argument("--not-hit", required=True, help="document listing the points allowed to miss")
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
@@ -171,9 +197,12 @@ def main():
         for fields, count in read_points(path):
             if fields.get("t") != "user" or not fields.get("f", "").startswith("dv/"):
                 continue
-            point = fields.get("o", "?")
+            point = fields.get("o", "?").split(".")[-1]
             covers[point][label] = covers[point].get(label, 0) + count
     labels = [build.partition("=")[0] for build in args.build]
+    for point in declared_points(args.points):
+        covers.setdefault(point, {})
+    listed = read_not_hit(args.not_hit)
     missed = []
     print(f"{'cover point':<30}" + "".join(f" {label:>9}" for label in labels))
     for point in sorted(covers):
@@ -184,6 +213,11 @@ def main():
             missed.append(point)
     print(f"cover points: {len(covers) - len(missed)} hit, {len(missed)} missed"
           + (f" ({', '.join(missed)})" if missed else ""))
+    unlisted = [point for point in missed if point not in listed]
+    for point in sorted(listed - set(covers)):
+        print(f"  listed as not hit, but no such point: {point}")
+    for point in sorted(listed & set(covers) - set(missed)):
+        print(f"  listed as not hit, but hit: {point}")
 
     print(f"runs left out as known failures: {len(args.left_out)}"
           + (f" ({', '.join(args.left_out)})" if args.left_out else ""))
@@ -205,11 +239,14 @@ def main():
         if line_share < TARGET or branch_share < TARGET:
             missed_builds.append(f"{label} lines {line_share:.1f}%, branches {branch_share:.1f}%")
 
+    if unlisted:
+        print(f"COVER POINTS MISSED and not listed in {args.not_hit}: {', '.join(unlisted)}")
     if missed_builds:
         print(f"TARGET MISSED ({TARGET:.0f}% of lines and branches in each build): "
               + "; ".join(missed_builds))
+    if unlisted or missed_builds:
         sys.exit(1)
-    print(f"target met: every build at {TARGET:.0f}% of lines and branches or more,"
+    print(f"target met: every missed cover point listed, every build at {TARGET:.0f}% of lines and branches or more,"
           f" all builds together lines {line_total:.1f}%, branches {branch_total:.1f}%")
 
 if __name__ == "__main__":
