@@ -42,7 +42,9 @@ ci:
 ci-lint:
 	@$(MAKE) --no-print-directory -j4 lint
 
-ci-tests: $(TOP_DPI).so
+# the model library is made first, so that the two sides do not both make it
+ci-tests:
+	@$(MAKE) --no-print-directory $(TOP_DPI).so
 	@$(MAKE) --no-print-directory -k -j2 ci-checks ci-coverage
 
 ci-checks:
