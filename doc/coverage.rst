@@ -50,9 +50,9 @@ Exclusions). The generated C++ is split into files and functions of at most
 jobs (4 by default). Verilator's grouping of these files into one unit per
 job is turned off with ``--output-groups 0``. Run-time code is compiled at
 ``-O1`` (``COV_OPT``) and the code that runs once at ``-O0``. At ``-O0`` the
-tree cases ran more than five times longer. The builds are made one after
-the other, and the runs then take ``COV_RUN_JOBS`` (by default ``COV_JOBS``)
-at a time.
+tree cases ran more than five times longer. ``make coverage`` makes
+``COV_PARALLEL_BUILDS`` builds at a time (one by default), and the runs then
+take ``COV_RUN_JOBS`` (by default ``COV_JOBS``) at a time.
 
 Each case runs in its own process and writes its own coverage file. A run
 counts only when it exits cleanly, prints the testbench's pass line and
@@ -141,23 +141,40 @@ point that is hit is reported so that the table can be corrected.
    * - ``failed_write_back_dropped``
      - A line is dropped because the failed write-back buffer is full
 
+The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
+which run in the small-cache build only, so ``make ci`` need not hit them.
+The table was drawn up from the descriptions of these cases. It has not
+been checked against the counts of a ``make ci`` run, and a point that the
+default build's own cases hit is reported as listed but hit.
+
 .. list-table:: Cover points not hit in make ci
    :header-rows: 1
    :widths: 34 66
 
    * - Cover point
-     - Reason
+     - Cases that reach it (8 KiB cache)
    * - ``write_back_failed_twice``
-     - Reached only by the cases of the 8 KiB cache build, which ``make ci``
-       does not build. Counted by ``make coverage``.
+     - ``writeback-error``, ``mac-writeback-twice``
    * - ``failed_write_back_hit``
-     - Same as ``write_back_failed_twice``.
+     - ``mac-buffer-retry``
    * - ``failed_write_back_dropped``
-     - Same as ``write_back_failed_twice``.
-   * - ``metadata_refetch``
-     - Same as ``write_back_failed_twice``.
+     - ``writeback-buffer-full``, ``write-back-dropped``
    * - ``logged_meta_write``
-     - Same as ``write_back_failed_twice``.
+     - ``writeback-error``
+   * - ``metadata_refetch``
+     - ``metadata-refetch``
+   * - ``metadata_read_error``
+     - ``meta-read-error``, ``node-meta-errors``
+   * - ``metadata_retry_passed``
+     - ``meta-read-error``
+   * - ``logged_meta_read``
+     - ``meta-read-error``, ``node-meta-errors``
+   * - ``logged_tree``
+     - ``counter-tamper``, ``node-tamper``
+   * - ``mshrs_full``
+     - ``mcache-thrash``, ``metadata-pressure``
+   * - ``metadata_share_capped``
+     - ``mdcap-share``
 
 Exclusions
 ----------
@@ -279,9 +296,18 @@ in the earlier one (``counter_smoke`` 27.6 s to 24.7 s, ``errors`` 26.3 s to
 Place in CI
 -----------
 
-``make coverage`` is not part of ``make ci``. The time it needs was
-measured, and the projection below does not show it fitting in the 30
-minutes on eight cores and 90 minutes on two that CI is allowed.
+``make ci`` runs the coverage of both shipped builds with all their cases
+(``ci-coverage``) beside the tests, elaboration and mutants, which follow one
+another (``ci-checks``). The proofs run after both, because their time-outs
+count wall time. The two coverage builds are made side by side with half of
+``CI_JOBS`` each, and their runs then take ``CI_JOBS`` at a time. A run that
+fails, a build below the target or a cover point that is neither hit nor
+listed fails ``make ci``.
+
+The small-cache build stays in ``make coverage``, outside CI, because by the
+projection below it would add about 11 minutes on eight cores and 36 on two.
+The cover points whose cases run only in that build are listed in the table
+of points not hit in ``make ci``.
 
 The runs of the full pass (see Results) took these processor times:
 
@@ -314,33 +340,21 @@ Each link takes under a second of processor time. The small-cache build
 would add about 11 minutes on eight cores (Verilator 123 s, C++ 156 s, runs
 353 s) and 36 on two.
 
-Two placements were weighed:
-
-* Both shipped builds with all their cases. The 11 minutes on eight cores
-  fit only if the rest of ``make ci`` takes less than 19 minutes there, and
-  its last recorded run (Angrboda-IME, Building and testing) took 36. On two cores
-  the rest of ``make ci`` has not been measured, and the 32 minutes fit only
-  if it takes less than 58.
-* Both shipped builds with a chosen subset of cases that still reaches 90 %
-  in each build. Chosen from the per-run coverage files of the full pass,
-  three default-build cases (``register_rules``, ``large_range``,
-  ``counter_random``, 82 processor seconds) reach 94.2 % of lines and
-  90.2 % of branches, and eleven minimal-build cases (54 s) reach 96.0 % and
-  90.0 %. With the runs cut to about 35 s on eight cores and 70 s on two,
-  the builds are nearly all of the time, about 8 minutes on eight cores and
-  21 on two. The subset leaves most cover points unreached, and a subset
-  picked to land just above 90 % would fail at the next small change of the
-  RTL or the cases, so it was not adopted.
-
 Only the runs of the minimal build were measured pinned to two cores
 (``taskset -c 0,1``, two jobs, on the shared machine). Its 30 runs took
 144 s of wall time and 216 s of processor time, against the 116 s that the
 projection gives them. The builds and the other runs were not measured
 pinned.
 
-Coverage can join ``make ci`` once ``make ci`` without it is measured at 19
-minutes or less on eight cores and 58 or less on two. ``make coverage
-COV_BUILDS="default minimal"`` runs the two shipped builds alone.
+CI's time on two cores has not been measured. One run of ``.ci/run`` on a
+fresh clone of revision ``105fb9e`` (coverage already in ``make ci``),
+pinned with ``taskset -c 0,1`` and started with an empty home folder, was
+stopped after 47 minutes. By then lint had passed in 125 s, 55 of the 195
+tests had finished (two unit tests and 53 top-level tests of the default
+build, in 1,908 processor seconds, with the listed failure), and the coverage builds had compiled 14 % (default) and 44 %
+(minimal) of their generated C++. Other work kept the eight cores at a load
+average of 45 to 55 during the run, so each of its processes got 15 % to
+20 % of a core, and the run gives no bound for an idle machine.
 
 Results
 -------

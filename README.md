@@ -55,27 +55,38 @@ The test command, which continuous integration runs, is
 
     make ci
 
-It runs `make lint` (Verilator -Wall and slang on both shipped builds),
-`make test` (unit and top-level tests in the simulator, default build first,
-then the minimal build), `make elab` (no latch, combinational loop, undriven
-or multiply driven net), `make mutants` (30 one-line faults over every unit,
-each against the test named in `dv/mutants/mutants.tsv`), `make formal` (28
-SymbiYosys proofs and reachability checks of the FIFO, skid buffer, arbiter,
-write ID pool, front-end order table, line-lock table, reorder buffer, the
-metadata cache's MSHR file, the admission of verify walks and the lines held
-for parked operations) and `make formal-sim` (the same properties as
-concurrent assertions in the simulator, 20 runs). Tests listed in
-`dv/known_failures.txt` are reported and do not fail the run.
-Its last run, `.ci/run` on a fresh clone of this revision's RTL and tests
-(before the documentation commits that followed), took 18 minutes on 8
-cores: 194 tests passed and the one listed test failed, elab passed, 29
-mutants were killed and one is waived as equivalent, and all 28 proofs and
-20 simulator runs of the formal properties passed. Its time on 2 cores has
-not been measured.
+It runs `make lint` (Verilator -Wall and slang on both shipped builds)
+first. Then `make test` (unit and top-level tests in the simulator, default
+build first, then the minimal build), `make elab` (no latch, combinational
+loop, undriven or multiply driven net) and `make mutants` (30 one-line faults
+over every unit, each against the test named in `dv/mutants/mutants.tsv`)
+run one after the other, beside line, branch and cover point coverage of
+both shipped builds in Verilator (`doc/coverage.rst`). Last come `make
+formal` (28 SymbiYosys proofs and reachability checks of the FIFO, skid
+buffer, arbiter, write ID pool, front-end order table, line-lock table,
+reorder buffer, the metadata cache's MSHR file, the admission of verify
+walks and the lines held for parked operations) and `make formal-sim` (the
+same properties as concurrent assertions in the simulator, 20 runs). Every
+step runs, and the failed ones are named at the end. `CI_JOBS` (by default
+the number of cores) sets the jobs of the tests and mutants, and each
+coverage build takes half of them. Tests listed in `dv/known_failures.txt`
+are reported and do not fail the run.
 
-Outside CI, `make coverage` builds the top-level testbench in Verilator for
-both shipped builds and the default build with the 8 KiB metadata cache, and
-reports line and branch coverage and the cover points (`doc/coverage.rst`).
+| `.ci/run` on a fresh clone | revision | cores | time |
+|---|---|---|---|
+| without coverage | before `105fb9e` | 8, idle | 18 minutes |
+| with coverage | | 8, idle | not measured yet |
+| with coverage | `105fb9e` | 2 (`taskset -c 0,1`), machine at a load of 45 to 55 | stopped unfinished after 47 minutes |
+
+The run without coverage passed 194 tests with the one listed test failing,
+elab, 29 killed mutants with one waived as equivalent, and all 28 proofs and
+20 simulator runs of the formal properties. The two-core run had passed lint
+and 55 of the 195 tests when it was stopped. Its processes got 15 % to 20 %
+of a core each, so it gives no bound for an idle machine
+(`doc/coverage.rst`, Place in CI).
+
+Outside CI, `make coverage` adds a third Verilator build, the default build
+with the 8 KiB metadata cache, to the two that CI runs (`doc/coverage.rst`).
 `make regress` runs the random top-level tests: xts-random and bypass-random
 at seeds 1 to 20 in the default build, and counter-random and sweep-random
 at seeds 1 to 100 in the default build and in the default build with the
@@ -294,10 +305,12 @@ Other known weaknesses and checks not yet run:
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
-- `make coverage` is outside CI. With both shipped builds it would add about
-  11 minutes to CI on 8 cores and 32 on 2, and the 8 KiB cache build 11 and
-  36 more, so CI would pass its 30-minute aim. CI's time on 2 cores has not
-  been measured.
+- CI's time on 2 cores has not been measured, so it is not known whether CI
+  fits in 90 minutes there. If it does not, the repeats at seeds 2 and 3 of
+  the page initialization and key retirement tests can move to `make
+  regress`. The list of cover points that `make ci` need not hit was
+  drawn up from the descriptions of the small-cache cases and has not been
+  checked against the counts of a `make ci` run.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`). `make test` runs about 200 tests; on a 2-core machine CI
