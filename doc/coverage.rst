@@ -119,8 +119,6 @@ point that is hit is reported so that the table can be corrected.
      - A data MAC check fails once and passes on its retry
    * - ``read_trackers_full``, ``write_trackers_full``
      - Every user read tracker (64) or write tracker (32) is busy
-   * - ``metadata_share_capped``
-     - The memory port holds metadata back at its cap while other classes wait
    * - ``minor_overflow``
      - A minor counter overflows and a sweep starts
    * - ``sweep_contexts_busy``
@@ -131,8 +129,6 @@ point that is hit is reported so that the table can be corrected.
      - A metadata fetch gets an error response
    * - ``metadata_retry_passed``
      - A metadata check or fetch passes on its retry
-   * - ``mshrs_full``
-     - All 16 MSHRs are in use
    * - ``write_back_failed_twice``
      - A write-back fails on its retry and its line moves to the failed
        write-back buffer
@@ -143,9 +139,9 @@ point that is hit is reported so that the table can be corrected.
 
 The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
 which run in the small-cache build only, so ``make ci`` need not hit them.
-The table was drawn up from the descriptions of these cases. It has not
-been checked against the counts of a ``make ci`` run, and a point that the
-default build's own cases hit is reported as listed but hit.
+The table holds the points that the two builds of revision ``105fb9e`` did
+not hit (see Results). A listed point that a later run hits is reported as
+listed but hit, so that its row can be removed.
 
 .. list-table:: Cover points not hit in make ci
    :header-rows: 1
@@ -167,14 +163,8 @@ default build's own cases hit is reported as listed but hit.
      - ``meta-read-error``, ``node-meta-errors``
    * - ``metadata_retry_passed``
      - ``meta-read-error``
-   * - ``logged_meta_read``
-     - ``meta-read-error``, ``node-meta-errors``
    * - ``logged_tree``
      - ``counter-tamper``, ``node-tamper``
-   * - ``mshrs_full``
-     - ``mcache-thrash``, ``metadata-pressure``
-   * - ``metadata_share_capped``
-     - ``mdcap-share``
 
 Exclusions
 ----------
@@ -359,13 +349,14 @@ average of 45 to 55 during the run, so each of its processes got 15 % to
 Results
 -------
 
-The figures below were measured by one full pass of ``make coverage`` on
-the RTL of commit ``c68c86f``, with four jobs on the shared machine. Every
-one of its 92 runs passed (37 in the default build, 30 in the minimal build
-and 25 in the small-cache build), and one run was left out as a known
-failure (``top-sweep-table-fail`` of the default build). The pass took
-4,370 s: the builds 847 s (default), 711 s (minimal) and 781 s (small
-cache), and the runs 2,009 s.
+The two builds of ``make ci`` were measured on revision ``105fb9e``. Their
+generated C++ was made by ``make ci`` in the two-core run described under
+Place in CI. After that run was stopped, the same objects were compiled to
+the end with the same options, and the runs and the report were made with
+``make coverage COV_BUILDS=<build> COV_NO_BUILD=1 COV_RUN_JOBS=2``. Every
+run passed: 40 in the default build (1,072 s of wall time with two jobs)
+and 32 in the minimal build (158 s), on the shared machine at a load of 30
+to 35. No run was left out as a known failure.
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -374,19 +365,18 @@ cache), and the runs 2,009 s.
    * - Build
      - Lines
      - Branches
-   * - ``default`` (with the small-cache runs)
-     - 98.0 % (2505/2557)
-     - 95.9 % (2174/2267)
+   * - ``default``
+     - 96.7 % (2587/2675)
+     - 93.5 % (2205/2358)
    * - ``minimal``
-     - 96.0 % (1373/1430)
-     - 90.2 % (1326/1470)
+     - 96.7 % (1418/1466)
+     - 90.8 % (1348/1484)
 
-Both shipped builds meet the target. The minimal build's branches are
-0.2 points above it. The default build's own runs, without the small-cache
-runs, reach 96.8 % of lines and 93.9 % of branches, and the small-cache runs
-alone 93.7 % and 89.2 %.
+Both builds meet the target. Of the 40 cover points, 32 were hit, and the 8
+not hit are those listed above, each reached by a case of the small-cache
+build.
 
-.. list-table:: Lines and branches hit in all builds together, after exclusions
+.. list-table:: Lines and branches hit in both builds together, after exclusions
    :header-rows: 1
    :widths: 30 35 35
 
@@ -409,8 +399,8 @@ alone 93.7 % and 89.2 %.
      - 100.0 % (42/42)
      - 100.0 % (27/27)
    * - ``rtl/mcache``
-     - 100.0 % (77/77)
-     - 97.2 % (69/71)
+     - 97.5 % (79/81)
+     - 83.5 % (66/79)
    * - ``rtl/mem``
      - 100.0 % (87/87)
      - 98.9 % (87/88)
@@ -421,47 +411,57 @@ alone 93.7 % and 89.2 %.
      - 100.0 % (31/31)
      - 100.0 % (26/26)
    * - ``rtl/regs``
-     - 95.2 % (276/290)
-     - 94.6 % (296/313)
+     - 96.9 % (282/291)
+     - 95.8 % (300/313)
    * - ``rtl/top``
      - 100.0 % (8/8)
-     - 100.0 % (24/24)
+     - 95.8 % (23/24)
    * - ``rtl/tracker``
-     - 100.0 % (616/616)
-     - 98.0 % (650/663)
+     - 100.0 % (651/651)
+     - 98.1 % (664/677)
    * - ``rtl/tree``
-     - 97.7 % (957/980)
-     - 95.6 % (584/611)
+     - 94.5 % (1000/1058)
+     - 89.0 % (605/680)
    * - total
-     - 98.6 % (2520/2557)
-     - 97.1 % (2201/2267)
+     - 97.4 % (2606/2675)
+     - 94.8 % (2236/2358)
 
-Of the 40 cover points, 38 were hit and 2 were not:
+The minimal build misses 136 branches. The default build hits 103 of them.
+They lie on the counter-mode, sweep and keystream paths of the tracker (86
+of its 99 misses), the counter initialization and sweep waits of the command
+engine, and the AES-256 key schedule, which the minimal build keeps in its
+procedural code but never runs. No top-level case of the minimal build can
+reach them, because every case that does not need the tree already runs in
+it. The 33 branches that neither build hits are these:
 
-* ``command_queue_full``, because no case queues 8 commands before the
-  engine takes the first.
-* ``metadata_refetch``, because it watched the MSHR file's refetch input,
-  which the walk ties off. A walk whose check fails starts again and fetches
-  its path anew, and the point now watches that restart. The pass above was
-  made before this change, so the point has not been counted since.
+* ``rtl/regs``: the refusals of ``PAGE_INIT`` and ``TABLE_*`` before
+  ``CTRL.LOCK`` or a valid Ki (``NOT_READY``) and of ``PAGE_INIT`` and
+  ``INVALIDATE_PAGES`` outside the protected range (``BAD_ARG``), page
+  initializations that end in a fault (a failed counter install, or an
+  error response to one of the page's line writes), the wait of key
+  retirement for a key load and for the zeroization, the Ki hash request
+  held back, and three ``default`` arms of state machines.
+* ``rtl/tracker``: an entry that fails before its policy request is sent, a
+  write to a write-once line found written when its policy answers, an
+  internal read delivered from the data lanes, the ``else`` arms of five
+  checks that an entry has not failed yet, the saturated states of three
+  wait counters, and single ``else`` arms of the MAC-line and keystream
+  picks.
+* ``rtl/policy``: a page-cache install after an abort, a policy-cache install
+  with every way full, and a walk slot whose request is covered by another.
+* ``rtl/common`` and ``rtl/mem``: a FIFO clear and a write ID out of range.
 
-The lines and branches not hit fall into the same groups as in the pass
-before:
-
-* ``rtl/regs``: the refusals of page initialization and table commands
-  issued before the configuration lock or the integrity key (result
-  ``CodeNotReady``), or with a table address outside the tables or a zero
-  mask (``CodeBadArg``), an unknown opcode, and a read of ``KEY_SIZE_HI``.
-* ``rtl/tree``: in the execution stage, a counter read whose MAC is served
-  from a cached MAC line, the merge of a MAC line restored from the failed
-  write-back buffer into a cached line, and the fault arm of an unknown
-  counter operation. In the walker, a drop that the pipeline refuses and
-  retries after a delay, and the restart of a stale walk.
-* ``rtl/tracker``, ``rtl/policy``, ``rtl/mcache``, ``rtl/mem`` and
-  ``rtl/common``: single branches, most of them the else arm of a condition
-  that every case meets, and ``default`` arms of fully decoded state
-  machines.
+In the default build the misses lie mostly in ``rtl/tree`` (the walk slot,
+the execution stage and its MAC-line module, and write-backs) and in the
+failed-write-back buffer of ``rtl/mcache``, whose cases run in the
+small-cache build.
 
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
 because they are few and no build falls below the target with them counted.
+
+An earlier full pass of ``make coverage`` with the small-cache build, on
+the RTL of commit ``c68c86f``, ran 92 cases (37 default, 30 minimal, 25
+small cache) in 4,370 s with four jobs. The default build with the
+small-cache runs reached 98.0 % of lines and 95.9 % of branches, and the
+minimal build 96.0 % and 90.2 %.
