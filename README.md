@@ -208,18 +208,20 @@ These figures were taken on the RTL before the last changes of this
 revision to the tree's issue stage, its held lines and the failed-write-back
 buffer, and have not been taken again.
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) was run in
-full on the RTL at the start of this revision, before the changes to the
-metadata cache and the tracker. Each of its three Verilator builds now takes
-12 to 14 minutes (it took 80 to 95), because the generated C++ is compiled
-file by file over all jobs and the S-box functions carry no coverage points.
-All 92 runs passed. The default build (with the runs of the 8 KiB cache
-build) counted 98.0 % of lines and 95.9 % of branches, the minimal build
-96.0 % and 90.2 %, and 38 of the 40 cover points were hit. The two not hit
-were `command_queue_full`, which `test-top-command-queue-full` now reaches,
-and `metadata_refetch`, which watched a signal that is tied off and now
-watches a walk's restart after a failed check. Neither has been counted
-since.
+Line and branch coverage of the two builds that `make ci` covers was
+measured on revision `105fb9e` (`make coverage COV_BUILDS=<build>`, the
+builds' objects made by `make ci`, `doc/coverage.rst`). All 72 runs passed.
+
+| build | lines | branches | target |
+|---|---|---|---|
+| default | 96.7 % | 93.5 % | 90 % each |
+| minimal | 96.7 % | 90.8 % | 90 % each |
+
+32 of the 40 cover points were hit. The 8 not hit are reached by cases of
+the 8 KiB cache build, which only `make coverage` builds, and are listed in
+`doc/coverage.rst`. Of the 136 branches that the minimal build misses, 103
+lie on counter-mode, sweep, keystream and AES-256 paths that the minimal
+build keeps in its procedural code but never runs.
 
 ## Known issues
 
@@ -308,9 +310,14 @@ Other known weaknesses and checks not yet run:
 - CI's time on 2 cores has not been measured, so it is not known whether CI
   fits in 90 minutes there. If it does not, the repeats at seeds 2 and 3 of
   the page initialization and key retirement tests can move to `make
-  regress`. The list of cover points that `make ci` need not hit was
-  drawn up from the descriptions of the small-cache cases and has not been
-  checked against the counts of a `make ci` run.
+  regress`.
+- The minimal build's branch coverage (90.8 %) is less than a point above
+  the target, because 103 of its 136 missed branches are tree and AES-256
+  paths that it cannot run. No case refuses `PAGE_INIT` or `TABLE_*` before
+  `CTRL.LOCK` or Ki (`NOT_READY`), refuses `PAGE_INIT` or
+  `INVALIDATE_PAGES` outside the protected range (`BAD_ARG`), or ends a page
+  initialization in a fault, so those branches of the command engine are
+  not hit in either build.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`). `make test` runs about 200 tests; on a 2-core machine CI
