@@ -345,6 +345,10 @@ build, in 1,908 processor seconds, with the listed failure), and the coverage bu
 (minimal) of their generated C++. Other work kept the eight cores at a load
 average of 45 to 55 during the run, so each of its processes got 15 % to
 20 % of a core, and the run gives no bound for an idle machine.
+A later run of ``make ci-coverage CI_JOBS=2`` alone on a fresh clone of
+revision ``2fc1f66``, pinned the same way at a load of 35 to 42, had
+compiled 10 % (default) and 11 % (minimal) of the generated C++ after 9.5
+minutes and was stopped as well.
 
 Results
 -------
