@@ -170,8 +170,10 @@ Exclusions
 ----------
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines a
-row, as ``<file>:<first>[-<last>]`` followed by the reason. A row without a
-reason, or naming a whole file, is refused. Every line and branch point in
+row, as ``<file>:<first>[-<last>]``, the text of the first line in double
+quotes, and the reason. A row without the text or a reason, or naming a whole
+file, is refused, and so is a row whose first line no longer holds its text,
+because the RTL has moved under it. Every line and branch point in
 the range is left out of both counts. The report lists rows that no longer
 match any point, so a stale row is seen after the RTL moves.
 
@@ -360,7 +362,11 @@ the end with the same options, and the runs and the report were made with
 ``make coverage COV_BUILDS=<build> COV_NO_BUILD=1 COV_RUN_JOBS=2``. Every
 run passed: 40 in the default build (1,072 s of wall time with two jobs)
 and 32 in the minimal build (158 s), on the shared machine at a load of 30
-to 35. No run was left out as a known failure.
+to 35. No run was left out as a known failure. The figures were counted
+with the exclusions of this revision. The row for the failed-write-back
+buffer's ``push_held`` had stayed at lines that an earlier change of the RTL
+had moved, where it left out the reset arm of the buffer's registers. It now
+names the text of its first line.
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -370,8 +376,8 @@ to 35. No run was left out as a known failure.
      - Lines
      - Branches
    * - ``default``
-     - 96.7 % (2587/2675)
-     - 93.5 % (2205/2358)
+     - 96.7 % (2588/2676)
+     - 93.6 % (2205/2356)
    * - ``minimal``
      - 96.7 % (1418/1466)
      - 90.8 % (1348/1484)
@@ -403,8 +409,8 @@ build.
      - 100.0 % (42/42)
      - 100.0 % (27/27)
    * - ``rtl/mcache``
-     - 97.5 % (79/81)
-     - 83.5 % (66/79)
+     - 97.6 % (80/82)
+     - 85.7 % (66/77)
    * - ``rtl/mem``
      - 100.0 % (87/87)
      - 98.9 % (87/88)
@@ -427,8 +433,8 @@ build.
      - 94.5 % (1000/1058)
      - 89.0 % (605/680)
    * - total
-     - 97.4 % (2606/2675)
-     - 94.8 % (2236/2358)
+     - 97.4 % (2607/2676)
+     - 94.9 % (2236/2356)
 
 The minimal build misses 136 branches. The default build hits 103 of them.
 They lie on the counter-mode, sweep and keystream paths of the tracker (86

@@ -41,12 +41,20 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+            match = re.match(r'(rtl/\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)$', text)
             if not match:
-                sys.exit(f"{path}:{number}: expected file:line[-line] and a reason")
+                sys.exit(f'{path}:{number}: expected file:line[-line], "text of the first line" and a reason')
             first = int(match.group(2))
             last = int(match.group(3) or first)
-            exclusions.append([match.group(1), first, last, match.group(4), 0])
+            # a row whose first line no longer holds its text has moved with the rtl
+            try:
+                with open(match.group(1), encoding="utf-8") as source:
+                    lines = source.read().splitlines()
+            except OSError:
+                sys.exit(f"{path}:{number}: cannot read {match.group(1)}")
+            if first > len(lines) or match.group(4) not in lines[first - 1]:
+                sys.exit(f'{path}:{number}: {match.group(1)}:{first} no longer holds "{match.group(4)}"')
+            exclusions.append([match.group(1), first, last, match.group(5), 0])
     return exclusions
 
 

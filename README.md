@@ -214,7 +214,7 @@ builds' objects made by `make ci`, `doc/coverage.rst`). All 72 runs passed.
 
 | build | lines | branches | target |
 |---|---|---|---|
-| default | 96.7 % | 93.5 % | 90 % each |
+| default | 96.7 % | 93.6 % | 90 % each |
 | minimal | 96.7 % | 90.8 % | 90 % each |
 
 32 of the 40 cover points were hit. The 8 not hit are reached by cases of
