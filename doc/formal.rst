@@ -305,8 +305,8 @@ unit                   assumed
                        entry holds, a walk only with distinct lines that no
                        entry holds, at most as many as the free count and only
                        for a walk slot that holds no entry, each read answered
-                       once by memory, and the release of a walk, a refetch and
-                       the release of a single fill only when every read of the
+                       once by memory, and the release of a walk and the
+                       release of a single fill only when every read of the
                        entries concerned has returned
 ``ang_tree_walk``      a walk started only in the slot that the walk engine
                        offers. The MSHR state, write-backs, pipeline results,
@@ -320,8 +320,8 @@ the MSHR file's assumptions that concern the walk engine: an admitted slot
 holds no entry, a walk is released only when all its reads have returned,
 and a single release only frees a finished fill. The testbench of the MSHR
 file (``tb_mcache_mshr``) runs it alone at the shipped 16 entries. Both fail
-when their stimulus has not reached a full MSHR file, large walks, retries,
-refetches and walks refused for room.
+when their stimulus has not reached a full MSHR file, large walks, retries
+and walks refused for room.
 
 The following are not proved:
 
@@ -336,8 +336,6 @@ The following are not proved:
   file's own assertion ``mshr_fill_line_unique`` where the whole unit is
   simulated, because neither testbench here contains the pipeline, which
   joins reads to a fill already in flight.
-* The walk engine holds ``mshr_refetch_o`` low. The MSHR proof allows
-  refetches, so it covers more than is used.
 * A walk that is refused waits without bound. No progress is claimed, as
   the free count only rises when other walks and fills finish.
 

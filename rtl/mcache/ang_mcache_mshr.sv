@@ -47,8 +47,6 @@ module ang_mcache_mshr
   output logic     [    NumMshrs-1:0]                   walk_owned_o,
   output logic     [    NumMshrs-1:0][WalkIdxWidth-1:0] walk_o,
   output meta_id_t [    NumMshrs-1:0]                   line_o,
-  input  logic                                          refetch_i,
-  input  logic     [WalkIdxWidth-1:0]                   refetch_walk_i,
   input  logic                                          free_walk_i,
   input  logic     [WalkIdxWidth-1:0]                   free_walk_idx_i,
   input  logic                                          free_one_i,
@@ -174,10 +172,6 @@ module ang_mcache_mshr
         else if (!retried_q[i]) state_d[i] = EntryIssue;
         else state_d[i] = EntryFailed;
       end
-      if (refetch_i && walk_owned_q[i] && (walk_q[i] == refetch_walk_i)
-          && ((state_q[i] == EntryDone) || (state_q[i] == EntryFailed))) begin
-        state_d[i] = EntryIssue;
-      end
       if (fill_alloc_i && fill_alloc_ready_o && (fill_alloc_idx_o == MshrIdxWidth'(i))) begin
         state_d[i] = EntryIssue;
       end
@@ -203,7 +197,6 @@ module ang_mcache_mshr
       for (int unsigned i = 0; i < NumMshrs; i++) begin
         state_q[i] <= state_d[i];
         if (fill_valid_i && (fill_idx_i == MshrIdxWidth'(i)) && fill_err_i) retried_q[i] <= 1'b1;
-        if (refetch_i && walk_owned_q[i] && (walk_q[i] == refetch_walk_i)) retried_q[i] <= 1'b0;
         if (fill_alloc_i && fill_alloc_ready_o && (fill_alloc_idx_o == MshrIdxWidth'(i))) begin
           line_q[i] <= fill_alloc_line_i;
           walk_owned_q[i] <= 1'b0;

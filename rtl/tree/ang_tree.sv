@@ -137,8 +137,8 @@ module ang_tree
   logic [NumMshrs-1:0] mshr_valid, mshr_done, mshr_failed, mshr_walk_owned;
   logic [NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk;
   meta_id_t [NumMshrs-1:0] mshr_line;
-  logic mshr_refetch, mshr_free_walk, mshr_free_one;
-  logic [WalkIdxWidth-1:0] mshr_refetch_walk, mshr_free_walk_idx;
+  logic mshr_free_walk, mshr_free_one;
+  logic [WalkIdxWidth-1:0] mshr_free_walk_idx;
   logic [MshrIdxWidth-1:0] mshr_free_one_idx;
   logic pipe_mshr_read, walk_mshr_read, pipe_mshr_busy;
   logic [MshrIdxWidth-1:0] pipe_mshr_read_idx, walk_mshr_read_idx;
@@ -278,8 +278,6 @@ module ang_tree
     .mshr_walk_owned_o(mshr_walk_owned),
     .mshr_walk_o(mshr_walk),
     .mshr_line_o(mshr_line),
-    .mshr_refetch_i(mshr_refetch),
-    .mshr_refetch_walk_i(mshr_refetch_walk),
     .mshr_free_walk_i(mshr_free_walk),
     .mshr_free_walk_idx_i(mshr_free_walk_idx),
     .mshr_free_one_i(mshr_free_one),
@@ -697,8 +695,6 @@ module ang_tree
     .fill_idx_i(fill_idx),
     .fill_data_i(fill_data),
     .fill_err_i(fill_err),
-    .mshr_refetch_o(mshr_refetch),
-    .mshr_refetch_walk_o(mshr_refetch_walk),
     .mshr_free_walk_o(mshr_free_walk),
     .mshr_free_walk_idx_o(mshr_free_walk_idx),
     .mshr_free_one_o(mshr_free_one),

@@ -60,8 +60,6 @@ module ang_tree_walk
   input  logic     [MshrIdxWidth-1:0]                   fill_idx_i,
   input  logic     [   DataWidth-1:0]                   fill_data_i,
   input  logic                                          fill_err_i,
-  output logic                                          mshr_refetch_o,
-  output logic     [WalkIdxWidth-1:0]                   mshr_refetch_walk_o,
   output logic                                          mshr_free_walk_o,
   output logic     [WalkIdxWidth-1:0]                   mshr_free_walk_idx_o,
   output logic                                          mshr_free_one_o,
@@ -271,8 +269,6 @@ module ang_tree_walk
 
   assign mshr_free_walk_o = free_port;
   assign mshr_free_walk_idx_o = free_slot;
-  assign mshr_refetch_o = 1'b0;
-  assign mshr_refetch_walk_o = '0;
 
   // pipeline operations, lowest slot first, then the single fills; a slot
   // with an operation in the output register or the pipeline waits for its result

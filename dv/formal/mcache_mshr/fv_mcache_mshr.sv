@@ -20,8 +20,6 @@ module fv_mcache_mshr
     input logic     [MshrIdxWidth-1:0] fill_idx_i,
     input logic     [    TagWidth-1:0] fill_tag_i,
     input logic                        fill_err_i,
-    input logic                        refetch_i,
-    input logic     [WalkIdxWidth-1:0] refetch_walk_i,
     input logic                        free_walk_i,
     input logic     [WalkIdxWidth-1:0] free_walk_idx_i,
     input logic                        free_one_i,
@@ -80,8 +78,6 @@ module fv_mcache_mshr
       .walk_owned_o      (walk_owned),
       .walk_o            (walk),
       .line_o            (line),
-      .refetch_i         (refetch_i),
-      .refetch_walk_i    (refetch_walk_i),
       .free_walk_i       (free_walk_i),
       .free_walk_idx_i   (free_walk_idx_i),
       .free_one_i        (free_one_i),
@@ -104,7 +100,7 @@ module fv_mcache_mshr
   logic [NumMshrs-1:0][TagWidth-1:0] tag_q;
 
   logic fill_take, walk_take, issue_take;
-  logic [NumMshrs-1:0] walk_gets, frees, refetches;
+  logic [NumMshrs-1:0] walk_gets, frees;
   logic [LevelWidth+1:0] need_count;
 
   assign fill_take  = fill_alloc_i && fill_alloc_ready;
@@ -121,7 +117,6 @@ module fv_mcache_mshr
     for (int i = 0; i < NumMshrs; i++) begin
       frees[i] = (free_one_i && free_one_idx_i == MshrIdxWidth'(i))
           || (free_walk_i && held_q[i] && owned_q[i] && owner_q[i] == free_walk_idx_i);
-      refetches[i] = refetch_i && held_q[i] && owned_q[i] && owner_q[i] == refetch_walk_i;
     end
   end
 
@@ -145,11 +140,6 @@ module fv_mcache_mshr
           if (fill_err_i) erred_q[i] <= 1'b1;
           fetched_q[i] <= !fill_err_i;
           wanted_q[i]  <= fill_err_i && !erred_q[i];
-        end
-        if (refetches[i]) begin
-          wanted_q[i]  <= !zero_q[i];
-          erred_q[i]   <= 1'b0;
-          fetched_q[i] <= 1'b0;
         end
         if (fill_take && fill_alloc_idx == MshrIdxWidth'(i)) begin
           held_q[i] <= 1'b1;
@@ -216,8 +206,8 @@ module fv_mcache_mshr
     end
   end
 
-  // memory answers each read once, and releases and refetches come only
-  // after every read of the entries concerned has been answered
+  // memory answers each read once, and releases come only after every read
+  // of the entries concerned has been answered
   logic [NumMshrs-1:0] busy;
   assign busy = wanted_q | sent_q;
 
@@ -234,13 +224,11 @@ module fv_mcache_mshr
         assume (32'(free_one_idx_i) < NumMshrs && held_q[free_one_idx_i]);
         assume (!owned_q[free_one_idx_i] && !busy[free_one_idx_i]);
       end
-      if (free_walk_i || refetch_i) begin
+      if (free_walk_i) begin
         for (int i = 0; i < NumMshrs; i++) begin
-          if (frees[i] || refetches[i]) assume (!busy[i]);
+          if (frees[i]) assume (!busy[i]);
         end
       end
-      if (refetch_i && free_walk_i) assume (refetch_walk_i != free_walk_idx_i);
-      if (refetch_i && free_one_i) assume (!refetches[free_one_idx_i]);
     end
   end
 

@@ -33,8 +33,8 @@ module tb_mcache_mshr;
   logic [NumMshrs-1:0] valid, done, failed, walk_owned;
   logic [NumMshrs-1:0][WalkIdxWidth-1:0] walk;
   meta_id_t [NumMshrs-1:0] line;
-  logic refetch, free_walk, free_one, read, retry_pass;
-  logic [WalkIdxWidth-1:0] refetch_walk, free_walk_idx;
+  logic free_walk, free_one, read, retry_pass;
+  logic [WalkIdxWidth-1:0] free_walk_idx;
   logic [MshrIdxWidth-1:0] free_one_idx, read_idx;
 
   ang_mcache_mshr u_mshr (
@@ -70,8 +70,6 @@ module tb_mcache_mshr;
       .walk_owned_o      (walk_owned),
       .walk_o            (walk),
       .line_o            (line),
-      .refetch_i         (refetch),
-      .refetch_walk_i    (refetch_walk),
       .free_walk_i       (free_walk),
       .free_walk_idx_i   (free_walk_idx),
       .free_one_i        (free_one),
@@ -89,7 +87,7 @@ module tb_mcache_mshr;
   logic [NumMshrs-1:0][DataWidth-1:0] data_q;
 
   logic fill_take, walk_take, issue_take;
-  logic [NumMshrs-1:0] frees, refetches, busy, fresh;
+  logic [NumMshrs-1:0] frees, busy, fresh;
 
   assign fill_take = fill_alloc && fill_alloc_ready;
   assign walk_take = walk_alloc && walk_alloc_ready;
@@ -109,7 +107,6 @@ module tb_mcache_mshr;
     for (int i = 0; i < NumMshrs; i++) begin
       frees[i] = (free_one && free_one_idx == MshrIdxWidth'(i))
           || (free_walk && held_q[i] && owned_q[i] && owner_q[i] == free_walk_idx);
-      refetches[i] = refetch && held_q[i] && owned_q[i] && owner_q[i] == refetch_walk;
     end
   end
 
@@ -137,11 +134,6 @@ module tb_mcache_mshr;
           fetched_q[i] <= !fill_err;
           wanted_q[i]  <= fill_err && !erred_q[i];
           if (!fill_err) data_q[i] <= fill_data;
-        end
-        if (refetches[i]) begin
-          wanted_q[i]  <= !zero_q[i];
-          erred_q[i]   <= 1'b0;
-          fetched_q[i] <= 1'b0;
         end
         if (fill_take && fill_alloc_idx == MshrIdxWidth'(i)) begin
           held_q[i] <= 1'b1;
@@ -171,7 +163,7 @@ module tb_mcache_mshr;
 
   // stimulus, drawn between clock edges from the entries held
   int unsigned fill_percent, walk_percent, answer_percent, free_percent;
-  int unsigned full_cycles, walks_big, retries, refetches_seen, fills_both, reads_checked;
+  int unsigned full_cycles, walks_big, retries, fills_both, reads_checked;
 
   function automatic meta_id_t pool_line(input int unsigned n);
     meta_id_t id;
@@ -202,8 +194,6 @@ module tb_mcache_mshr;
     fill_idx = '0;
     fill_err = 1'b0;
     fill_data = '0;
-    refetch = 1'b0;
-    refetch_walk = '0;
     free_walk = 1'b0;
     free_walk_idx = '0;
     free_one = 1'b0;
@@ -269,7 +259,7 @@ module tb_mcache_mshr;
         for (int w = 0; w < DataWidth / 32; w++) fill_data[w*32+:32] = $urandom;
       end
 
-      // releases of finished entries and walks, and refetches of walks
+      // releases of finished entries and walks
       if ($urandom_range(99, 0) < free_percent) begin
         pick = $urandom_range(NumMshrs - 1, 0);
         if (held_q[pick] && !owned_q[pick] && !busy[pick]) begin
@@ -282,13 +272,6 @@ module tb_mcache_mshr;
         if (walk_holds[pick] && walk_quiet[pick]) begin
           free_walk = 1'b1;
           free_walk_idx = WalkIdxWidth'(pick);
-        end
-      end
-      if ($urandom_range(99, 0) < 3) begin
-        pick = $urandom_range(NumWalks - 1, 0);
-        if (walk_holds[pick] && walk_quiet[pick] && !(free_walk && free_walk_idx == pick)) begin
-          refetch = 1'b1;
-          refetch_walk = WalkIdxWidth'(pick);
         end
       end
 
@@ -307,7 +290,6 @@ module tb_mcache_mshr;
       full_cycles <= 0;
       walks_big <= 0;
       retries <= 0;
-      refetches_seen <= 0;
       fills_both <= 0;
       reads_checked <= 0;
     end else begin
@@ -323,7 +305,6 @@ module tb_mcache_mshr;
       full_cycles <= full_cycles + (available == '0);
       walks_big <= walks_big + (walk_take && $countones(walk_alloc_need) >= 5);
       retries <= retries + (fill_valid && !fill_err && erred_q[fill_idx]);
-      refetches_seen <= refetches_seen + (refetch && refetches != '0);
       fills_both <= fills_both + (fill_alloc && walk_alloc);
       reads_checked <= reads_checked + (read && held_q[read_idx] && fetched_q[read_idx]);
     end
@@ -436,10 +417,10 @@ module tb_mcache_mshr;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
-    if (full_cycles < 100 || walks_big < 50 || retries < 50 || refetches_seen < 20
+    if (full_cycles < 100 || walks_big < 50 || retries < 50
         || fills_both < 20 || reads_checked < 1000) begin
-      $display("full %0d, large walks %0d, retries %0d, refetches %0d, fills %0d, reads %0d",
-               full_cycles, walks_big, retries, refetches_seen, fills_both, reads_checked);
+      $display("full %0d, large walks %0d, retries %0d, fills %0d, reads %0d", full_cycles,
+               walks_big, retries, fills_both, reads_checked);
       $error("stimulus too weak");
     end else begin
       $display("TEST PASSED mcache_mshr (%0d cycles full, %0d large walks, %0d retries)",

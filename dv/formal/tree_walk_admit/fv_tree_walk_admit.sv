@@ -54,8 +54,6 @@ module fv_tree_walk_admit
   logic [WalkLines-1:0] mshr_alloc_need;
   logic [WalkLines-1:0] mshr_alloc_zero;
   meta_id_t [WalkLines-1:0] mshr_alloc_line;
-  logic mshr_refetch;
-  logic [WalkIdxWidth-1:0] mshr_refetch_walk;
   logic mshr_free_walk;
   logic [WalkIdxWidth-1:0] mshr_free_walk_idx;
   logic mshr_free_one;
@@ -120,8 +118,6 @@ module fv_tree_walk_admit
       .fill_idx_i          (fill_idx_i),
       .fill_data_i         (fill_data_i),
       .fill_err_i          (fill_err_i),
-      .mshr_refetch_o      (mshr_refetch),
-      .mshr_refetch_walk_o (mshr_refetch_walk),
       .mshr_free_walk_o    (mshr_free_walk),
       .mshr_free_walk_idx_o(mshr_free_walk_idx),
       .mshr_free_one_o     (mshr_free_one),

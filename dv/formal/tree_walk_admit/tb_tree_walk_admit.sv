@@ -57,8 +57,8 @@ module tb_tree_walk_admit;
   logic [NumMshrs-1:0] mshr_valid, mshr_done, mshr_failed, mshr_walk_owned;
   logic [NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk;
   meta_id_t [NumMshrs-1:0] mshr_line;
-  logic refetch, free_walk, free_one, read, mshr_retry_pass;
-  logic [WalkIdxWidth-1:0] refetch_walk, free_walk_idx;
+  logic free_walk, free_one, read, mshr_retry_pass;
+  logic [WalkIdxWidth-1:0] free_walk_idx;
   logic [MshrIdxWidth-1:0] free_one_idx, read_idx;
 
   ang_tree_walk u_walk (
@@ -106,8 +106,6 @@ module tb_tree_walk_admit;
       .fill_idx_i          (fill_idx),
       .fill_data_i         (fill_data),
       .fill_err_i          (fill_err),
-      .mshr_refetch_o      (refetch),
-      .mshr_refetch_walk_o (refetch_walk),
       .mshr_free_walk_o    (free_walk),
       .mshr_free_walk_idx_o(free_walk_idx),
       .mshr_free_one_o     (free_one),
@@ -168,8 +166,6 @@ module tb_tree_walk_admit;
       .walk_owned_o      (mshr_walk_owned),
       .walk_o            (mshr_walk),
       .line_o            (mshr_line),
-      .refetch_i         (refetch),
-      .refetch_walk_i    (refetch_walk),
       .free_walk_i       (free_walk),
       .free_walk_idx_i   (free_walk_idx),
       .free_one_i        (free_one),
