@@ -17,7 +17,10 @@ the design. The rules that those fixes brought in (held lines, MAC lines in
 the failed-write-back buffer and the AES-128 lane turn) were reviewed in the
 same way from the unit contracts alone, which gave rows 38 to 42. Two of
 those findings did not hold against the RTL, and their rows keep the test
-that shows it. Row 43 is a fault that a test found after that review. Every fix below has been adopted in the design, and the
+that shows it. Row 43 is a fault that a test found after that review. Rows 44 on are
+the cases worked through for the rules that bound the remaining waits of the
+metadata cache. They have not been given to reviewers without a part in
+those rules. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -507,3 +510,17 @@ or says that none does yet.
        goes ahead of every source but the advances at its next chance.
      - ``test-top-block-mac-fill`` with its traffic on all 96 pages (hung
        before the fix, and still listed for the case of row 16)
+   * - 44
+     - A read woken by its walk finds all 16 MSHRs busy and parks, keeping
+       the walk's hold. Each time an MSHR frees, the fill of another read
+       that replays or arrives first takes it, so the read waits for as long
+       as other reads keep missing on MAC lines, and its hold keeps a way of
+       the block's set for all that time.
+     - medium, starvation
+     - Reads that find no MSHR take turns at one MSHR reservation. While it
+       is held, other fills and walks leave one MSHR free, and the owner is
+       woken when one is free and takes it at its replay.
+     - ``test-tree-mshr-turn`` (passes on the RTL before the fix too,
+       because the ports do not show which read took a freed MSHR; the
+       assertions ``park_reserve_kept`` and ``park_mshr_turn_bound`` check
+       the rule)

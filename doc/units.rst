@@ -619,9 +619,23 @@ fill, and while any read keeps a hold in this way, a walk is admitted only
 when one MSHR stays free after it. A fill needs no way of the tree bank and
 always ends, so the kept hold cannot deadlock with walks that wait for a
 way. When walks own all 16 MSHRs the hold ends at the replay as usual, and
-the read may be walked again. A read that keeps the hold can still lose a
-freed MSHR to the fill of another read, so the unit does not bound its wait.
-No other hold waits for memory, for another line or for a free way. A walk
+the read may be walked again. This needs walks admitted before the read's
+MSHR reservation (below) was granted, because a walk admitted while a
+reservation is held leaves one MSHR free. No other hold waits for memory,
+for another line or for a free way.
+
+Every read that finds no MSHR for its MAC-line fill, whether or not it keeps
+a hold, asks for the MSHR reservation. The unit grants it to one such read at
+a time, in round robin over the 64 park entries. While it is held, a fill of
+any other read is allocated only when two MSHRs are available, a walk only
+when one stays available after it, and the owner is woken as soon as one
+MSHR is available. The owner therefore takes the next MSHR that frees, at
+its first replay after that. The reservation ends at the owner's replay
+whatever the outcome, unless the replay finds no MSHR again. A read that
+waits for an MSHR sees at most 63 other reads granted the reservation before
+it. The assertions ``park_reserve_kept`` (an available MSHR stays available
+until the owner replays) and ``park_mshr_turn_bound`` (at most 63 grants to
+others) in ``ang_tree_park`` check this (``test-tree-mshr-turn``). A walk
 returns its MSHRs when it has installed its lines, one walk slot a cycle,
 and not when its hold ends.
 
@@ -675,7 +689,8 @@ fetched data in a register file. Operations that miss on one counter block
 join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
 cycle. A walk is admitted only when MSHRs for all its lines are free (one
-more while a read keeps a walk's hold, see Held lines) and none of them has
+more while a read keeps a walk's hold or holds the MSHR reservation, see
+Held lines) and none of them has
 an MSHR or a write-back in flight. A read that gets an error response is
 issued once more.
 

@@ -149,7 +149,8 @@ module ang_tree
 
   // lines held for woken operations
   logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
-  logic hold_waits;
+  logic hold_waits, fill_open;
+  logic [ParkIdxWidth-1:0] reserve_park;
   logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
   logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
   logic fill_install, fill_block;
@@ -458,6 +459,10 @@ module ang_tree
     .fill_fault_i(fill_fault),
     .ctx_free_i(sweep_done_valid_i || block_changed || init_release),
     .any_i(any_event),
+    .mshr_avail_i(fill_alloc_ready),
+    .mshr_free_count_i(mshr_free_count),
+    .fill_open_o(fill_open),
+    .reserve_park_o(reserve_park),
     .walk_hold_i(walk_hold),
     .mshr_hold_i(mshr_hold),
     .walk_blocked_o(walk_blocked),
@@ -602,6 +607,8 @@ module ang_tree
     .fill_alloc_o(fill_alloc),
     .fill_alloc_line_o(fill_alloc_line),
     .fill_alloc_ready_i(fill_alloc_ready),
+    .fill_open_i(fill_open),
+    .reserve_park_i(reserve_park),
     .fill_alloc_idx_i(fill_alloc_idx),
     .mshr_find_line_o(mshr_find_line),
     .mshr_find_hit_i(mshr_find_hit),

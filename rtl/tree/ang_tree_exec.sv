@@ -64,6 +64,8 @@ module ang_tree_exec
   input  logic                    mac_in_wb_i,
   input  logic                    fill_ready_i,
   input  logic [MshrIdxWidth-1:0] fill_idx_i,
+  input  logic                    fill_open_i,
+  input  logic [ParkIdxWidth-1:0] reserve_park_i,
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
@@ -413,7 +415,8 @@ module ang_tree_exec
                   park_o.wait_kind = WaitMshr;
                   park_o.wait_id = mac_mshr_idx_i;
                   park_o.clear_retry = 1'b1;
-                end else if (!mac_in_wb_i && fill_ready_i) begin
+                end else if (!mac_in_wb_i && fill_ready_i
+                    && (fill_open_i || (op_i.park == reserve_park_i))) begin
                   fill_alloc_o = 1'b1;
                   park_o.fresh = 1'b1;
                   park_o.wait_kind = WaitMshr;
@@ -428,6 +431,7 @@ module ang_tree_exec
                   // block while it waits for an mshr
                   park_o.wait_kind = WaitAny;
                   park_o.keep_hold = op_i.hold_tree;
+                  park_o.want_mshr = !mac_in_wb_i;
                 end
                 rsp_o.mac = mac_value;
               end

@@ -29,6 +29,12 @@ module ang_tree_park
   input logic                                           ctx_free_i,
   input logic                                           any_i,
 
+  // the mshr kept for one read that found none for its mac-line fill
+  input  logic                    mshr_avail_i,
+  input  logic [  MshrIdxWidth:0] mshr_free_count_i,
+  output logic                    fill_open_o,
+  output logic [ParkIdxWidth-1:0] reserve_park_o,
+
   // lines held for woken operations until they replay
   input  logic [NumWalkSlots-1:0] walk_hold_i,
   input  logic [    NumMshrs-1:0] mshr_hold_i,
@@ -63,6 +69,12 @@ module ang_tree_park
   logic [ParkDepth-1:0][ MshrIdxWidth-1:0] mac_mark_id_q;
   logic [ParkDepth-1:0][ParkMissWidth-1:0] miss_q;
   logic walks_own_mshrs;
+  logic [ParkDepth-1:0] want_mshr_q;
+  logic reserve_valid_q;
+  logic [ParkIdxWidth-1:0] reserve_idx_q;
+  logic reserve_grant_valid, reserve_take, reserve_end, owner_wake;
+  logic [ParkIdxWidth-1:0] reserve_grant_idx;
+  logic [ParkDepth-1:0] reserve_grant;
 
   // lowest free entry
   always_comb begin
@@ -78,7 +90,7 @@ module ang_tree_park
   logic [ParkIdxWidth-1:0] select_idx;
   logic select_valid, select;
   logic unused_grant;
-  assign unused_grant = ^select_grant;
+  assign unused_grant = ^{select_grant, reserve_grant};
   logic out_valid_q;
   logic [ParkIdxWidth-1:0] out_idx_q;
   logic out_retry_q, out_second_q, out_hold_tree_q, out_hold_mac_q;
@@ -206,10 +218,12 @@ module ang_tree_park
       mac_mark_q <= '0;
       mac_mark_id_q <= '0;
       miss_q <= '0;
+      want_mshr_q <= '0;
     end else begin
       for (int unsigned i = 0; i < ParkDepth; i++) begin
         if (ready_q[i] && select && (select_idx == ParkIdxWidth'(i))) ready_q[i] <= 1'b0;
-        if ((wait_q[i] != WaitNone) && woken(wait_q[i], wait_id_q[i], 1'b0)) begin
+        if ((wait_q[i] != WaitNone) && (woken(wait_q[i], wait_id_q[i], 1'b0)
+            || (owner_wake && (reserve_idx_q == ParkIdxWidth'(i))))) begin
           ready_q[i] <= 1'b1;
           wait_q[i]  <= WaitNone;
           if (wake_fault(wait_q[i], wait_id_q[i]) != ErrNone) begin
@@ -252,6 +266,7 @@ module ang_tree_park
           end
           if (update_i.clear_retry) retry_q[i] <= 1'b0;
           if (update_i.set_second) second_q[i] <= 1'b1;
+          want_mshr_q[i] <= update_i.want_mshr && !update_i.done;
         end
         if (take_i && (free_idx_o == ParkIdxWidth'(i))) begin
           valid_q[i] <= 1'b1;
@@ -263,10 +278,48 @@ module ang_tree_park
           walk_mark_q[i] <= 1'b0;
           mac_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
+          want_mshr_q[i] <= 1'b0;
         end
       end
     end
   end
+
+  // mshr reservation. Reads that found no mshr for their mac-line fill take
+  // turns at one reservation. Its owner is woken as soon as an mshr is free,
+  // and until its replay every other fill and walk leaves one mshr free, so
+  // the owner takes the next mshr that frees.
+  ang_rr_arb #(
+    .Num(ParkDepth)
+  ) u_reserve (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(want_mshr_q & valid_q),
+    .accept_i(reserve_take),
+    .grant_o(reserve_grant),
+    .grant_idx_o(reserve_grant_idx),
+    .grant_valid_o(reserve_grant_valid)
+  );
+
+  assign reserve_end = reserve_valid_q && update_i.valid && (update_i.park == reserve_idx_q)
+      && (update_i.done || !update_i.want_mshr);
+  assign reserve_take = reserve_grant_valid && !reserve_valid_q
+      && !(update_i.valid && (update_i.park == reserve_grant_idx));
+  assign owner_wake = reserve_valid_q && mshr_avail_i && (wait_q[reserve_idx_q] == WaitAny);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_valid_q <= 1'b0;
+      reserve_idx_q   <= '0;
+    end else if (reserve_end) begin
+      reserve_valid_q <= 1'b0;
+    end else if (reserve_take) begin
+      reserve_valid_q <= 1'b1;
+      reserve_idx_q   <= reserve_grant_idx;
+    end
+  end
+
+  assign fill_open_o = !reserve_valid_q || (mshr_free_count_i >= (MshrIdxWidth + 1)'(2));
+  assign reserve_park_o = reserve_idx_q;
 
   // walk slots and mshrs that still hold a line for a parked operation are
   // not given out again
@@ -291,6 +344,7 @@ module ang_tree_park
     for (int unsigned i = 0; i < ParkDepth; i++) begin
       if (valid_q[i] && walk_mark_q[i] && (wait_q[i] == WaitAny)) hold_waits_o = 1'b1;
     end
+    if (reserve_valid_q) hold_waits_o = 1'b1;
   end
 
   `ANG_ASSERT_HANDSHAKE(park_replay, replay_valid_o, replay_ready_i, replay_o)
@@ -303,6 +357,32 @@ module ang_tree_park
   for (genvar i = 0; i < ParkDepth; i++) begin : gen_check_entry
     `ANG_ASSERT(park_miss_bound, miss_q[i] <= ParkMissWidth'(ParkMissMax))
   end
+
+  // the reserved mshr stays free until its owner replays, and a read that
+  // waits for an mshr sees at most ParkDepth - 1 other reads served first
+  `ANG_ASSERT(park_reserve_owner_valid, reserve_valid_q |-> valid_q[reserve_idx_q])
+  `ANG_ASSERT(
+      park_reserve_kept,
+      reserve_valid_q && mshr_avail_i && !(update_i.valid && (update_i.park == reserve_idx_q)) |=> mshr_avail_i)
+`ifndef ANG_SYNTHESIS
+  logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < ParkDepth; i++) begin
+        if (!(valid_q[i] && want_mshr_q[i]) || (reserve_valid_q && (reserve_idx_q == ParkIdxWidth'(i)))) begin
+          passed_q[i] <= '0;
+        end else if (reserve_take && (reserve_grant_idx != ParkIdxWidth'(i))) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+  for (genvar i = 0; i < ParkDepth; i++) begin : gen_check_reserve
+    `ANG_ASSERT(park_mshr_turn_bound, passed_q[i] <= (ParkIdxWidth + 1)'(ParkDepth - 1))
+  end
+`endif
 
   `ANG_ASSERT(park_wait_kind_set,
               update_i.valid && !update_i.done |-> update_i.wait_kind != WaitNone)

@@ -144,6 +144,7 @@ package ang_tree_pkg;
     logic set_second;
     logic fresh;
     logic keep_hold;
+    logic want_mshr;
   } park_update_t;
 
   // results of the last pipeline stage for the walk and write-back engines

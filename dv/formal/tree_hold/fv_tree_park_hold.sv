@@ -18,6 +18,8 @@ module fv_tree_park_hold
     input err_type_e                                         fill_fault_i,
     input logic                                              ctx_free_i,
     input logic                                              any_i,
+    input logic                                              mshr_avail_i,
+    input logic         [  MshrIdxWidth:0]                   mshr_free_count_i,
     input logic         [NumWalkSlots-1:0]                   walk_hold_i,
     input logic         [    NumMshrs-1:0]                   mshr_hold_i,
     input logic                                              replay_ready_i,
@@ -31,6 +33,8 @@ module fv_tree_park_hold
   logic replay_valid;
   pipe_op_t replay;
   logic busy;
+  logic fill_open;
+  logic [ParkIdxWidth-1:0] reserve_park;
 
   ang_tree_park u_park (
       .clk_i          (clk_i),
@@ -51,6 +55,10 @@ module fv_tree_park_hold
       .fill_fault_i   (fill_fault_i),
       .ctx_free_i     (ctx_free_i),
       .any_i          (any_i),
+      .mshr_avail_i   (mshr_avail_i),
+      .mshr_free_count_i(mshr_free_count_i),
+      .fill_open_o    (fill_open),
+      .reserve_park_o (reserve_park),
       .walk_hold_i    (walk_hold_i),
       .mshr_hold_i    (mshr_hold_i),
       .walk_blocked_o (walk_blocked),
@@ -115,6 +123,7 @@ module fv_tree_park_hold
         assume (!(take_i && free_idx == update_i.park));
         if (!update_i.done) assume (update_i.wait_kind != WaitNone);
         if (update_i.keep_hold) assume (!update_i.done && update_i.wait_kind == WaitAny);
+        if (update_i.want_mshr) assume (!update_i.done && update_i.wait_kind == WaitAny);
       end
     end
   end
@@ -127,10 +136,18 @@ module fv_tree_park_hold
   logic [WalkIdxWidth-1:0] walk_mark_id_q;
   logic [MshrIdxWidth-1:0] mshr_mark_id_q;
   logic watch_update, watch_take, wake_now, wake_fresh;
+  logic want_q, owner, owner_q, owner_end_q, grant_other;
+  logic [ParkIdxWidth:0] passed_q;
+
+  // the reservation is read from the unit; its owner is also woken by a free mshr
+  assign owner = u_park.reserve_valid_q && (u_park.reserve_idx_q == watch_q);
+  assign grant_other = !u_park.reserve_valid_q && u_park.reserve_take
+      && (u_park.reserve_grant_idx != watch_q);
 
   assign watch_update = update_i.valid && update_i.park == watch_i;
   assign watch_take = take_i && free_idx == watch_i;
-  assign wake_now = waiting_q && woken(wait_kind_q, wait_id_q, 1'b0);
+  assign wake_now = waiting_q && (woken(wait_kind_q, wait_id_q, 1'b0)
+      || (owner && (wait_kind_q == WaitAny) && mshr_avail_i));
   assign wake_fresh = watch_update && !update_i.done && woken(
       update_i.wait_kind, update_i.wait_id, update_i.fresh
   );
@@ -147,7 +164,17 @@ module fv_tree_park_hold
       wait_id_q <= '0;
       walk_mark_id_q <= '0;
       mshr_mark_id_q <= '0;
+      want_q <= 1'b0;
+      owner_q <= 1'b0;
+      owner_end_q <= 1'b0;
+      passed_q <= '0;
     end else begin
+      owner_q <= owner;
+      owner_end_q <= watch_update && (update_i.done || !update_i.want_mshr);
+      if (owner || !want_q) passed_q <= '0;
+      else if (grant_other) passed_q <= passed_q + 1'b1;
+      if (watch_update) want_q <= update_i.want_mshr;
+      if (watch_take) want_q <= 1'b0;
       if (wake_now) begin
         waiting_q <= 1'b0;
         if (wait_kind_q == WaitWalk && walk_hold_i[wait_id_q[WalkIdxWidth-1:0]]) begin
@@ -212,7 +239,20 @@ module fv_tree_park_hold
         assert ((u_park.wait_q[watch_q] != WaitNone) == waiting_q);
       end
 
+      // the mshr reservation: its owner is a parked read that asked for it,
+      // keeps it until its own update, and a read that asks is granted it
+      // after at most ParkDepth - 1 grants to others
+      if (owner) assert (held_q[watch_q] && want_q);
+      if (owner_q && !owner_end_q) assert (owner);
+      assert (passed_q <= (ParkIdxWidth + 1)'(ParkDepth - 1));
+      assert (fill_open == (!u_park.reserve_valid_q || mshr_free_count_i >= 2));
+      if (u_park.reserve_valid_q) assert (reserve_park == u_park.reserve_idx_q);
+      if (held_q[watch_q]) assert (u_park.want_mshr_q[watch_q] == want_q);
+      if (u_park.reserve_valid_q) assert (held_q[u_park.reserve_idx_q]);
+
       cover (walk_mark_q && replay_valid && replay.park == watch_q && replay.hold_tree);
+      cover (owner && wake_now && wait_kind_q == WaitAny && !any_i);
+      cover (passed_q == (ParkIdxWidth + 1)'(2));
       cover (mshr_mark_q && watch_update && update_i.done);
     end
   end

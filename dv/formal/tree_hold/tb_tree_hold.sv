@@ -64,6 +64,8 @@ module tb_tree_hold;
   logic exec_mac_in_wb;
   logic exec_fill_ready;
   logic [MshrIdxWidth-1:0] exec_fill_idx;
+  logic exec_fill_open;
+  logic [ParkIdxWidth-1:0] exec_reserve_park;
   logic exec_walk_page_hit;
   logic [WalkIdxWidth-1:0] exec_walk_page_idx;
   logic exec_walk_free;
@@ -179,6 +181,8 @@ module tb_tree_hold;
       .mac_in_wb_i         (exec_mac_in_wb),
       .fill_ready_i        (exec_fill_ready),
       .fill_idx_i          (exec_fill_idx),
+      .fill_open_i         (exec_fill_open),
+      .reserve_park_i      (exec_reserve_park),
       .walk_page_hit_i     (exec_walk_page_hit),
       .walk_page_idx_i     (exec_walk_page_idx),
       .walk_free_i         (exec_walk_free),
@@ -282,6 +286,8 @@ module tb_tree_hold;
     exec_mac_in_wb = $bits(exec_mac_in_wb)'(random_bits());
     exec_fill_ready = $bits(exec_fill_ready)'(random_bits());
     exec_fill_idx = $bits(exec_fill_idx)'(random_bits());
+    exec_fill_open = $bits(exec_fill_open)'(random_bits());
+    exec_reserve_park = $bits(exec_reserve_park)'(random_bits());
     exec_walk_page_hit = $bits(exec_walk_page_hit)'(random_bits());
     exec_walk_page_idx = $bits(exec_walk_page_idx)'(random_bits());
     exec_walk_free = $bits(exec_walk_free)'(random_bits());
@@ -488,6 +494,9 @@ module tb_tree_hold;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page;
   logic [NumMshrs-1:0] park_mshr_valid, park_mshr_hold, park_mshr_blocked, park_mshr_walk_owned;
   logic fill_done, ctx_free, any;
+  logic park_mshr_avail, park_fill_open;
+  logic [MshrIdxWidth:0] park_mshr_free_count;
+  logic [ParkIdxWidth-1:0] park_reserve_park;
   logic [MshrIdxWidth-1:0] fill_done_idx;
   err_type_e fill_fault;
 
@@ -510,6 +519,10 @@ module tb_tree_hold;
       .fill_fault_i   (fill_fault),
       .ctx_free_i     (ctx_free),
       .any_i          (any),
+      .mshr_avail_i   (park_mshr_avail),
+      .mshr_free_count_i(park_mshr_free_count),
+      .fill_open_o    (park_fill_open),
+      .reserve_park_o (park_reserve_park),
       .walk_hold_i    (walk_hold),
       .mshr_hold_i    (park_mshr_hold),
       .walk_blocked_o (walk_blocked),
@@ -542,6 +555,29 @@ module tb_tree_hold;
   logic park_replay_take;
   assign park_replay_take = park_replay_valid && park_replay_ready;
 
+  // the mshr reservation is read from the unit, and its owner is also woken
+  // by a free mshr
+  logic [ParkDepth-1:0] want_q, owner;
+  logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
+  logic reserve_other_grant;
+  always_comb begin
+    for (int i = 0; i < ParkDepth; i++) begin
+      owner[i] = u_park.reserve_valid_q && (u_park.reserve_idx_q == ParkIdxWidth'(i));
+    end
+  end
+  assign reserve_other_grant = u_park.reserve_take;
+
+  // an mshr that is available while the reservation is held stays so until
+  // the owner replays, as the pipeline and the mshr file guarantee
+  logic avail_keep_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) avail_keep_q <= 1'b0;
+    else begin
+      avail_keep_q <= u_park.reserve_valid_q && park_mshr_avail
+          && !(park_update.valid && park_update.park == u_park.reserve_idx_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
@@ -554,11 +590,18 @@ module tb_tree_hold;
       walk_mark_id_q <= '0;
       mshr_mark_id_q <= '0;
       miss_q <= '0;
+      want_q <= '0;
+      passed_q <= '0;
     end else begin
       for (int i = 0; i < ParkDepth; i++) begin
         logic [MshrIdxWidth-1:0] id;
+        if (owner[i] || !want_q[i]) passed_q[i] <= '0;
+        else if (reserve_other_grant && (u_park.reserve_grant_idx != ParkIdxWidth'(i))) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
+        end
         if (park_replay_take && park_replay.park == ParkIdxWidth'(i)) flight_q[i] <= 1'b1;
-        if (waiting_q[i] && woken(wait_kind_q[i], wait_id_q[i], 1'b0)) begin
+        if (waiting_q[i] && (woken(wait_kind_q[i], wait_id_q[i], 1'b0)
+            || (owner[i] && (wait_kind_q[i] == WaitAny) && park_mshr_avail))) begin
           waiting_q[i] <= 1'b0;
           if (wait_kind_q[i] == WaitWalk && walk_hold[wait_id_q[i][WalkIdxWidth-1:0]]) begin
             walk_mark_q[i] <= 1'b1;
@@ -577,6 +620,7 @@ module tb_tree_hold;
           mshr_mark_q[i] <= 1'b0;
           wait_kind_q[i] <= park_update.wait_kind;
           wait_id_q[i] <= id;
+          want_q[i] <= park_update.want_mshr;
           miss_q[i] <= (!park_update.done && park_update.wait_kind inside {WaitWalk, WaitMshr})
               ? miss_q[i] + 1'b1 : '0;
           if (park_update.done) begin
@@ -603,6 +647,7 @@ module tb_tree_hold;
           walk_mark_q[i] <= 1'b0;
           mshr_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
+          want_q[i] <= 1'b0;
         end
       end
     end
@@ -633,6 +678,8 @@ module tb_tree_hold;
     fill_fault = ErrNone;
     ctx_free = ($urandom_range(99, 0) < 10);
     any = ($urandom_range(99, 0) < 5);
+    park_mshr_avail = avail_keep_q || ($urandom_range(99, 0) < 10);
+    park_mshr_free_count = (MshrIdxWidth + 1)'($urandom_range(NumMshrs, 0));
     if (rst_n) begin
       park_take = park_free && ($urandom_range(99, 0) < 30);
       if (flight_q != '0 && $urandom_range(99, 0) < 50) begin
@@ -659,6 +706,8 @@ module tb_tree_hold;
             '(park_update.wait_kind == WaitWalk ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
         park_update.keep_hold = !park_update.done && (park_update.wait_kind == WaitAny)
             && ($urandom_range(1, 0) != 0);
+        park_update.want_mshr = !park_update.done && (park_update.wait_kind == WaitAny)
+            && ($urandom_range(3, 0) != 0);
       end
     end
   end
@@ -681,6 +730,34 @@ module tb_tree_hold;
       park_replay_valid && park_replay.park == i
       |-> park_replay.hold_mac == mshr_mark_q[i] && (!park_replay.hold_tree || walk_mark_q[i]));
   end
+
+  // the mshr reservation: its owner is a parked read that asked for it and
+  // keeps it until its own update, and a read that asks is granted it after at
+  // most ParkDepth - 1 grants to others
+  for (genvar i = 0; i < ParkDepth; i++) begin : gen_park_reserve
+    park_reserve_owner_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) owner[i] |-> held_q[i] && want_q[i]);
+
+    park_reserve_kept_to_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner[i] && !(park_update.valid && park_update.park == i
+                    && (park_update.done || !park_update.want_mshr)) |=> owner[i]);
+
+    park_mshr_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      passed_q[i] <= (ParkIdxWidth + 1)'(ParkDepth - 1));
+
+    park_owner_woken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner[i] && u_park.wait_q[i] == WaitAny && park_mshr_avail
+      && !(park_update.valid && park_update.park == i)
+      |=> u_park.wait_q[i] == WaitNone && u_park.ready_q[i]);
+  end
+
+  park_fill_open_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_fill_open == (!u_park.reserve_valid_q || park_mshr_free_count >= 2)
+    && (!u_park.reserve_valid_q || park_reserve_park == u_park.reserve_idx_q));
 
   hold_none_unparked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -811,6 +888,7 @@ module tb_tree_hold;
 
   // how far the stimulus got
   int unsigned exec_installs, exec_fills, walk_marks, mshr_marks, blocked_only, victims_held;
+  int unsigned reserve_grants, owner_wakes, turns_full;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_installs <= 0;
@@ -819,7 +897,15 @@ module tb_tree_hold;
       mshr_marks <= 0;
       blocked_only <= 0;
       victims_held <= 0;
+      reserve_grants <= 0;
+      owner_wakes <= 0;
+      turns_full <= 0;
     end else begin
+      reserve_grants <= reserve_grants + u_park.reserve_take;
+      owner_wakes <= owner_wakes + (u_park.owner_wake && !any);
+      for (int i = 0; i < ParkDepth; i++) begin
+        turns_full <= turns_full + (passed_q[i] == (ParkIdxWidth + 1)'(ParkDepth - 1));
+      end
       exec_installs <= exec_installs + (exec_tree_line_install && exec_tree_held[exec_tree_victim]);
       exec_fills <= exec_fills + (exec_mac_line_install && exec_mac_held[exec_mac_victim]);
       walk_marks <= walk_marks + $countones(walk_mark_q);
@@ -835,14 +921,15 @@ module tb_tree_hold;
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
     if (exec_installs < 200 || exec_fills < 200 || walk_marks < 1000 || mshr_marks < 1000
-        || blocked_only < 1000 || victims_held < 1000) begin
+        || blocked_only < 1000 || victims_held < 1000 || reserve_grants < 100 || owner_wakes < 20) begin
       $display("installs %0d, fills %0d, walk marks %0d, mshr marks %0d, blocked only %0d",
                exec_installs, exec_fills, walk_marks, mshr_marks, blocked_only);
       $display("victim choices beside ways that do not fit %0d", victims_held);
+      $display("reservations %0d, owners woken by a free mshr %0d", reserve_grants, owner_wakes);
       $error("stimulus too weak");
     end else begin
-      $display("TEST PASSED tree_hold (%0d installs offered a held way, %0d marked cycles)",
-               exec_installs, walk_marks + mshr_marks);
+      $display("TEST PASSED tree_hold (%0d installs offered a held way, %0d marked cycles, %0d reservations, %0d at the full turn)",
+               exec_installs, walk_marks + mshr_marks, reserve_grants, turns_full);
     end
     $finish;
   end

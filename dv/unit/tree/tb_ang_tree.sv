@@ -2421,6 +2421,55 @@ module tb_ang_tree #(
     $display("counter blocks of the racing pages fetched at most %0d times during one read", worst);
   endtask
 
+  // Reads that their walks woke find every MSHR taken by the MAC-line fills
+  // of 40 other readers. Each takes its turn at the MSHR reservation and gets
+  // the next MSHR that frees, so its wait no longer depends on how the replays
+  // of the other readers fall.
+  task automatic test_mshr_turn();
+    longint racers[$] = '{288, 320, 352, 384};
+    longint fillers[$];
+    longint worst, started;
+    int finished;
+    for (int k = 0; k < 24; k++) fillers.push_back(longint'(400 + 17 * k));
+    pages_list = racers;
+    foreach (fillers[k]) pages_list.push_back(fillers[k]);
+    setup_pages(pages_list);
+    wait_quiet("MSHR turn setup");
+
+    worst = 0;
+    for (int round = 0; round < 4; round++) begin
+      thrash(96);
+      finished = 0;
+      fork
+        for (int client = 0; client < 40; client++) begin
+          fork
+            automatic int first = client;
+            for (int n = 0; finished < 4 * 8; n++) begin
+              read_line(layout.data_line(fillers[(first + n) % 24], 8 + ((first + 5 * n) % 56)), 1'b1);
+            end
+          join_none
+        end
+        foreach (racers[r]) begin
+          for (int n = 0; n < 8; n++) begin
+            fork
+              automatic line_idx_t line = layout.data_line(racers[r], 8 * (1 + n % 7) + round);
+              begin
+                longint begun;
+                tick($urandom_range(200));
+                begun = cycle;
+                read_line(line, 1'b1);
+                if (cycle - begun > worst) worst = cycle - begun;
+                finished++;
+              end
+            join_none
+          end
+        end
+      join
+      wait fork;
+    end
+    $display("longest read of a racing page %0d cycles", worst);
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2469,6 +2518,7 @@ module tb_ang_tree #(
       "fwb-store": test_fwb_store();
       "fwb-tree-room": test_fwb_tree_room();
       "hold-mshr-wait": test_hold_mshr_wait();
+      "mshr-turn": test_mshr_turn();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
