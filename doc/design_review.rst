@@ -524,3 +524,18 @@ or says that none does yet.
        because the ports do not show which read took a freed MSHR; the
        assertions ``park_reserve_kept`` and ``park_mshr_turn_bound`` check
        the rule)
+   * - 45
+     - A replay waits at the issue stage of a set whose ways are all held.
+       Walk installs that retry into the full tree set and MAC-line fills
+       that retry into the full MAC set alternate, each taking its bank's
+       tags for 4 cycles, so the replay, which needs both tags free in one
+       cycle, is never eligible when an operation that takes the MAC bank
+       issues and never gets its turn. The holds that would free the set
+       end only at such replays.
+     - high, hang
+     - A replay that waits while any operation takes a bank's tags gets the
+       turn, and while it holds the turn only advances and the replay are
+       issued, so it issues within 192 cycles.
+     - ``test-tree-replay-turn`` (passes on the RTL before the fix too; its
+       longest operation took 1,932 cycles before and 956 after) and the
+       assertion ``issue_replay_turn_bound``

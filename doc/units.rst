@@ -454,8 +454,9 @@ The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group. A replay passed over for a MAC-line fill or write goes ahead of
-all but the advances at its next chance. The lines that a walk or fill brings in stay cached
+that group. A replay that waits while an operation takes a bank's tags gets
+the turn, and then issues ahead of all but the advances (ang_mcache, Held
+lines). The lines that a walk or fill brings in stay cached
 until the operations it woke have replayed (ang_mcache, Held lines), which
 bounds the walks and fills that one operation can wait for.
 
@@ -672,14 +673,24 @@ the restore that would free a MAC write-back slot for that fill behind it,
 never issues. Among the write-back slots a restore goes first, because it
 always completes.
 
-Likewise, a replay that was passed over for an operation that takes the MAC
-bank (a MAC-line fill, a block MAC write or a buffered store) gives the
-shared source of replays, ``mac_store`` requests and new requests its next
-chance ahead of all work but the advances. The replays that end the holds on
-a full MAC set are user operations, and a fill or write that retries into
-that set keeps the MAC tag busy for 4 cycles at every try. A user operation
-reads the MAC tag only when it is free, so under strict priority it would
-never issue and the holds would never end (``test-top-block-mac-fill``).
+Likewise, a replay that waits at the issue stage while another operation
+takes a bank's tags (a MAC-line fill, a block MAC write, a buffered store or
+an install) gets the turn. From the next cycle until the replay issues, only
+advances and the replay itself are issued, so no other operation can make
+the tags busy again, and the replay issues within 192 cycles of the cycle
+that gave it the turn. The 192 cycles cover the 4-cycle tag busy of that
+operation and the advances. At most 11 advances are queued or in flight
+when the turn starts, each can queue one for its parent up the 8 levels of
+the tree, and the figure allows two cycles for each. The longest turn in
+the tree unit tests and the top-level tests of the cache was 9 cycles. The
+assertion
+``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound, and
+``issue_turn_only_replay`` checks that nothing else issues meanwhile
+(``test-tree-replay-turn``). The replays that end the holds on a full set are
+user operations, and fills, writes and installs that retry into that set
+keep its tags busy for 4 cycles at every try. A user operation reads a tag
+only when it is free, so under strict priority it would never issue and the
+holds would never end (``test-top-block-mac-fill``).
 
 MSHRs
 ~~~~~

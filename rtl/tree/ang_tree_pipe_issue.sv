@@ -198,6 +198,7 @@ module ang_tree_pipe_issue
   assign source_valid[4] = evict_valid_i;
 
   // the last source takes replays, stores and new operations in turn
+  logic user_turn_q;
   logic [2:0] user_request, user_grant;
   logic victim_waiting;
   logic user_grant_valid, user_accept;
@@ -265,10 +266,10 @@ module ang_tree_pipe_issue
         (evict_valid_i && usage_of(evict_i).victim);
     user_request[0] = replay_valid_i &&
         !blocked(usage_of(replay_i), follows_tree_write(replay_i), follows_mac_write(replay_i)) &&
-        !(victim_waiting && usage_of(replay_i).advance);
-    user_request[1] = mac_store_valid_i && store_room &&
+        !(victim_waiting && usage_of(replay_i).advance && !user_turn_q);
+    user_request[1] = mac_store_valid_i && store_room && !user_turn_q &&
         !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
-    user_request[2] = ctr_req_valid_i && park_free_i &&
+    user_request[2] = ctr_req_valid_i && park_free_i && !user_turn_q &&
         !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op)) &&
         !(victim_waiting && usage_of(new_op).advance);
     source_eligible[NumSources-1] = user_grant_valid;
@@ -302,17 +303,18 @@ module ang_tree_pipe_issue
   // its MAC set full retries each time the bank frees, and the restore that
   // would free a MAC write-back slot for it waits behind the write-back
   // operation, so strict priority can lock both out.
-  // Likewise a replay passed over for an operation that takes the MAC bank
-  // goes ahead of everything but the advances. The replays that end the holds
-  // on a full MAC set are user operations, and the fills and writes retrying
-  // on that set would otherwise keep the MAC tag busy for good.
+  // A replay that waits while an operation takes a bank's tags (a MAC-line
+  // fill or write, a buffered store or an install) gets the turn: until it
+  // issues only advances and the replay itself go. The replays that end the
+  // holds on a full set are user operations, and the fills, writes and
+  // installs retrying on that set would otherwise keep a tag busy for good.
   logic [NumSources-1:0] pick, contend;
-  logic wb_turn_q, user_turn_q;
+  logic wb_turn_q;
   usage_t use0;
   always_comb begin
     contend = source_eligible;
     if (wb_turn_q && source_eligible[2]) contend[1] = 1'b0;
-    if (user_turn_q && source_eligible[NumSources-1]) contend[NumSources-2:1] = '0;
+    if (user_turn_q) contend[NumSources-2:1] = '0;
     pick = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin
       if (contend[s]) pick = NumSources'(1) << s;
@@ -349,8 +351,10 @@ module ang_tree_pipe_issue
     end else begin
       if (pick[2]) wb_turn_q <= 1'b0;
       else if (source_eligible[2] && pick[1]) wb_turn_q <= 1'b1;
-      if (user_accept) user_turn_q <= 1'b0;
-      else if (user_request[0] && issue_o && use0.mac_struct) user_turn_q <= 1'b1;
+      if (replay_ready_o) user_turn_q <= 1'b0;
+      else if (replay_valid_i && issue_o && (use0.mac_struct || use0.tree_struct)) begin
+        user_turn_q <= 1'b1;
+      end
       if (issue_o && use0.tree_struct) tree_busy_q <= 3'd4;
       else if (tree_busy_q != '0) tree_busy_q <= tree_busy_q - 1'b1;
       if (issue_o && use0.mac_struct) mac_busy_q <= 3'd4;
@@ -368,5 +372,20 @@ module ang_tree_pipe_issue
   `ANG_ASSERT_ONEHOT0(issue_one_source, pick)
   `ANG_ASSERT(issue_tree_free, issue_o && use0.tree_tag |-> (tree_busy_q == '0))
   `ANG_ASSERT(issue_mac_free, issue_o && (use0.mac_tag || use0.mac_write) |-> (mac_busy_q == '0))
+
+  // a replay that holds the turn issues within ReplayTurnMax cycles
+  logic [ReplayTurnWidth-1:0] turn_cycles_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_cycles_q <= '0;
+    end else if (!user_turn_q || replay_ready_o) begin
+      turn_cycles_q <= '0;
+    end else if (turn_cycles_q != '1) begin
+      turn_cycles_q <= turn_cycles_q + 1'b1;
+    end
+  end
+  `ANG_ASSERT(issue_replay_turn_bound, turn_cycles_q < ReplayTurnWidth'(ReplayTurnMax))
+  `ANG_ASSERT(issue_replay_turn_held, user_turn_q && !replay_ready_o |=> user_turn_q)
+  `ANG_ASSERT(issue_turn_only_replay, user_turn_q && issue_o |-> pick[0] || replay_ready_o)
 
 endmodule

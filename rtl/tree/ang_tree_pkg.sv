@@ -47,6 +47,10 @@ package ang_tree_pkg;
   localparam int unsigned ParkMissMax = 3;
   localparam int unsigned ParkMissWidth = 3;
 
+  // cycles from a replay's turn at the issue stage to its issue
+  localparam int unsigned ReplayTurnMax = 192;
+  localparam int unsigned ReplayTurnWidth = 8;
+
   // tree line identity, level 0 being the counter block of a page
   typedef struct packed {
     logic [LevelWidth-1:0]   level;

@@ -2470,6 +2470,37 @@ module tb_ang_tree #(
     $display("longest read of a racing page %0d cycles", worst);
   endtask
 
+  // One set per bank. Reads of 16 pages keep every way held or pinned while
+  // writes dirty the blocks, so walk installs and MAC-line fills retry into
+  // full sets. The replays that end the holds must still issue.
+  task automatic test_replay_turn();
+    longint worst;
+    pages_list.delete();
+    for (int k = 0; k < 8; k++) pages_list.push_back(8 * 40 + k);
+    for (int k = 0; k < 8; k++) pages_list.push_back(8 * 41 + k);
+    setup_pages(pages_list);
+    latency_min = 2;
+    latency_max = 12;
+    worst = 0;
+    for (int round = 0; round < 8; round++) begin
+      for (int client = 0; client < 24; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 12; n++) begin
+            automatic longint page = pages_list[(first + 3 * n + round) % 16];
+            longint begun;
+            begun = cycle;
+            if ((first + n) % 5 == 0) write_line(layout.data_line(page, (first + n) % 64));
+            else read_line(layout.data_line(page, (first * 7 + n) % 64));
+            if (cycle - begun > worst) worst = cycle - begun;
+          end
+        join_none
+      end
+      wait fork;
+    end
+    $display("longest operation under full sets %0d cycles", worst);
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2519,6 +2550,7 @@ module tb_ang_tree #(
       "fwb-tree-room": test_fwb_tree_room();
       "hold-mshr-wait": test_hold_mshr_wait();
       "mshr-turn": test_mshr_turn();
+      "replay-turn": test_replay_turn();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
