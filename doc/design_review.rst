@@ -539,3 +539,16 @@ or says that none does yet.
      - ``test-tree-replay-turn`` (passes on the RTL before the fix too; its
        longest operation took 1,932 cycles before and 956 after) and the
        assertion ``issue_replay_turn_bound``
+   * - 46
+     - Two MAC lines of pages that are no longer written fail their
+       write-backs twice and take both MAC-line entries of the
+       failed-write-back buffer for good. Every later MAC line whose
+       write-back fails twice is dropped, and the data lines under it fail
+       their next check even after memory has recovered.
+     - medium, false errors and containment
+     - A buffered MAC line is written back again from the buffer whenever
+       both MAC-line write-back slots are idle, and leaves the buffer on
+       OKAY. A retry waits for fills of its line, is not logged, and after
+       two failures pauses all retries for 1,023 cycles.
+     - ``test-tree-fwb-retry`` (both lines still differed in memory before
+       the fix)

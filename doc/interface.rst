@@ -2087,7 +2087,12 @@ lines can take at most two entries, so that two always remain for counter
 blocks and nodes. From there it
 still serves every lookup, so data under it stays readable, and it is
 handled as a clean line whose parent already holds the right counter for it.
-A line in the buffer that has to change moves back into the cache. When the
+A line in the buffer that has to change moves back into the cache. A MAC
+line in the buffer is also written to memory again, with the same byte mask,
+whenever the engine has no other MAC line to write back, and leaves the
+buffer when that write gets OKAY. A failed retry is issued once more, is not
+logged, and is followed by no further retry of a buffered MAC line for 1,023
+cycles. When the
 buffer has no entry for the line (four lines held, or two MAC lines held for
 a MAC line), the line is dropped. Its stale copy in memory then fails its
 next check after the retry (type 1 for a MAC line, type 2 for a counter block

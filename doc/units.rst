@@ -576,9 +576,25 @@ take the lowest free entry and MAC lines the highest, and a tree line wins
 an entry pushed in the same cycle.
 
 MAC lines never take the two lowest entries, so two entries always remain
-for tree lines. A buffered MAC line leaves only when a store changes it,
-which may never happen for a page that is no longer written, and a dropped
-node would fail every page under it (``test-tree-fwb-tree-room``).
+for tree lines, because a dropped node would fail every page under it
+(``test-tree-fwb-tree-room``).
+
+A buffered MAC line is also written back again from the buffer, so that it
+leaves even when its page is never written again. In a cycle in which both
+MAC-line write-back slots are idle and no line is entering a slot, the lowest
+buffered MAC line that is not already being written takes the first of them,
+with its buffered fields as the byte mask. The slot shows the line as being
+written back from that cycle, so no fill of it starts, and the write waits 4
+cycles and then until no MSHR holds the line. A fill that read memory before
+the write would otherwise install the older fields after the entry is gone.
+On OKAY the entry is freed. An error response is answered by one more write,
+and after a second failure the entry stays, nothing is logged again, and no
+buffered MAC line is written again for the next 1,023 cycles. A store or
+block MAC that takes the buffered fields frees the entry as before, and a
+slot whose entry has gone that way writes nothing more, so the retried write
+never lands after the newer one. A buffered MAC line therefore leaves the
+buffer at its first retried write that memory answers OKAY
+(``test-tree-fwb-retry``).
 
 A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill

@@ -126,6 +126,11 @@ module ang_mcache
   output logic     [  NumFields-1:0]                  fwb_pipe_read_fields_o,
   input  logic                                        fwb_free_i,
   input  logic     [FwbIdxWidth-1:0]                  fwb_free_idx_i,
+  output fwb_retry_t                                  fwb_retry_o,
+  output logic     [  DataWidth-1:0]                  fwb_retry_data_o,
+  output logic     [     NumFwb-1:0]                  fwb_retry_live_o,
+  input  logic                                        fwb_retry_take_i,
+  input  fwb_retry_done_t                             fwb_retry_done_i,
   output logic                                        fwb_busy_o,
   output logic                                        mshr_retry_pass_o
 );
@@ -275,6 +280,11 @@ module ang_mcache
     .pipe_read_fields_o(fwb_pipe_read_fields_o),
     .free_i(fwb_free_i),
     .free_idx_i(fwb_free_idx_i),
+    .retry_o(fwb_retry_o),
+    .retry_data_o(fwb_retry_data_o),
+    .retry_live_o(fwb_retry_live_o),
+    .retry_take_i(fwb_retry_take_i),
+    .retry_done_i(fwb_retry_done_i),
     .busy_o(fwb_busy_o)
   );
 

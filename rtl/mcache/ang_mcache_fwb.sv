@@ -33,6 +33,13 @@ module ang_mcache_fwb
   input logic                   free_i,
   input logic [FwbIdxWidth-1:0] free_idx_i,
 
+  // mac lines written back again from the buffer, freed when memory answers OKAY
+  output fwb_retry_t                      retry_o,
+  output logic            [DataWidth-1:0] retry_data_o,
+  output logic            [   NumFwb-1:0] retry_live_o,
+  input  logic                            retry_take_i,
+  input  fwb_retry_done_t                 retry_done_i,
+
   output logic busy_o
 );
 
@@ -40,6 +47,8 @@ module ang_mcache_fwb
   meta_id_t [NumFwb-1:0] line_q;
   logic [NumFwb-1:0][DataWidth-1:0] data_q;
   logic [NumFwb-1:0][NumFields-1:0] fields_q;
+  logic [NumFwb-1:0] retrying_q;
+  logic retry_free;
 
   // a tree line takes the lowest free entry and a mac line the highest. mac
   // lines never take the lowest two entries, because a buffered mac line can
@@ -63,18 +72,39 @@ module ang_mcache_fwb
   assign dropped_o = push_i && !room;
   assign mac_dropped_o = mac_push_i && !mac_room;
 
+  // an entry that its write-back frees in this cycle is not found, so that no
+  // operation in the pipeline acts on it later
+  assign retry_free = retry_done_i.valid && retry_done_i.ok && valid_q[retry_done_i.idx]
+      && retrying_q[retry_done_i.idx];
+
   for (genvar p = 0; p < 2; p++) begin : gen_find
     always_comb begin
       find_hit_o[p] = 1'b0;
       find_idx_o[p] = '0;
       for (int unsigned e = 0; e < NumFwb; e++) begin
-        if (valid_q[e] && (line_q[e] == find_line_i[p])) begin
+        if (valid_q[e] && (line_q[e] == find_line_i[p])
+            && !(retry_free && (retry_done_i.idx == FwbIdxWidth'(e)))) begin
           find_hit_o[p] = 1'b1;
           find_idx_o[p] = FwbIdxWidth'(e);
         end
       end
     end
   end
+  // the lowest buffered mac line that is not being written
+  always_comb begin
+    retry_o = '0;
+    for (int e = NumFwb - 1; e >= 0; e--) begin
+      if (valid_q[e] && line_q[e].is_mac && !retrying_q[e]) begin
+        retry_o.valid = 1'b1;
+        retry_o.idx = FwbIdxWidth'(e);
+      end
+    end
+    retry_o.line = line_q[retry_o.idx];
+    retry_o.fields = fields_q[retry_o.idx];
+  end
+  assign retry_data_o = data_q[retry_o.idx];
+  assign retry_live_o = valid_q & retrying_q;
+
   assign read_data_o = data_q[read_idx_i];
   assign pipe_read_data_o = data_q[pipe_read_idx_i];
   assign pipe_read_fields_o = fields_q[pipe_read_idx_i];
@@ -83,15 +113,24 @@ module ang_mcache_fwb
     if (!rst_ni) begin
       valid_q <= '0;
       line_q  <= '0;
+      retrying_q <= '0;
     end else begin
-      if (free_i) valid_q[free_idx_i] <= 1'b0;
+      if (retry_take_i) retrying_q[retry_o.idx] <= 1'b1;
+      if (retry_done_i.valid) retrying_q[retry_done_i.idx] <= 1'b0;
+      if (retry_free) valid_q[retry_done_i.idx] <= 1'b0;
+      if (free_i) begin
+        valid_q[free_idx_i] <= 1'b0;
+        retrying_q[free_idx_i] <= 1'b0;
+      end
       if (push_i && room) begin
         valid_q[room_idx] <= 1'b1;
         line_q[room_idx]  <= push_line_i;
+        retrying_q[room_idx] <= 1'b0;
       end
       if (mac_push_i && mac_room) begin
         valid_q[mac_room_idx] <= 1'b1;
         line_q[mac_room_idx]  <= mac_push_line_i;
+        retrying_q[mac_room_idx] <= 1'b0;
       end
     end
   end
@@ -121,6 +160,10 @@ module ang_mcache_fwb
   end
 
   `ANG_ASSERT(fwb_free_valid, free_i |-> valid_q[free_idx_i])
+  `ANG_ASSERT(fwb_retry_take_offered, retry_take_i |-> retry_o.valid)
+  for (genvar e = 0; e < NumFwb; e++) begin : gen_check_retry
+    `ANG_ASSERT(fwb_retry_only_mac, valid_q[e] && retrying_q[e] |-> line_q[e].is_mac)
+  end
   `ANG_ASSERT(fwb_no_duplicate, push_i |-> !push_held)
   `ANG_ASSERT(fwb_mac_no_duplicate, mac_push_i |-> !mac_push_held)
   `ANG_ASSERT(fwb_tree_push_tree_line, push_i |-> !push_line_i.is_mac)

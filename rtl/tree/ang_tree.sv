@@ -178,6 +178,11 @@ module ang_tree
   logic [1:0] fwb_find_hit;
   logic [1:0][FwbIdxWidth-1:0] fwb_find_idx;
   logic [FwbIdxWidth-1:0] fwb_free_idx;
+  fwb_retry_t fwb_retry;
+  logic [DataWidth-1:0] fwb_retry_data;
+  logic [NumFwb-1:0] fwb_retry_live;
+  logic fwb_retry_take;
+  fwb_retry_done_t fwb_retry_done;
 
   // a fetch of a line held in the buffer is answered from it, in a cycle
   // without a memory answer
@@ -305,6 +310,11 @@ module ang_tree
     .fwb_pipe_read_fields_o(fwb_pipe_fields),
     .fwb_free_i(fwb_free),
     .fwb_free_idx_i(fwb_free_idx),
+    .fwb_retry_o(fwb_retry),
+    .fwb_retry_data_o(fwb_retry_data),
+    .fwb_retry_live_o(fwb_retry_live),
+    .fwb_retry_take_i(fwb_retry_take),
+    .fwb_retry_done_i(fwb_retry_done),
     .fwb_busy_o(fwb_busy),
     .mshr_retry_pass_o(fetch_retry_pass)
   );
@@ -770,6 +780,13 @@ module ang_tree
     .fwb_push_o(fwb_push),
     .fwb_line_o(fwb_push_line),
     .fwb_data_o(fwb_push_data),
+    .fwb_retry_i(fwb_retry),
+    .fwb_retry_data_i(fwb_retry_data),
+    .fwb_retry_live_i(fwb_retry_live),
+    .fwb_retry_take_o(fwb_retry_take),
+    .fwb_retry_done_o(fwb_retry_done),
+    .mshr_valid_i(mshr_valid),
+    .mshr_line_i(mshr_line),
     .err_event_valid_o(err_event_valid_o),
     .err_event_ready_i(err_event_ready_i),
     .err_event_o(err_event_o),

@@ -175,6 +175,20 @@ package ang_tree_pkg;
     logic [WayWidth-1:0] parent_way;
   } wb_alloc_t;
 
+  // a mac line of the failed-write-back buffer offered for another write
+  typedef struct packed {
+    logic valid;
+    logic [FwbIdxWidth-1:0] idx;
+    meta_id_t line;
+    logic [NumFields-1:0] fields;
+  } fwb_retry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [FwbIdxWidth-1:0] idx;
+    logic ok;
+  } fwb_retry_done_t;
+
   typedef struct packed {
     logic root;
     tree_id_t id;

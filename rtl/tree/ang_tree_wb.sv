@@ -57,6 +57,15 @@ module ang_tree_wb
   output logic                        fwb_push_o,
   output meta_id_t                    fwb_line_o,
   output logic       [ DataWidth-1:0] fwb_data_o,
+
+  // mac lines written again from the failed-write-back buffer
+  input  fwb_retry_t                      fwb_retry_i,
+  input  logic            [DataWidth-1:0] fwb_retry_data_i,
+  input  logic            [   NumFwb-1:0] fwb_retry_live_i,
+  output logic                            fwb_retry_take_o,
+  output fwb_retry_done_t                 fwb_retry_done_o,
+  input  logic            [ NumMshrs-1:0] mshr_valid_i,
+  input  meta_id_t        [ NumMshrs-1:0] mshr_line_i,
   output logic                        err_event_valid_o,
   input  logic                        err_event_ready_i,
   output err_event_t                  err_event_o,
@@ -87,6 +96,9 @@ module ang_tree_wb
     logic [MacWidth-1:0] mac;
     logic block_mac_done;
     logic retried;
+    logic from_fwb;
+    logic [FwbIdxWidth-1:0] fwb_idx;
+    logic [2:0] settle;
   } slot_t;
 
   // storage is padded to a power of two so that every slot index reads a slot
@@ -155,6 +167,33 @@ module ang_tree_wb
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A mac line from the buffer is written only once the pipeline has seen its
+  // slot for a few cycles and no fill of the line is in flight, because a
+  // fill that read memory before this write would install the older fields
+  // after the entry is freed.
+  logic [NumWb-1:0] retry_clear;
+  always_comb begin
+    for (int unsigned s = 0; s < NumWb; s++) begin
+      retry_clear[s] = (slot_q[s].settle == '0) && fwb_retry_live_i[slot_q[s].fwb_idx];
+      for (int unsigned m = 0; m < NumMshrs; m++) begin
+        if (mshr_valid_i[m] && (mshr_line_i[m] == slot_q[s].line)) retry_clear[s] = 1'b0;
+      end
+    end
+  end
+
+  // a mac write-back slot is kept for evictions, and a retry that fails twice
+  // waits RetryPause cycles before the next
+  localparam int unsigned RetryPause = 1023;
+  logic [9:0] pause_q;
+  logic both_mac_free;
+  always_comb begin
+    both_mac_free = 1'b1;
+    for (int unsigned s = NumTreeWb; s < NumWb; s++) begin
+      if (slot_q[s].state != SlotFree) both_mac_free = 1'b0;
+    end
+  end
+  assign fwb_retry_take_o = fwb_retry_i.valid && both_mac_free && !alloc_i.valid && (pause_q == '0);
+
   // one operation, one hash and one write at a time, each held until taken
   logic op_valid_q, job_valid_q, write_valid_q;
   pipe_op_t op_q;
@@ -176,7 +215,8 @@ module ang_tree_wb
           || (slot_q[s].state == SlotRestore)
           || ((slot_q[s].state == SlotSent) && is_block(slot_q[s]) && !slot_q[s].block_mac_done));
       want_hash[s] = (slot_q[s].state == SlotHash) && !slot_q[s].waiting;
-      want_write[s] = (slot_q[s].state == SlotWrite) && !slot_q[s].waiting && !other_write;
+      want_write[s] = (slot_q[s].state == SlotWrite) && !slot_q[s].waiting && !other_write
+          && !(slot_q[s].from_fwb && !retry_clear[s]);
     end
     op_slot = '0;
     job_slot = '0;
@@ -325,6 +365,25 @@ module ang_tree_wb
 
   assign restore_data_o = data_q[WbIdxWidth'(restore_owner_i-OwnerWidth'(RestoreOwner))];
 
+  // a retried mac line frees its buffer entry on OKAY and stays there after two failures
+  always_comb begin
+    fwb_retry_done_o = '0;
+    fwb_retry_done_o.idx = slot_q[rsp_slot].fwb_idx;
+    fwb_retry_done_o.ok = !meta_wr_rsp_i.err;
+    fwb_retry_done_o.valid = meta_wr_rsp_valid_i && slot_q[rsp_slot].from_fwb
+        && (!meta_wr_rsp_i.err || slot_q[rsp_slot].retried);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= '0;
+    end else if (fwb_retry_done_o.valid && !fwb_retry_done_o.ok) begin
+      pause_q <= 10'(RetryPause);
+    end else if (pause_q != '0) begin
+      pause_q <= pause_q - 1'b1;
+    end
+  end
+
   // a node or block whose write failed twice keeps serving from the buffer
   assign fwb_push_o = meta_wr_rsp_valid_i && meta_wr_rsp_i.err && slot_q[rsp_slot].retried
       && !slot_q[rsp_slot].line.is_mac;
@@ -359,6 +418,12 @@ module ang_tree_wb
         if (result_i.ok) slot_d[s].block_mac_done = 1'b1;
       end
 
+      if (slot_q[s].settle != '0) slot_d[s].settle = slot_q[s].settle - 1'b1;
+      // a buffered line that a store has taken back is not written again
+      if (slot_q[s].from_fwb && (slot_q[s].state == SlotWrite) && !slot_q[s].waiting
+          && !fwb_retry_live_i[slot_q[s].fwb_idx]) begin
+        slot_d[s].state = SlotFree;
+      end
       if (meta_wr_rsp_valid_i && (rsp_slot == WbIdxWidth'(s))) begin
         if (!meta_wr_rsp_i.err) begin
           slot_d[s].written = 1'b1;
@@ -366,7 +431,8 @@ module ang_tree_wb
           slot_d[s].retried = 1'b1;
           slot_d[s].state   = SlotWrite;
         end else begin
-          slot_d[s].state = SlotReport;
+          // a line from the buffer was logged when it entered it
+          slot_d[s].state = slot_q[s].from_fwb ? SlotFree : SlotReport;
         end
       end
       // the line write and, for a block, its mac both done
@@ -396,6 +462,15 @@ module ang_tree_wb
         slot_d[s].parent_root = !alloc_i.is_mac && (alloc_level == top_level_i);
         slot_d[s].state = alloc_i.is_mac ? SlotWrite : SlotParent;
       end
+      if (fwb_retry_take_o && (mac_idx == WbIdxWidth'(s))) begin
+        slot_d[s] = '0;
+        slot_d[s].line = fwb_retry_i.line;
+        slot_d[s].fields = fwb_retry_i.fields;
+        slot_d[s].from_fwb = 1'b1;
+        slot_d[s].fwb_idx = fwb_retry_i.idx;
+        slot_d[s].settle = 3'd4;
+        slot_d[s].state = SlotWrite;
+      end
     end
   end
 
@@ -412,6 +487,7 @@ module ang_tree_wb
       if (alloc_i.valid && ((alloc_i.is_mac ? mac_idx : tree_idx) == WbIdxWidth'(s))) begin
         data_q[s] <= alloc_data_i;
       end
+      if (fwb_retry_take_o && (mac_idx == WbIdxWidth'(s))) data_q[s] <= fwb_retry_data_i;
     end
   end
 
@@ -423,5 +499,11 @@ module ang_tree_wb
   `ANG_ASSERT_HANDSHAKE(wb_err_event, err_event_valid_o, err_event_ready_i, err_event_o)
   `ANG_ASSERT(wb_alloc_free, alloc_i.valid |-> (alloc_i.is_mac ? mac_free_o : tree_free_o))
   `ANG_ASSERT(wb_rsp_expected, meta_wr_rsp_valid_i |-> slot_q[rsp_slot].state == SlotSent)
+  `ANG_ASSERT(wb_retry_mac_line, fwb_retry_take_o |-> fwb_retry_i.line.is_mac)
+  // a retried line is never written while a fill of it is in flight
+  for (genvar s = NumTreeWb; s < NumWb; s++) begin : gen_check_retry
+    `ANG_ASSERT(wb_retry_write_clear,
+                write_load && (write_slot == WbIdxWidth'(s)) && slot_q[s].from_fwb |-> retry_clear[s])
+  end
 
 endmodule

@@ -240,6 +240,8 @@ module tb_ang_tree #(
   bit rd_failed_last[line_idx_t];
   bit wr_failed_last[line_idx_t];
   line_idx_t expected_events[$];
+  bit optional_events[line_idx_t];
+  longint events_of[line_idx_t];
   bit stale_lines[line_idx_t];
   bit written_lines[line_idx_t];
   line_t history[line_idx_t][$];
@@ -788,10 +790,18 @@ module tb_ang_tree #(
             second = 1'b1;
             write_double_failures++;
             double_failures_of[txn.line] = (double_failures_of.exists(txn.line) ? double_failures_of[txn.line] : 0) + 1;
-            expected_events.push_back(txn.line);
             wr_failed_last.delete(txn.line);
-            stale_lines[txn.line] = (stale_lines.num() >= FailedWriteBackEntries) ||
-                ((layout.place(txn.line).kind == KindMac) && (stale_macs() >= FailedWriteBackEntries - 2));
+            // A MAC line held in the buffer is written again from there and is
+            // not logged again. A store may have taken it back first, and then
+            // its write-back is logged, so its event is allowed, not expected.
+            if ((layout.place(txn.line).kind == KindMac) && stale_lines.exists(txn.line)
+                && !stale_lines[txn.line]) begin
+              optional_events[txn.line] = 1'b1;
+            end else begin
+              expected_events.push_back(txn.line);
+              stale_lines[txn.line] = (stale_lines.num() >= FailedWriteBackEntries) ||
+                  ((layout.place(txn.line).kind == KindMac) && (stale_macs() >= FailedWriteBackEntries - 2));
+            end
           end else begin
             wr_failed_last[txn.line] = 1'b1;
           end
@@ -844,11 +854,18 @@ module tb_ang_tree #(
           fail($sformatf("cycle %0d: error event of type %0d (write %b, key valid %b) at %0h, expected type 6, write, no key",
                          cycle, err_event.err_type, err_event.write, err_event.key_valid, err_event.addr));
         end
-        if (found < 0) begin
+        begin
+          line_idx_t logged;
+          logged = line_idx_t'(err_event.addr >> 6);
+          events_of[logged] = (events_of.exists(logged) ? events_of[logged] : 0) + 1;
+        end
+        if (found >= 0) begin
+          expected_events.delete(found);
+        end else if (optional_events.exists(line_idx_t'(err_event.addr >> 6))) begin
+          optional_events.delete(line_idx_t'(err_event.addr >> 6));
+        end else begin
           fail($sformatf("cycle %0d: error event for %s, which had no second write error", cycle,
                          layout.describe(line_idx_t'(err_event.addr >> 6))));
-        end else begin
-          expected_events.delete(found);
         end
       end
       err_event_ready <= $urandom_range(99) < err_ready_rate;
@@ -1289,6 +1306,7 @@ module tb_ang_tree #(
     pad_due.delete();
     mac_due.delete();
     expected_events.delete();
+    optional_events.delete();
     stale_lines.delete();
     written_lines.delete();
     rd_failed_last.delete();
@@ -2125,9 +2143,9 @@ module tb_ang_tree #(
     foreach (failing[k]) begin
       if (!double_failures_of.exists(failing[k])) begin
         fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
-      end else if (double_failures_of[failing[k]] != 1) begin
-        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
-                       double_failures_of[failing[k]]));
+      end else if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
       end
     end
 
@@ -2148,9 +2166,9 @@ module tb_ang_tree #(
     join
     wait_quiet("failed MAC-line write-backs beside other traffic");
     for (int k = 6; k < 8; k++) begin
-      if (!double_failures_of.exists(failing[k]) || (double_failures_of[failing[k]] != 1)) begin
-        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
-                       double_failures_of.exists(failing[k]) ? double_failures_of[failing[k]] : 0));
+      if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
       end
     end
 
@@ -2341,6 +2359,48 @@ module tb_ang_tree #(
     end
   endtask
 
+  // MAC lines that fail their write-back twice and are never stored to again
+  // are written back from the buffer once a MAC write-back slot pair is idle,
+  // and leave it on OKAY. The second line fails again on its first retry.
+  task automatic test_fwb_retry();
+    line_idx_t failing[$];
+    spread_pages(4, 37, 3);
+    setup_pages(pages_list);
+    for (int k = 0; k < 2; k++) begin
+      failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+      wr_fail_plan[failing[k]] = (k == 1) ? 4 : 2;
+      for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[k], slot));
+    end
+    thrash(300);
+    wait_quiet("failed MAC-line write-backs");
+    tick(3000);
+    wait_quiet("buffered MAC lines written again");
+    foreach (failing[k]) begin
+      longint expected;
+      expected = (k == 1) ? 5 : 3;
+      if (!double_failures_of.exists(failing[k])) begin
+        fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
+      end
+      if (!writes_of_line.exists(failing[k]) || (writes_of_line[failing[k]] < expected)) begin
+        fail($sformatf("%s written %0d times, expected at least %0d", layout.describe(failing[k]),
+                       writes_of_line.exists(failing[k]) ? writes_of_line[failing[k]] : 0, expected));
+      end
+      if (stale_lines.exists(failing[k])) begin
+        fail($sformatf("%s still differs in memory after its retried write-back", layout.describe(failing[k])));
+      end
+      if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
+      end
+    end
+
+    // memory now serves the stored MACs
+    thrash(300);
+    for (int k = 0; k < 2; k++) begin
+      for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
+    end
+  endtask
+
   // MAC lines that failed twice must not take the entries that tree lines need
   task automatic test_fwb_tree_room();
     line_idx_t failing[$];
@@ -2350,7 +2410,7 @@ module tb_ang_tree #(
     setup_pages(pages_list);
     for (int k = 0; k < 4; k++) begin
       failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
-      wr_fail_plan[failing[k]] = 2;
+      wr_fail_plan[failing[k]] = 1000;
       write_line(layout.data_line(pages_list[k], 8));
     end
     thrash(300);
@@ -2551,6 +2611,7 @@ module tb_ang_tree #(
       "hold-mshr-wait": test_hold_mshr_wait();
       "mshr-turn": test_mshr_turn();
       "replay-turn": test_replay_turn();
+      "fwb-retry": test_fwb_retry();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
