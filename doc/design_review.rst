@@ -552,3 +552,18 @@ or says that none does yet.
        two failures pauses all retries for 1,023 cycles.
      - ``test-tree-fwb-retry`` (both lines still differed in memory before
        the fix)
+   * - 47
+     - Four walks run and more operations miss their counter blocks. Each
+       finds no free walk slot and parks until any walk, fill or write-back
+       ends. When a slot frees, whichever of them replays first takes it, so
+       one operation can lose every freed slot to newer ones, and the same
+       holds for overflows that wait for one of the two sweep contexts.
+     - medium, starvation
+     - Operations that find no walk slot, and overflows that find no
+       context, take turns at a walk-slot turn and a context turn, granted
+       round robin over the park entries. While a turn is held, others take
+       the resource only while two are free, and the owner is woken when
+       one is.
+     - ``test-tree-walk-turn``, ``test-tree-context-turn`` (both pass on the
+       RTL before the fix too; the turns are checked by ``turn_bound`` and
+       the park proof)

@@ -664,12 +664,34 @@ operations is woken in the same cycle and holds the line as they do.
 A parked operation that a walk or fill woke therefore finds the block and
 MAC line it waited for at its next replay. It waits in a row for at most
 three walks and fills: the walk of its group's first initialization, its
-own walk and one MAC-line fill. Waits for a free walk slot, MSHR or
-write-back slot, and for a sweep context, end when other work ends and are
-not counted, and each of them starts the count again. The assertion
-``park_miss_bound`` in ``ang_tree_park`` checks the three for every parked
-operation, and ``exec_held_block_hit`` and ``exec_held_mac_hit`` in
-``ang_tree_exec`` check that a woken operation finds its lines.
+own walk and one MAC-line fill. The assertion ``park_miss_bound`` in
+``ang_tree_park`` checks the three for every parked operation, and
+``exec_held_block_hit`` and ``exec_held_mac_hit`` in ``ang_tree_exec`` check
+that a woken operation finds its lines.
+
+Waits for a free walk slot, MSHR or write-back slot, and for a sweep
+context, are not counted there, and each of them starts the count again.
+They are bounded by turns instead. A read that finds no MSHR for its
+MAC-line fill takes the MSHR reservation described above. An operation that
+finds no free walk slot asks for the walk-slot turn, and an overflow that
+finds no free sweep context, on a page that is not under sweep, asks for the
+context turn. Each turn has one owner at a time and is granted in round
+robin over the 64 park entries, so an operation that keeps asking sees at
+most 63 others granted the turn before it. While the walk-slot turn is
+held, other operations start a walk only while two slots are free, and the
+owner is woken as soon as one is free. While the context turn is held, other
+overflows take a context only when both are free, and the owner is woken
+with the other overflows when a context frees. A turn ends at its owner's
+replay, unless the owner finds no slot or context again. The assertions
+``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
+``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec`` check these
+rules (``test-tree-walk-turn``, ``test-tree-context-turn``).
+
+A walk that waits in admission for the MSHRs of all its lines, and an
+install or MAC-line allocation that waits for a write-back slot, have no
+turn and no stated bound. Every write-back slot frees when memory answers,
+but fills can keep a walk from admission for as long as reads keep missing
+on MAC lines.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An

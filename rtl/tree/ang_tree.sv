@@ -151,6 +151,7 @@ module ang_tree
   logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
   logic hold_waits, fill_open;
   logic [ParkIdxWidth-1:0] reserve_park;
+  turns_t turns;
   logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
   logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
   logic fill_install, fill_block;
@@ -473,6 +474,7 @@ module ang_tree
     .mshr_free_count_i(mshr_free_count),
     .fill_open_o(fill_open),
     .reserve_park_o(reserve_park),
+    .turns_o(turns),
     .walk_hold_i(walk_hold),
     .mshr_hold_i(mshr_hold),
     .walk_blocked_o(walk_blocked),
@@ -619,6 +621,7 @@ module ang_tree
     .fill_alloc_ready_i(fill_alloc_ready),
     .fill_open_i(fill_open),
     .reserve_park_i(reserve_park),
+    .turns_i(turns),
     .fill_alloc_idx_i(fill_alloc_idx),
     .mshr_find_line_o(mshr_find_line),
     .mshr_find_hit_i(mshr_find_hit),

@@ -66,6 +66,7 @@ module ang_tree_exec
   input  logic [MshrIdxWidth-1:0] fill_idx_i,
   input  logic                    fill_open_i,
   input  logic [ParkIdxWidth-1:0] reserve_park_i,
+  input  turns_t                  turns_i,
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
@@ -192,6 +193,16 @@ module ang_tree_exec
     end
   end
   assign unswept = under_sweep && !ctx_i[ctx_match].swept[op_i.line];
+
+  // while another operation has the context turn, an overflow takes a context
+  // only when both are free
+  logic ctx_turn_waits;
+  always_comb begin
+    ctx_turn_waits = turns_i.ctx_taken && (op_i.park != turns_i.ctx_owner);
+    for (int c = 0; c < NumSweepCtx; c++) begin
+      if (!ctx_i[c].valid && (ctx_free != SweepCtxWidth'(c))) ctx_turn_waits = 1'b0;
+    end
+  end
 
   // a first initialization and the sweeps of its group are ordered here, so
   // that no sweep runs over a sibling page whose counters the node reset drops
@@ -384,12 +395,14 @@ module ang_tree_exec
             if (walk_page_hit_i) begin
               park_o.wait_kind = WaitWalk;
               park_o.wait_id   = MshrIdxWidth'(walk_page_idx_i);
-            end else if (walk_free_i) begin
+            end else if (walk_free_i
+                && (turns_i.walk_open || (op_i.park == turns_i.walk_owner))) begin
               walk_alloc_o = 1'b1;
               park_o.fresh = 1'b1;
               park_o.wait_kind = WaitWalk;
               park_o.wait_id = MshrIdxWidth'(walk_free_idx_i);
             end
+            park_o.want_walk = (park_o.wait_kind == WaitAny);
             if (op_i.ctr_op == CtrInitFirst) begin
               walk_kind_o = WalkInitFirst;
               park_o.set_second = walk_alloc_o;
@@ -443,8 +456,9 @@ module ang_tree_exec
                   served = 1'b1;
                 end else if (minor == MinorWidth'(MinorMax)) begin
                   // overflow waits outside the pipeline until a context is free
-                  if (under_sweep || !ctx_free_any || group_init_waits) begin
+                  if (under_sweep || !ctx_free_any || group_init_waits || ctx_turn_waits) begin
                     park_o.wait_kind = WaitContext;
+                    park_o.want_ctx  = !under_sweep && !group_init_waits;
                   end else if (walk_page_hit_i) begin
                     // a first initialization of the group may be dropping this block
                     park_o.wait_kind = WaitWalk;
@@ -731,6 +745,9 @@ module ang_tree_exec
       exec_advance_known_line,
       valid_i && (op_i.kind == PipeAdvance) && !op_i.root |-> tree_state_i[tree_set][op_i.way].valid)
   `ANG_ASSERT(exec_block_overflow_context, ctx_alloc_o |-> ctx_free_any)
+  `ANG_ASSERT(exec_walk_turn,
+              walk_alloc_o |-> turns_i.walk_open || (op_i.park == turns_i.walk_owner))
+  `ANG_ASSERT(exec_ctx_turn, ctx_alloc_o |-> !ctx_turn_waits)
   `ANG_ASSERT(exec_init_first_alone, init_first_o |-> !ctx_alloc_o)
   `ANG_ASSERT(exec_overflow_outside_init, ctx_alloc_o |-> !group_init_waits)
 

@@ -34,6 +34,7 @@ module ang_tree_park
   input  logic [  MshrIdxWidth:0] mshr_free_count_i,
   output logic                    fill_open_o,
   output logic [ParkIdxWidth-1:0] reserve_park_o,
+  output turns_t                  turns_o,
 
   // lines held for woken operations until they replay
   input  logic [NumWalkSlots-1:0] walk_hold_i,
@@ -75,6 +76,9 @@ module ang_tree_park
   logic reserve_grant_valid, reserve_take, reserve_end, owner_wake;
   logic [ParkIdxWidth-1:0] reserve_grant_idx;
   logic [ParkDepth-1:0] reserve_grant;
+  logic [ParkDepth-1:0] want_walk_q, want_ctx_q;
+  logic walk_turn, ctx_turn, walk_owner_wake;
+  logic [ParkIdxWidth-1:0] walk_owner, ctx_owner;
 
   // lowest free entry
   always_comb begin
@@ -219,11 +223,14 @@ module ang_tree_park
       mac_mark_id_q <= '0;
       miss_q <= '0;
       want_mshr_q <= '0;
+      want_walk_q <= '0;
+      want_ctx_q <= '0;
     end else begin
       for (int unsigned i = 0; i < ParkDepth; i++) begin
         if (ready_q[i] && select && (select_idx == ParkIdxWidth'(i))) ready_q[i] <= 1'b0;
         if ((wait_q[i] != WaitNone) && (woken(wait_q[i], wait_id_q[i], 1'b0)
-            || (owner_wake && (reserve_idx_q == ParkIdxWidth'(i))))) begin
+            || (owner_wake && (reserve_idx_q == ParkIdxWidth'(i)))
+            || (walk_owner_wake && (walk_owner == ParkIdxWidth'(i))))) begin
           ready_q[i] <= 1'b1;
           wait_q[i]  <= WaitNone;
           if (wake_fault(wait_q[i], wait_id_q[i]) != ErrNone) begin
@@ -267,6 +274,8 @@ module ang_tree_park
           if (update_i.clear_retry) retry_q[i] <= 1'b0;
           if (update_i.set_second) second_q[i] <= 1'b1;
           want_mshr_q[i] <= update_i.want_mshr && !update_i.done;
+          want_walk_q[i] <= update_i.want_walk && !update_i.done;
+          want_ctx_q[i] <= update_i.want_ctx && !update_i.done;
         end
         if (take_i && (free_idx_o == ParkIdxWidth'(i))) begin
           valid_q[i] <= 1'b1;
@@ -279,6 +288,8 @@ module ang_tree_park
           mac_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
           want_mshr_q[i] <= 1'b0;
+          want_walk_q[i] <= 1'b0;
+          want_ctx_q[i] <= 1'b0;
         end
       end
     end
@@ -321,6 +332,49 @@ module ang_tree_park
   assign fill_open_o = !reserve_valid_q || (mshr_free_count_i >= (MshrIdxWidth + 1)'(2));
   assign reserve_park_o = reserve_idx_q;
 
+  // Operations that found no walk slot, and overflows that found no sweep
+  // context, take turns the same way. The owner of the walk turn is woken
+  // when a slot is free, and other operations start a walk only while two
+  // are. The owner of the context turn is woken with the other overflows when
+  // a context frees, and the others take a context only when both are free.
+  logic [NumWalkSlots-1:0] walk_idle;
+  logic [WalkIdxWidth:0] walk_idle_count;
+  always_comb begin
+    walk_idle = ~walk_active_i & ~walk_blocked_o;
+    walk_idle_count = '0;
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      walk_idle_count += (WalkIdxWidth + 1)'(walk_idle[w]);
+    end
+  end
+
+  ang_tree_turn u_walk_turn (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(want_walk_q & valid_q),
+    .update_i(update_i.valid),
+    .update_park_i(update_i.park),
+    .update_keeps_i(update_i.want_walk && !update_i.done),
+    .valid_o(walk_turn),
+    .owner_o(walk_owner)
+  );
+
+  ang_tree_turn u_ctx_turn (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .request_i(want_ctx_q & valid_q),
+    .update_i(update_i.valid),
+    .update_park_i(update_i.park),
+    .update_keeps_i(update_i.want_ctx && !update_i.done),
+    .valid_o(ctx_turn),
+    .owner_o(ctx_owner)
+  );
+
+  assign walk_owner_wake = walk_turn && (walk_idle != '0) && (wait_q[walk_owner] == WaitAny);
+  assign turns_o.walk_open = !walk_turn || (walk_idle_count >= (WalkIdxWidth + 1)'(2));
+  assign turns_o.walk_owner = walk_owner;
+  assign turns_o.ctx_taken = ctx_turn;
+  assign turns_o.ctx_owner = ctx_owner;
+
   // walk slots and mshrs that still hold a line for a parked operation are
   // not given out again
   always_comb begin
@@ -361,9 +415,9 @@ module ang_tree_park
   // the reserved mshr stays free until its owner replays, and a read that
   // waits for an mshr sees at most ParkDepth - 1 other reads served first
   `ANG_ASSERT(park_reserve_owner_valid, reserve_valid_q |-> valid_q[reserve_idx_q])
-  `ANG_ASSERT(
-      park_reserve_kept,
-      reserve_valid_q && mshr_avail_i && !(update_i.valid && (update_i.park == reserve_idx_q)) |=> mshr_avail_i)
+  logic owner_update;
+  assign owner_update = update_i.valid && (update_i.park == reserve_idx_q);
+  `ANG_ASSERT(park_reserve_kept, reserve_valid_q && mshr_avail_i && !owner_update |=> mshr_avail_i)
 `ifndef ANG_SYNTHESIS
   logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,7 +425,8 @@ module ang_tree_park
       passed_q <= '0;
     end else begin
       for (int unsigned i = 0; i < ParkDepth; i++) begin
-        if (!(valid_q[i] && want_mshr_q[i]) || (reserve_valid_q && (reserve_idx_q == ParkIdxWidth'(i)))) begin
+        if (!(valid_q[i] && want_mshr_q[i])
+            || (reserve_valid_q && (reserve_idx_q == ParkIdxWidth'(i)))) begin
           passed_q[i] <= '0;
         end else if (reserve_take && (reserve_grant_idx != ParkIdxWidth'(i))) begin
           passed_q[i] <= passed_q[i] + 1'b1;

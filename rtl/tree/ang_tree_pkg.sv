@@ -149,7 +149,17 @@ package ang_tree_pkg;
     logic fresh;
     logic keep_hold;
     logic want_mshr;
+    logic want_walk;
+    logic want_ctx;
   } park_update_t;
+
+  // walk slots and sweep contexts kept for one parked operation each
+  typedef struct packed {
+    logic walk_open;
+    logic [ParkIdxWidth-1:0] walk_owner;
+    logic ctx_taken;
+    logic [ParkIdxWidth-1:0] ctx_owner;
+  } turns_t;
 
   // results of the last pipeline stage for the walk and write-back engines
   typedef struct packed {

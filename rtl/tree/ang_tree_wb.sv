@@ -503,7 +503,8 @@ module ang_tree_wb
   // a retried line is never written while a fill of it is in flight
   for (genvar s = NumTreeWb; s < NumWb; s++) begin : gen_check_retry
     `ANG_ASSERT(wb_retry_write_clear,
-                write_load && (write_slot == WbIdxWidth'(s)) && slot_q[s].from_fwb |-> retry_clear[s])
+                write_load && (write_slot == WbIdxWidth'(s)) && slot_q[s].from_fwb
+                |-> retry_clear[s])
   end
 
 endmodule

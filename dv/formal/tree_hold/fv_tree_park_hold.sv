@@ -35,6 +35,7 @@ module fv_tree_park_hold
   logic busy;
   logic fill_open;
   logic [ParkIdxWidth-1:0] reserve_park;
+  turns_t turns;
 
   ang_tree_park u_park (
       .clk_i          (clk_i),
@@ -59,6 +60,7 @@ module fv_tree_park_hold
       .mshr_free_count_i(mshr_free_count_i),
       .fill_open_o    (fill_open),
       .reserve_park_o (reserve_park),
+      .turns_o        (turns),
       .walk_hold_i    (walk_hold_i),
       .mshr_hold_i    (mshr_hold_i),
       .walk_blocked_o (walk_blocked),
@@ -124,6 +126,8 @@ module fv_tree_park_hold
         if (!update_i.done) assume (update_i.wait_kind != WaitNone);
         if (update_i.keep_hold) assume (!update_i.done && update_i.wait_kind == WaitAny);
         if (update_i.want_mshr) assume (!update_i.done && update_i.wait_kind == WaitAny);
+        if (update_i.want_walk) assume (!update_i.done && update_i.wait_kind == WaitAny);
+        if (update_i.want_ctx) assume (!update_i.done && update_i.wait_kind == WaitContext);
       end
     end
   end
@@ -137,6 +141,10 @@ module fv_tree_park_hold
   logic [MshrIdxWidth-1:0] mshr_mark_id_q;
   logic watch_update, watch_take, wake_now, wake_fresh;
   logic want_q, owner, owner_q, owner_end_q, grant_other;
+  logic want_walk_q, want_ctx_q, walk_owner, ctx_owner;
+  logic [ParkIdxWidth:0] walk_passed_q, ctx_passed_q;
+  assign walk_owner = u_park.walk_turn && (u_park.walk_owner == watch_q);
+  assign ctx_owner = u_park.ctx_turn && (u_park.ctx_owner == watch_q);
   logic [ParkIdxWidth:0] passed_q;
 
   // the reservation is read from the unit; its owner is also woken by a free mshr
@@ -147,7 +155,8 @@ module fv_tree_park_hold
   assign watch_update = update_i.valid && update_i.park == watch_i;
   assign watch_take = take_i && free_idx == watch_i;
   assign wake_now = waiting_q && (woken(wait_kind_q, wait_id_q, 1'b0)
-      || (owner && (wait_kind_q == WaitAny) && mshr_avail_i));
+      || (owner && (wait_kind_q == WaitAny) && mshr_avail_i)
+      || (u_park.walk_owner_wake && (u_park.walk_owner == watch_q)));
   assign wake_fresh = watch_update && !update_i.done && woken(
       update_i.wait_kind, update_i.wait_id, update_i.fresh
   );
@@ -168,9 +177,29 @@ module fv_tree_park_hold
       owner_q <= 1'b0;
       owner_end_q <= 1'b0;
       passed_q <= '0;
+      want_walk_q <= 1'b0;
+      want_ctx_q <= 1'b0;
+      walk_passed_q <= '0;
+      ctx_passed_q <= '0;
     end else begin
       owner_q <= owner;
       owner_end_q <= watch_update && (update_i.done || !update_i.want_mshr);
+      if (walk_owner || !want_walk_q) walk_passed_q <= '0;
+      else if (u_park.u_walk_turn.take && (u_park.u_walk_turn.grant_idx != watch_q)) begin
+        walk_passed_q <= walk_passed_q + 1'b1;
+      end
+      if (ctx_owner || !want_ctx_q) ctx_passed_q <= '0;
+      else if (u_park.u_ctx_turn.take && (u_park.u_ctx_turn.grant_idx != watch_q)) begin
+        ctx_passed_q <= ctx_passed_q + 1'b1;
+      end
+      if (watch_update) begin
+        want_walk_q <= update_i.want_walk;
+        want_ctx_q  <= update_i.want_ctx;
+      end
+      if (watch_take) begin
+        want_walk_q <= 1'b0;
+        want_ctx_q  <= 1'b0;
+      end
       if (owner || !want_q) passed_q <= '0;
       else if (grant_other) passed_q <= passed_q + 1'b1;
       if (watch_update) want_q <= update_i.want_mshr;
@@ -250,9 +279,24 @@ module fv_tree_park_hold
       if (held_q[watch_q]) assert (u_park.want_mshr_q[watch_q] == want_q);
       if (u_park.reserve_valid_q) assert (held_q[u_park.reserve_idx_q]);
 
+      // the walk-slot and context turns follow the same rule
+      if (walk_owner) assert (held_q[watch_q] && want_walk_q);
+      if (ctx_owner) assert (held_q[watch_q] && want_ctx_q);
+      assert (walk_passed_q <= (ParkIdxWidth + 1)'(ParkDepth - 1));
+      assert (ctx_passed_q <= (ParkIdxWidth + 1)'(ParkDepth - 1));
+      if (held_q[watch_q]) begin
+        assert (u_park.want_walk_q[watch_q] == want_walk_q);
+        assert (u_park.want_ctx_q[watch_q] == want_ctx_q);
+      end
+      if (u_park.walk_turn) assert (held_q[u_park.walk_owner]);
+      if (u_park.ctx_turn) assert (held_q[u_park.ctx_owner]);
+      assert (turns.walk_open == (!u_park.walk_turn || u_park.walk_idle_count >= 2));
+
       cover (walk_mark_q && replay_valid && replay.park == watch_q && replay.hold_tree);
       cover (owner && wake_now && wait_kind_q == WaitAny && !any_i);
       cover (passed_q == (ParkIdxWidth + 1)'(2));
+      cover (walk_passed_q == (ParkIdxWidth + 1)'(2));
+      cover (walk_owner && wake_now && !any_i);
       cover (mshr_mark_q && watch_update && update_i.done);
     end
   end

@@ -66,6 +66,7 @@ module tb_tree_hold;
   logic [MshrIdxWidth-1:0] exec_fill_idx;
   logic exec_fill_open;
   logic [ParkIdxWidth-1:0] exec_reserve_park;
+  turns_t exec_turns;
   logic exec_walk_page_hit;
   logic [WalkIdxWidth-1:0] exec_walk_page_idx;
   logic exec_walk_free;
@@ -183,6 +184,7 @@ module tb_tree_hold;
       .fill_idx_i          (exec_fill_idx),
       .fill_open_i         (exec_fill_open),
       .reserve_park_i      (exec_reserve_park),
+      .turns_i             (exec_turns),
       .walk_page_hit_i     (exec_walk_page_hit),
       .walk_page_idx_i     (exec_walk_page_idx),
       .walk_free_i         (exec_walk_free),
@@ -288,6 +290,7 @@ module tb_tree_hold;
     exec_fill_idx = $bits(exec_fill_idx)'(random_bits());
     exec_fill_open = $bits(exec_fill_open)'(random_bits());
     exec_reserve_park = $bits(exec_reserve_park)'(random_bits());
+    exec_turns = $bits(exec_turns)'(random_bits());
     exec_walk_page_hit = $bits(exec_walk_page_hit)'(random_bits());
     exec_walk_page_idx = $bits(exec_walk_page_idx)'(random_bits());
     exec_walk_free = $bits(exec_walk_free)'(random_bits());
@@ -497,6 +500,7 @@ module tb_tree_hold;
   logic park_mshr_avail, park_fill_open;
   logic [MshrIdxWidth:0] park_mshr_free_count;
   logic [ParkIdxWidth-1:0] park_reserve_park;
+  turns_t park_turns;
   logic [MshrIdxWidth-1:0] fill_done_idx;
   err_type_e fill_fault;
 
@@ -523,6 +527,7 @@ module tb_tree_hold;
       .mshr_free_count_i(park_mshr_free_count),
       .fill_open_o    (park_fill_open),
       .reserve_park_o (park_reserve_park),
+      .turns_o        (park_turns),
       .walk_hold_i    (walk_hold),
       .mshr_hold_i    (park_mshr_hold),
       .walk_blocked_o (walk_blocked),
@@ -601,7 +606,8 @@ module tb_tree_hold;
         end
         if (park_replay_take && park_replay.park == ParkIdxWidth'(i)) flight_q[i] <= 1'b1;
         if (waiting_q[i] && (woken(wait_kind_q[i], wait_id_q[i], 1'b0)
-            || (owner[i] && (wait_kind_q[i] == WaitAny) && park_mshr_avail))) begin
+            || (owner[i] && (wait_kind_q[i] == WaitAny) && park_mshr_avail)
+            || (u_park.walk_owner_wake && (u_park.walk_owner == ParkIdxWidth'(i))))) begin
           waiting_q[i] <= 1'b0;
           if (wait_kind_q[i] == WaitWalk && walk_hold[wait_id_q[i][WalkIdxWidth-1:0]]) begin
             walk_mark_q[i] <= 1'b1;
@@ -707,6 +713,10 @@ module tb_tree_hold;
         park_update.keep_hold = !park_update.done && (park_update.wait_kind == WaitAny)
             && ($urandom_range(1, 0) != 0);
         park_update.want_mshr = !park_update.done && (park_update.wait_kind == WaitAny)
+            && ($urandom_range(3, 0) != 0);
+        park_update.want_walk = !park_update.done && (park_update.wait_kind == WaitAny)
+            && ($urandom_range(1, 0) != 0);
+        park_update.want_ctx = !park_update.done && (park_update.wait_kind == WaitContext)
             && ($urandom_range(3, 0) != 0);
       end
     end

@@ -2561,6 +2561,63 @@ module tb_ang_tree #(
     $display("longest operation under full sets %0d cycles", worst);
   endtask
 
+  // Reads of 48 pages whose paths are not cached keep all four walk slots
+  // busy, so most reads find no slot and take turns at the walk-slot turn.
+  task automatic test_walk_turn();
+    longint worst;
+    spread_pages(48, 37, 3);
+    setup_pages(pages_list);
+    thrash(300);
+    wait_quiet("walk turn setup");
+    worst = 0;
+    for (int round = 0; round < 3; round++) begin
+      foreach (pages_list[k]) begin
+        fork
+          automatic longint page = pages_list[k];
+          begin
+            longint begun;
+            begun = cycle;
+            read_line(layout.data_line(page, (k + round) % 64));
+            if (cycle - begun > worst) worst = cycle - begun;
+          end
+        join_none
+      end
+      wait fork;
+      thrash(200);
+    end
+    $display("longest read while walk slots were all busy %0d cycles", worst);
+  endtask
+
+  // Two overflows take both sweep contexts while their sweeps are held, and
+  // four more pages overflow behind them. Each waiting overflow takes its
+  // turn at a context as the sweeps end.
+  task automatic test_context_turn();
+    longint hot[$];
+    hot = '{41, 42, 43, 44, 45, 46};
+    setup_pages(hot);
+    foreach (hot[k]) for (int n = 0; n < 127; n++) write_line(layout.data_line(hot[k], 3));
+    sweep_hold = 1;
+    write_line(layout.data_line(hot[0], 3));
+    write_line(layout.data_line(hot[1], 3));
+    if (model.overflows != 2) fail($sformatf("cover: %0d overflows before the waiting ones", model.overflows));
+    fork
+      for (int k = 2; k < 6; k++) begin
+        fork
+          automatic longint page = hot[k];
+          write_line(layout.data_line(page, 3));
+        join_none
+      end
+      begin
+        tick(400);
+        if (model.overflows != 2) fail("an overflow went ahead while both sweep contexts were busy");
+        sweep_hold = 0;
+      end
+    join
+    wait fork;
+    wait_quiet("context turns");
+    if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2612,6 +2669,8 @@ module tb_ang_tree #(
       "mshr-turn": test_mshr_turn();
       "replay-turn": test_replay_turn();
       "fwb-retry": test_fwb_retry();
+      "walk-turn": test_walk_turn();
+      "context-turn": test_context_turn();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

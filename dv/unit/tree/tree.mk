@@ -7,7 +7,8 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-replay-node tree-replay-subtree tree-tamper tree-mac-replay tree-attack-random \
   tree-overflow tree-range25 tree-range36 tree-range36-seed5 tree-reset tree-livelock \
   tree-mac-write-fail
-TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wait tree-mshr-turn tree-replay-turn tree-fwb-retry
+TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wait tree-mshr-turn tree-replay-turn tree-fwb-retry \
+  tree-walk-turn tree-context-turn
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -23,7 +24,7 @@ TREE_SMALL += tree-init-held tree-fwb-tree-room tree-fwb-store tree-replay-turn 
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
-TREE_4K += tree-hold-mshr-wait tree-mshr-turn
+TREE_4K += tree-hold-mshr-wait tree-mshr-turn tree-walk-turn
 
 TREE_SEED = 1
 test-tree-random test-tree-overflow test-tree-tamper: TREE_SEED = 2
