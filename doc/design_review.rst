@@ -175,7 +175,22 @@ or says that none does yet.
        level: ``test-top-block-mac-fill``, which reached the case (about one
        write-back in twelve left during its MAC line's fill) until a fill
        began to hold the block of its read (row 34). It no longer reaches
-       the case and is listed as failing.
+       the case and is listed as failing, because the case can no longer
+       occur. A block is written back only after an install or an eviction
+       has taken its way as a dirty victim, and its first MAC line is
+       fetched only by a read's fill or by a walk of the block. A read
+       allocates that fill only while its block is cached, and the fill
+       holds the block's way from the allocation until the reads it woke
+       have replayed, which is after the data has returned. A walk fetches
+       the MAC line only for a block it found missing, is admitted only when
+       no write-back of the block is in flight, and installs the block only
+       after all its fetches have returned. While a write-back of the block
+       is in flight the block is not cached, so no read can start a fill of
+       the MAC line. Retried reads and sweep reads fill as reads do, a walk
+       that starts over fetches as a walk does, writes and stores never
+       fetch a MAC line, and a first initialization drops the blocks of its
+       group without writing them back. The argument rests on the held-way
+       rule, which is proved one unit at a time.
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
