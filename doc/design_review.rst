@@ -566,7 +566,9 @@ or says that none does yet.
        OKAY. A retry waits for fills of its line, is not logged, and after
        two failures pauses all retries for 1,023 cycles.
      - ``test-tree-fwb-retry`` (both lines still differed in memory before
-       the fix)
+       the fix). ``test-top-mac-writeback-twice`` counts exactly two writes
+       of each such line and is listed as failing until its count follows
+       this rule
    * - 47
      - Four walks run and more operations miss their counter blocks. Each
        finds no free walk slot and parks until any walk, fill or write-back
