@@ -484,3 +484,62 @@ The following are not proved:
   it.
 * That a hold ends, and that the woken operation finds its line at its
   replay (``exec_held_block_hit`` and ``exec_held_mac_hit``), are not proved.
+
+Turns of the park
+-----------------
+
+The park harness also follows the three turns of the park (the MSHR
+reservation, the walk-slot turn and the context turn) for the watched entry.
+The turn registers are read from the unit, and the update contract is
+extended so that an update asks for a turn only when it parks the operation
+again (for any event, or for a context).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 13 19 13 13 6
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+   * - The owner of each turn is a parked entry that asked for it, and the
+       MSHR reservation stays with its owner until the owner's update ends
+       it
+     - ``ang_tree_park``
+     - 4 entries, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+   * - An entry that keeps asking sees at most 3 (ParkDepth - 1) grants of
+       each turn to other entries
+     - ``ang_tree_park``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+   * - Other reads may allocate a fill only while two MSHRs are free and
+       other operations may start a walk only while two slots are free,
+       whenever a turn is held
+     - ``ang_tree_park``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+
+These run in ``formal-tree-park-hold``, and ``formal-tree-park-hold-cover``
+reaches an owner woken by a free MSHR or walk slot alone and two grants to
+others while the watched entry waits. ``tb_tree_hold`` checks the same rules
+as concurrent assertions at the shipped 64 entries, with the MSHR kept free
+for the owner as the pipeline keeps it. Its runs granted the reservation
+about 330 times but never reached the full turn of 63 grants ahead of one
+entry. The following are not proved:
+
+* That an available MSHR stays available until the owner replays
+  (``park_reserve_kept``) needs the pipeline, the walk engine and the MSHR
+  file together, and is checked only in simulation.
+* The 192-cycle turn of a replay at the issue stage
+  (``issue_replay_turn_bound``) and the retried write-backs of buffered MAC
+  lines have no proof. They are checked by their assertions in the tree unit
+  tests and the top-level tests.
