@@ -361,8 +361,9 @@ own unit with the other units' signals left free:
 #. The stage-1 lookup (``ang_tree_pipe_lookup``) offers a held way as the
    victim of an install or fill only when no way can be taken. An eviction
    names its own way.
-#. The last pipeline stage (``ang_tree_exec``, with its MAC-line module
-   ``ang_tree_exec_mac``) never installs over, evicts, drops or retags a
+#. The last pipeline stage (``ang_tree_exec``, with its modules
+   ``ang_tree_exec_ctr``, ``ang_tree_exec_node`` and ``ang_tree_exec_mac``)
+   never installs over, evicts, drops or retags a
    valid line in a way that is reported held, in either bank. A hold that
    starts while an install moves from stage 1 to stage 3 is caught here.
 
@@ -417,7 +418,7 @@ own unit with the other units' signals left free:
      - ``formal-tree-lookup-hold``
    * - A valid line in a held way is never installed over, invalidated or
        given another tag, in the tree bank and in the MAC bank
-     - ``ang_tree_exec`` and ``ang_tree_exec_mac``
+     - ``ang_tree_exec`` and its three modules
      - 2 sets of 8 ways, other sizes as for the park
      - abc pdr
      - unbounded
@@ -442,13 +443,15 @@ state. The cover tasks ``formal-tree-park-hold-cover``,
 lines held by a blocked MSHR alone, an install into a set with held ways,
 and installs beside held ways in both banks.
 
-Stores and fills of MAC lines are made in ``ang_tree_exec_mac``, which the
-last stage contains and selects by operation kind. Its proof instantiates
-the whole stage and states the properties on the stage's line and tag write
-ports, which carry the writes of both modules. The MAC module is not proved
-alone, because the held check of its victim is made in the stage, which
-offers the module a victim only when the way is free, or clean or dirty and
-not held. The failed-write-back data and fields are left free.
+The last stage selects by operation kind among its three modules: counter
+operations of user requests in ``ang_tree_exec_ctr``, installs, drops and
+evictions of tree lines in ``ang_tree_exec_node``, and stores and fills of
+MAC lines in ``ang_tree_exec_mac``. The proof instantiates the whole stage
+and states the properties on the stage's line and tag write ports, which
+carry the writes of all three. The MAC module is not proved alone, because
+the held check of its victim is made in the stage, which offers the module a
+victim only when the way is free, or clean or dirty and not held. The
+failed-write-back data and fields are left free.
 
 The proofs failed on each planted fault: a mark not set when an update
 wakes its operation at once, a fill's mark not set in place, an MSHR wait
@@ -464,7 +467,7 @@ and the retag above. It failed on each.
 
 The testbench ``tb_tree_hold`` runs the park and the hold table at their
 shipped sizes under the same contracts. It drives the stage-1 lookup and the
-last pipeline stage, MAC-line module included, with random inputs, so the
+last pipeline stage, its modules included, with random inputs, so the
 assertions of those units, which state their pipeline contract, are turned
 off there. It offers the last stage a held victim in half of the installs.
 The walk engine's properties run in ``tb_tree_walk_admit`` with random

@@ -638,7 +638,7 @@ write-back slot, and for a sweep context, end when other work ends and are
 not counted, and each of them starts the count again. The assertion
 ``park_miss_bound`` in ``ang_tree_park`` checks the three for every parked
 operation, and ``exec_held_block_hit`` and ``exec_held_mac_hit`` in
-``ang_tree_exec`` check that a woken operation finds its lines.
+``ang_tree_exec_ctr`` check that a woken operation finds its lines.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An

@@ -1,6 +1,8 @@
 -f rtl/mcache/mcache.f
 rtl/tree/ang_tree_layout.sv
 rtl/tree/ang_tree_exec_mac.sv
+rtl/tree/ang_tree_exec_ctr.sv
+rtl/tree/ang_tree_exec_node.sv
 rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_pipe_issue.sv
 rtl/tree/ang_tree_pipe_lookup.sv

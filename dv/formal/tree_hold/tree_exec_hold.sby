@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D ANG_SYNTHESIS -I . ang_pkg.sv ang_tree_pkg.sv fv_tree_exec_hold.sv ang_tree_exec.sv ang_tree_exec_mac.sv --top fv_tree_exec_hold
+read_slang -D ANG_SYNTHESIS -I . ang_pkg.sv ang_tree_pkg.sv fv_tree_exec_hold.sv ang_tree_exec.sv ang_tree_exec_mac.sv ang_tree_exec_ctr.sv ang_tree_exec_node.sv --top fv_tree_exec_hold
 prep -flatten -top fv_tree_exec_hold
 opt -full
 techmap
@@ -25,4 +25,6 @@ rtl/pkg/ang_pkg.sv
 rtl/tree/ang_tree_pkg.sv
 rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_exec_mac.sv
+rtl/tree/ang_tree_exec_ctr.sv
+rtl/tree/ang_tree_exec_node.sv
 dv/formal/tree_hold/fv_tree_exec_hold.sv
