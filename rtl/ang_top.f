@@ -60,6 +60,9 @@ rtl/tree/ang_tree_pipe_issue.sv
 rtl/tree/ang_tree_pipe_lookup.sv
 rtl/tree/ang_tree_pipe_store.sv
 rtl/tree/ang_tree_pipe_wbuf.sv
+rtl/tree/ang_tree_pipe_bank.sv
+rtl/tree/ang_tree_pipe_context.sv
+rtl/tree/ang_tree_pipe_update.sv
 rtl/tree/ang_tree_pipe.sv
 rtl/tree/ang_tree_ctx.sv
 rtl/tree/ang_tree_park.sv

@@ -202,12 +202,9 @@ module ang_tree_pipe
   logic [FieldWidth-1:0] store_field;
   logic [MacWidth-1:0] store_mac;
   logic [StoreCountWidth-1:0] store_count;
-  logic store_busy;
-  logic store_push, store_pop;
-  logic advance_push, advance_pop, advance_valid;
-  advance_t advance_in, advance_head;
+  logic advance_pop, advance_valid;
+  advance_t advance_head;
   logic [AdvanceCountWidth-1:0] advance_count;
-  logic advance_ready;
 
   // stage 0
   logic issue;
@@ -326,276 +323,7 @@ module ang_tree_pipe
   logic [3:2][WayWidth-1:0] tree_way_q, mac_way_q, tree_victim_q, mac_victim_q;
   logic [3:2][WayWidth-1:0] tree_read_way_q, mac_read_way_q;
   logic [3:2][Ways-1:0][MetaIdWidth-1:0] tree_tags_q, mac_tags_q;
-  logic [DataWidth-1:0] tree_data3_q, mac_data3_q;
 
-  // stage 4 writes, forwarded to the reads they overtake
-  logic tree_write4_q, tree_tag_write4_q, mac_write4_q, mac_tag_write4_q;
-  logic [SetWidth-1:0] tree_write_set4_q, mac_write_set4_q;
-  logic [WayWidth-1:0] tree_write_way4_q, mac_write_way4_q;
-  logic [DataWidth-1:0] tree_write_data4_q, mac_write_data4_q;
-  logic [Ways-1:0][MetaIdWidth-1:0] tree_tag_row4_q, mac_tag_row4_q;
-
-  logic [DataWidth-1:0] tree_data2, mac_data2, tree_data3, mac_data3;
-  logic [SetWidth-1:0] tree_set2, mac_set2, tree_set3, mac_set3;
-
-  assign tree_set2 = tree_set(op_q[2].tree_id);
-  assign mac_set2  = mac_set(op_q[2].mac_id);
-  assign tree_set3 = tree_set(op_q[3].tree_id);
-  assign mac_set3  = mac_set(op_q[3].mac_id);
-
-  // lines in flight, looked up in stage 2
-  logic [3:3] tree_mshr_hit_q, tree_mshr_walk_q, mac_mshr_hit_q, tree_in_wb_q, mac_in_wb_q;
-  logic [WalkIdxWidth-1:0] tree_mshr_owner_q;
-  logic victim_mshr_hit_q;
-  logic fwb_hit_q;
-  logic [FwbIdxWidth-1:0] fwb_idx_q;
-  logic [MshrIdxWidth-1:0] mac_mshr_idx_q;
-  logic tree_in_wb2, mac_in_wb2;
-
-  assign mshr_find_line_o[0] = '{is_mac: 1'b0, id: op_q[2].tree_id};
-  assign mshr_find_line_o[1] = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)};
-  assign fwb_find_line_o = (op_q[2].kind inside {PipeMacFill, PipeMacWrite, PipeStore, PipeProbe}) ?
-      '{is_mac: 1'b1, id: MetaIdWidth'(op_q[2].mac_id)} :
-      '{is_mac: 1'b0, id: op_q[2].tree_id};
-  assign mshr_find_line_o[2] = '{is_mac: 1'b0, id: tree_tags_q[2][tree_victim_q[2]]};
-
-  always_comb begin
-    tree_in_wb2 = 1'b0;
-    mac_in_wb2  = 1'b0;
-    for (int unsigned slot = 0; slot < NumWb; slot++) begin
-      if (wb_active_i[slot] && (wb_line_i[slot] == mshr_find_line_o[0])) tree_in_wb2 = 1'b1;
-      if (wb_active_i[slot] && (wb_line_i[slot] == mshr_find_line_o[1])) mac_in_wb2 = 1'b1;
-    end
-  end
-
-  assign mshr_read_o = valid_q[2] && (((op_q[2].kind == PipeInstall) && !op_q[2].zero)
-      || (op_q[2].kind == PipeMacFill));
-  assign mshr_read_idx_o = op_q[2].mshr;
-  assign mshr_read_busy_o = mshr_read_o;
-
-  // first initialization waiting for a sweep of its group
-  logic init_first, init_park, init_wait_q;
-  logic [PageRelWidth-SlotWidth-1:0] init_group_q;
-
-  // stage 3 context
-  logic walk_page_hit, walk_group_hit;
-  logic [WalkIdxWidth-1:0] walk_page_idx, walk_group_idx;
-  logic store_line_hit, store_field_hit;
-  logic [MacWidth-1:0] store_value;
-  always_comb begin
-    walk_page_hit = 1'b0;
-    walk_page_idx = '0;
-    walk_group_hit = 1'b0;
-    walk_group_idx = '0;
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      // a first initialization also holds the pages under its level-1 node
-      if (walk_active_i[w] && ((walk_page_i[w] == op_q[3].page)
-          || (walk_init_first_i[w] && ((walk_page_i[w] >> 3) == (op_q[3].page >> 3))))) begin
-        walk_page_hit = 1'b1;
-        walk_page_idx = WalkIdxWidth'(w);
-      end
-      if (walk_active_i[w] && walk_init_first_i[w] && ((walk_page_i[w] >> 3) == (op_q[3].page >> 3))) begin
-        walk_group_hit = 1'b1;
-        walk_group_idx = WalkIdxWidth'(w);
-      end
-    end
-  end
-
-  // while a first initialization drops its blocks and node, none of them is
-  // evicted, so that a node is never written back with a counter for a
-  // dropped block. the level-2 node stays for the whole walk, because it is
-  // not pinned between the drop of the level-1 node and its new install and
-  // must not go out with a counter for the dropped image
-  logic victim_held;
-  always_comb begin
-    tree_id_t victim;
-    victim = tree_tags_q[3][tree_victim_q[3]];
-    victim_held = 1'b0;
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      if (walk_init_drop_i[w]
-          && (((victim.level == 3'd1) && (victim.index == (walk_page_i[w] >> 3)))
-              || ((victim.level == 3'd0) && ((victim.index >> 3) == (walk_page_i[w] >> 3))))) begin
-        victim_held = 1'b1;
-      end
-      if (walk_init_first_i[w] && (victim.level == 3'd2) && (victim.index == (walk_page_i[w] >> 6))) begin
-        victim_held = 1'b1;
-      end
-    end
-  end
-
-  // stage 3 execution
-  logic rsp_valid3;
-  ctr_rsp_t rsp3;
-  logic tree_write3, tree_tag_write3, mac_write3, mac_tag_write3;
-  logic [DataWidth-1:0] tree_write_data3, mac_write_data3;
-  logic [WayWidth-1:0] tree_write_way3, mac_write_way3;
-  logic [Ways-1:0][MetaIdWidth-1:0] tree_tag_row3, mac_tag_row3;
-  logic tree_line_write3, mac_line_write3;
-  logic [WayWidth-1:0] tree_line_way3, mac_line_way3;
-  logic store_push3, store_pop3, advance_push3, fill_alloc3;
-  advance_t advance3;
-
-  ang_tree_exec #(
-    .Sets(Sets)
-  ) u_exec (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .valid_i(valid_q[3]),
-    .op_i(op_q[3]),
-    .top_level_i(top_level_i),
-    .tree_hit_i(tree_hit_q[3]),
-    .tree_way_i(tree_way_q[3]),
-    .tree_victim_i(tree_victim_q[3]),
-    .tree_tags_i(tree_tags_q[3]),
-    .tree_data_i(tree_data3),
-    .tree_state_i(tree_state_i),
-    .mac_hit_i(mac_hit_q[3]),
-    .mac_way_i(mac_way_q[3]),
-    .mac_victim_i(mac_victim_q[3]),
-    .mac_tags_i(mac_tags_q[3]),
-    .mac_data_i(mac_data3),
-    .mac_state_i(mac_state_i),
-    .tree_held_i(tree_held3_i),
-    .mac_held_i(mac_held3_i),
-    .fill_install_o(fill_install_o),
-    .fill_way_o(fill_install_way_o),
-    .fill_block_o(fill_block_o),
-    .fill_block_mshr_o(fill_block_mshr_o),
-    .fill_block_way_o(fill_block_way_o),
-    .mshr_data_i(mshr_read_data_i),
-    .restore_data_i(restore_data_i),
-    .tree_mshr_hit_i(tree_mshr_hit_q[3]),
-    .tree_mshr_walk_i(tree_mshr_walk_q[3]),
-    .tree_mshr_owner_i(tree_mshr_owner_q),
-    .mac_mshr_hit_i(mac_mshr_hit_q[3]),
-    .mac_mshr_idx_i(mac_mshr_idx_q),
-    .tree_in_wb_i(tree_in_wb_q[3]),
-    .victim_mshr_hit_i(victim_mshr_hit_q),
-    .victim_held_i(victim_held),
-    .stale_o(stale_o),
-    .fwb_hit_i(fwb_hit_q),
-    .fwb_idx_i(fwb_idx_q),
-    .fwb_data_i(fwb_data_i),
-    .fwb_fields_i(fwb_fields_i),
-    .fwb_mac_push_o(fwb_mac_push_o),
-    .fwb_free_o(fwb_free_o),
-    .fwb_free_idx_o(fwb_free_idx_o),
-    .mac_in_wb_i(mac_in_wb_q[3]),
-    .fill_ready_i(fill_alloc_ready_i),
-    .fill_idx_i(fill_alloc_idx_i),
-    .walk_page_hit_i(walk_page_hit),
-    .walk_page_idx_i(walk_page_idx),
-    .walk_group_hit_i(walk_group_hit),
-    .walk_group_idx_i(walk_group_idx),
-    .walk_free_i(walk_free_i),
-    .walk_free_idx_i(walk_free_idx_i),
-    .tree_wb_free_i(tree_wb_free_i),
-    .mac_wb_free_i(mac_wb_free_i),
-    .advance_pending_i(advance_valid),
-    .store_line_hit_i(store_line_hit),
-    .store_field_hit_i(store_field_hit),
-    .store_value_i(store_value),
-    .store_full_i(store_count == StoreCountWidth'(NumStoreBuf)),
-    .ctx_i(ctx_i),
-    .init_wait_i(init_wait_q),
-    .init_group_i(init_group_q),
-    .source_i(source_i),
-    .root_i(root_i),
-    .rsp_valid_o(rsp_valid3),
-    .rsp_o(rsp3),
-    .park_o(park_o),
-    .result_o(result_o),
-    .parent_result_o(parent_result_o),
-    .store_pop_o(store_pop3),
-    .store_push_o(store_push3),
-    .tree_write_o(tree_write3),
-    .tree_write_data_o(tree_write_data3),
-    .tree_write_way_o(tree_write_way3),
-    .tree_tag_write_o(tree_tag_write3),
-    .tree_tag_row_o(tree_tag_row3),
-    .tree_line_write_o(tree_line_write3),
-    .tree_line_way_o(tree_line_way3),
-    .tree_line_state_o(tree_line_state_o),
-    .tree_line_children_o(tree_line_children_o),
-    .tree_line_install_o(tree_line_install_o),
-    .child_inc_o(tree_child_inc_o),
-    .child_inc_set_o(tree_child_inc_set_o),
-    .child_inc_way_o(tree_child_inc_way_o),
-    .child_dec_o(tree_child_dec_o),
-    .child_dec_set_o(tree_child_dec_set_o),
-    .child_dec_way_o(tree_child_dec_way_o),
-    .mac_write_o(mac_write3),
-    .mac_write_data_o(mac_write_data3),
-    .mac_write_way_o(mac_write_way3),
-    .mac_tag_write_o(mac_tag_write3),
-    .mac_tag_row_o(mac_tag_row3),
-    .mac_line_write_o(mac_line_write3),
-    .mac_line_way_o(mac_line_way3),
-    .mac_line_state_o(mac_line_state_o),
-    .mac_line_install_o(mac_line_install_o),
-    .wb_alloc_o(wb_alloc_o),
-    .wb_data_o(wb_data_o),
-    .fill_alloc_o(fill_alloc3),
-    .walk_alloc_o(walk_alloc_o),
-    .walk_kind_o(walk_kind_o),
-    .advance_push_o(advance_push3),
-    .advance_o(advance3),
-    .source_take_o(source_take_o),
-    .root_write_o(root_write_o),
-    .root_idx_o(root_idx_o),
-    .ctx_alloc_o(ctx_alloc_o),
-    .ctx_idx_o(ctx_idx_o),
-    .ctx_new_o(ctx_new_o),
-    .ctx_mark_o(ctx_mark_o),
-    .init_first_o(init_first),
-    .init_park_o(init_park),
-    .pressure_o(pressure_o),
-    .block_changed_o(block_changed_o)
-  );
-
-  assign walk_page_o = op_q[3].page;
-
-  // the one first initialization in the unit, while it waits for a sweep of
-  // its group. operations parked behind it are woken when it moves on
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_wait_q  <= 1'b0;
-      init_group_q <= '0;
-    end else if (init_first) begin
-      init_wait_q  <= init_park;
-      init_group_q <= op_q[3].page[PageRelWidth-1:SlotWidth];
-    end
-  end
-
-  assign init_release_o = init_wait_q && init_first && !init_park;
-  assign restore_owner_o = op_q[3].owner;
-  assign ctx_line_o = op_q[3].line;
-  assign fill_alloc_o = fill_alloc3;
-  assign fill_install_mshr_o = op_q[3].mshr;
-  assign fill_install_set_o = mac_set3;
-  assign fill_block_set_o = tree_set3;
-  assign fwb_read_idx_o = fwb_idx_q;
-  assign fwb_mac_push_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
-  assign fwb_mac_push_data_o = restore_data_i;
-  assign fwb_mac_push_fields_o = NumFields'(op_q[3].mac);
-
-  // the stage-2 lookup does not see the fill allocated beside it, so a read of
-  // the same MAC line one cycle behind would start a second fill
-  logic mac_fill_follows;
-  assign mac_fill_follows = fill_alloc3 && valid_q[2] && (op_q[2].mac_id == op_q[3].mac_id);
-  assign fill_alloc_line_o = '{is_mac: 1'b1, id: MetaIdWidth'(op_q[3].mac_id)};
-  assign tree_line_write_o = tree_line_write3;
-  assign tree_line_set_o = tree_set3;
-  assign tree_line_way_o = tree_line_way3;
-  assign mac_line_write_o = mac_line_write3;
-  assign mac_line_set_o = mac_set3;
-  assign mac_line_way_o = mac_line_way3;
-  assign store_push = store_push3;
-  assign store_pop = store_pop3;
-  assign advance_push = advance_push3;
-  assign advance_in = advance3;
-
-  // stage registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -608,26 +336,6 @@ module ang_tree_pipe
       mac_victim_q <= '0;
       tree_read_way_q <= '0;
       mac_read_way_q <= '0;
-      tree_mshr_hit_q <= '0;
-      victim_mshr_hit_q <= 1'b0;
-      fwb_hit_q <= 1'b0;
-      fwb_idx_q <= '0;
-      stale_walk_o <= '0;
-      tree_mshr_walk_q <= '0;
-      tree_mshr_owner_q <= '0;
-      mac_mshr_hit_q <= '0;
-      mac_mshr_idx_q <= '0;
-      tree_in_wb_q <= '0;
-      mac_in_wb_q <= '0;
-      tree_write4_q <= 1'b0;
-      tree_tag_write4_q <= 1'b0;
-      mac_write4_q <= 1'b0;
-      mac_tag_write4_q <= 1'b0;
-      tree_write_set4_q <= '0;
-      mac_write_set4_q <= '0;
-      tree_write_way4_q <= '0;
-      mac_write_way4_q <= '0;
-      ctr_rsp_valid_o <= 1'b0;
     end else begin
       valid_q <= {valid_q[3:1], issue};
       op_q <= {op_q[2:1], op0};
@@ -639,151 +347,173 @@ module ang_tree_pipe
       mac_victim_q <= {mac_victim_q[2], mac_victim1};
       tree_read_way_q <= {tree_read_way_q[2], tree_read_way1};
       mac_read_way_q <= {mac_read_way_q[2], mac_read_way1};
-      tree_mshr_hit_q <= mshr_find_hit_i[0];
-      fwb_hit_q <= fwb_find_hit_i && !(fwb_free_o && (fwb_free_idx_o == fwb_find_idx_i));
-      fwb_idx_q <= fwb_find_idx_i;
-      victim_mshr_hit_q <= mshr_find_hit_i[2] && mshr_walk_owned_i[mshr_find_idx_i[2]];
-      stale_walk_o <= mshr_walk_i[mshr_find_idx_i[2]];
-      tree_mshr_walk_q <= mshr_walk_owned_i[mshr_find_idx_i[0]];
-      tree_mshr_owner_q <= mshr_walk_i[mshr_find_idx_i[0]];
-      mac_mshr_hit_q <= mshr_find_hit_i[1] || mac_fill_follows;
-      mac_mshr_idx_q <= mac_fill_follows ? fill_alloc_idx_i : mshr_find_idx_i[1];
-      tree_in_wb_q <= tree_in_wb2;
-      mac_in_wb_q <= mac_in_wb2;
-      tree_write4_q <= tree_write3;
-      tree_tag_write4_q <= tree_tag_write3;
-      mac_write4_q <= mac_write3;
-      mac_tag_write4_q <= mac_tag_write3;
-      tree_write_set4_q <= tree_set3;
-      mac_write_set4_q <= mac_set3;
-      tree_write_way4_q <= tree_write_way3;
-      mac_write_way4_q <= mac_write_way3;
-      ctr_rsp_valid_o <= rsp_valid3;
     end
   end
 
   // wide payloads without reset
   always_ff @(posedge clk_i) begin
     tree_tags_q <= {tree_tags_q[2], tree_tags_i};
-    mac_tags_q <= {mac_tags_q[2], mac_tags_i};
-    tree_data3_q <= tree_data2;
-    mac_data3_q <= mac_data2;
-    tree_write_data4_q <= tree_write_data3;
-    mac_write_data4_q <= mac_write_data3;
-    tree_tag_row4_q <= tree_tag_row3;
-    mac_tag_row4_q <= mac_tag_row3;
-    ctr_rsp_o <= rsp3;
+    mac_tags_q  <= {mac_tags_q[2], mac_tags_i};
   end
 
-  // write buffers in front of the banks
-  ang_tree_pipe_wbuf #(
+  // stages 3 and 4: execution, side queues and bank writes
+  logic update_busy;
+
+  ang_tree_pipe_update #(
     .Sets(Sets)
-  ) u_tree_wbuf (
+  ) u_update (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .write_i(tree_write4_q),
-    .write_set_i(tree_write_set4_q),
-    .write_way_i(tree_write_way4_q),
-    .write_data_i(tree_write_data4_q),
-    .read_i(tree_read1),
-    .stage1_use_i(valid_q[1] && stage1_tree_read),
-    .stage1_set_i(tree_set1),
-    .stage1_match_i(tree_match),
-    .skip_o(tree_skip1),
-    .busy_o(tree_buffer_busy),
-    .stage2_set_i(tree_set2),
-    .stage2_way_i(tree_read_way_q[2]),
-    .stage2_data_i(tree_data_i),
-    .stage2_data_o(tree_data2),
-    .stage3_set_i(tree_set3),
-    .stage3_way_i(tree_read_way_q[3]),
-    .stage3_data_i(tree_data3_q),
-    .stage3_data_o(tree_data3),
-    .bank_write_o(tree_data_write_o),
-    .bank_set_o(tree_data_write_set_o),
-    .bank_way_o(tree_data_write_way_o),
-    .bank_data_o(tree_data_write_data_o)
+    .top_level_i(top_level_i),
+    .tree_read1_i(tree_read1),
+    .tree_use1_i(valid_q[1] && stage1_tree_read),
+    .tree_set1_i(tree_set1),
+    .tree_match1_i(tree_match),
+    .tree_skip1_o(tree_skip1),
+    .tree_buffer_busy_o(tree_buffer_busy),
+    .mac_read1_i(mac_read1),
+    .mac_use1_i(valid_q[1] && stage1_mac_tag),
+    .mac_set1_i(mac_set1),
+    .mac_match1_i(mac_match),
+    .mac_skip1_o(mac_skip1),
+    .mac_buffer_busy_o(mac_buffer_busy),
+    .valid2_i(valid_q[2]),
+    .valid3_i(valid_q[3]),
+    .op_i(op_q),
+    .tree_hit3_i(tree_hit_q[3]),
+    .tree_read_way_i(tree_read_way_q),
+    .tree_way3_i(tree_way_q[3]),
+    .tree_victim3_i(tree_victim_q[3]),
+    .tree_victim2_i(tree_tags_q[2][tree_victim_q[2]]),
+    .tree_tags3_i(tree_tags_q[3]),
+    .tree_data_i(tree_data_i),
+    .tree_state_i(tree_state_i),
+    .mac_hit3_i(mac_hit_q[3]),
+    .mac_read_way_i(mac_read_way_q),
+    .mac_way3_i(mac_way_q[3]),
+    .mac_victim3_i(mac_victim_q[3]),
+    .mac_tags3_i(mac_tags_q[3]),
+    .mac_data_i(mac_data_i),
+    .mac_state_i(mac_state_i),
+    .tree_held3_i(tree_held3_i),
+    .mac_held3_i(mac_held3_i),
+    .store_valid_o(store_valid),
+    .store_line_o(store_line),
+    .store_field_o(store_field),
+    .store_mac_o(store_mac),
+    .store_count_o(store_count),
+    .advance_valid_o(advance_valid),
+    .advance_o(advance_head),
+    .advance_count_o(advance_count),
+    .advance_pop_i(advance_pop),
+    .busy_o(update_busy),
+    .ctr_rsp_valid_o(ctr_rsp_valid_o),
+    .ctr_rsp_o(ctr_rsp_o),
+    .park_o(park_o),
+    .result_o(result_o),
+    .parent_result_o(parent_result_o),
+    .wb_alloc_o(wb_alloc_o),
+    .wb_data_o(wb_data_o),
+    .walk_alloc_o(walk_alloc_o),
+    .walk_kind_o(walk_kind_o),
+    .walk_page_o(walk_page_o),
+    .pressure_o(pressure_o),
+    .block_changed_o(block_changed_o),
+    .stale_o(stale_o),
+    .restore_owner_o(restore_owner_o),
+    .restore_data_i(restore_data_i),
+    .fwb_find_line_o(fwb_find_line_o),
+    .fwb_find_hit_i(fwb_find_hit_i),
+    .fwb_find_idx_i(fwb_find_idx_i),
+    .fwb_read_idx_o(fwb_read_idx_o),
+    .fwb_data_i(fwb_data_i),
+    .fwb_fields_i(fwb_fields_i),
+    .fwb_mac_push_o(fwb_mac_push_o),
+    .fwb_mac_push_line_o(fwb_mac_push_line_o),
+    .fwb_mac_push_data_o(fwb_mac_push_data_o),
+    .fwb_mac_push_fields_o(fwb_mac_push_fields_o),
+    .fwb_free_o(fwb_free_o),
+    .fwb_free_idx_o(fwb_free_idx_o),
+    .stale_walk_o(stale_walk_o),
+    .walk_active_i(walk_active_i),
+    .walk_init_first_i(walk_init_first_i),
+    .walk_init_drop_i(walk_init_drop_i),
+    .walk_page_i(walk_page_i),
+    .walk_free_i(walk_free_i),
+    .walk_free_idx_i(walk_free_idx_i),
+    .wb_active_i(wb_active_i),
+    .wb_line_i(wb_line_i),
+    .tree_wb_free_i(tree_wb_free_i),
+    .mac_wb_free_i(mac_wb_free_i),
+    .ctx_i(ctx_i),
+    .source_i(source_i),
+    .root_i(root_i),
+    .source_take_o(source_take_o),
+    .root_write_o(root_write_o),
+    .root_idx_o(root_idx_o),
+    .ctx_alloc_o(ctx_alloc_o),
+    .ctx_mark_o(ctx_mark_o),
+    .ctx_idx_o(ctx_idx_o),
+    .ctx_new_o(ctx_new_o),
+    .ctx_line_o(ctx_line_o),
+    .init_release_o(init_release_o),
+    .tree_tag_write_o(tree_tag_write_o),
+    .tree_tag_write_set_o(tree_tag_write_set_o),
+    .tree_tag_write_row_o(tree_tag_write_row_o),
+    .tree_data_write_o(tree_data_write_o),
+    .tree_data_write_set_o(tree_data_write_set_o),
+    .tree_data_write_way_o(tree_data_write_way_o),
+    .tree_data_write_data_o(tree_data_write_data_o),
+    .tree_line_write_o(tree_line_write_o),
+    .tree_line_set_o(tree_line_set_o),
+    .tree_line_way_o(tree_line_way_o),
+    .tree_line_state_o(tree_line_state_o),
+    .tree_line_children_o(tree_line_children_o),
+    .tree_line_install_o(tree_line_install_o),
+    .tree_child_inc_o(tree_child_inc_o),
+    .tree_child_inc_set_o(tree_child_inc_set_o),
+    .tree_child_inc_way_o(tree_child_inc_way_o),
+    .tree_child_dec_o(tree_child_dec_o),
+    .tree_child_dec_set_o(tree_child_dec_set_o),
+    .tree_child_dec_way_o(tree_child_dec_way_o),
+    .mac_tag_write_o(mac_tag_write_o),
+    .mac_tag_write_set_o(mac_tag_write_set_o),
+    .mac_tag_write_row_o(mac_tag_write_row_o),
+    .mac_data_write_o(mac_data_write_o),
+    .mac_data_write_set_o(mac_data_write_set_o),
+    .mac_data_write_way_o(mac_data_write_way_o),
+    .mac_data_write_data_o(mac_data_write_data_o),
+    .mac_line_write_o(mac_line_write_o),
+    .mac_line_set_o(mac_line_set_o),
+    .mac_line_way_o(mac_line_way_o),
+    .mac_line_state_o(mac_line_state_o),
+    .mac_line_install_o(mac_line_install_o),
+    .fill_alloc_o(fill_alloc_o),
+    .fill_alloc_line_o(fill_alloc_line_o),
+    .fill_alloc_ready_i(fill_alloc_ready_i),
+    .fill_alloc_idx_i(fill_alloc_idx_i),
+    .mshr_find_line_o(mshr_find_line_o),
+    .mshr_find_hit_i(mshr_find_hit_i),
+    .mshr_find_idx_i(mshr_find_idx_i),
+    .mshr_walk_owned_i(mshr_walk_owned_i),
+    .mshr_walk_i(mshr_walk_i),
+    .mshr_read_o(mshr_read_o),
+    .mshr_read_idx_o(mshr_read_idx_o),
+    .mshr_read_data_i(mshr_read_data_i),
+    .fill_install_o(fill_install_o),
+    .fill_install_mshr_o(fill_install_mshr_o),
+    .fill_install_set_o(fill_install_set_o),
+    .fill_install_way_o(fill_install_way_o),
+    .fill_block_o(fill_block_o),
+    .fill_block_mshr_o(fill_block_mshr_o),
+    .fill_block_set_o(fill_block_set_o),
+    .fill_block_way_o(fill_block_way_o)
   );
 
-  ang_tree_pipe_wbuf #(
-    .Sets(Sets)
-  ) u_mac_wbuf (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .write_i(mac_write4_q),
-    .write_set_i(mac_write_set4_q),
-    .write_way_i(mac_write_way4_q),
-    .write_data_i(mac_write_data4_q),
-    .read_i(mac_read1),
-    .stage1_use_i(valid_q[1] && stage1_mac_tag),
-    .stage1_set_i(mac_set1),
-    .stage1_match_i(mac_match),
-    .skip_o(mac_skip1),
-    .busy_o(mac_buffer_busy),
-    .stage2_set_i(mac_set2),
-    .stage2_way_i(mac_read_way_q[2]),
-    .stage2_data_i(mac_data_i),
-    .stage2_data_o(mac_data2),
-    .stage3_set_i(mac_set3),
-    .stage3_way_i(mac_read_way_q[3]),
-    .stage3_data_i(mac_data3_q),
-    .stage3_data_o(mac_data3),
-    .bank_write_o(mac_data_write_o),
-    .bank_set_o(mac_data_write_set_o),
-    .bank_way_o(mac_data_write_way_o),
-    .bank_data_o(mac_data_write_data_o)
-  );
+  assign mshr_read_busy_o = mshr_read_o;
+  assign busy_o = (valid_q != '0) || update_busy;
 
-  assign tree_tag_write_o = tree_tag_write4_q;
-  assign tree_tag_write_set_o = tree_write_set4_q;
-  assign tree_tag_write_row_o = tree_tag_row4_q;
-  assign mac_tag_write_o = mac_tag_write4_q;
-  assign mac_tag_write_set_o = mac_write_set4_q;
-  assign mac_tag_write_row_o = mac_tag_row4_q;
-
-  // stores that missed, replayed in order from the head
-  ang_tree_pipe_store u_store (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .push_i(store_push),
-    .push_line_i(op_q[3].mac_id),
-    .push_field_i(op_q[3].field),
-    .push_mac_i(op_q[3].mac),
-    .pop_i(store_pop),
-    .head_valid_o(store_valid),
-    .head_line_o(store_line),
-    .head_field_o(store_field),
-    .head_mac_o(store_mac),
-    .count_o(store_count),
-    .busy_o(store_busy),
-    .find_line_i(op_q[3].mac_id),
-    .find_field_i(FieldWidth'(op_q[3].line[MacGroupShift-1:0])),
-    .line_hit_o(store_line_hit),
-    .field_hit_o(store_field_hit),
-    .value_o(store_value)
-  );
-
-  // counter advances of parents, one a cycle
-  ang_fifo #(
-    .Width($bits(advance_t)),
-    .Depth(AdvanceDepth)
-  ) u_advance (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .clear_i(1'b0),
-    .push_valid_i(advance_push),
-    .push_ready_o(advance_ready),
-    .push_data_i(advance_in),
-    .pop_valid_o(advance_valid),
-    .pop_ready_i(advance_pop),
-    .pop_data_o(advance_head),
-    .count_o(advance_count)
-  );
-
-  assign busy_o = (valid_q != '0) || advance_valid || store_busy;
-
-  `ANG_ASSERT(pipe_advance_room, advance_push |-> advance_ready)
-  `ANG_ASSERT(pipe_tree_tag_port, !(tree_tag_write4_q && tree_tag_read_o))
-  `ANG_ASSERT(pipe_mac_tag_port, !(mac_tag_write4_q && mac_tag_read_o))
+  `ANG_ASSERT(pipe_tree_tag_port, !(tree_tag_write_o && tree_tag_read_o))
+  `ANG_ASSERT(pipe_mac_tag_port, !(mac_tag_write_o && mac_tag_read_o))
 
 endmodule
