@@ -72,6 +72,9 @@ rtl/tree/ang_tree_walk_slot.sv
 rtl/tree/ang_tree_walk.sv
 rtl/tree/ang_tree_wb.sv
 rtl/tree/ang_tree_crypto.sv
+rtl/tree/ang_tree_fetch.sv
+rtl/tree/ang_tree_status.sv
+rtl/tree/ang_tree_evict.sv
 rtl/tree/ang_tree.sv
 rtl/reenc/ang_reenc.sv
 rtl/top/ang_share_pick.sv

@@ -161,7 +161,7 @@ module ang_tree
   logic [WayWidth-1:0] fill_install_way;
   logic [2:0][Ways-1:0] tree_held;
   logic [1:0][Ways-1:0] mac_held;
-  logic [SetWidth-1:0] clean_set_q;
+  logic [SetWidth-1:0] clean_set;
 
   // failed-write-back buffer
   logic fwb_push, fwb_dropped, fwb_free, fwb_busy;
@@ -172,24 +172,10 @@ module ang_tree
   logic [DataWidth-1:0] fwb_mac_push_data, fwb_pipe_data;
   logic [NumFields-1:0] fwb_mac_push_fields, fwb_pipe_fields;
   logic [FwbIdxWidth-1:0] fwb_pipe_idx;
-  logic fwb_issue_hit;
   meta_id_t [1:0] fwb_find_line;
   logic [1:0] fwb_find_hit;
   logic [1:0][FwbIdxWidth-1:0] fwb_find_idx;
   logic [FwbIdxWidth-1:0] fwb_free_idx;
-
-  // a fetch of a line held in the buffer is answered from it, in a cycle
-  // without a memory answer
-  logic fwb_fill_q;
-  logic [MshrIdxWidth-1:0] fwb_fill_idx_q;
-  logic [DataWidth-1:0] fwb_fill_data_q;
-  logic fwb_fill_take;
-
-  assign fwb_fill_take = fwb_fill_q && !meta_rd_rsp_valid_i;
-  assign fill_valid = meta_rd_rsp_valid_i || fwb_fill_take;
-  assign fill_idx = meta_rd_rsp_valid_i ? MshrIdxWidth'(meta_rd_rsp_i.tag) : fwb_fill_idx_q;
-  assign fill_data = meta_rd_rsp_valid_i ? meta_rd_rsp_i.data : fwb_fill_data_q;
-  assign fill_err = meta_rd_rsp_valid_i && meta_rd_rsp_i.err;
 
   ang_mcache #(
     .McacheKiB(McacheKiB)
@@ -310,42 +296,30 @@ module ang_tree
     .mshr_retry_pass_o(fetch_retry_pass)
   );
 
-  // metadata reads leave from a register, each with its fill room already held
-  logic rd_valid_q;
-  mem_rd_req_t rd_q;
-  assign mshr_issue_ready = (!rd_valid_q || meta_rd_req_ready_i) && !fwb_fill_q;
+  // metadata reads, and fetches answered from the failed-write-back buffer
   assign fwb_find_line[0] = mshr_issue_line;
 
-  // a mac line held in the buffer is still read from memory, and its fill
-  // takes the held fields
-  assign fwb_issue_hit = fwb_find_hit[0] && !mshr_issue_line.is_mac;
+  ang_tree_fetch u_fetch (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .bases_i(bases),
+    .issue_valid_i(mshr_issue_valid),
+    .issue_ready_o(mshr_issue_ready),
+    .issue_line_i(mshr_issue_line),
+    .issue_idx_i(mshr_issue_idx),
+    .fwb_hit_i(fwb_find_hit[0]),
+    .fwb_data_i(fwb_read_data),
+    .meta_rd_req_valid_o(meta_rd_req_valid_o),
+    .meta_rd_req_ready_i(meta_rd_req_ready_i),
+    .meta_rd_req_o(meta_rd_req_o),
+    .meta_rd_rsp_valid_i(meta_rd_rsp_valid_i),
+    .meta_rd_rsp_i(meta_rd_rsp_i),
+    .fill_valid_o(fill_valid),
+    .fill_idx_o(fill_idx),
+    .fill_data_o(fill_data),
+    .fill_err_o(fill_err)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_q <= '0;
-      fwb_fill_q <= 1'b0;
-      fwb_fill_idx_q <= '0;
-    end else begin
-      if (fwb_fill_take) fwb_fill_q <= 1'b0;
-      if (mshr_issue_ready) begin
-        rd_valid_q <= mshr_issue_valid && !fwb_issue_hit;
-        rd_q.tag   <= EngineTagWidth'(mshr_issue_idx);
-        rd_q.line  <= meta_line(mshr_issue_line, bases);
-        if (mshr_issue_valid && fwb_issue_hit) begin
-          fwb_fill_q <= 1'b1;
-          fwb_fill_idx_q <= mshr_issue_idx;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mshr_issue_ready && mshr_issue_valid && fwb_issue_hit) fwb_fill_data_q <= fwb_read_data;
-  end
-
-  assign meta_rd_req_valid_o = rd_valid_q;
-  assign meta_rd_req_o = rd_q;
   // every response has its room when its request leaves
   assign meta_rd_rsp_ready_o = rst_ni;
   assign meta_wr_rsp_ready_o = rst_ni;
@@ -388,18 +362,6 @@ module ang_tree
   );
 
   assign ctr_source_o = source;
-
-  // fetches and checks that passed on their retry, one pulse each
-  logic [1:0] retry_pending_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_pending_q <= '0;
-    end else begin
-      retry_pending_q <= retry_pending_q + 2'(fetch_retry_pass) + 2'(verify_retry_pass)
-          - 2'(retry_pending_q != '0);
-    end
-  end
-  assign retry_pass_o = (retry_pending_q != '0);
 
   // the pipeline and its clients
   logic park_free, park_take, park_busy;
@@ -646,7 +608,7 @@ module ang_tree
     .mshr_valid_i(mshr_valid),
     .mshr_blocked_i(mshr_blocked),
     .mshr_hold_o(mshr_hold),
-    .tree_set_i({clean_set_q, tree_line_set, tree_data_read_set}),
+    .tree_set_i({clean_set, tree_line_set, tree_data_read_set}),
     .tree_held_o(tree_held),
     .mac_set_i({mac_line_set, mac_data_read_set}),
     .mac_held_o(mac_held)
@@ -799,67 +761,48 @@ module ang_tree
     .busy_o(crypto_busy)
   );
 
-  // a parked operation retries after any walk, fill or write-back ends
-  logic [NumWb-1:0] wb_active_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_active_q <= '0;
-    else wb_active_q <= wb_active;
-  end
-
-  assign any_event = (walk_done != '0) || fill_done || ((wb_active_q & ~wb_active) != '0)
-      || sweep_done_valid_i;
+  // retry passes, wake-up events and idle
+  ang_tree_status u_status (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .fetch_retry_pass_i(fetch_retry_pass),
+    .verify_retry_pass_i(verify_retry_pass),
+    .retry_pass_o(retry_pass_o),
+    .walk_done_i(walk_done),
+    .fill_done_i(fill_done),
+    .wb_active_i(wb_active),
+    .sweep_done_i(sweep_done_valid_i),
+    .any_event_o(any_event),
+    .pipe_busy_i(pipe_busy),
+    .park_busy_i(park_busy),
+    .walk_busy_i(walk_busy),
+    .wb_busy_i(wb_busy),
+    .crypto_busy_i(crypto_busy),
+    .fetch_busy_i(meta_rd_req_valid_o),
+    .mshr_valid_i(mshr_valid),
+    .sweep_start_i(sweep_start_valid_o),
+    .ctx_valid_i({ctx[1].valid, ctx[0].valid}),
+    .idle_o(idle_o)
+  );
 
   // an install that found no way in its set makes one leaf leave the cache
-  logic [3:0] clean_credit_q;
-  logic evict_valid_q;
-  pipe_op_t evict_q;
-  logic [Ways-1:0] leaf;
-  logic [WayWidth-1:0] leaf_way;
-  always_comb begin
-    leaf_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      leaf[way] = tree_state[clean_set_q][way].valid && (tree_state[clean_set_q][way].children == '0)
-          && !tree_held[2][way];
-      if (leaf[way]) leaf_way = WayWidth'(way);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clean_set_q <= '0;
-      clean_credit_q <= '0;
-      evict_valid_q <= 1'b0;
-      evict_q <= '0;
-    end else begin
-      if (evict_valid_q && evict_ready) evict_valid_q <= 1'b0;
-      if (pressure && (clean_credit_q != '1)) clean_credit_q <= clean_credit_q + 1'b1;
-      if (!evict_valid_q && (clean_credit_q != '0)) begin
-        clean_set_q <= (Sets > 1) ? clean_set_q + 1'b1 : '0;
-        if (leaf != '0) begin
-          evict_valid_q <= 1'b1;
-          evict_q <= '0;
-          evict_q.kind <= PipeEvict;
-          evict_q.fault <= ErrNone;
-          evict_q.tree_id <= '{level: '0, index: PageRelWidth'(clean_set_q)};
-          evict_q.way <= leaf_way;
-          clean_credit_q <= clean_credit_q - 1'b1 + (pressure && (clean_credit_q != '1));
-        end
-      end
-    end
-  end
-
-  assign evict_valid = evict_valid_q;
-  assign evict_op = evict_q;
-
-  assign idle_o = !pipe_busy && !park_busy && !walk_busy && !wb_busy && !crypto_busy
-      && !rd_valid_q && (mshr_valid == '0) && !sweep_start_valid_o
-      && (ctx[0].valid == 1'b0) && (ctx[1].valid == 1'b0);
+  ang_tree_evict #(
+    .Sets(Sets)
+  ) u_evict (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .pressure_i(pressure),
+    .tree_state_i(tree_state),
+    .held_i(tree_held[2]),
+    .set_o(clean_set),
+    .evict_valid_o(evict_valid),
+    .evict_ready_i(evict_ready),
+    .evict_o(evict_op)
+  );
 
   logic unused;
   assign unused = ^{mshr_done, mshr_failed, job_level[1], fwb_dropped, fwb_mac_dropped, fwb_busy};
 
-  `ANG_ASSERT_HANDSHAKE(tree_meta_rd, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
-  `ANG_ASSERT(tree_retry_count_room, retry_pending_q != 2'd3)
   `ANG_ASSERT_KNOWN(tree_rsp_valid_known, ctr_rsp_valid_o)
 
 endmodule

@@ -20,4 +20,7 @@ rtl/tree/ang_tree_walk_slot.sv
 rtl/tree/ang_tree_walk.sv
 rtl/tree/ang_tree_wb.sv
 rtl/tree/ang_tree_crypto.sv
+rtl/tree/ang_tree_fetch.sv
+rtl/tree/ang_tree_status.sv
+rtl/tree/ang_tree_evict.sv
 rtl/tree/ang_tree.sv
