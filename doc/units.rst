@@ -666,7 +666,8 @@ MAC line it waited for at its next replay. It waits in a row for at most
 three walks and fills: the walk of its group's first initialization, its
 own walk and one MAC-line fill. The assertion ``park_miss_bound`` in
 ``ang_tree_park`` checks the three for every parked operation, and
-``exec_held_block_hit`` and ``exec_held_mac_hit`` in ``ang_tree_exec`` check
+``exec_held_block_hit`` and ``exec_held_mac_hit`` in ``ang_tree_exec_ctr``
+check
 that a woken operation finds its lines.
 
 Waits for a free walk slot, MSHR or write-back slot, and for a sweep
@@ -684,7 +685,7 @@ overflows take a context only when both are free, and the owner is woken
 with the other overflows when a context frees. A turn ends at its owner's
 replay, unless the owner finds no slot or context again. The assertions
 ``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
-``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec`` check these
+``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr`` check these
 rules (``test-tree-walk-turn``, ``test-tree-context-turn``).
 
 A walk that waits in admission for the MSHRs of all its lines, and an
