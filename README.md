@@ -216,7 +216,7 @@ Two tests are listed as failing in `dv/known_failures.txt`:
 
 - `test-top-block-mac-fill`: the case it was written for, a counter block
   written back while its page's first MAC line has a fill outstanding (review
-  row 16), no longer occurs in its traffic (0 of 346 write-backs), because a
+  row 16), no longer occurs in its traffic (0 of 343 write-backs), because a
   fill now holds the counter block of its read. Review row 16 gives the
   argument that no traffic can reach the case any more. The check that the
   case was reached fails. Spreading its traffic over all 96 pages first found
