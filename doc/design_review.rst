@@ -17,7 +17,10 @@ the design. The rules that those fixes brought in (held lines, MAC lines in
 the failed-write-back buffer and the AES-128 lane turn) were reviewed in the
 same way from the unit contracts alone, which gave rows 38 to 42. Two of
 those findings did not hold against the RTL, and their rows keep the test
-that shows it. Row 43 is a fault that a test found after that review. Every fix below has been adopted in the design, and the
+that shows it. Row 43 is a fault that a test found after that review. Rows 44 on are
+the cases worked through for the rules that bound the remaining waits of the
+metadata cache. They have not been given to reviewers without a part in
+those rules. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -172,7 +175,22 @@ or says that none does yet.
        level: ``test-top-block-mac-fill``, which reached the case (about one
        write-back in twelve left during its MAC line's fill) until a fill
        began to hold the block of its read (row 34). It no longer reaches
-       the case and is listed as failing.
+       the case and is listed as failing, because the case can no longer
+       occur. A block is written back only after an install or an eviction
+       has taken its way as a dirty victim, and its first MAC line is
+       fetched only by a read's fill or by a walk of the block. A read
+       allocates that fill only while its block is cached, and the fill
+       holds the block's way from the allocation until the reads it woke
+       have replayed, which is after the data has returned. A walk fetches
+       the MAC line only for a block it found missing, is admitted only when
+       no write-back of the block is in flight, and installs the block only
+       after all its fetches have returned. While a write-back of the block
+       is in flight the block is not cached, so no read can start a fill of
+       the MAC line. Retried reads and sweep reads fill as reads do, a walk
+       that starts over fetches as a walk does, writes and stores never
+       fetch a MAC line, and a first initialization drops the blocks of its
+       group without writing them back. The argument rests on the held-way
+       rule, which is proved one unit at a time.
    * - 17
      - A metadata write-back fails twice and the line is kept in its set,
        pinned, for good. Enough such lines fill a set, and every later fill
@@ -507,3 +525,62 @@ or says that none does yet.
        goes ahead of every source but the advances at its next chance.
      - ``test-top-block-mac-fill`` with its traffic on all 96 pages (hung
        before the fix, and still listed for the case of row 16)
+   * - 44
+     - A read woken by its walk finds all 16 MSHRs busy and parks, keeping
+       the walk's hold. Each time an MSHR frees, the fill of another read
+       that replays or arrives first takes it, so the read waits for as long
+       as other reads keep missing on MAC lines, and its hold keeps a way of
+       the block's set for all that time.
+     - medium, starvation
+     - Reads that find no MSHR take turns at one MSHR reservation. While it
+       is held, other fills and walks leave one MSHR free, and the owner is
+       woken when one is free and takes it at its replay.
+     - ``test-tree-mshr-turn`` (passes on the RTL before the fix too,
+       because the ports do not show which read took a freed MSHR; the
+       assertions ``park_reserve_kept`` and ``park_mshr_turn_bound`` check
+       the rule)
+   * - 45
+     - A replay waits at the issue stage of a set whose ways are all held.
+       Walk installs that retry into the full tree set and MAC-line fills
+       that retry into the full MAC set alternate, each taking its bank's
+       tags for 4 cycles, so the replay, which needs both tags free in one
+       cycle, is never eligible when an operation that takes the MAC bank
+       issues and never gets its turn. The holds that would free the set
+       end only at such replays.
+     - high, hang
+     - A replay that waits while any operation takes a bank's tags gets the
+       turn, and while it holds the turn only advances and the replay are
+       issued, so it issues within 192 cycles.
+     - ``test-tree-replay-turn`` (passes on the RTL before the fix too; its
+       longest operation took 1,932 cycles before and 956 after) and the
+       assertion ``issue_replay_turn_bound``
+   * - 46
+     - Two MAC lines of pages that are no longer written fail their
+       write-backs twice and take both MAC-line entries of the
+       failed-write-back buffer for good. Every later MAC line whose
+       write-back fails twice is dropped, and the data lines under it fail
+       their next check even after memory has recovered.
+     - medium, false errors and containment
+     - A buffered MAC line is written back again from the buffer whenever
+       both MAC-line write-back slots are idle, and leaves the buffer on
+       OKAY. A retry waits for fills of its line, is not logged, and after
+       two failures pauses all retries for 1,023 cycles.
+     - ``test-tree-fwb-retry`` (both lines still differed in memory before
+       the fix). ``test-top-mac-writeback-twice`` counts exactly two writes
+       of each such line and is listed as failing until its count follows
+       this rule
+   * - 47
+     - Four walks run and more operations miss their counter blocks. Each
+       finds no free walk slot and parks until any walk, fill or write-back
+       ends. When a slot frees, whichever of them replays first takes it, so
+       one operation can lose every freed slot to newer ones, and the same
+       holds for overflows that wait for one of the two sweep contexts.
+     - medium, starvation
+     - Operations that find no walk slot, and overflows that find no
+       context, take turns at a walk-slot turn and a context turn, granted
+       round robin over the park entries. While a turn is held, others take
+       the resource only while two are free, and the owner is woken when
+       one is.
+     - ``test-tree-walk-turn``, ``test-tree-context-turn`` (both pass on the
+       RTL before the fix too; the turns are checked by ``turn_bound`` and
+       the park proof)

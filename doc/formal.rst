@@ -305,8 +305,8 @@ unit                   assumed
                        entry holds, a walk only with distinct lines that no
                        entry holds, at most as many as the free count and only
                        for a walk slot that holds no entry, each read answered
-                       once by memory, and the release of a walk, a refetch and
-                       the release of a single fill only when every read of the
+                       once by memory, and the release of a walk and the
+                       release of a single fill only when every read of the
                        entries concerned has returned
 ``ang_tree_walk``      a walk started only in the slot that the walk engine
                        offers. The MSHR state, write-backs, pipeline results,
@@ -320,8 +320,8 @@ the MSHR file's assumptions that concern the walk engine: an admitted slot
 holds no entry, a walk is released only when all its reads have returned,
 and a single release only frees a finished fill. The testbench of the MSHR
 file (``tb_mcache_mshr``) runs it alone at the shipped 16 entries. Both fail
-when their stimulus has not reached a full MSHR file, large walks, retries,
-refetches and walks refused for room.
+when their stimulus has not reached a full MSHR file, large walks, retries
+and walks refused for room.
 
 The following are not proved:
 
@@ -336,8 +336,6 @@ The following are not proved:
   file's own assertion ``mshr_fill_line_unique`` where the whole unit is
   simulated, because neither testbench here contains the pipeline, which
   joins reads to a fill already in flight.
-* The walk engine holds ``mshr_refetch_o`` low. The MSHR proof allows
-  refetches, so it covers more than is used.
 * A walk that is refused waits without bound. No progress is claimed, as
   the free count only rises when other walks and fills finish.
 
@@ -361,8 +359,9 @@ own unit with the other units' signals left free:
 #. The stage-1 lookup (``ang_tree_pipe_lookup``) offers a held way as the
    victim of an install or fill only when no way can be taken. An eviction
    names its own way.
-#. The last pipeline stage (``ang_tree_exec``, with its MAC-line module
-   ``ang_tree_exec_mac``) never installs over, evicts, drops or retags a
+#. The last pipeline stage (``ang_tree_exec``, with its modules
+   ``ang_tree_exec_ctr``, ``ang_tree_exec_node`` and ``ang_tree_exec_mac``)
+   never installs over, evicts, drops or retags a
    valid line in a way that is reported held, in either bank. A hold that
    starts while an install moves from stage 1 to stage 3 is caught here.
 
@@ -417,7 +416,7 @@ own unit with the other units' signals left free:
      - ``formal-tree-lookup-hold``
    * - A valid line in a held way is never installed over, invalidated or
        given another tag, in the tree bank and in the MAC bank
-     - ``ang_tree_exec`` and ``ang_tree_exec_mac``
+     - ``ang_tree_exec`` and its three modules
      - 2 sets of 8 ways, other sizes as for the park
      - abc pdr
      - unbounded
@@ -442,13 +441,15 @@ state. The cover tasks ``formal-tree-park-hold-cover``,
 lines held by a blocked MSHR alone, an install into a set with held ways,
 and installs beside held ways in both banks.
 
-Stores and fills of MAC lines are made in ``ang_tree_exec_mac``, which the
-last stage contains and selects by operation kind. Its proof instantiates
-the whole stage and states the properties on the stage's line and tag write
-ports, which carry the writes of both modules. The MAC module is not proved
-alone, because the held check of its victim is made in the stage, which
-offers the module a victim only when the way is free, or clean or dirty and
-not held. The failed-write-back data and fields are left free.
+The last stage selects by operation kind among its three modules: counter
+operations of user requests in ``ang_tree_exec_ctr``, installs, drops and
+evictions of tree lines in ``ang_tree_exec_node``, and stores and fills of
+MAC lines in ``ang_tree_exec_mac``. The proof instantiates the whole stage
+and states the properties on the stage's line and tag write ports, which
+carry the writes of all three. The MAC module is not proved alone, because
+the held check of its victim is made in the stage, which offers the module a
+victim only when the way is free, or clean or dirty and not held. The
+failed-write-back data and fields are left free.
 
 The proofs failed on each planted fault: a mark not set when an update
 wakes its operation at once, a fill's mark not set in place, an MSHR wait
@@ -464,7 +465,7 @@ and the retag above. It failed on each.
 
 The testbench ``tb_tree_hold`` runs the park and the hold table at their
 shipped sizes under the same contracts. It drives the stage-1 lookup and the
-last pipeline stage, MAC-line module included, with random inputs, so the
+last pipeline stage, its modules included, with random inputs, so the
 assertions of those units, which state their pipeline contract, are turned
 off there. It offers the last stage a held victim in half of the installs.
 The walk engine's properties run in ``tb_tree_walk_admit`` with random
@@ -486,3 +487,62 @@ The following are not proved:
   it.
 * That a hold ends, and that the woken operation finds its line at its
   replay (``exec_held_block_hit`` and ``exec_held_mac_hit``), are not proved.
+
+Turns of the park
+-----------------
+
+The park harness also follows the three turns of the park (the MSHR
+reservation, the walk-slot turn and the context turn) for the watched entry.
+The turn registers are read from the unit, and the update contract is
+extended so that an update asks for a turn only when it parks the operation
+again (for any event, or for a context).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 13 19 13 13 6
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+   * - The owner of each turn is a parked entry that asked for it, and the
+       MSHR reservation stays with its owner until the owner's update ends
+       it
+     - ``ang_tree_park``
+     - 4 entries, 2 walk slots, 4 MSHRs
+     - abc pdr
+     - unbounded
+     - pass
+   * - An entry that keeps asking sees at most 3 (ParkDepth - 1) grants of
+       each turn to other entries
+     - ``ang_tree_park``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+   * - Other reads may allocate a fill only while two MSHRs are free and
+       other operations may start a walk only while two slots are free,
+       whenever a turn is held
+     - ``ang_tree_park``
+     - as above
+     - abc pdr
+     - unbounded
+     - pass
+
+These run in ``formal-tree-park-hold``, and ``formal-tree-park-hold-cover``
+reaches an owner woken by a free MSHR or walk slot alone and two grants to
+others while the watched entry waits. ``tb_tree_hold`` checks the same rules
+as concurrent assertions at the shipped 64 entries, with the MSHR kept free
+for the owner as the pipeline keeps it. Its runs granted the reservation
+about 330 times but never reached the full turn of 63 grants ahead of one
+entry. The following are not proved:
+
+* That an available MSHR stays available until the owner replays
+  (``park_reserve_kept``) needs the pipeline, the walk engine and the MSHR
+  file together, and is checked only in simulation.
+* The 192-cycle turn of a replay at the issue stage
+  (``issue_replay_turn_bound``) and the retried write-backs of buffered MAC
+  lines have no proof. They are checked by their assertions in the tree unit
+  tests and the top-level tests.

@@ -454,8 +454,9 @@ The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group. A replay passed over for a MAC-line fill or write goes ahead of
-all but the advances at its next chance. The lines that a walk or fill brings in stay cached
+that group. A replay that waits while an operation takes a bank's tags gets
+the turn, and then issues ahead of all but the advances (ang_mcache, Held
+lines). The lines that a walk or fill brings in stay cached
 until the operations it woke have replayed (ang_mcache, Held lines), which
 bounds the walks and fills that one operation can wait for.
 
@@ -575,9 +576,25 @@ take the lowest free entry and MAC lines the highest, and a tree line wins
 an entry pushed in the same cycle.
 
 MAC lines never take the two lowest entries, so two entries always remain
-for tree lines. A buffered MAC line leaves only when a store changes it,
-which may never happen for a page that is no longer written, and a dropped
-node would fail every page under it (``test-tree-fwb-tree-room``).
+for tree lines, because a dropped node would fail every page under it
+(``test-tree-fwb-tree-room``).
+
+A buffered MAC line is also written back again from the buffer, so that it
+leaves even when its page is never written again. In a cycle in which both
+MAC-line write-back slots are idle and no line is entering a slot, the lowest
+buffered MAC line that is not already being written takes the first of them,
+with its buffered fields as the byte mask. The slot shows the line as being
+written back from that cycle, so no fill of it starts, and the write waits 4
+cycles and then until no MSHR holds the line. A fill that read memory before
+the write would otherwise install the older fields after the entry is gone.
+On OKAY the entry is freed. An error response is answered by one more write,
+and after a second failure the entry stays, nothing is logged again, and no
+buffered MAC line is written again for the next 1,023 cycles. A store or
+block MAC that takes the buffered fields frees the entry as before, and a
+slot whose entry has gone that way writes nothing more, so the retried write
+never lands after the newer one. A buffered MAC line therefore leaves the
+buffer at its first retried write that memory answers OKAY
+(``test-tree-fwb-retry``).
 
 A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill
@@ -619,9 +636,23 @@ fill, and while any read keeps a hold in this way, a walk is admitted only
 when one MSHR stays free after it. A fill needs no way of the tree bank and
 always ends, so the kept hold cannot deadlock with walks that wait for a
 way. When walks own all 16 MSHRs the hold ends at the replay as usual, and
-the read may be walked again. A read that keeps the hold can still lose a
-freed MSHR to the fill of another read, so the unit does not bound its wait.
-No other hold waits for memory, for another line or for a free way. A walk
+the read may be walked again. This needs walks admitted before the read's
+MSHR reservation (below) was granted, because a walk admitted while a
+reservation is held leaves one MSHR free. No other hold waits for memory,
+for another line or for a free way.
+
+Every read that finds no MSHR for its MAC-line fill, whether or not it keeps
+a hold, asks for the MSHR reservation. The unit grants it to one such read at
+a time, in round robin over the 64 park entries. While it is held, a fill of
+any other read is allocated only when two MSHRs are available, a walk only
+when one stays available after it, and the owner is woken as soon as one
+MSHR is available. The owner therefore takes the next MSHR that frees, at
+its first replay after that. The reservation ends at the owner's replay
+whatever the outcome, unless the replay finds no MSHR again. A read that
+waits for an MSHR sees at most 63 other reads granted the reservation before
+it. The assertions ``park_reserve_kept`` (an available MSHR stays available
+until the owner replays) and ``park_mshr_turn_bound`` (at most 63 grants to
+others) in ``ang_tree_park`` check this (``test-tree-mshr-turn``). A walk
 returns its MSHRs when it has installed its lines, one walk slot a cycle,
 and not when its hold ends.
 
@@ -633,12 +664,35 @@ operations is woken in the same cycle and holds the line as they do.
 A parked operation that a walk or fill woke therefore finds the block and
 MAC line it waited for at its next replay. It waits in a row for at most
 three walks and fills: the walk of its group's first initialization, its
-own walk and one MAC-line fill. Waits for a free walk slot, MSHR or
-write-back slot, and for a sweep context, end when other work ends and are
-not counted, and each of them starts the count again. The assertion
-``park_miss_bound`` in ``ang_tree_park`` checks the three for every parked
-operation, and ``exec_held_block_hit`` and ``exec_held_mac_hit`` in
-``ang_tree_exec`` check that a woken operation finds its lines.
+own walk and one MAC-line fill. The assertion ``park_miss_bound`` in
+``ang_tree_park`` checks the three for every parked operation, and
+``exec_held_block_hit`` and ``exec_held_mac_hit`` in ``ang_tree_exec_ctr``
+check
+that a woken operation finds its lines.
+
+Waits for a free walk slot, MSHR or write-back slot, and for a sweep
+context, are not counted there, and each of them starts the count again.
+They are bounded by turns instead. A read that finds no MSHR for its
+MAC-line fill takes the MSHR reservation described above. An operation that
+finds no free walk slot asks for the walk-slot turn, and an overflow that
+finds no free sweep context, on a page that is not under sweep, asks for the
+context turn. Each turn has one owner at a time and is granted in round
+robin over the 64 park entries, so an operation that keeps asking sees at
+most 63 others granted the turn before it. While the walk-slot turn is
+held, other operations start a walk only while two slots are free, and the
+owner is woken as soon as one is free. While the context turn is held, other
+overflows take a context only when both are free, and the owner is woken
+with the other overflows when a context frees. A turn ends at its owner's
+replay, unless the owner finds no slot or context again. The assertions
+``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
+``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr`` check these
+rules (``test-tree-walk-turn``, ``test-tree-context-turn``).
+
+A walk that waits in admission for the MSHRs of all its lines, and an
+install or MAC-line allocation that waits for a write-back slot, have no
+turn and no stated bound. Every write-back slot frees when memory answers,
+but fills can keep a walk from admission for as long as reads keep missing
+on MAC lines.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
@@ -658,14 +712,24 @@ the restore that would free a MAC write-back slot for that fill behind it,
 never issues. Among the write-back slots a restore goes first, because it
 always completes.
 
-Likewise, a replay that was passed over for an operation that takes the MAC
-bank (a MAC-line fill, a block MAC write or a buffered store) gives the
-shared source of replays, ``mac_store`` requests and new requests its next
-chance ahead of all work but the advances. The replays that end the holds on
-a full MAC set are user operations, and a fill or write that retries into
-that set keeps the MAC tag busy for 4 cycles at every try. A user operation
-reads the MAC tag only when it is free, so under strict priority it would
-never issue and the holds would never end (``test-top-block-mac-fill``).
+Likewise, a replay that waits at the issue stage while another operation
+takes a bank's tags (a MAC-line fill, a block MAC write, a buffered store or
+an install) gets the turn. From the next cycle until the replay issues, only
+advances and the replay itself are issued, so no other operation can make
+the tags busy again, and the replay issues within 192 cycles of the cycle
+that gave it the turn. The 192 cycles cover the 4-cycle tag busy of that
+operation and the advances. At most 11 advances are queued or in flight
+when the turn starts, each can queue one for its parent up the 8 levels of
+the tree, and the figure allows two cycles for each. The longest turn in
+the tree unit tests and the top-level tests of the cache was 9 cycles. The
+assertion
+``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound, and
+``issue_turn_only_replay`` checks that nothing else issues meanwhile
+(``test-tree-replay-turn``). The replays that end the holds on a full set are
+user operations, and fills, writes and installs that retry into that set
+keep its tags busy for 4 cycles at every try. A user operation reads a tag
+only when it is free, so under strict priority it would never issue and the
+holds would never end (``test-top-block-mac-fill``).
 
 MSHRs
 ~~~~~
@@ -675,7 +739,8 @@ fetched data in a register file. Operations that miss on one counter block
 join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
 cycle. A walk is admitted only when MSHRs for all its lines are free (one
-more while a read keeps a walk's hold, see Held lines) and none of them has
+more while a read keeps a walk's hold or holds the MSHR reservation, see
+Held lines) and none of them has
 an MSHR or a write-back in flight. A read that gets an error response is
 issued once more.
 

@@ -98,8 +98,6 @@ module ang_mcache
   output logic     [    NumMshrs-1:0]                   mshr_walk_owned_o,
   output logic     [    NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk_o,
   output meta_id_t [    NumMshrs-1:0]                   mshr_line_o,
-  input  logic                                          mshr_refetch_i,
-  input  logic     [WalkIdxWidth-1:0]                   mshr_refetch_walk_i,
   input  logic                                          mshr_free_walk_i,
   input  logic     [WalkIdxWidth-1:0]                   mshr_free_walk_idx_i,
   input  logic                                          mshr_free_one_i,
@@ -128,6 +126,11 @@ module ang_mcache
   output logic     [  NumFields-1:0]                  fwb_pipe_read_fields_o,
   input  logic                                        fwb_free_i,
   input  logic     [FwbIdxWidth-1:0]                  fwb_free_idx_i,
+  output fwb_retry_t                                  fwb_retry_o,
+  output logic     [  DataWidth-1:0]                  fwb_retry_data_o,
+  output logic     [     NumFwb-1:0]                  fwb_retry_live_o,
+  input  logic                                        fwb_retry_take_i,
+  input  fwb_retry_done_t                             fwb_retry_done_i,
   output logic                                        fwb_busy_o,
   output logic                                        mshr_retry_pass_o
 );
@@ -245,8 +248,6 @@ module ang_mcache
     .walk_owned_o(mshr_walk_owned_o),
     .walk_o(mshr_walk_o),
     .line_o(mshr_line_o),
-    .refetch_i(mshr_refetch_i),
-    .refetch_walk_i(mshr_refetch_walk_i),
     .free_walk_i(mshr_free_walk_i),
     .free_walk_idx_i(mshr_free_walk_idx_i),
     .free_one_i(mshr_free_one_i),
@@ -279,6 +280,11 @@ module ang_mcache
     .pipe_read_fields_o(fwb_pipe_read_fields_o),
     .free_i(fwb_free_i),
     .free_idx_i(fwb_free_idx_i),
+    .retry_o(fwb_retry_o),
+    .retry_data_o(fwb_retry_data_o),
+    .retry_live_o(fwb_retry_live_o),
+    .retry_take_i(fwb_retry_take_i),
+    .retry_done_i(fwb_retry_done_i),
     .busy_o(fwb_busy_o)
   );
 

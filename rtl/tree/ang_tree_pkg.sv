@@ -47,6 +47,10 @@ package ang_tree_pkg;
   localparam int unsigned ParkMissMax = 3;
   localparam int unsigned ParkMissWidth = 3;
 
+  // cycles from a replay's turn at the issue stage to its issue
+  localparam int unsigned ReplayTurnMax = 192;
+  localparam int unsigned ReplayTurnWidth = 8;
+
   // tree line identity, level 0 being the counter block of a page
   typedef struct packed {
     logic [LevelWidth-1:0]   level;
@@ -144,7 +148,18 @@ package ang_tree_pkg;
     logic set_second;
     logic fresh;
     logic keep_hold;
+    logic want_mshr;
+    logic want_walk;
+    logic want_ctx;
   } park_update_t;
+
+  // walk slots and sweep contexts kept for one parked operation each
+  typedef struct packed {
+    logic walk_open;
+    logic [ParkIdxWidth-1:0] walk_owner;
+    logic ctx_taken;
+    logic [ParkIdxWidth-1:0] ctx_owner;
+  } turns_t;
 
   // results of the last pipeline stage for the walk and write-back engines
   typedef struct packed {
@@ -169,6 +184,20 @@ package ang_tree_pkg;
     logic [NumFields-1:0] fields;
     logic [WayWidth-1:0] parent_way;
   } wb_alloc_t;
+
+  // a mac line of the failed-write-back buffer offered for another write
+  typedef struct packed {
+    logic valid;
+    logic [FwbIdxWidth-1:0] idx;
+    meta_id_t line;
+    logic [NumFields-1:0] fields;
+  } fwb_retry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [FwbIdxWidth-1:0] idx;
+    logic ok;
+  } fwb_retry_done_t;
 
   typedef struct packed {
     logic root;

@@ -240,6 +240,8 @@ module tb_ang_tree #(
   bit rd_failed_last[line_idx_t];
   bit wr_failed_last[line_idx_t];
   line_idx_t expected_events[$];
+  bit optional_events[line_idx_t];
+  longint events_of[line_idx_t];
   bit stale_lines[line_idx_t];
   bit written_lines[line_idx_t];
   line_t history[line_idx_t][$];
@@ -788,10 +790,18 @@ module tb_ang_tree #(
             second = 1'b1;
             write_double_failures++;
             double_failures_of[txn.line] = (double_failures_of.exists(txn.line) ? double_failures_of[txn.line] : 0) + 1;
-            expected_events.push_back(txn.line);
             wr_failed_last.delete(txn.line);
-            stale_lines[txn.line] = (stale_lines.num() >= FailedWriteBackEntries) ||
-                ((layout.place(txn.line).kind == KindMac) && (stale_macs() >= FailedWriteBackEntries - 2));
+            // A MAC line held in the buffer is written again from there and is
+            // not logged again. A store may have taken it back first, and then
+            // its write-back is logged, so its event is allowed, not expected.
+            if ((layout.place(txn.line).kind == KindMac) && stale_lines.exists(txn.line)
+                && !stale_lines[txn.line]) begin
+              optional_events[txn.line] = 1'b1;
+            end else begin
+              expected_events.push_back(txn.line);
+              stale_lines[txn.line] = (stale_lines.num() >= FailedWriteBackEntries) ||
+                  ((layout.place(txn.line).kind == KindMac) && (stale_macs() >= FailedWriteBackEntries - 2));
+            end
           end else begin
             wr_failed_last[txn.line] = 1'b1;
           end
@@ -844,11 +854,18 @@ module tb_ang_tree #(
           fail($sformatf("cycle %0d: error event of type %0d (write %b, key valid %b) at %0h, expected type 6, write, no key",
                          cycle, err_event.err_type, err_event.write, err_event.key_valid, err_event.addr));
         end
-        if (found < 0) begin
+        begin
+          line_idx_t logged;
+          logged = line_idx_t'(err_event.addr >> 6);
+          events_of[logged] = (events_of.exists(logged) ? events_of[logged] : 0) + 1;
+        end
+        if (found >= 0) begin
+          expected_events.delete(found);
+        end else if (optional_events.exists(line_idx_t'(err_event.addr >> 6))) begin
+          optional_events.delete(line_idx_t'(err_event.addr >> 6));
+        end else begin
           fail($sformatf("cycle %0d: error event for %s, which had no second write error", cycle,
                          layout.describe(line_idx_t'(err_event.addr >> 6))));
-        end else begin
-          expected_events.delete(found);
         end
       end
       err_event_ready <= $urandom_range(99) < err_ready_rate;
@@ -1289,6 +1306,7 @@ module tb_ang_tree #(
     pad_due.delete();
     mac_due.delete();
     expected_events.delete();
+    optional_events.delete();
     stale_lines.delete();
     written_lines.delete();
     rd_failed_last.delete();
@@ -2125,9 +2143,9 @@ module tb_ang_tree #(
     foreach (failing[k]) begin
       if (!double_failures_of.exists(failing[k])) begin
         fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
-      end else if (double_failures_of[failing[k]] != 1) begin
-        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
-                       double_failures_of[failing[k]]));
+      end else if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
       end
     end
 
@@ -2148,9 +2166,9 @@ module tb_ang_tree #(
     join
     wait_quiet("failed MAC-line write-backs beside other traffic");
     for (int k = 6; k < 8; k++) begin
-      if (!double_failures_of.exists(failing[k]) || (double_failures_of[failing[k]] != 1)) begin
-        fail($sformatf("%s failed its write-back twice %0d times, expected once", layout.describe(failing[k]),
-                       double_failures_of.exists(failing[k]) ? double_failures_of[failing[k]] : 0));
+      if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
       end
     end
 
@@ -2341,6 +2359,48 @@ module tb_ang_tree #(
     end
   endtask
 
+  // MAC lines that fail their write-back twice and are never stored to again
+  // are written back from the buffer once a MAC write-back slot pair is idle,
+  // and leave it on OKAY. The second line fails again on its first retry.
+  task automatic test_fwb_retry();
+    line_idx_t failing[$];
+    spread_pages(4, 37, 3);
+    setup_pages(pages_list);
+    for (int k = 0; k < 2; k++) begin
+      failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
+      wr_fail_plan[failing[k]] = (k == 1) ? 4 : 2;
+      for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[k], slot));
+    end
+    thrash(300);
+    wait_quiet("failed MAC-line write-backs");
+    tick(3000);
+    wait_quiet("buffered MAC lines written again");
+    foreach (failing[k]) begin
+      longint expected;
+      expected = (k == 1) ? 5 : 3;
+      if (!double_failures_of.exists(failing[k])) begin
+        fail($sformatf("%s was never written back twice", layout.describe(failing[k])));
+      end
+      if (!writes_of_line.exists(failing[k]) || (writes_of_line[failing[k]] < expected)) begin
+        fail($sformatf("%s written %0d times, expected at least %0d", layout.describe(failing[k]),
+                       writes_of_line.exists(failing[k]) ? writes_of_line[failing[k]] : 0, expected));
+      end
+      if (stale_lines.exists(failing[k])) begin
+        fail($sformatf("%s still differs in memory after its retried write-back", layout.describe(failing[k])));
+      end
+      if (!events_of.exists(failing[k]) || (events_of[failing[k]] != 1)) begin
+        fail($sformatf("%s was logged %0d times, expected once", layout.describe(failing[k]),
+                       events_of.exists(failing[k]) ? events_of[failing[k]] : 0));
+      end
+    end
+
+    // memory now serves the stored MACs
+    thrash(300);
+    for (int k = 0; k < 2; k++) begin
+      for (int slot = 8; slot < 16; slot++) read_line(layout.data_line(pages_list[k], slot));
+    end
+  endtask
+
   // MAC lines that failed twice must not take the entries that tree lines need
   task automatic test_fwb_tree_room();
     line_idx_t failing[$];
@@ -2350,7 +2410,7 @@ module tb_ang_tree #(
     setup_pages(pages_list);
     for (int k = 0; k < 4; k++) begin
       failing.push_back(layout.mac_line_of(layout.data_line(pages_list[k], 8)));
-      wr_fail_plan[failing[k]] = 2;
+      wr_fail_plan[failing[k]] = 1000;
       write_line(layout.data_line(pages_list[k], 8));
     end
     thrash(300);
@@ -2421,6 +2481,143 @@ module tb_ang_tree #(
     $display("counter blocks of the racing pages fetched at most %0d times during one read", worst);
   endtask
 
+  // Reads that their walks woke find every MSHR taken by the MAC-line fills
+  // of 40 other readers. Each takes its turn at the MSHR reservation and gets
+  // the next MSHR that frees, so its wait no longer depends on how the replays
+  // of the other readers fall.
+  task automatic test_mshr_turn();
+    longint racers[$] = '{288, 320, 352, 384};
+    longint fillers[$];
+    longint worst, started;
+    int finished;
+    for (int k = 0; k < 24; k++) fillers.push_back(longint'(400 + 17 * k));
+    pages_list = racers;
+    foreach (fillers[k]) pages_list.push_back(fillers[k]);
+    setup_pages(pages_list);
+    wait_quiet("MSHR turn setup");
+
+    worst = 0;
+    for (int round = 0; round < 4; round++) begin
+      thrash(96);
+      finished = 0;
+      fork
+        for (int client = 0; client < 40; client++) begin
+          fork
+            automatic int first = client;
+            for (int n = 0; finished < 4 * 8; n++) begin
+              read_line(layout.data_line(fillers[(first + n) % 24], 8 + ((first + 5 * n) % 56)), 1'b1);
+            end
+          join_none
+        end
+        foreach (racers[r]) begin
+          for (int n = 0; n < 8; n++) begin
+            fork
+              automatic line_idx_t line = layout.data_line(racers[r], 8 * (1 + n % 7) + round);
+              begin
+                longint begun;
+                tick($urandom_range(200));
+                begun = cycle;
+                read_line(line, 1'b1);
+                if (cycle - begun > worst) worst = cycle - begun;
+                finished++;
+              end
+            join_none
+          end
+        end
+      join
+      wait fork;
+    end
+    $display("longest read of a racing page %0d cycles", worst);
+  endtask
+
+  // One set per bank. Reads of 16 pages keep every way held or pinned while
+  // writes dirty the blocks, so walk installs and MAC-line fills retry into
+  // full sets. The replays that end the holds must still issue.
+  task automatic test_replay_turn();
+    longint worst;
+    pages_list.delete();
+    for (int k = 0; k < 8; k++) pages_list.push_back(8 * 40 + k);
+    for (int k = 0; k < 8; k++) pages_list.push_back(8 * 41 + k);
+    setup_pages(pages_list);
+    latency_min = 2;
+    latency_max = 12;
+    worst = 0;
+    for (int round = 0; round < 8; round++) begin
+      for (int client = 0; client < 24; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 12; n++) begin
+            automatic longint page = pages_list[(first + 3 * n + round) % 16];
+            longint begun;
+            begun = cycle;
+            if ((first + n) % 5 == 0) write_line(layout.data_line(page, (first + n) % 64));
+            else read_line(layout.data_line(page, (first * 7 + n) % 64));
+            if (cycle - begun > worst) worst = cycle - begun;
+          end
+        join_none
+      end
+      wait fork;
+    end
+    $display("longest operation under full sets %0d cycles", worst);
+  endtask
+
+  // Reads of 48 pages whose paths are not cached keep all four walk slots
+  // busy, so most reads find no slot and take turns at the walk-slot turn.
+  task automatic test_walk_turn();
+    longint worst;
+    spread_pages(48, 37, 3);
+    setup_pages(pages_list);
+    thrash(300);
+    wait_quiet("walk turn setup");
+    worst = 0;
+    for (int round = 0; round < 3; round++) begin
+      foreach (pages_list[k]) begin
+        fork
+          automatic longint page = pages_list[k];
+          begin
+            longint begun;
+            begun = cycle;
+            read_line(layout.data_line(page, (k + round) % 64));
+            if (cycle - begun > worst) worst = cycle - begun;
+          end
+        join_none
+      end
+      wait fork;
+      thrash(200);
+    end
+    $display("longest read while walk slots were all busy %0d cycles", worst);
+  endtask
+
+  // Two overflows take both sweep contexts while their sweeps are held, and
+  // four more pages overflow behind them. Each waiting overflow takes its
+  // turn at a context as the sweeps end.
+  task automatic test_context_turn();
+    longint hot[$];
+    hot = '{41, 42, 43, 44, 45, 46};
+    setup_pages(hot);
+    foreach (hot[k]) for (int n = 0; n < 127; n++) write_line(layout.data_line(hot[k], 3));
+    sweep_hold = 1;
+    write_line(layout.data_line(hot[0], 3));
+    write_line(layout.data_line(hot[1], 3));
+    if (model.overflows != 2) fail($sformatf("cover: %0d overflows before the waiting ones", model.overflows));
+    fork
+      for (int k = 2; k < 6; k++) begin
+        fork
+          automatic longint page = hot[k];
+          write_line(layout.data_line(page, 3));
+        join_none
+      end
+      begin
+        tick(400);
+        if (model.overflows != 2) fail("an overflow went ahead while both sweep contexts were busy");
+        sweep_hold = 0;
+      end
+    join
+    wait fork;
+    wait_quiet("context turns");
+    if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2469,6 +2666,11 @@ module tb_ang_tree #(
       "fwb-store": test_fwb_store();
       "fwb-tree-room": test_fwb_tree_room();
       "hold-mshr-wait": test_hold_mshr_wait();
+      "mshr-turn": test_mshr_turn();
+      "replay-turn": test_replay_turn();
+      "fwb-retry": test_fwb_retry();
+      "walk-turn": test_walk_turn();
+      "context-turn": test_context_turn();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
