@@ -125,6 +125,7 @@ coverage-report:
 	  $(foreach build,$(cov_present_builds),$(COV_BUILD)/$(build).dat) > /dev/null
 	@python3 dv/coverage/report.py --merged $(COV_BUILD)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --config dv/coverage/coverage.vlt \
+	  $(foreach build,$(filter minimal,$(cov_present_builds)),--build-exclusions $(build)=dv/coverage/exclusions_$(build).txt) \
 	  --points dv/coverage/ang_cover_points.sv --not-hit doc/coverage.rst \
 	  $(foreach build,$(cov_present_builds),--build $(build)=$(COV_BUILD)/$(build).dat) \
 	  $(foreach build,$(filter default minimal,$(cov_present_builds)),--target $(call cov_target,$(build))) \

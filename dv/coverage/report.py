@@ -7,6 +7,7 @@ from collections import defaultdict
 
 TARGET = 90.0
 BRANCH_LINE_KINDS = {"case", "if", "elsif", "else"}
+ARMS = BRANCH_LINE_KINDS | {"cond_then", "cond_else"}
 
 
 def read_points(path):
@@ -41,9 +42,11 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r'(rtl/\S+):(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)$', text)
+            match = re.match(r'(rtl/[^\s:]+):(\d+)(?:-(\d+))?(?::(\w+))?\s+"([^"]+)"\s+(\S.*)$', text)
             if not match:
-                sys.exit(f'{path}:{number}: expected file:line[-line], "text of the first line" and a reason')
+                sys.exit(f'{path}:{number}: expected file:line[-line][:arm], "text of the first line" and a reason')
+            if match.group(4) and match.group(4) not in ARMS:
+                sys.exit(f"{path}:{number}: unknown arm {match.group(4)}, expected one of {', '.join(sorted(ARMS))}")
             first = int(match.group(2))
             last = int(match.group(3) or first)
             # a row whose first line no longer holds its text has moved with the rtl
@@ -52,9 +55,9 @@ def read_exclusions(path):
                     lines = source.read().splitlines()
             except OSError:
                 sys.exit(f"{path}:{number}: cannot read {match.group(1)}")
-            if first > len(lines) or match.group(4) not in lines[first - 1]:
-                sys.exit(f'{path}:{number}: {match.group(1)}:{first} no longer holds "{match.group(4)}"')
-            exclusions.append([match.group(1), first, last, match.group(5), 0])
+            if first > len(lines) or match.group(5) not in lines[first - 1]:
+                sys.exit(f'{path}:{number}: {match.group(1)}:{first} no longer holds "{match.group(5)}"')
+            exclusions.append([match.group(1), first, last, match.group(6), 0, match.group(4)])
     return exclusions
 
 
@@ -102,9 +105,11 @@ def declared_points(path):
         return set(re.findall(r"^\s*(\w+): cover property", source.read(), re.MULTILINE))
 
 
-def excluded(exclusions, name, line):
+def excluded(exclusions, name, line, comment):
+    # a row that names an arm leaves out only that arm of its first line, with
+    # every point on the lines below
     for entry in exclusions:
-        if entry[0] == name and entry[1] <= line <= entry[2]:
+        if entry[0] == name and entry[1] <= line <= entry[2] and (line > entry[1] or entry[5] in (None, comment)):
             entry[4] += 1
             return True
     return False
@@ -130,12 +135,14 @@ def count_points(points, exclusions):
         first = int(fields.get("l", "0"))
         comment = fields.get("o", "")
         if kind == "branch" or (kind == "line" and comment in BRANCH_LINE_KINDS):
-            if not excluded(exclusions, name, first):
+            if not excluded(exclusions, name, first, comment):
                 key = (name, first, fields.get("n"), comment)
                 branches[key] = max(branches[key], count)
         if kind == "line":
+            # the lines of an excluded arm go with it, also below its row's range
+            arm_out = excluded(exclusions, name, first, comment)
             for line in span(fields.get("S"), first):
-                if not excluded(exclusions, name, line):
+                if not arm_out and not excluded(exclusions, name, line, comment):
                     lines[(name, line)] = max(lines[(name, line)], count)
     return lines, branches
 
@@ -157,6 +164,8 @@ def main():
     parser.add_argument("--build", action="append", default=[], metavar="NAME=FILE")
     parser.add_argument("--target", action="append", default=[], metavar="NAME=FILE[,FILE]")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--build-exclusions", action="append", default=[], metavar="NAME=FILE",
+                        help="exclusions that apply to the target of one build only")
     parser.add_argument("--config", required=True)
     parser.add_argument("--left-out", action="append", default=[], metavar="BUILD/RUN")
     parser.add_argument("--holes", metavar="FILE")
@@ -165,6 +174,10 @@ def main():
     args = parser.parse_args()
 
     exclusions = read_exclusions(args.exclusions)
+    own_exclusions = {}
+    for entry in args.build_exclusions:
+        label, _, path = entry.partition("=")
+        own_exclusions[label] = (path, read_exclusions(path))
     build_exclusions = read_build_exclusions(args.config)
 
     # a line or branch counts as hit in any module specialization
@@ -232,11 +245,46 @@ def main():
 
     # the target applies to each shipped build over its own code
     missed_builds = []
+    refuted = []
     print(f"{'build':<12} {'lines':>20} {'branches':>20}")
+    own_notes = []
     for target in args.target:
         label, _, paths = target.partition("=")
         points = [point for path in paths.split(",") for point in read_points(path)]
         build_lines, build_branches = count_points(points, [list(entry) for entry in exclusions])
+        if label in own_exclusions:
+            own_path, own = own_exclusions[label]
+            all_lines, all_branches = build_lines, build_branches
+            build_lines, build_branches = count_points(points, [list(entry) for entry in exclusions] + own)
+            left_lines = set(all_lines) - set(build_lines)
+            left_branches = set(all_branches) - set(build_branches)
+            own_notes.append(f"exclusions of {label} only: {len(own)} ranges in {own_path},"
+                             f" {len(left_lines)} lines and {len(left_branches)} branches left out")
+            hit_lines = sum(count > 0 for count in all_lines.values())
+            hit_branches = sum(count > 0 for count in all_branches.values())
+            own_notes.append(f"  {label} without them: lines {hit_lines}/{len(all_lines)}"
+                             f" {percent(hit_lines, len(all_lines)):.1f}%, branches {hit_branches}/{len(all_branches)}"
+                             f" {percent(hit_branches, len(all_branches)):.1f}%")
+            # a build exclusion claims that the build cannot reach its points, so a hit refutes it
+            hit = sorted({f"{key[0]}:{key[1]}" for key in left_lines if all_lines[key]}
+                         | {f"{key[0]}:{key[1]}" for key in left_branches if all_branches[key]})
+            if hit:
+                refuted.append(f"{label} hit at {', '.join(hit)}")
+            for entry in own:
+                lines_in = [key for key in left_lines if key[0] == entry[0] and entry[1] <= key[1] <= entry[2]]
+                branches_in = [key for key in left_branches if key[0] == entry[0] and entry[1] <= key[1] <= entry[2]]
+                own_notes.append(f"  {entry[0]}:{entry[1]}-{entry[2]} {len(lines_in)} lines,"
+                                 f" {len(branches_in)} branches: {entry[3]}")
+                if not lines_in and not branches_in:
+                    own_notes.append("    matches no point")
+        if args.holes:
+            stem, dot, suffix = args.holes.rpartition(".")
+            with open(f"{stem}-{label}.{suffix}" if dot else f"{args.holes}-{label}", "w", encoding="utf-8") as holes:
+                for name, line in sorted(key for key, count in build_lines.items() if count == 0):
+                    holes.write(f"line {name}:{line}\n")
+                unhit = [key for key, count in build_branches.items() if count == 0]
+                for name, line, _, comment in sorted(unhit, key=lambda key: (key[0], key[1], str(key[2]))):
+                    holes.write(f"branch {name}:{line} {comment}\n")
         totals = [0, 0, 0, 0]
         for row in unit_table(build_lines, build_branches).values():
             totals = [a + b for a, b in zip(totals, row)]
@@ -247,12 +295,17 @@ def main():
         if line_share < TARGET or branch_share < TARGET:
             missed_builds.append(f"{label} lines {line_share:.1f}%, branches {branch_share:.1f}%")
 
+    for note in own_notes:
+        print(note)
+
+    if refuted:
+        print(f"BUILD EXCLUSIONS HIT in their own build: {'; '.join(refuted)}")
     if unlisted:
         print(f"COVER POINTS MISSED and not listed in {args.not_hit}: {', '.join(unlisted)}")
     if missed_builds:
         print(f"TARGET MISSED ({TARGET:.0f}% of lines and branches in each build): "
               + "; ".join(missed_builds))
-    if unlisted or missed_builds:
+    if unlisted or missed_builds or refuted:
         sys.exit(1)
     print(f"target met: every missed cover point listed, every build at {TARGET:.0f}% of lines and branches or more,"
           f" all builds together lines {line_total:.1f}%, branches {branch_total:.1f}%")
