@@ -79,9 +79,9 @@ module ang_cover_points #(
   data_mac_retry_passed: cover property (@(posedge clk) disable iff (!rst_n)
     tb_top.dut.trk_retry_pass);
   read_trackers_full: cover property (@(posedge clk) disable iff (!rst_n)
-    tb_top.dut.u_tracker.u_user_reads.free_o == '0);
+    tb_top.dut.u_tracker.u_intake.u_user_reads.free_o == '0);
   write_trackers_full: cover property (@(posedge clk) disable iff (!rst_n)
-    tb_top.dut.u_tracker.u_user_writes.free_o == '0);
+    tb_top.dut.u_tracker.u_intake.u_user_writes.free_o == '0);
   metadata_share_capped: cover property (@(posedge clk) disable iff (!rst_n)
     tb_top.dut.u_mem.u_ar_arb.meta_capped && tb_top.dut.u_mem.u_ar_arb.others_waiting);
 

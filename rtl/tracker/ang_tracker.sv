@@ -130,289 +130,77 @@ module ang_tracker
     output logic       retry_pass_o
 );
 
-  localparam int unsigned NumSources = 5;
-  localparam int unsigned SrcRead = 0;
-  localparam int unsigned SrcWrite = 1;
-  localparam int unsigned SrcWalk = 2;
-  localparam int unsigned SrcCmd = 3;
-  localparam int unsigned SrcSweep = 4;
-  localparam int unsigned NumIntClients = 3;
-  localparam int unsigned IntLocalWidth = $clog2(NumIntReads);
-  localparam int unsigned UserReadIdxWidth = $clog2(NumUserReads);
-  localparam int unsigned UserWriteIdxWidth = $clog2(NumUserWrites);
-
-  // tracker free lists
-
-  logic user_read_valid, user_write_valid;
-  logic [ UserReadIdxWidth-1:0] user_read_idx;
-  logic [UserWriteIdxWidth-1:0] user_write_idx;
-  logic user_read_alloc, user_write_alloc;
-  logic [NumFree-1:0] free_valid;
-  logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx;
-  logic [NumFree-1:0] user_read_release, user_write_release;
-  logic [NumFree-1:0][UserReadIdxWidth-1:0] user_read_release_idx;
-  logic [NumFree-1:0][UserWriteIdxWidth-1:0] user_write_release_idx;
-  logic [NumIntReads-1:0] int_read_free_q;
-  logic [NumIntWrites-1:0] int_write_free_q;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NumFree; port++) begin
-      user_read_release[port] = free_valid[port] && free_idx[port] < TrackerIdxWidth'(FirstIntRead);
-      user_read_release_idx[port] = UserReadIdxWidth'(free_idx[port]);
-      user_write_release[port] = free_valid[port]
-                                 && free_idx[port] >= TrackerIdxWidth'(FirstWrite)
-                                 && free_idx[port] < TrackerIdxWidth'(FirstIntWrite);
-      user_write_release_idx[port] = UserWriteIdxWidth'(free_idx[port]
-                                                        - TrackerIdxWidth'(FirstWrite));
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_tracker_alloc #(
-      .Num(NumUserReads),
-      .NumRelease(NumFree)
-  ) u_user_reads (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .head_valid_o(user_read_valid),
-      .head_idx_o(user_read_idx),
-      .alloc_i(user_read_alloc),
-      .release_valid_i(user_read_release),
-      .release_idx_i(user_read_release_idx),
-      .free_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_tracker_alloc #(
-      .Num(NumUserWrites),
-      .NumRelease(NumFree)
-  ) u_user_writes (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .head_valid_o(user_write_valid),
-      .head_idx_o(user_write_idx),
-      .alloc_i(user_write_alloc),
-      .release_valid_i(user_write_release),
-      .release_idx_i(user_write_release_idx),
-      .free_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // internal trackers, one reserved for each client and the rest shared. a
-  // retry runs on the failing line's own tracker and needs none
-  int_req_t int_req[NumIntClients];
-  logic [NumIntClients-1:0] int_valid, int_is_write, int_avail;
-  logic [NumIntClients-1:0][IntLocalWidth-1:0] int_local;
-
-  assign int_req[0] = walk_req_i;
-  assign int_req[1] = cmd_req_i;
-  assign int_req[2] = sweep_req_i;
-  assign int_valid  = {sweep_req_valid_i, cmd_req_valid_i, walk_req_valid_i};
-
-  always_comb begin
-    for (int unsigned client = 0; client < NumIntClients; client++) begin
-      logic [NumIntReads-1:0] pool;
-      int_is_write[client] = (int_req[client].op != IntRead);
-      pool = int_is_write[client] ? int_write_free_q : int_read_free_q;
-      int_avail[client] = pool[client] || (pool[NumIntReads-1:NumIntClients] != '0);
-      int_local[client] = IntLocalWidth'(client);
-      if (!pool[client]) begin
-        for (int slot = NumIntReads - 1; slot >= int'(NumIntClients); slot--) begin
-          if (pool[slot]) int_local[client] = IntLocalWidth'(slot);
-        end
-      end
-    end
-  end
-
-  // intake into the holding registers
-
-  // user and internal operations wait for their line lock in separate
-  // registers, so a user operation stalled on a full set never holds back the
-  // walk or the command it waits for
-  localparam int unsigned HoldUser = 0;
-  localparam int unsigned HoldInt = 1;
-
-  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave;
-  hold_t hold_q[2];
-  hold_t hold_in, hold_out;
-  logic hold_out_port;
+  // intake
 
   logic rob_head_valid, border_line_ready, buffer_busy;
   logic [  RobIdxWidth-1:0] rob_head_idx;
   logic [BurstIdxWidth-1:0] border_burst;
-  logic [NumSources-1:0] source_request, source_grant;
-  logic source_valid, intake;
-  logic [NumIntClients-1:0] int_take;
-
-  // page under initialization
-  //
-  // operations of the epoch that the command opened wait in their own
-  // channel, not in a holding register. the user register is shared by reads
-  // and writes, so a blocked read there would keep out an older write that
-  // the command's fence waits for, and a blocked walk in the internal
-  // register would keep out the command's own zero-fill writes
-  logic [NumSources-1:0] init_blocked;
-
-  assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == cfg_i.epoch)
-                                 && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
-                                     == init_hold_page_i);
-  assign init_blocked[SrcWrite] = init_hold_valid_i && (wr_line_i.epoch == cfg_i.epoch)
-                                  && (wr_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
-                                      == init_hold_page_i);
-  for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
-    if (SrcWalk + client == SrcCmd) begin : gen_cmd
-      assign init_blocked[SrcCmd] = 1'b0;
-    end else if (SrcWalk + client == SrcSweep) begin : gen_sweep
-      // the command waits for a sweep of its page, so holding the sweep would deadlock
-      assign init_blocked[SrcSweep] = 1'b0;
-    end else begin : gen_other
-      assign init_blocked[SrcWalk+client] = init_hold_valid_i
-          && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i);
-    end
-  end
-
-  assign source_request[SrcRead] = rd_line_valid_i && user_read_valid && rob_head_valid
-                                   && hold_free[HoldUser] && !init_blocked[SrcRead];
-  assign source_request[SrcWrite] = wr_line_valid_i && user_write_valid && border_line_ready
-                                    && hold_free[HoldUser] && !init_blocked[SrcWrite];
-  for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
-    assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
-                                            && !(int_is_write[client] && buffer_busy)
-                                            && hold_free[HoldInt]
-                                            && !init_blocked[SrcWalk+client];
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_rr_arb #(
-      .Num(NumSources)
-  ) u_intake_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(source_request),
-      .accept_i(intake),
-      .grant_o(source_grant),
-      .grant_idx_o(),
-      .grant_valid_o(source_valid)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign intake = source_valid;
-  assign rd_line_ready_o = source_grant[SrcRead];
-  assign wr_line_ready_o = source_grant[SrcWrite];
-  assign walk_req_ready_o = source_grant[SrcWalk];
-  assign cmd_req_ready_o = source_grant[SrcCmd];
-  assign sweep_req_ready_o = source_grant[SrcSweep];
-  assign int_take = source_grant[SrcSweep:SrcWalk];
-
-  assign user_read_alloc = source_grant[SrcRead];
-  assign user_write_alloc = source_grant[SrcWrite];
-
-  // claim of the tracker at acceptance
-  logic claim_int_write;
-  logic [TrackerIdxWidth-1:0] claim_idx;
-  int_req_t claim_int;
-  logic [IntLocalWidth-1:0] claim_local;
-
-  always_comb begin
-    claim_int   = int_req[0];
-    claim_local = int_local[0];
-    for (int unsigned client = 0; client < NumIntClients; client++) begin
-      if (int_take[client]) begin
-        claim_int   = int_req[client];
-        claim_local = int_local[client];
-      end
-    end
-  end
-
-  assign claim_int_write = (int_take != '0) && (claim_int.op != IntRead);
-
-  always_comb begin
-    if (source_grant[SrcRead]) claim_idx = TrackerIdxWidth'(user_read_idx);
-    else if (source_grant[SrcWrite]) claim_idx = TrackerIdxWidth'(FirstWrite + user_write_idx);
-    else if (claim_int_write) claim_idx = TrackerIdxWidth'(FirstIntWrite + claim_local);
-    else claim_idx = TrackerIdxWidth'(FirstIntRead + claim_local);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      int_read_free_q  <= '1;
-      int_write_free_q <= '1;
-    end else begin
-      for (int unsigned port = 0; port < NumFree; port++) begin
-        if (free_valid[port] && free_idx[port] >= TrackerIdxWidth'(FirstIntRead)
-            && free_idx[port] < TrackerIdxWidth'(FirstWrite)) begin
-          int_read_free_q[IntLocalWidth'(free_idx[port]-TrackerIdxWidth'(FirstIntRead))] <= 1'b1;
-        end
-        if (free_valid[port] && free_idx[port] >= TrackerIdxWidth'(FirstIntWrite)) begin
-          int_write_free_q[IntLocalWidth'(free_idx[port]-TrackerIdxWidth'(FirstIntWrite))] <= 1'b1;
-        end
-      end
-      if (int_take != '0) begin
-        if (claim_int_write) int_write_free_q[claim_local] <= 1'b0;
-        else int_read_free_q[claim_local] <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    hold_in.idx = claim_idx;
-    hold_in.write = source_grant[SrcWrite] || claim_int_write;
-    hold_in.client = source_grant[SrcWalk] ? ClientWalk
-                   : source_grant[SrcCmd] ? ClientCmd
-                   : source_grant[SrcSweep] ? ClientSweep : ClientUser;
-    hold_in.int_op = (int_take != '0) ? claim_int.op : IntRead;
-    hold_in.int_tag = claim_int.tag;
-    hold_in.table_line = (int_take != '0) && claim_int.table_line;
-    hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
-    hold_in.key = claim_int.key;
-    hold_in.epoch = source_grant[SrcRead] ? rd_line_i.epoch
-                  : source_grant[SrcWrite] ? wr_line_i.epoch : cfg_i.epoch;
-    hold_in.line = source_grant[SrcRead] ? rd_line_i.line
-                 : source_grant[SrcWrite] ? wr_line_i.line : claim_int.line;
-    hold_in.rob = rob_head_idx;
-    hold_in.burst = border_burst;
-  end
-
-  // holding registers, the internal one first into the lock table
-  logic [1:0] way_available;
-  logic [1:0][LockWayWidth-1:0] lock_way;
+  logic [NumFree-1:0] free_valid;
+  logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx;
+  logic read_take, write_take, claim_valid, start_valid;
+  // the accepted write's line address goes to its holding register alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_line_t write_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  claim_t claim;
+  start_t start;
   logic [1:0][LockSetWidth-1:0] lookup_set;
   logic [1:0][1:0] lookup_class;
+  logic [1:0] way_available;
+  logic [1:0][LockWayWidth-1:0] lock_way;
   logic [LockWays-1:0] wait_mask;
-
-  for (genvar h = 0; h < 2; h++) begin : gen_hold
-    logic enter;
-
-    assign lookup_set[h] = hold_q[h].line[LockSetWidth-1:0];
-    assign lookup_class[h] = hold_q[h].client;
-    assign hold_can_leave[h] = hold_valid_q[h] && way_available[h];
-    assign hold_free[h] = !hold_valid_q[h] || hold_leave[h];
-    assign enter = intake && ((h == HoldInt) == (int_take != '0));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_valid_q[h] <= 1'b0;
-        hold_q[h] <= '0;
-      end else if (hold_free[h]) begin
-        hold_valid_q[h] <= enter;
-        if (enter) hold_q[h] <= hold_in;
-      end
-    end
-  end
-
-  assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
-  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt];
-  assign hold_out_port = hold_can_leave[HoldInt];
-  assign hold_out = hold_q[hold_out_port];
-
-  // the user register's next read, whose shared lock is looked up a cycle ahead
-  logic stage_read;
+  logic stage_read, insert_port, insert_write;
   logic [LineIdxWidth-1:0] stage_line;
+  logic [LineIdxWidth-LockSetWidth-1:0] insert_tag;
+  logic [1:0] intake_epoch_busy;
 
-  assign stage_read = hold_free[HoldUser] ? source_grant[SrcRead]
-                                          : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
-  assign stage_line = hold_free[HoldUser] ? rd_line_i.line : hold_q[HoldUser].line;
+  ang_tracker_intake u_intake (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .epoch_i(cfg_i.epoch),
+      .rd_line_valid_i(rd_line_valid_i),
+      .rd_line_ready_o(rd_line_ready_o),
+      .rd_line_i(rd_line_i),
+      .wr_line_valid_i(wr_line_valid_i),
+      .wr_line_ready_o(wr_line_ready_o),
+      .wr_line_i(wr_line_i),
+      .walk_req_valid_i(walk_req_valid_i),
+      .walk_req_ready_o(walk_req_ready_o),
+      .walk_req_i(walk_req_i),
+      .cmd_req_valid_i(cmd_req_valid_i),
+      .cmd_req_ready_o(cmd_req_ready_o),
+      .cmd_req_i(cmd_req_i),
+      .sweep_req_valid_i(sweep_req_valid_i),
+      .sweep_req_ready_o(sweep_req_ready_o),
+      .sweep_req_i(sweep_req_i),
+      .init_hold_valid_i(init_hold_valid_i),
+      .init_hold_page_i(init_hold_page_i),
+      .rob_head_valid_i(rob_head_valid),
+      .rob_head_idx_i(rob_head_idx),
+      .border_line_ready_i(border_line_ready),
+      .border_burst_i(border_burst),
+      .buffer_busy_i(buffer_busy),
+      .free_valid_i(free_valid),
+      .free_idx_i(free_idx),
+      .read_take_o(read_take),
+      .write_take_o(write_take),
+      .write_line_o(write_line),
+      .claim_valid_o(claim_valid),
+      .claim_o(claim),
+      .lookup_set_o(lookup_set),
+      .lookup_class_o(lookup_class),
+      .way_available_i(way_available),
+      .lock_way_i(lock_way),
+      .wait_mask_i(wait_mask),
+      .stage_read_o(stage_read),
+      .stage_line_o(stage_line),
+      .insert_o(start_valid),
+      .insert_port_o(insert_port),
+      .insert_tag_o(insert_tag),
+      .insert_write_o(insert_write),
+      .start_o(start),
+      .epoch_busy_o(intake_epoch_busy)
+  );
 
   // line locks
 
@@ -445,10 +233,10 @@ module ang_tracker
       .stage_read_i(stage_read),
       .stage_set_i(stage_line[LockSetWidth-1:0]),
       .stage_tag_i(stage_line[LineIdxWidth-1:LockSetWidth]),
-      .insert_i(hold_leave != '0),
-      .insert_port_i(hold_out_port),
-      .insert_tag_i(hold_out.line[LineIdxWidth-1:LockSetWidth]),
-      .insert_write_i(hold_out.write),
+      .insert_i(start_valid),
+      .insert_port_i(insert_port),
+      .insert_tag_i(insert_tag),
+      .insert_write_i(insert_write),
       .wait_mask_o(wait_mask),
       .release_valid_i(lock_release_valid),
       .release_set_i(lock_release_set),
@@ -459,39 +247,6 @@ module ang_tracker
   );
 
   // line operations
-
-  // zero fill and counter installs carry no data of their own
-  claim_t claim;
-  start_t start;
-  logic   claim_no_data;
-
-  assign claim_no_data = claim_int.op inside {IntInitWrite, IntInitFirst, IntInitNext,
-                                              IntSweepLine};
-  // a sweep line rewrites the line as read, so it sets no strobe of its own
-  assign claim = '{
-          idx: claim_idx,
-          user_write: source_grant[SrcWrite],
-          int_write: claim_int_write,
-          line: hold_in.line,
-          data: claim_no_data ? '0 : claim_int.data,
-          strb: (claim_int.op == IntSweepLine) ? '0 : (claim_no_data ? '1 : claim_int.strb)
-      };
-  assign start = '{
-          idx: hold_out.idx,
-          client: hold_out.client,
-          int_op: hold_out.int_op,
-          int_tag: hold_out.int_tag,
-          table_line: hold_out.table_line,
-          zero_fill: hold_out.zero_fill,
-          key: hold_out.key,
-          line: hold_out.line,
-          rob: hold_out.rob,
-          burst: hold_out.burst,
-          epoch: hold_out.epoch,
-          lock_set: hold_out.line[LockSetWidth-1:0],
-          lock_way: lock_way[hold_out_port],
-          wait_ways: wait_mask
-      };
 
   slot_t slot;
   logic [DataWidth-1:0] slot_data;
@@ -534,9 +289,9 @@ module ang_tracker
       .rst_ni(rst_ni),
       .cfg_i(cfg_i),
       .contained_i(contained_i),
-      .claim_valid_i(intake),
+      .claim_valid_i(claim_valid),
       .claim_i(claim),
-      .init_valid_i(hold_leave != '0),
+      .init_valid_i(start_valid),
       .init_i(start),
       .wr_beat_valid_i(wr_beat_valid_i),
       .wr_beat_ready_o(wr_beat_ready_o),
@@ -712,7 +467,7 @@ module ang_tracker
       .rst_ni(rst_ni),
       .head_valid_o(rob_head_valid),
       .head_idx_o(rob_head_idx),
-      .alloc_i(source_grant[SrcRead]),
+      .alloc_i(read_take),
       .alloc_id_i(rd_line_i.id),
       .alloc_beats_i(rd_line_i.beats),
       .alloc_last_i(rd_line_i.last),
@@ -745,12 +500,12 @@ module ang_tracker
   ) u_border (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .line_valid_i(source_grant[SrcWrite]),
+      .line_valid_i(write_take),
       .line_ready_o(border_line_ready),
-      .line_first_i(wr_line_i.first),
-      .line_last_i(wr_line_i.last),
-      .line_id_i(wr_line_i.id),
-      .line_epoch_i(wr_line_i.epoch),
+      .line_first_i(write_line.first),
+      .line_last_i(write_line.last),
+      .line_id_i(write_line.id),
+      .line_epoch_i(write_line.epoch),
       .line_burst_o(border_burst),
       .done_valid_i(done_valid),
       .done_burst_i(done_burst),
@@ -761,135 +516,41 @@ module ang_tracker
       .epoch_busy_o(border_epoch_busy)
   );
 
-  // internal responses, one per cycle
+  // internal responses and error events
 
-  logic int_rsp_valid_q;
-  client_e int_rsp_client_q;
-  int_rsp_t int_rsp_q;
-  logic slot_int_rsp;
-
-  assign slot_int_rsp = slot_internal;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      int_rsp_valid_q  <= 1'b0;
-      int_rsp_client_q <= ClientUser;
-    end else begin
-      int_rsp_valid_q  <= slot_int_rsp || int_done_valid;
-      int_rsp_client_q <= slot_int_rsp ? slot.client : int_done_client;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (slot_int_rsp) begin
-      int_rsp_q <= '{
-          data: (slot.kind == EvIntRead) ? slot_data : '0,
-          fault: slot.fault,
-          tag: slot.int_tag
-      };
-    end else if (int_done_valid) begin
-      int_rsp_q <= '{data: '0, fault: int_done_fault, tag: int_done_tag};
-    end
-  end
-
-  assign walk_rsp_valid_o = int_rsp_valid_q && int_rsp_client_q == ClientWalk;
-  assign cmd_rsp_valid_o = int_rsp_valid_q && int_rsp_client_q == ClientCmd;
-  assign sweep_rsp_valid_o = int_rsp_valid_q && int_rsp_client_q == ClientSweep;
-  assign walk_rsp_o = int_rsp_q;
-  assign cmd_rsp_o = int_rsp_q;
-  assign sweep_rsp_o = int_rsp_q;
-
-  // error events
-
-  logic ops_fifo_valid, ops_fifo_pop;
-  err_event_t ops_fifo_head;
-  logic [1:0] err_request;
-  logic err_grant_ops;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_fifo #(
-      .Width($bits(err_event_t)),
-      .Depth(ErrFifoDepth)
-  ) u_err_fifo (
+  ang_tracker_resp u_resp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .push_valid_i(ops_err_valid),
-      .push_ready_o(ops_err_room),
-      .push_data_i(ops_err),
-      .pop_valid_o(ops_fifo_valid),
-      .pop_ready_i(ops_fifo_pop),
-      .pop_data_o(ops_fifo_head),
-      .count_o()
+      .slot_i(slot),
+      .slot_data_i(slot_data),
+      .slot_internal_i(slot_internal),
+      .int_done_valid_i(int_done_valid),
+      .int_done_client_i(int_done_client),
+      .int_done_tag_i(int_done_tag),
+      .int_done_fault_i(int_done_fault),
+      .walk_rsp_valid_o(walk_rsp_valid_o),
+      .walk_rsp_o(walk_rsp_o),
+      .cmd_rsp_valid_o(cmd_rsp_valid_o),
+      .cmd_rsp_o(cmd_rsp_o),
+      .sweep_rsp_valid_o(sweep_rsp_valid_o),
+      .sweep_rsp_o(sweep_rsp_o),
+      .ops_err_valid_i(ops_err_valid),
+      .ops_err_room_o(ops_err_room),
+      .ops_err_i(ops_err),
+      .crypto_err_valid_i(crypto_err_valid),
+      .crypto_err_ready_o(crypto_err_ready),
+      .crypto_err_i(crypto_err),
+      .err_event_valid_o(err_event_valid_o),
+      .err_event_ready_i(err_event_ready_i),
+      .err_event_o(err_event_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // the choice is held while the log is not ready
-  logic err_stuck_q, err_stuck_ops_q;
-
-  assign err_request = {crypto_err_valid, ops_fifo_valid};
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_rr_arb #(
-      .Num(2)
-  ) u_err_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(err_request),
-      .accept_i(err_event_valid_o && err_event_ready_i && !err_stuck_q),
-      .grant_o(),
-      .grant_idx_o(err_grant_ops),
-      .grant_valid_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic err_from_ops;
-  assign err_from_ops = err_stuck_q ? err_stuck_ops_q : (err_request[0] && !err_grant_ops);
-  assign err_event_valid_o = err_stuck_q || (err_request != '0);
-  assign err_event_o = err_from_ops ? ops_fifo_head : crypto_err;
-  assign ops_fifo_pop = err_event_valid_o && err_event_ready_i && err_from_ops;
-  assign crypto_err_ready = err_event_ready_i && !err_from_ops;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_stuck_q <= 1'b0;
-      err_stuck_ops_q <= 1'b0;
-    end else begin
-      err_stuck_q <= err_event_valid_o && !err_event_ready_i;
-      err_stuck_ops_q <= err_from_ops;
-    end
-  end
 
   // epochs still in flight
 
-  logic [1:0] hold_epoch_busy;
-
-  always_comb begin
-    hold_epoch_busy = '0;
-    for (int unsigned h = 0; h < 2; h++) begin
-      if (hold_valid_q[h] && (hold_q[h].client == ClientUser
-                              || fenced(hold_q[h].client, hold_q[h].table_line))) begin
-        hold_epoch_busy[hold_q[h].epoch] = 1'b1;
-      end
-    end
-  end
-
-  assign epoch_busy_o = hold_epoch_busy | ops_epoch_busy | crypto_epoch_busy | rob_epoch_busy
+  assign epoch_busy_o = intake_epoch_busy | ops_epoch_busy | crypto_epoch_busy | rob_epoch_busy
                         | border_epoch_busy;
 
-  `ANG_ASSERT_HANDSHAKE(tracker_err_event, err_event_valid_o, err_event_ready_i, err_event_o)
-  `ANG_ASSERT(tracker_one_int_rsp, !(slot_int_rsp && int_done_valid))
   `ANG_ASSERT(tracker_one_line_rsp, !(data_rd_rsp_valid_i && reenc_rd_rsp_valid_i))
-  `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
-  for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
-    // an operation taken before the hold rose belongs to the older epoch
-    `ANG_ASSERT(tracker_hold_not_under_init,
-                init_hold_valid_i && hold_valid_q[h] && (hold_q[h].client != ClientCmd)
-                && (hold_q[h].client != ClientSweep)
-                && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
-                |-> (hold_q[h].epoch != cfg_i.epoch))
-  end
-  `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, wr_beat_valid_i,
-                                           walk_req_valid_i, cmd_req_valid_i, sweep_req_valid_i})
+  `ANG_ASSERT_KNOWN(tracker_beat_valid_known, wr_beat_valid_i)
 
 endmodule

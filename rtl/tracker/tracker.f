@@ -16,4 +16,6 @@ rtl/tracker/ang_tracker_ctr.sv
 rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_ops.sv
 rtl/tracker/ang_tracker_crypto.sv
+rtl/tracker/ang_tracker_intake.sv
+rtl/tracker/ang_tracker_resp.sv
 rtl/tracker/ang_tracker.sv

@@ -1,0 +1,410 @@
+`include "ang_assert.svh"
+
+module ang_tracker_intake
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic epoch_i,
+
+    // line operations from the front, whose read id and beats go to the reorder buffer
+    input  logic     rd_line_valid_i,
+    output logic     rd_line_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_line_t rd_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     wr_line_valid_i,
+    output logic     wr_line_ready_o,
+    input  wr_line_t wr_line_i,
+
+    // internal line operations
+    input  logic                        walk_req_valid_i,
+    output logic                        walk_req_ready_o,
+    input  int_req_t                    walk_req_i,
+    input  logic                        cmd_req_valid_i,
+    output logic                        cmd_req_ready_o,
+    input  int_req_t                    cmd_req_i,
+    input  logic                        sweep_req_valid_i,
+    output logic                        sweep_req_ready_o,
+    input  int_req_t                    sweep_req_i,
+    input  logic                        init_hold_valid_i,
+    input  logic     [PageIdxWidth-1:0] init_hold_page_i,
+
+    // room behind the intake
+    input logic                     rob_head_valid_i,
+    input logic [  RobIdxWidth-1:0] rob_head_idx_i,
+    input logic                     border_line_ready_i,
+    input logic [BurstIdxWidth-1:0] border_burst_i,
+    input logic                     buffer_busy_i,
+
+    // trackers freed by the line operations
+    input logic [NumFree-1:0]                      free_valid_i,
+    input logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx_i,
+
+    // accepted operations
+    output logic     read_take_o,
+    output logic     write_take_o,
+    output wr_line_t write_line_o,
+    output logic     claim_valid_o,
+    output claim_t   claim_o,
+
+    // line locks of the holding registers
+    output logic   [                          1:0][LockSetWidth-1:0] lookup_set_o,
+    output logic   [                          1:0][             1:0] lookup_class_o,
+    input  logic   [                          1:0]                   way_available_i,
+    input  logic   [                          1:0][LockWayWidth-1:0] lock_way_i,
+    input  logic   [                 LockWays-1:0]                   wait_mask_i,
+    output logic                                                     stage_read_o,
+    output logic   [             LineIdxWidth-1:0]                   stage_line_o,
+    output logic                                                     insert_o,
+    output logic                                                     insert_port_o,
+    output logic   [LineIdxWidth-LockSetWidth-1:0]                   insert_tag_o,
+    output logic                                                     insert_write_o,
+    output start_t                                                   start_o,
+
+    output logic [1:0] epoch_busy_o
+);
+
+  localparam int unsigned NumSources = 5;
+  localparam int unsigned SrcRead = 0;
+  localparam int unsigned SrcWrite = 1;
+  localparam int unsigned SrcWalk = 2;
+  localparam int unsigned SrcCmd = 3;
+  localparam int unsigned SrcSweep = 4;
+  localparam int unsigned NumIntClients = 3;
+  localparam int unsigned IntLocalWidth = $clog2(NumIntReads);
+  localparam int unsigned UserReadIdxWidth = $clog2(NumUserReads);
+  localparam int unsigned UserWriteIdxWidth = $clog2(NumUserWrites);
+
+  // tracker free lists
+
+  logic user_read_valid, user_write_valid;
+  logic [ UserReadIdxWidth-1:0] user_read_idx;
+  logic [UserWriteIdxWidth-1:0] user_write_idx;
+  logic user_read_alloc, user_write_alloc;
+  logic [NumFree-1:0] free_valid;
+  logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx;
+  logic [NumFree-1:0] user_read_release, user_write_release;
+  logic [NumFree-1:0][UserReadIdxWidth-1:0] user_read_release_idx;
+  logic [NumFree-1:0][UserWriteIdxWidth-1:0] user_write_release_idx;
+  logic [NumIntReads-1:0] int_read_free_q;
+  logic [NumIntWrites-1:0] int_write_free_q;
+
+  assign free_valid = free_valid_i;
+  assign free_idx   = free_idx_i;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumFree; port++) begin
+      user_read_release[port] = free_valid[port] && free_idx[port] < TrackerIdxWidth'(FirstIntRead);
+      user_read_release_idx[port] = UserReadIdxWidth'(free_idx[port]);
+      user_write_release[port] = free_valid[port]
+                                 && free_idx[port] >= TrackerIdxWidth'(FirstWrite)
+                                 && free_idx[port] < TrackerIdxWidth'(FirstIntWrite);
+      user_write_release_idx[port] = UserWriteIdxWidth'(free_idx[port]
+                                                        - TrackerIdxWidth'(FirstWrite));
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_tracker_alloc #(
+      .Num(NumUserReads),
+      .NumRelease(NumFree)
+  ) u_user_reads (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_valid_o(user_read_valid),
+      .head_idx_o(user_read_idx),
+      .alloc_i(user_read_alloc),
+      .release_valid_i(user_read_release),
+      .release_idx_i(user_read_release_idx),
+      .free_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_tracker_alloc #(
+      .Num(NumUserWrites),
+      .NumRelease(NumFree)
+  ) u_user_writes (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_valid_o(user_write_valid),
+      .head_idx_o(user_write_idx),
+      .alloc_i(user_write_alloc),
+      .release_valid_i(user_write_release),
+      .release_idx_i(user_write_release_idx),
+      .free_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // internal trackers, one reserved for each client and the rest shared. a
+  // retry runs on the failing line's own tracker and needs none
+  int_req_t int_req[NumIntClients];
+  logic [NumIntClients-1:0] int_valid, int_is_write, int_avail;
+  logic [NumIntClients-1:0][IntLocalWidth-1:0] int_local;
+
+  assign int_req[0] = walk_req_i;
+  assign int_req[1] = cmd_req_i;
+  assign int_req[2] = sweep_req_i;
+  assign int_valid  = {sweep_req_valid_i, cmd_req_valid_i, walk_req_valid_i};
+
+  always_comb begin
+    for (int unsigned client = 0; client < NumIntClients; client++) begin
+      logic [NumIntReads-1:0] pool;
+      int_is_write[client] = (int_req[client].op != IntRead);
+      pool = int_is_write[client] ? int_write_free_q : int_read_free_q;
+      int_avail[client] = pool[client] || (pool[NumIntReads-1:NumIntClients] != '0);
+      int_local[client] = IntLocalWidth'(client);
+      if (!pool[client]) begin
+        for (int slot = NumIntReads - 1; slot >= int'(NumIntClients); slot--) begin
+          if (pool[slot]) int_local[client] = IntLocalWidth'(slot);
+        end
+      end
+    end
+  end
+
+  // intake into the holding registers
+
+  // user and internal operations wait for their line lock in separate
+  // registers, so a user operation stalled on a full set never holds back the
+  // walk or the command it waits for
+  localparam int unsigned HoldUser = 0;
+  localparam int unsigned HoldInt = 1;
+
+  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave;
+  hold_t hold_q[2];
+  hold_t hold_in, hold_out;
+  logic hold_out_port;
+
+  logic [NumSources-1:0] source_request, source_grant;
+  logic source_valid, intake;
+  logic [NumIntClients-1:0] int_take;
+
+  // page under initialization
+  //
+  // operations of the epoch that the command opened wait in their own
+  // channel, not in a holding register. the user register is shared by reads
+  // and writes, so a blocked read there would keep out an older write that
+  // the command's fence waits for, and a blocked walk in the internal
+  // register would keep out the command's own zero-fill writes
+  logic [NumSources-1:0] init_blocked;
+
+  assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == epoch_i)
+                                 && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+                                     == init_hold_page_i);
+  assign init_blocked[SrcWrite] = init_hold_valid_i && (wr_line_i.epoch == epoch_i)
+                                  && (wr_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+                                      == init_hold_page_i);
+  for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
+    if (SrcWalk + client == SrcCmd) begin : gen_cmd
+      assign init_blocked[SrcCmd] = 1'b0;
+    end else if (SrcWalk + client == SrcSweep) begin : gen_sweep
+      // the command waits for a sweep of its page, so holding the sweep would deadlock
+      assign init_blocked[SrcSweep] = 1'b0;
+    end else begin : gen_other
+      assign init_blocked[SrcWalk+client] = init_hold_valid_i
+          && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i);
+    end
+  end
+
+  assign source_request[SrcRead] = rd_line_valid_i && user_read_valid && rob_head_valid_i
+                                   && hold_free[HoldUser] && !init_blocked[SrcRead];
+  assign source_request[SrcWrite] = wr_line_valid_i && user_write_valid && border_line_ready_i
+                                    && hold_free[HoldUser] && !init_blocked[SrcWrite];
+  for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
+    assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
+                                            && !(int_is_write[client] && buffer_busy_i)
+                                            && hold_free[HoldInt]
+                                            && !init_blocked[SrcWalk+client];
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_rr_arb #(
+      .Num(NumSources)
+  ) u_intake_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(source_request),
+      .accept_i(intake),
+      .grant_o(source_grant),
+      .grant_idx_o(),
+      .grant_valid_o(source_valid)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign intake = source_valid;
+  assign rd_line_ready_o = source_grant[SrcRead];
+  assign wr_line_ready_o = source_grant[SrcWrite];
+  assign walk_req_ready_o = source_grant[SrcWalk];
+  assign cmd_req_ready_o = source_grant[SrcCmd];
+  assign sweep_req_ready_o = source_grant[SrcSweep];
+  assign int_take = source_grant[SrcSweep:SrcWalk];
+
+  assign user_read_alloc = source_grant[SrcRead];
+  assign user_write_alloc = source_grant[SrcWrite];
+  assign read_take_o = source_grant[SrcRead];
+  assign write_take_o = source_grant[SrcWrite];
+  assign write_line_o = wr_line_i;
+
+  // claim of the tracker at acceptance
+  logic claim_int_write;
+  logic [TrackerIdxWidth-1:0] claim_idx;
+  int_req_t claim_int;
+  logic [IntLocalWidth-1:0] claim_local;
+
+  always_comb begin
+    claim_int   = int_req[0];
+    claim_local = int_local[0];
+    for (int unsigned client = 0; client < NumIntClients; client++) begin
+      if (int_take[client]) begin
+        claim_int   = int_req[client];
+        claim_local = int_local[client];
+      end
+    end
+  end
+
+  assign claim_int_write = (int_take != '0) && (claim_int.op != IntRead);
+
+  always_comb begin
+    if (source_grant[SrcRead]) claim_idx = TrackerIdxWidth'(user_read_idx);
+    else if (source_grant[SrcWrite]) claim_idx = TrackerIdxWidth'(FirstWrite + user_write_idx);
+    else if (claim_int_write) claim_idx = TrackerIdxWidth'(FirstIntWrite + claim_local);
+    else claim_idx = TrackerIdxWidth'(FirstIntRead + claim_local);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_read_free_q  <= '1;
+      int_write_free_q <= '1;
+    end else begin
+      for (int unsigned port = 0; port < NumFree; port++) begin
+        if (free_valid[port] && free_idx[port] >= TrackerIdxWidth'(FirstIntRead)
+            && free_idx[port] < TrackerIdxWidth'(FirstWrite)) begin
+          int_read_free_q[IntLocalWidth'(free_idx[port]-TrackerIdxWidth'(FirstIntRead))] <= 1'b1;
+        end
+        if (free_valid[port] && free_idx[port] >= TrackerIdxWidth'(FirstIntWrite)) begin
+          int_write_free_q[IntLocalWidth'(free_idx[port]-TrackerIdxWidth'(FirstIntWrite))] <= 1'b1;
+        end
+      end
+      if (int_take != '0) begin
+        if (claim_int_write) int_write_free_q[claim_local] <= 1'b0;
+        else int_read_free_q[claim_local] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    hold_in.idx = claim_idx;
+    hold_in.write = source_grant[SrcWrite] || claim_int_write;
+    hold_in.client = source_grant[SrcWalk] ? ClientWalk
+                   : source_grant[SrcCmd] ? ClientCmd
+                   : source_grant[SrcSweep] ? ClientSweep : ClientUser;
+    hold_in.int_op = (int_take != '0) ? claim_int.op : IntRead;
+    hold_in.int_tag = claim_int.tag;
+    hold_in.table_line = (int_take != '0) && claim_int.table_line;
+    hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
+    hold_in.key = claim_int.key;
+    hold_in.epoch = source_grant[SrcRead] ? rd_line_i.epoch
+                  : source_grant[SrcWrite] ? wr_line_i.epoch : epoch_i;
+    hold_in.line = source_grant[SrcRead] ? rd_line_i.line
+                 : source_grant[SrcWrite] ? wr_line_i.line : claim_int.line;
+    hold_in.rob = rob_head_idx_i;
+    hold_in.burst = border_burst_i;
+  end
+
+  // holding registers, the internal one first into the lock table
+  for (genvar h = 0; h < 2; h++) begin : gen_hold
+    logic enter;
+
+    assign lookup_set_o[h] = hold_q[h].line[LockSetWidth-1:0];
+    assign lookup_class_o[h] = hold_q[h].client;
+    assign hold_can_leave[h] = hold_valid_q[h] && way_available_i[h];
+    assign hold_free[h] = !hold_valid_q[h] || hold_leave[h];
+    assign enter = intake && ((h == HoldInt) == (int_take != '0));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[h] <= 1'b0;
+        hold_q[h] <= '0;
+      end else if (hold_free[h]) begin
+        hold_valid_q[h] <= enter;
+        if (enter) hold_q[h] <= hold_in;
+      end
+    end
+  end
+
+  assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
+  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt];
+  assign hold_out_port = hold_can_leave[HoldInt];
+  assign hold_out = hold_q[hold_out_port];
+
+  // the user register's next read, whose shared lock is looked up a cycle ahead
+  assign stage_read_o = hold_free[HoldUser] ? source_grant[SrcRead]
+                                            : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
+  assign stage_line_o = hold_free[HoldUser] ? rd_line_i.line : hold_q[HoldUser].line;
+
+  assign insert_o = hold_leave != '0;
+  assign insert_port_o = hold_out_port;
+  assign insert_tag_o = hold_out.line[LineIdxWidth-1:LockSetWidth];
+  assign insert_write_o = hold_out.write;
+
+  // line operations
+
+  // zero fill and counter installs carry no data of their own
+  logic claim_no_data;
+
+  assign claim_no_data = claim_int.op inside {IntInitWrite, IntInitFirst, IntInitNext,
+                                              IntSweepLine};
+  // a sweep line rewrites the line as read, so it sets no strobe of its own
+  assign claim_valid_o = intake;
+  assign claim_o = '{
+          idx: claim_idx,
+          user_write: source_grant[SrcWrite],
+          int_write: claim_int_write,
+          line: hold_in.line,
+          data: claim_no_data ? '0 : claim_int.data,
+          strb: (claim_int.op == IntSweepLine) ? '0 : (claim_no_data ? '1 : claim_int.strb)
+      };
+  assign start_o = '{
+          idx: hold_out.idx,
+          client: hold_out.client,
+          int_op: hold_out.int_op,
+          int_tag: hold_out.int_tag,
+          table_line: hold_out.table_line,
+          zero_fill: hold_out.zero_fill,
+          key: hold_out.key,
+          line: hold_out.line,
+          rob: hold_out.rob,
+          burst: hold_out.burst,
+          epoch: hold_out.epoch,
+          lock_set: hold_out.line[LockSetWidth-1:0],
+          lock_way: lock_way_i[hold_out_port],
+          wait_ways: wait_mask_i
+      };
+
+  // epochs still in the holding registers
+  always_comb begin
+    epoch_busy_o = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (hold_valid_q[h] && (hold_q[h].client == ClientUser || fenced(
+              hold_q[h].client, hold_q[h].table_line
+          ))) begin
+        epoch_busy_o[hold_q[h].epoch] = 1'b1;
+      end
+    end
+  end
+
+  `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
+  for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
+    // an operation taken before the hold rose belongs to the older epoch
+    `ANG_ASSERT(tracker_hold_not_under_init,
+                init_hold_valid_i && hold_valid_q[h] && (hold_q[h].client != ClientCmd)
+                && (hold_q[h].client != ClientSweep)
+                && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
+                |-> (hold_q[h].epoch != epoch_i))
+  end
+  `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, walk_req_valid_i,
+                                           cmd_req_valid_i, sweep_req_valid_i})
+
+endmodule
