@@ -42,6 +42,8 @@ rtl/tracker/ang_tracker_lanes.sv
 rtl/tracker/ang_tracker_ctr.sv
 rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_ops.sv
+rtl/tracker/ang_tracker_tag.sv
+rtl/tracker/ang_tracker_sweep_store.sv
 rtl/tracker/ang_tracker_crypto.sv
 rtl/tracker/ang_tracker_intake.sv
 rtl/tracker/ang_tracker_resp.sv

@@ -37,10 +37,7 @@ module ang_tracker_crypto
     input  logic     mac_req_ready_i,
     output mac_req_t mac_req_o,
     input  logic     mac_rsp_valid_i,
-    // the value goes on to the pad lane, so the truncated tag is not used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mac_rsp_t mac_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic     pad_req_valid_o,
     input  logic     pad_req_ready_i,
@@ -103,8 +100,6 @@ module ang_tracker_crypto
 
   localparam int unsigned NumLocks = LockSets * LockWays;
   localparam int unsigned CommitCountWidth = $clog2(CommitFifoDepth + 1);
-  localparam int unsigned PadCountWidth = $clog2(PadFifoDepth + 1);
-  localparam int unsigned MetaCountWidth = $clog2(MetaFifoDepth + 1);
 
   typedef struct packed {
     logic [LockIdxWidth-1:0] lock;
@@ -116,25 +111,6 @@ module ang_tracker_crypto
     logic [MajorWidth-1:0] major;
     logic [MinorWidth-1:0] minor;
   } commit_t;
-
-  typedef struct packed {
-    logic [PadTagWidth-1:0] tag;
-    logic [BlockWidth-1:0]  value;
-  } pad_entry_t;
-
-  typedef struct packed {
-    logic [LockIdxWidth-1:0] lock;
-    logic [LineIdxWidth-1:0] line;
-    logic [LineIdxWidth-1:0] mac_line;
-    logic [2:0] slot;
-    logic [MacWidth-1:0] tag56;
-  } meta_entry_t;
-
-  typedef struct packed {
-    logic [LockIdxWidth-1:0] lock;
-    logic [LineIdxWidth-1:0] line;
-    logic [LineIdxWidth-1:0] mac_line;
-  } commit_line_t;
 
   function automatic logic [DataWidth-1:0] byte_mask(input logic [StrbWidth-1:0] strb);
     logic [DataWidth-1:0] mask;
@@ -266,28 +242,10 @@ module ang_tracker_crypto
     else if (commit_mac_push) head_mac_done_q <= 1'b1;
   end
 
-  // mac requests, checks first
+  // write-once and table tags of committed lines
 
-  localparam int unsigned MacQueueDepth = 3;
-  localparam int unsigned MacCountWidth = $clog2(MacQueueDepth + 1);
-
-  logic mac_in_valid, mac_in_ready;
-  logic queue_out_valid, queue_out_ready, queue_held_q, ctr_pick;
-  mac_req_t queue_out;
-  mac_req_t mac_in, commit_mac;
-  logic [MacCountWidth-1:0] mac_count;
-  logic [  PadCountWidth:0] pad_used_q;
-  logic [ MetaCountWidth:0] meta_used_q;
-  logic pad_fifo_push, pad_fifo_valid, pad_fifo_pop;
-  pad_entry_t pad_fifo_in, pad_fifo_head;
-  logic meta_fifo_push, meta_fifo_valid, meta_fifo_pop;
-  meta_entry_t meta_fifo_in, meta_fifo_head;
-
-  logic mac_issue_room;
-
-  assign mac_issue_room = !check_valid_i && mac_in_ready
-                          && (32'(pad_used_q) + 1 <= PadFifoDepth)
-                          && (32'(meta_used_q) < MetaFifoDepth);
+  logic commit_tag_valid, commit_tag_ready;
+  mac_req_t commit_mac;
 
   if (EnableTree) begin : gen_tag_queue
     // with the tree the head's data write waits for its tag to reach the tree,
@@ -351,7 +309,7 @@ module ang_tracker_crypto
             expected: '0,
             tag: {MacKindCommit, (MacTagWidth - 2)'(tag_head.lock)}
         };
-    assign commit_mac_push = tag_valid_q && mac_issue_room;
+    assign commit_tag_valid = tag_valid_q;
 
     // every tag line is also in the commit queue, which has the same depth
     `ANG_ASSERT(crypto_tag_queue_room, tag_push |-> (32'(tag_count_q) < CommitFifoDepth))
@@ -363,189 +321,63 @@ module ang_tracker_crypto
             expected: '0,
             tag: {MacKindCommit, (MacTagWidth - 2)'(commit_head.lock)}
         };
-    assign commit_mac_push = commit_valid && head_data_valid_q && commit_head.mac
-                             && !head_mac_done_q && mac_issue_room;
+    assign commit_tag_valid = commit_valid && head_data_valid_q && commit_head.mac
+                              && !head_mac_done_q;
   end
-  assign mac_in_valid = check_valid_i || commit_mac_push;
-  assign mac_in = check_valid_i ? check_i : commit_mac;
+  assign commit_mac_push = commit_tag_valid && commit_tag_ready;
 
-  ang_fifo #(
-      .Width($bits(mac_req_t)),
-      .Depth(MacQueueDepth)
-  ) u_mac_queue (
+  // mac and pad lane requests and mac line writes
+
+  logic [NumLocks-1:0] flags_valid_q, written_q;
+  logic store_fire;
+  logic [LockIdxWidth-1:0] store_lock;
+
+  ang_tracker_tag #(
+      .EnableTree(EnableTree)
+  ) u_tag (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .push_valid_i(mac_in_valid),
-      .push_ready_o(mac_in_ready),
-      .push_data_i(mac_in),
-      .pop_valid_o(queue_out_valid),
-      .pop_ready_i(queue_out_ready),
-      .pop_data_o(queue_out),
-      .count_o(mac_count)
+      .cfg_i(cfg_i),
+      .check_valid_i(check_valid_i),
+      .check_i(check_i),
+      .check_room_o(check_room_o),
+      .tweak_valid_i(tweak_valid_i),
+      .tweak_ready_o(tweak_ready_o),
+      .tweak_i(tweak_i),
+      .commit_tag_valid_i(commit_tag_valid),
+      .commit_tag_ready_o(commit_tag_ready),
+      .commit_tag_i(commit_mac),
+      .ctr_mac_valid_i(ctr_mac_valid_i),
+      .ctr_mac_ready_o(ctr_mac_ready_o),
+      .ctr_mac_i(ctr_mac_i),
+      .ctr_mac_rsp_valid_o(ctr_mac_rsp_valid_o),
+      .mac_req_valid_o(mac_req_valid_o),
+      .mac_req_ready_i(mac_req_ready_i),
+      .mac_req_o(mac_req_o),
+      .mac_rsp_valid_i(mac_rsp_valid_i),
+      .mac_rsp_i(mac_rsp_i),
+      .pad_req_valid_o(pad_req_valid_o),
+      .pad_req_ready_i(pad_req_ready_i),
+      .pad_req_o(pad_req_o),
+      .pad_rsp_valid_i(pad_rsp_valid_i),
+      .pad_rsp_i(pad_rsp_i),
+      .info_entry_o(info_entry_o[0]),
+      .info_line_i(info_line_i[0]),
+      .flags_valid_i(flags_valid_q),
+      .written_i(written_q),
+      .ctr_store_valid_i(ctr_store_valid_i),
+      .ctr_store_ready_o(ctr_store_ready_o),
+      .ctr_store_i(ctr_store_i),
+      .ctr_store_lock_i(ctr_store_lock_i),
+      .mac_store_valid_o(mac_store_valid_o),
+      .mac_store_ready_i(mac_store_ready_i),
+      .mac_store_o(mac_store_o),
+      .store_fire_o(store_fire),
+      .store_lock_o(store_lock),
+      .meta_wr_req_valid_o(meta_wr_req_valid_o),
+      .meta_wr_req_ready_i(meta_wr_req_ready_i),
+      .meta_wr_req_o(meta_wr_req_o)
   );
-
-  // a request shown and not taken is shown again, so the counter path waits
-  // behind a held one
-  assign ctr_pick = ctr_mac_valid_i && !queue_held_q;
-  assign mac_req_valid_o = ctr_pick || queue_out_valid;
-  assign mac_req_o = ctr_pick ? ctr_mac_i : queue_out;
-  assign ctr_mac_ready_o = mac_req_ready_i && !queue_held_q;
-  assign queue_out_ready = mac_req_ready_i && !ctr_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) queue_held_q <= 1'b0;
-    else queue_held_q <= queue_out_valid && !ctr_pick && !mac_req_ready_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pad_used_q  <= '0;
-      meta_used_q <= '0;
-    end else begin
-      pad_used_q <= pad_used_q + (PadCountWidth + 1)'(mac_in_valid)
-                    - (PadCountWidth + 1)'(pad_fifo_pop);
-      meta_used_q <= meta_used_q + (MetaCountWidth + 1)'(commit_mac_push)
-                     - (MetaCountWidth + 1)'(meta_fifo_pop);
-    end
-  end
-
-  // a check launched now reaches the queue next cycle and must find room there,
-  // after at most one other push. the room is judged from registers alone to
-  // keep the launch choice short
-  assign check_room_o = (mac_count <= MacCountWidth'(MacQueueDepth - 2))
-                        && (32'(pad_used_q) + 2 <= PadFifoDepth);
-
-  // pad lane, mac values before tweaks
-
-  assign ctr_mac_rsp_valid_o = mac_rsp_valid_i
-                               && (mac_rsp_i.tag[MacTagWidth-1-:2] == MacKindCounter);
-  assign pad_fifo_push = mac_rsp_valid_i && !ctr_mac_rsp_valid_o;
-  assign pad_fifo_in = '{
-          tag: {
-            (mac_rsp_i.tag[MacTagWidth-1-:2] == MacKindCommit) ? PadKindCommit : PadKindCheck,
-            (PadTagWidth - 2)'(mac_rsp_i.tag[MacTagWidth-3:0])
-          },
-          value: mac_rsp_i.value
-      };
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_fifo #(
-      .Width($bits(pad_entry_t)),
-      .Depth(PadFifoDepth)
-  ) u_pad_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .push_valid_i(pad_fifo_push),
-      .push_ready_o(),
-      .push_data_i(pad_fifo_in),
-      .pop_valid_o(pad_fifo_valid),
-      .pop_ready_i(pad_fifo_pop),
-      .pop_data_o(pad_fifo_head),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic pad_valid_q, pad_load;
-  pad_req_t pad_q;
-
-  assign pad_load = !pad_valid_q || pad_req_ready_i;
-  assign pad_fifo_pop = pad_load && pad_fifo_valid;
-  assign tweak_ready_o = pad_load && !pad_fifo_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pad_valid_q <= 1'b0;
-    end else if (pad_load) begin
-      pad_valid_q <= pad_fifo_valid || tweak_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pad_load) begin
-      if (pad_fifo_valid) begin
-        pad_q <= '{
-            key_sel: PadKeyIntegrity,
-            key_id: '0,
-            block: pad_fifo_head.value,
-            tag: pad_fifo_head.tag
-        };
-      end else begin
-        pad_q <= tweak_i;
-      end
-    end
-  end
-
-  assign pad_req_valid_o = pad_valid_q;
-  assign pad_req_o = pad_q;
-
-  // mac line writes
-
-  // a commit tag's line and mac line are looked up when its pad request
-  // leaves, so the pad lane's response reaches neither the lock table nor the
-  // address adder. the pad lane returns blocks under Ki in the order they were
-  // issued, so the response takes the oldest entry
-  localparam int unsigned CommitLineDepth = 16;
-  localparam int unsigned CommitLineCountWidth = $clog2(CommitLineDepth + 1);
-
-  logic commit_line_push, commit_line_valid;
-  logic [CommitLineCountWidth-1:0] commit_line_count;
-  commit_line_t commit_line_in, commit_line_head;
-
-  assign commit_line_push = pad_req_valid_o && pad_req_ready_i
-                            && (pad_q.tag[PadTagWidth-1-:2] == PadKindCommit);
-  assign info_entry_o[0] = LockIdxWidth'(pad_q.tag);
-  assign commit_line_in = '{
-          lock: LockIdxWidth'(pad_q.tag),
-          line: info_line_i[0],
-          mac_line: mac_line(cfg_i, info_line_i[0])
-      };
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_fifo #(
-      .Width($bits(commit_line_t)),
-      .Depth(CommitLineDepth)
-  ) u_commit_line (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .push_valid_i(commit_line_push),
-      .push_ready_o(),
-      .push_data_i(commit_line_in),
-      .pop_valid_o(commit_line_valid),
-      .pop_ready_i(meta_fifo_push),
-      .pop_data_o(commit_line_head),
-      .count_o(commit_line_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign meta_fifo_push = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCommit);
-  assign meta_fifo_in = '{
-          lock: commit_line_head.lock,
-          line: commit_line_head.line,
-          mac_line: commit_line_head.mac_line,
-          slot: commit_line_head.line[2:0],
-          tag56: trunc56(pad_rsp_i.block)
-      };
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_fifo #(
-      .Width($bits(meta_entry_t)),
-      .Depth(MetaFifoDepth)
-  ) u_meta_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .clear_i(1'b0),
-      .push_valid_i(meta_fifo_push),
-      .push_ready_o(),
-      .push_data_i(meta_fifo_in),
-      .pop_valid_o(meta_fifo_valid),
-      .pop_ready_i(meta_fifo_pop),
-      .pop_data_o(meta_fifo_head),
-      .count_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // commit records, one per line lock
   logic [NumLocks-1:0] active_q;
@@ -555,48 +387,7 @@ module ang_tracker_crypto
   logic [IntTagWidth-1:0] int_tag_q[NumLocks];
   logic [BurstIdxWidth-1:0] burst_q[NumLocks];
   logic [KeyIdWidth-1:0] key_q[NumLocks];
-  logic [NumLocks-1:0] epoch_q, fenced_q, flags_valid_q, key_valid_q, store_due_q, written_q;
-
-  logic [2:0] meta_k;
-
-  assign meta_k = meta_fifo_head.slot;
-
-  always_comb begin
-    meta_wr_req_o.tag = EngineTagWidth'(meta_fifo_head.lock);
-    meta_wr_req_o.line = meta_fifo_head.mac_line;
-    meta_wr_req_o.data = '0;
-    meta_wr_req_o.strb = '0;
-    meta_wr_req_o.data[MacWidth*meta_k+:MacWidth] = meta_fifo_head.tag56;
-    meta_wr_req_o.strb[7*meta_k+:7] = '1;
-    if (flags_valid_q[meta_fifo_head.lock]) begin
-      meta_wr_req_o.data[8*(FlagByte+32'(meta_k))] = written_q[meta_fifo_head.lock];
-      meta_wr_req_o.strb[FlagByte+32'(meta_k)] = 1'b1;
-    end
-  end
-
-  // with the tree the tags of write-once lines go to the tree, so the mac
-  // lines are never written here
-  logic store_held_q, store_pick_ctr, store_fire;
-  logic [LockIdxWidth-1:0] store_lock;
-
-  assign meta_wr_req_valid_o = !EnableTree && meta_fifo_valid;
-  assign store_pick_ctr = ctr_store_valid_i && !store_held_q;
-  assign mac_store_valid_o = store_pick_ctr || (EnableTree && meta_fifo_valid);
-  assign mac_store_o = store_pick_ctr ? ctr_store_i : '{
-          line: meta_fifo_head.line,
-          mac: meta_fifo_head.tag56
-      };
-  assign ctr_store_ready_o = mac_store_ready_i && !store_held_q;
-  assign store_fire = mac_store_valid_o && mac_store_ready_i;
-  assign store_lock = store_pick_ctr ? ctr_store_lock_i : meta_fifo_head.lock;
-  assign meta_fifo_pop = meta_fifo_valid
-                         && (EnableTree ? (mac_store_ready_i && !store_pick_ctr)
-                                        : meta_wr_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) store_held_q <= 1'b0;
-    else store_held_q <= EnableTree && meta_fifo_valid && !store_pick_ctr && !mac_store_ready_i;
-  end
+  logic [NumLocks-1:0] epoch_q, fenced_q, key_valid_q, store_due_q;
 
   // memory responses of committed lines
 
@@ -751,116 +542,26 @@ module ang_tracker_crypto
   // lock is held. every sweep line in flight holds one of the sweep unit's
   // tags until its last B, so the slots never run out
   if (EnableTree) begin : gen_sweep_store
-    localparam int unsigned SlotIdxWidth = $clog2(SweepQueueDepth);
-
-    logic [SweepQueueDepth-1:0] busy_q, due_q, retried_q, need_store_q, ready, rsp_match;
-    logic [LockIdxWidth-1:0] lock_q[SweepQueueDepth];
-    logic [LineIdxWidth-1:0] line_q[SweepQueueDepth];
-    logic [SlotIdxWidth-1:0] free_slot, pick_slot, rsp_slot, out_slot_q;
-    logic free_any, pick_valid, pick, out_valid_q;
-    logic [DataWidth-1:0] out_data;
-
-    always_comb begin
-      free_slot = '0;
-      free_any  = 1'b0;
-      rsp_slot  = '0;
-      for (int slot = SweepQueueDepth - 1; slot >= 0; slot--) begin
-        if (!busy_q[slot]) begin
-          free_slot = SlotIdxWidth'(slot);
-          free_any  = 1'b1;
-        end
-        if (rsp_match[slot]) rsp_slot = SlotIdxWidth'(slot);
-      end
-    end
-
-    // a line goes out once its tag is in the tree
-    for (genvar slot = 0; slot < SweepQueueDepth; slot++) begin : gen_slot_state
-      assign ready[slot] = due_q[slot] && (!need_store_q[slot] || stored_q[lock_q[slot]]);
-      assign rsp_match[slot] = busy_q[slot] && (lock_q[slot] == rsp_lock);
-    end
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    ang_rr_arb #(
-        .Num(SweepQueueDepth)
-    ) u_sweep_pick (
+    ang_tracker_sweep_store u_sweep_store (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .request_i(ready),
-        .accept_i(pick),
-        .grant_o(),
-        .grant_idx_o(pick_slot),
-        .grant_valid_o(pick_valid)
+        .push_i(sweep_push),
+        .push_lock_i(commit_in.lock),
+        .push_line_i(commit_in.line),
+        .push_need_store_i(commit_in.stored || commit_in.mac),
+        .push_data_i(slot_data_i),
+        .stored_i(stored_q),
+        .rsp_take_i(rsp_take),
+        .rsp_sweep_i(rsp_sweep),
+        .rsp_err_i(rsp_err),
+        .rsp_last_i(rsp_last),
+        .rsp_lock_i(rsp_lock),
+        .rsp_retry_o(rsp_retry),
+        .rsp_retry_pass_o(rsp_retry_pass),
+        .reenc_wr_req_valid_o(reenc_wr_req_valid_o),
+        .reenc_wr_req_ready_i(reenc_wr_req_ready_i),
+        .reenc_wr_req_o(reenc_wr_req_o)
     );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign pick = pick_valid && (!out_valid_q || reenc_wr_req_ready_i);
-
-    // the first error b of a sweep line sends it again instead of ending it
-    assign rsp_retry = rsp_take && rsp_sweep && rsp_err && !retried_q[rsp_slot];
-    assign rsp_retry_pass = rsp_last && rsp_sweep && !rsp_err && retried_q[rsp_slot];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        busy_q <= '0;
-        due_q <= '0;
-        retried_q <= '0;
-        need_store_q <= '0;
-        out_valid_q <= 1'b0;
-        out_slot_q <= '0;
-      end else begin
-        if (pick) begin
-          due_q[pick_slot] <= 1'b0;
-          out_slot_q <= pick_slot;
-        end
-        if (!out_valid_q || reenc_wr_req_ready_i) out_valid_q <= pick;
-        if (rsp_retry) begin
-          due_q[rsp_slot] <= 1'b1;
-          retried_q[rsp_slot] <= 1'b1;
-        end
-        if (rsp_last && rsp_sweep) busy_q[rsp_slot] <= 1'b0;
-        if (sweep_push) begin
-          busy_q[free_slot] <= 1'b1;
-          due_q[free_slot] <= 1'b1;
-          retried_q[free_slot] <= 1'b0;
-          need_store_q[free_slot] <= commit_in.stored || commit_in.mac;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (sweep_push) begin
-        lock_q[free_slot] <= commit_in.lock;
-        line_q[free_slot] <= commit_in.line;
-      end
-    end
-
-    ang_ram_1r1w #(
-        .Depth(SweepQueueDepth),
-        .Width(DataWidth)
-    ) u_sweep_data (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .read_en_i(pick),
-        .read_addr_i(pick_slot),
-        .read_data_o(out_data),
-        .write_en_i(sweep_push),
-        .write_addr_i(free_slot),
-        .write_data_i(slot_data_i),
-        .write_mask_i('1)
-    );
-
-    assign reenc_wr_req_valid_o = out_valid_q;
-    assign reenc_wr_req_o = '{
-            tag: EngineTagWidth'(lock_q[out_slot_q]),
-            line: line_q[out_slot_q],
-            data: out_data,
-            strb: '1
-        };
-
-    `ANG_ASSERT(crypto_sweep_slot_free, sweep_push |-> free_any)
-    `ANG_ASSERT(crypto_sweep_b_known, rsp_take && rsp_sweep |-> rsp_match != '0)
-    `ANG_ASSERT(crypto_sweep_one_slot, $onehot0(rsp_match))
-    `ANG_ASSERT(crypto_sweep_not_twice, pick |-> busy_q[pick_slot])
   end else begin : gen_no_sweep_store
     assign reenc_wr_req_valid_o = 1'b0;
     assign reenc_wr_req_o = '0;
@@ -879,27 +580,12 @@ module ang_tracker_crypto
 
   `ANG_ASSERT(crypto_commit_no_overflow,
               user_push |-> commit_count < CommitCountWidth'(CommitFifoDepth))
-  `ANG_ASSERT(crypto_pad_no_overflow,
-              pad_fifo_push |-> pad_used_q <= (PadCountWidth + 1)'(PadFifoDepth))
-  `ANG_ASSERT(crypto_meta_no_overflow,
-              meta_fifo_push |-> meta_used_q <= (MetaCountWidth + 1)'(MetaFifoDepth))
-  `ANG_ASSERT(crypto_commit_line_room,
-              commit_line_push |-> commit_line_count < CommitLineCountWidth'(CommitLineDepth))
-  `ANG_ASSERT(
-      crypto_commit_line_order,
-      meta_fifo_push |-> commit_line_valid && commit_line_head.lock == LockIdxWidth'(pad_rsp_i.tag))
-  `ANG_ASSERT(crypto_check_has_room, check_valid_i |-> mac_in_ready)
   `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_reenc_wr_req, reenc_wr_req_valid_o, reenc_wr_req_ready_i,
                         reenc_wr_req_o)
-  `ANG_ASSERT_HANDSHAKE(crypto_meta_wr_req, meta_wr_req_valid_o, meta_wr_req_ready_i, meta_wr_req_o)
-  `ANG_ASSERT_HANDSHAKE(crypto_pad_req, pad_req_valid_o, pad_req_ready_i, pad_req_o)
-  `ANG_ASSERT_HANDSHAKE(crypto_mac_req, mac_req_valid_o, mac_req_ready_i, mac_req_o)
-  `ANG_ASSERT_HANDSHAKE(crypto_mac_store, mac_store_valid_o, mac_store_ready_i, mac_store_o)
   `ANG_ASSERT(crypto_store_once, store_fire |-> !stored_q[store_lock])
   `ANG_ASSERT(crypto_stored_before_release,
               rsp_last && store_due_q[rsp_lock] |-> stored_q[rsp_lock])
-  `ANG_ASSERT(crypto_no_meta_write_with_tree, !EnableTree || !meta_wr_req_valid_o)
 
 endmodule
