@@ -46,6 +46,32 @@ so a tracker is not freed while its read is outstanding (assertion
 finds the line already swept rewrites nothing. It sends no read from then on,
 waits for a read that has already left, and leaves as a drop without a fault.
 
+Intake
+~~~~~~
+
+The intake takes one line operation a cycle, round robin over five sources:
+user reads, user writes, walks, commands and sweep lines. An operation is
+taken only when a tracker of its kind is free and its holding register is
+free or leaving. Internal operations have one tracker reserved for each
+client and share the rest. A taken operation waits in its holding register
+until its line lock is granted. User and internal operations have a holding
+register each, and the internal one goes first into the lock table, so a user
+operation stalled on a full lock set never holds back a walk or a command.
+
+A write line enters a two-entry acceptance register on its ``wr_line``
+handshake and is offered to the arbiter from there, one cycle later at the
+earliest. ``wr_line_ready_o`` is therefore driven from a register, and it can
+be asserted while no write tracker is free. Read lines go to the arbiter
+directly, because a register there would add a cycle to the first read beat.
+
+While ``init_hold_valid_i`` is asserted, an operation of the current epoch to
+page ``init_hold_page_i`` is not taken. It waits in its own source (the
+front, the acceptance register or the walker), never in a holding register,
+where it could keep out an older write or the command's own zero fills.
+Commands and sweep lines are never held back, because the command waits for
+them. Lines in the acceptance and holding registers count in
+``epoch_busy_o``.
+
 Launches
 ~~~~~~~~
 

@@ -181,6 +181,30 @@ module ang_tracker_intake
   logic source_valid, intake;
   logic [NumIntClients-1:0] int_take;
 
+  // write lines wait in a two-entry acceptance register, so the port's ready
+  // comes from a register and the page compare and the arbiter start from one
+  logic write_valid_q, write_spare_valid_q, write_load;
+  wr_line_t write_q, write_spare_q;
+
+  assign wr_line_ready_o = !write_spare_valid_q;
+  assign write_load = !write_valid_q || source_grant[SrcWrite];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_spare_valid_q <= 1'b0;
+      write_q <= '0;
+      write_spare_q <= '0;
+    end else if (write_load) begin
+      write_valid_q <= write_spare_valid_q || wr_line_valid_i;
+      write_spare_valid_q <= 1'b0;
+      write_q <= write_spare_valid_q ? write_spare_q : wr_line_i;
+    end else if (wr_line_valid_i && wr_line_ready_o) begin
+      write_spare_valid_q <= 1'b1;
+      write_spare_q <= wr_line_i;
+    end
+  end
+
   // page under initialization
   //
   // operations of the epoch that the command opened wait in their own
@@ -193,8 +217,8 @@ module ang_tracker_intake
   assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == epoch_i)
                                  && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
                                      == init_hold_page_i);
-  assign init_blocked[SrcWrite] = init_hold_valid_i && (wr_line_i.epoch == epoch_i)
-                                  && (wr_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+  assign init_blocked[SrcWrite] = init_hold_valid_i && (write_q.epoch == epoch_i)
+                                  && (write_q.line[LineIdxWidth-1:LinesPerPageWidth]
                                       == init_hold_page_i);
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
     if (SrcWalk + client == SrcCmd) begin : gen_cmd
@@ -210,7 +234,7 @@ module ang_tracker_intake
 
   assign source_request[SrcRead] = rd_line_valid_i && user_read_valid && rob_head_valid_i
                                    && hold_free[HoldUser] && !init_blocked[SrcRead];
-  assign source_request[SrcWrite] = wr_line_valid_i && user_write_valid && border_line_ready_i
+  assign source_request[SrcWrite] = write_valid_q && user_write_valid && border_line_ready_i
                                     && hold_free[HoldUser] && !init_blocked[SrcWrite];
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
     assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
@@ -235,7 +259,6 @@ module ang_tracker_intake
 
   assign intake = source_valid;
   assign rd_line_ready_o = source_grant[SrcRead];
-  assign wr_line_ready_o = source_grant[SrcWrite];
   assign walk_req_ready_o = source_grant[SrcWalk];
   assign cmd_req_ready_o = source_grant[SrcCmd];
   assign sweep_req_ready_o = source_grant[SrcSweep];
@@ -245,7 +268,7 @@ module ang_tracker_intake
   assign user_write_alloc = source_grant[SrcWrite];
   assign read_take_o = source_grant[SrcRead];
   assign write_take_o = source_grant[SrcWrite];
-  assign write_line_o = wr_line_i;
+  assign write_line_o = write_q;
 
   // claim of the tracker at acceptance
   logic claim_int_write;
@@ -306,9 +329,9 @@ module ang_tracker_intake
     hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
     hold_in.key = claim_int.key;
     hold_in.epoch = source_grant[SrcRead] ? rd_line_i.epoch
-                  : source_grant[SrcWrite] ? wr_line_i.epoch : epoch_i;
+                  : source_grant[SrcWrite] ? write_q.epoch : epoch_i;
     hold_in.line = source_grant[SrcRead] ? rd_line_i.line
-                 : source_grant[SrcWrite] ? wr_line_i.line : claim_int.line;
+                 : source_grant[SrcWrite] ? write_q.line : claim_int.line;
     hold_in.rob = rob_head_idx_i;
     hold_in.burst = border_burst_i;
   end
@@ -383,9 +406,11 @@ module ang_tracker_intake
           wait_ways: wait_mask_i
       };
 
-  // epochs still in the holding registers
+  // epochs still in the acceptance and holding registers
   always_comb begin
     epoch_busy_o = '0;
+    if (write_valid_q) epoch_busy_o[write_q.epoch] = 1'b1;
+    if (write_spare_valid_q) epoch_busy_o[write_spare_q.epoch] = 1'b1;
     for (int unsigned h = 0; h < 2; h++) begin
       if (hold_valid_q[h] && (hold_q[h].client == ClientUser || fenced(
               hold_q[h].client, hold_q[h].table_line
@@ -396,6 +421,9 @@ module ang_tracker_intake
   end
 
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
+  `ANG_ASSERT(tracker_write_spare_behind, write_spare_valid_q |-> write_valid_q)
+  `ANG_ASSERT(tracker_write_held,
+              write_valid_q && !source_grant[SrcWrite] |=> write_valid_q && $stable(write_q))
   for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
     // an operation taken before the hold rose belongs to the older epoch
     `ANG_ASSERT(tracker_hold_not_under_init,
