@@ -71,6 +71,9 @@ where it could keep out an older write or the command's own zero fills.
 Commands and sweep lines are never held back, because the command waits for
 them. Lines in the acceptance and holding registers count in
 ``epoch_busy_o``.
+The page is compared against a copy of ``init_hold_page_i`` taken a cycle
+earlier, so the page must be stable from the cycle before the hold rises
+until it falls (assertion ``tracker_hold_page_stable``).
 
 Launches
 ~~~~~~~~

@@ -212,14 +212,23 @@ module ang_tracker_intake
   // and writes, so a blocked read there would keep out an older write that
   // the command's fence waits for, and a blocked walk in the internal
   // register would keep out the command's own zero-fill writes
-  logic [NumSources-1:0] init_blocked;
+  logic [  NumSources-1:0] init_blocked;
+
+  // the held page is set before the hold rises and kept until it falls, so
+  // the compares take a registered copy and only the hold and epoch bits are late
+  logic [PageIdxWidth-1:0] hold_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_page_q <= '0;
+    else hold_page_q <= init_hold_page_i;
+  end
 
   assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == epoch_i)
                                  && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
-                                     == init_hold_page_i);
+                                     == hold_page_q);
   assign init_blocked[SrcWrite] = init_hold_valid_i && (write_q.epoch == epoch_i)
                                   && (write_q.line[LineIdxWidth-1:LinesPerPageWidth]
-                                      == init_hold_page_i);
+                                      == hold_page_q);
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_blocked
     if (SrcWalk + client == SrcCmd) begin : gen_cmd
       assign init_blocked[SrcCmd] = 1'b0;
@@ -228,7 +237,7 @@ module ang_tracker_intake
       assign init_blocked[SrcSweep] = 1'b0;
     end else begin : gen_other
       assign init_blocked[SrcWalk+client] = init_hold_valid_i
-          && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i);
+          && (int_req[client].line[LineIdxWidth-1:LinesPerPageWidth] == hold_page_q);
     end
   end
 
@@ -276,25 +285,26 @@ module ang_tracker_intake
   int_req_t claim_int;
   logic [IntLocalWidth-1:0] claim_local;
 
+  // the grant is one-hot, so the claim is an and-or select of the sources
   always_comb begin
-    claim_int   = int_req[0];
-    claim_local = int_local[0];
+    claim_int   = '0;
+    claim_local = '0;
     for (int unsigned client = 0; client < NumIntClients; client++) begin
-      if (int_take[client]) begin
-        claim_int   = int_req[client];
-        claim_local = int_local[client];
-      end
+      claim_int   = claim_int | (int_req[client] & {$bits(int_req_t) {int_take[client]}});
+      claim_local = claim_local | (int_local[client] & {IntLocalWidth{int_take[client]}});
     end
   end
 
   assign claim_int_write = (int_take != '0) && (claim_int.op != IntRead);
 
-  always_comb begin
-    if (source_grant[SrcRead]) claim_idx = TrackerIdxWidth'(user_read_idx);
-    else if (source_grant[SrcWrite]) claim_idx = TrackerIdxWidth'(FirstWrite + user_write_idx);
-    else if (claim_int_write) claim_idx = TrackerIdxWidth'(FirstIntWrite + claim_local);
-    else claim_idx = TrackerIdxWidth'(FirstIntRead + claim_local);
-  end
+  assign claim_idx = ({TrackerIdxWidth{source_grant[SrcRead]}}
+                      & TrackerIdxWidth'(user_read_idx))
+                   | ({TrackerIdxWidth{source_grant[SrcWrite]}}
+                      & TrackerIdxWidth'(FirstWrite + user_write_idx))
+                   | ({TrackerIdxWidth{claim_int_write}}
+                      & TrackerIdxWidth'(FirstIntWrite + claim_local))
+                   | ({TrackerIdxWidth{(int_take != '0) && !claim_int_write}}
+                      & TrackerIdxWidth'(FirstIntRead + claim_local));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,10 +338,12 @@ module ang_tracker_intake
     hold_in.table_line = (int_take != '0) && claim_int.table_line;
     hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
     hold_in.key = claim_int.key;
-    hold_in.epoch = source_grant[SrcRead] ? rd_line_i.epoch
-                  : source_grant[SrcWrite] ? write_q.epoch : epoch_i;
-    hold_in.line = source_grant[SrcRead] ? rd_line_i.line
-                 : source_grant[SrcWrite] ? write_q.line : claim_int.line;
+    hold_in.epoch = (source_grant[SrcRead] && rd_line_i.epoch)
+                  || (source_grant[SrcWrite] && write_q.epoch)
+                  || ((int_take != '0) && epoch_i);
+    hold_in.line = ({LineIdxWidth{source_grant[SrcRead]}} & rd_line_i.line)
+                 | ({LineIdxWidth{source_grant[SrcWrite]}} & write_q.line)
+                 | claim_int.line;
     hold_in.rob = rob_head_idx_i;
     hold_in.burst = border_burst_i;
   end
@@ -421,6 +433,7 @@ module ang_tracker_intake
   end
 
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
+  `ANG_ASSERT(tracker_hold_page_stable, init_hold_valid_i |-> init_hold_page_i == hold_page_q)
   `ANG_ASSERT(tracker_write_spare_behind, write_spare_valid_q |-> write_valid_q)
   `ANG_ASSERT(tracker_write_held,
               write_valid_q && !source_grant[SrcWrite] |=> write_valid_q && $stable(write_q))
