@@ -176,7 +176,9 @@ policy or counters are known, so neither launch path carries them. A
 counter-mode check or commit waits for both its keystream and its pad, and an
 XTS step for its tweak. The tracker's pad register takes a MAC value ahead of a tweak or
 pad, and ``ang_crypto_share`` grants the pad lane and ``ang_mac`` round robin
-between the tracker and the tree. A counter-mode check or commit reads the
+between the tracker and the tree. Tweaks and pads reach the pad register
+through a two-entry register slice, so a pad request leaves two cycles after
+the tracker's pick at the earliest. A counter-mode check or commit reads the
 keystream and the pad from the tracker's own stores and asks ``ang_mac``
 ahead of write-once tags waiting in the tracker. A write-once commit forms its
 tag after its encryption, from a copy of the committed line.

@@ -195,18 +195,37 @@ module ang_tracker_tag
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // tweaks and counter-mode pads wait in a register slice, so the pad
+  // register loads from registers alone and the trackers' tweak pick sees a
+  // registered ready
+  logic tweak_valid, tweak_take;
+  pad_req_t tweak;
+
+  ang_skid #(
+      .Width($bits(pad_req_t))
+  ) u_tweak_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(tweak_valid_i),
+      .in_ready_o(tweak_ready_o),
+      .in_data_i(tweak_i),
+      .out_valid_o(tweak_valid),
+      .out_ready_i(tweak_take),
+      .out_data_o(tweak)
+  );
+
   logic pad_valid_q, pad_load;
   pad_req_t pad_q;
 
   assign pad_load = !pad_valid_q || pad_req_ready_i;
   assign pad_fifo_pop = pad_load && pad_fifo_valid;
-  assign tweak_ready_o = pad_load && !pad_fifo_valid;
+  assign tweak_take = pad_load && !pad_fifo_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pad_valid_q <= 1'b0;
     end else if (pad_load) begin
-      pad_valid_q <= pad_fifo_valid || tweak_valid_i;
+      pad_valid_q <= pad_fifo_valid || tweak_valid;
     end
   end
 
@@ -220,7 +239,7 @@ module ang_tracker_tag
             tag: pad_fifo_head.tag
         };
       end else begin
-        pad_q <= tweak_i;
+        pad_q <= tweak;
       end
     end
   end
