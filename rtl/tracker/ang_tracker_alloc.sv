@@ -38,37 +38,46 @@ module ang_tracker_alloc #(
     end
   end
 
-  // next free vector
-  always_comb begin
-    free_d = free_q;
-    if (alloc_i && head_valid_q) free_d[head_idx_q] = 1'b0;
-    for (int unsigned port = 0; port < NumRelease; port++) begin
-      if (release_valid_q[port]) free_d[release_idx_q[port]] = 1'b1;
-    end
-  end
-
-  // head for the next cycle, lowest free index, found in groups of eight
+  // head search, lowest free index, found in groups of eight
   localparam int unsigned GroupSize = 8;
   localparam int unsigned NumGroups = (Num + GroupSize - 1) / GroupSize;
 
-  logic [NumGroups*GroupSize-1:0] free_padded;
-
-  assign free_padded = (NumGroups * GroupSize)'(free_d);
-
-  always_comb begin
+  function automatic logic [IdxWidth:0] first_free(input logic [Num-1:0] free);
+    logic [NumGroups*GroupSize-1:0] padded;
     logic found;
+    logic [IdxWidth-1:0] idx;
+    padded = (NumGroups * GroupSize)'(free);
     found = 1'b0;
-    head_idx_d = '0;
+    idx = '0;
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (!found && free_padded[g*GroupSize+:GroupSize] != '0) begin
+      if (!found && padded[g*GroupSize+:GroupSize] != '0) begin
         found = 1'b1;
         for (int b = GroupSize - 1; b >= 0; b--) begin
-          if (free_padded[g*GroupSize+b]) head_idx_d = IdxWidth'(g * GroupSize + b);
+          if (padded[g*GroupSize+b]) idx = IdxWidth'(g * GroupSize + b);
         end
       end
     end
-    head_valid_d = found;
+    return {found, idx};
+  endfunction
+
+  // the next head is searched both with and without this cycle's allocation,
+  // so alloc_i, which arrives late from the intake arbiter, only selects
+  logic [Num-1:0] free_kept, free_taken;
+  logic [IdxWidth:0] head_kept, head_taken;
+
+  always_comb begin
+    free_kept = free_q;
+    for (int unsigned port = 0; port < NumRelease; port++) begin
+      if (release_valid_q[port]) free_kept[release_idx_q[port]] = 1'b1;
+    end
+    free_taken = free_kept;
+    if (head_valid_q) free_taken[head_idx_q] = 1'b0;
   end
+
+  assign head_kept = first_free(free_kept);
+  assign head_taken = first_free(free_taken);
+  assign free_d = (alloc_i && head_valid_q) ? free_taken : free_kept;
+  assign {head_valid_d, head_idx_d} = (alloc_i && head_valid_q) ? head_taken : head_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
