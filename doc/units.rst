@@ -61,8 +61,11 @@ operation stalled on a full lock set never holds back a walk or a command.
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the
 earliest. ``wr_line_ready_o`` is therefore driven from a register, and it can
-be asserted while no write tracker is free. Read lines go to the arbiter
-directly, because a register there would add a cycle to the first read beat.
+be asserted while no write tracker is free. A read line goes to the arbiter
+in the cycle of its handshake, because a register there would add a cycle to
+the first read beat. A read line that the arbiter does not take waits in a
+two-entry register beside the port, so ``rd_line_ready_o`` is driven from a
+register as well.
 
 While ``init_hold_valid_i`` is asserted, an operation of the current epoch to
 page ``init_hold_page_i`` is not taken. It waits in its own source (the

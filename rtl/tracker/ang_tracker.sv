@@ -138,8 +138,9 @@ module ang_tracker
   logic [NumFree-1:0] free_valid;
   logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx;
   logic read_take, write_take, claim_valid, start_valid;
-  // the accepted write's line address goes to its holding register alone
+  // the accepted lines' addresses go to their holding register alone
   /* verilator lint_off UNUSEDSIGNAL */
+  rd_line_t read_line;
   wr_line_t write_line;
   /* verilator lint_on UNUSEDSIGNAL */
   claim_t claim;
@@ -183,6 +184,7 @@ module ang_tracker
       .free_valid_i(free_valid),
       .free_idx_i(free_idx),
       .read_take_o(read_take),
+      .read_line_o(read_line),
       .write_take_o(write_take),
       .write_line_o(write_line),
       .claim_valid_o(claim_valid),
@@ -468,10 +470,10 @@ module ang_tracker
       .head_valid_o(rob_head_valid),
       .head_idx_o(rob_head_idx),
       .alloc_i(read_take),
-      .alloc_id_i(rd_line_i.id),
-      .alloc_beats_i(rd_line_i.beats),
-      .alloc_last_i(rd_line_i.last),
-      .alloc_epoch_i(rd_line_i.epoch),
+      .alloc_id_i(read_line.id),
+      .alloc_beats_i(read_line.beats),
+      .alloc_last_i(read_line.last),
+      .alloc_epoch_i(read_line.epoch),
       .next_valid_i(rob_next_valid),
       .next_idx_i(rob_next_idx),
       .complete_valid_i(rob_complete),

@@ -8,12 +8,10 @@ module ang_tracker_intake
     input logic rst_ni,
     input logic epoch_i,
 
-    // line operations from the front, whose read id and beats go to the reorder buffer
+    // line operations from the front
     input  logic     rd_line_valid_i,
     output logic     rd_line_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  rd_line_t rd_line_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     wr_line_valid_i,
     output logic     wr_line_ready_o,
     input  wr_line_t wr_line_i,
@@ -44,6 +42,7 @@ module ang_tracker_intake
 
     // accepted operations
     output logic     read_take_o,
+    output rd_line_t read_line_o,
     output logic     write_take_o,
     output wr_line_t write_line_o,
     output logic     claim_valid_o,
@@ -181,6 +180,45 @@ module ang_tracker_intake
   logic source_valid, intake;
   logic [NumIntClients-1:0] int_take;
 
+  // a read line that the arbiter does not take waits in a two-entry register
+  // beside the port, and one that it takes passes straight through, so the
+  // port's ready comes from a register without adding a cycle to reads
+  logic [1:0] read_valid_q;
+  rd_line_t read_q[2];
+  logic read_valid, read_accept;
+  rd_line_t read_line;
+
+  assign rd_line_ready_o = !read_valid_q[1];
+  assign read_valid = read_valid_q[0] || rd_line_valid_i;
+  assign read_line = read_valid_q[0] ? read_q[0] : rd_line_i;
+  assign read_accept = rd_line_valid_i && rd_line_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+      read_q[0] <= '0;
+      read_q[1] <= '0;
+    end else if (source_grant[SrcRead]) begin
+      if (read_valid_q[1]) begin
+        read_q[0] <= read_q[1];
+        read_valid_q <= 2'b01;
+      end else if (read_valid_q[0] && read_accept) begin
+        read_q[0] <= rd_line_i;
+        read_valid_q <= 2'b01;
+      end else begin
+        read_valid_q <= 2'b00;
+      end
+    end else if (read_accept) begin
+      if (read_valid_q[0]) begin
+        read_q[1] <= rd_line_i;
+        read_valid_q <= 2'b11;
+      end else begin
+        read_q[0] <= rd_line_i;
+        read_valid_q <= 2'b01;
+      end
+    end
+  end
+
   // write lines wait in a two-entry acceptance register, so the port's ready
   // comes from a register and the page compare and the arbiter start from one
   logic write_valid_q, write_spare_valid_q, write_load;
@@ -223,8 +261,8 @@ module ang_tracker_intake
     else hold_page_q <= init_hold_page_i;
   end
 
-  assign init_blocked[SrcRead] = init_hold_valid_i && (rd_line_i.epoch == epoch_i)
-                                 && (rd_line_i.line[LineIdxWidth-1:LinesPerPageWidth]
+  assign init_blocked[SrcRead] = init_hold_valid_i && (read_line.epoch == epoch_i)
+                                 && (read_line.line[LineIdxWidth-1:LinesPerPageWidth]
                                      == hold_page_q);
   assign init_blocked[SrcWrite] = init_hold_valid_i && (write_q.epoch == epoch_i)
                                   && (write_q.line[LineIdxWidth-1:LinesPerPageWidth]
@@ -241,7 +279,7 @@ module ang_tracker_intake
     end
   end
 
-  assign source_request[SrcRead] = rd_line_valid_i && user_read_valid && rob_head_valid_i
+  assign source_request[SrcRead] = read_valid && user_read_valid && rob_head_valid_i
                                    && hold_free[HoldUser] && !init_blocked[SrcRead];
   assign source_request[SrcWrite] = write_valid_q && user_write_valid && border_line_ready_i
                                     && hold_free[HoldUser] && !init_blocked[SrcWrite];
@@ -267,7 +305,6 @@ module ang_tracker_intake
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign intake = source_valid;
-  assign rd_line_ready_o = source_grant[SrcRead];
   assign walk_req_ready_o = source_grant[SrcWalk];
   assign cmd_req_ready_o = source_grant[SrcCmd];
   assign sweep_req_ready_o = source_grant[SrcSweep];
@@ -276,6 +313,7 @@ module ang_tracker_intake
   assign user_read_alloc = source_grant[SrcRead];
   assign user_write_alloc = source_grant[SrcWrite];
   assign read_take_o = source_grant[SrcRead];
+  assign read_line_o = read_line;
   assign write_take_o = source_grant[SrcWrite];
   assign write_line_o = write_q;
 
@@ -338,10 +376,10 @@ module ang_tracker_intake
     hold_in.table_line = (int_take != '0) && claim_int.table_line;
     hold_in.zero_fill = (int_take != '0) && (claim_int.op == IntInitWrite);
     hold_in.key = claim_int.key;
-    hold_in.epoch = (source_grant[SrcRead] && rd_line_i.epoch)
+    hold_in.epoch = (source_grant[SrcRead] && read_line.epoch)
                   || (source_grant[SrcWrite] && write_q.epoch)
                   || ((int_take != '0) && epoch_i);
-    hold_in.line = ({LineIdxWidth{source_grant[SrcRead]}} & rd_line_i.line)
+    hold_in.line = ({LineIdxWidth{source_grant[SrcRead]}} & read_line.line)
                  | ({LineIdxWidth{source_grant[SrcWrite]}} & write_q.line)
                  | claim_int.line;
     hold_in.rob = rob_head_idx_i;
@@ -377,7 +415,7 @@ module ang_tracker_intake
   // the user register's next read, whose shared lock is looked up a cycle ahead
   assign stage_read_o = hold_free[HoldUser] ? source_grant[SrcRead]
                                             : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
-  assign stage_line_o = hold_free[HoldUser] ? rd_line_i.line : hold_q[HoldUser].line;
+  assign stage_line_o = hold_free[HoldUser] ? read_line.line : hold_q[HoldUser].line;
 
   assign insert_o = hold_leave != '0;
   assign insert_port_o = hold_out_port;
@@ -421,6 +459,8 @@ module ang_tracker_intake
   // epochs still in the acceptance and holding registers
   always_comb begin
     epoch_busy_o = '0;
+    if (read_valid_q[0]) epoch_busy_o[read_q[0].epoch] = 1'b1;
+    if (read_valid_q[1]) epoch_busy_o[read_q[1].epoch] = 1'b1;
     if (write_valid_q) epoch_busy_o[write_q.epoch] = 1'b1;
     if (write_spare_valid_q) epoch_busy_o[write_spare_q.epoch] = 1'b1;
     for (int unsigned h = 0; h < 2; h++) begin
@@ -434,6 +474,7 @@ module ang_tracker_intake
 
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
   `ANG_ASSERT(tracker_hold_page_stable, init_hold_valid_i |-> init_hold_page_i == hold_page_q)
+  `ANG_ASSERT(tracker_read_second_behind, read_valid_q[1] |-> read_valid_q[0])
   `ANG_ASSERT(tracker_write_spare_behind, write_spare_valid_q |-> write_valid_q)
   `ANG_ASSERT(tracker_write_held,
               write_valid_q && !source_grant[SrcWrite] |=> write_valid_q && $stable(write_q))
