@@ -46,6 +46,38 @@ so a tracker is not freed while its read is outstanding (assertion
 finds the line already swept rewrites nothing. It sends no read from then on,
 waits for a read that has already left, and leaves as a drop without a fault.
 
+Intake
+~~~~~~
+
+The intake takes one line operation a cycle, round robin over five sources:
+user reads, user writes, walks, commands and sweep lines. An operation is
+taken only when a tracker of its kind is free and its holding register is
+free or leaving. Internal operations have one tracker reserved for each
+client and share the rest. A taken operation waits in its holding register
+until its line lock is granted. User and internal operations have a holding
+register each, and the internal one goes first into the lock table, so a user
+operation stalled on a full lock set never holds back a walk or a command.
+
+A write line enters a two-entry acceptance register on its ``wr_line``
+handshake and is offered to the arbiter from there, one cycle later at the
+earliest. ``wr_line_ready_o`` is therefore driven from a register, and it can
+be asserted while no write tracker is free. A read line goes to the arbiter
+in the cycle of its handshake, because a register there would add a cycle to
+the first read beat. A read line that the arbiter does not take waits in a
+two-entry register beside the port, so ``rd_line_ready_o`` is driven from a
+register as well.
+
+While ``init_hold_valid_i`` is asserted, an operation of the current epoch to
+page ``init_hold_page_i`` is not taken. It waits in its own source (the
+front, the acceptance register or the walker), never in a holding register,
+where it could keep out an older write or the command's own zero fills.
+Commands and sweep lines are never held back, because the command waits for
+them. Lines in the acceptance and holding registers count in
+``epoch_busy_o``.
+The page is compared against a copy of ``init_hold_page_i`` taken a cycle
+earlier, so the page must be stable from the cycle before the hold rises
+until it falls (assertion ``tracker_hold_page_stable``).
+
 Launches
 ~~~~~~~~
 
@@ -147,7 +179,9 @@ policy or counters are known, so neither launch path carries them. A
 counter-mode check or commit waits for both its keystream and its pad, and an
 XTS step for its tweak. The tracker's pad register takes a MAC value ahead of a tweak or
 pad, and ``ang_crypto_share`` grants the pad lane and ``ang_mac`` round robin
-between the tracker and the tree. A counter-mode check or commit reads the
+between the tracker and the tree. Tweaks and pads reach the pad register
+through a two-entry register slice, so a pad request leaves two cycles after
+the tracker's pick at the earliest. A counter-mode check or commit reads the
 keystream and the pad from the tracker's own stores and asks ``ang_mac``
 ahead of write-once tags waiting in the tracker. A write-once commit forms its
 tag after its encryption, from a copy of the committed line.
