@@ -80,6 +80,12 @@ TOP_TREE_SMALL += mcache-livelock:mcache_livelock:1 mac-writeback-twice:mac_writ
 # seeds of the regression that failed, kept with their build in the name
 TOP_TREE_SMALL += sweep-random-small-seed91:sweep_random:91
 
+# waits of the metadata cache: MSHRs, full sets of the tree bank and the
+# failed-write-back buffer
+TOP_TREE_SMALL += mshr-starve:mshr_starve:1 tree-set-full:tree_set_full:1 \
+  fwb-mac-only:fwb_mac_only:1
+TOP_TREE += mshr-starve-default:mshr_starve:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
