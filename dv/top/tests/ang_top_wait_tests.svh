@@ -224,9 +224,12 @@ endtask
 // four more pages of each set walk their blocks into it, and reads of other
 // lines of the written pages start MAC-line fills that hold their blocks.
 // The level-1 and upper nodes of these pages pin more ways of the same sets,
-// so installs find every way dirty, held or pinned and retry. A slow memory
-// keeps the write-back slots busy in half of the rounds.
-localparam int SetFullRounds = 6;
+// so installs find every way dirty, held or pinned and retry. Rounds take
+// turns between a stressed memory, a slow one that keeps the write-back
+// slots busy, and one that sits on the written pages' MAC-line fills, so
+// that their holds keep the sets full while the walks retry.
+localparam int SetFullRounds = 9;
+localparam int SetFullHoldCycles = 1500;
 localparam int SetFullPasses = 3;
 localparam int SetFullDirty = 8;
 localparam int SetFullWalk = 4;
@@ -235,6 +238,8 @@ localparam longint SetFullPhaseLimit = 60000;
 localparam int SetFullSlowLatency = 200;
 
 int set_full_sets[$] = '{0, 2, 5};
+string set_full_memory[3] = '{"stressed", "slow", "held fills"};
+addr_t set_full_held[$];
 
 function int set_full_page(int set, int k);
   return ThrashFirst + set + 8 * k;
@@ -255,17 +260,21 @@ endtask
 // One initiator's share of a pass. The writes of a pass dirty the sets
 // again and push the walk pages' blocks out, so the reads of the next pass
 // walk them back in.
-task set_full_traffic(int initiator, int turn);
+task set_full_traffic(int initiator, int turn, bit hold);
   ang_axi_txn txns[$];
   int page;
+  addr_t line;
   foreach (set_full_sets[n]) begin
     for (int k = initiator; k < SetFullDirty + SetFullWalk; k += 4) begin
       page = set_full_page(set_full_sets[n], k);
       if (k < SetFullDirty) begin
         txns.push_back(full_write(initiator, counter_line(page, (5 * turn + k) % 64), 1));
-        txns.push_back(make_txn(initiator, 1'b0,
-                                counter_line(page, (5 * turn + k + 8 * (1 + turn % 7)) % 64), 0,
-                                6, BurstIncr));
+        line = counter_line(page, (5 * turn + k + 8 * (1 + turn % 7)) % 64);
+        if (hold) begin
+          ddr.held_lines[line_idx_t'(model.mac_line_addr(line) >> 6)] = 1'b1;
+          set_full_held.push_back(model.mac_line_addr(line));
+        end
+        txns.push_back(make_txn(initiator, 1'b0, line, 0, 6, BurstIncr));
       end else begin
         for (int line = 0; line < 2; line++) begin
           txns.push_back(make_txn(initiator, 1'b0,
@@ -299,6 +308,7 @@ task test_tree_set_full();
   int walk_fetches;
   int all_walk_fetches;
   int dirty_writebacks;
+  int held_fetched;
   require_tree();
   if (mcache_kib != 8) begin
     report.fail($sformatf("test %s needs the 8 KiB metadata cache", test_name));
@@ -316,15 +326,16 @@ task test_tree_set_full();
   for (int round = 0; round < SetFullRounds; round++) begin
     progress_meta_reads.delete();
     progress_meta_writes.delete();
-    if (round % 2 == 0) begin
+    ddr.set_ideal();
+    port.set_ideal();
+    if (round % 3 == 0) begin
       ddr.set_stress();
       port.set_stress();
-    end else begin
-      ddr.set_ideal();
+    end else if (round % 3 == 1) begin
       ddr.latency = SetFullSlowLatency;
-      port.set_ideal();
     end
     phase_txns.delete();
+    set_full_held.delete();
     max_outstanding = 64;
     start_overdue_watch(SetFullRequestLimit, $sformatf("tree set full, round %0d", round));
     start = ctl.cycle;
@@ -334,7 +345,15 @@ task test_tree_set_full();
         fork
           automatic int index = i;
           automatic int turn = SetFullPasses * round + pass;
-          set_full_traffic(index, turn);
+          set_full_traffic(index, turn, round % 3 == 2);
+        join_none
+      end
+      if (round % 3 == 2) begin
+        fork
+          begin
+            cycles(SetFullHoldCycles);
+            ddr.release_held(ctl.cycle);
+          end
         join_none
       end
       await_phase(SetFullPhaseLimit, $sformatf("tree set full, round %0d pass %0d", round, pass));
@@ -343,10 +362,20 @@ task test_tree_set_full();
     walk_fetches = set_full_meta_count(1'b0, SetFullDirty, SetFullDirty + SetFullWalk - 1);
     dirty_writebacks = set_full_meta_count(1'b1, 0, SetFullDirty - 1);
     if (worst_latency(phase_txns) > worst) worst = worst_latency(phase_txns);
-    $display("measure: tree set full, round %0d (%s memory), %0d requests in %0d cycles, worst %0d cycles, %0d counter-block fetches of the walk pages, %0d write-backs of the written pages' blocks",
-             round, round % 2 == 0 ? "stressed" : "slow", phase_txns.size(), ctl.cycle - start,
+    $display("measure: tree set full, round %0d (%s), %0d requests in %0d cycles, worst %0d cycles, %0d counter-block fetches of the walk pages, %0d write-backs of the written pages' blocks",
+             round, set_full_memory[round % 3], phase_txns.size(), ctl.cycle - start,
              worst_latency(phase_txns), walk_fetches, dirty_writebacks);
     all_walk_fetches += walk_fetches;
+    if (round % 3 == 2) begin
+      held_fetched = 0;
+      foreach (set_full_held[n]) if (meta_reads_of(set_full_held[n]) > 0) held_fetched++;
+      $display("measure: tree set full, round %0d, %0d of the %0d MAC lines held in memory fetched for the written pages",
+               round, held_fetched, set_full_held.size());
+      if (held_fetched == 0) begin
+        report.fail($sformatf("tree set full, round %0d: no MAC line of the written pages was fetched, so no fill held its block",
+                              round));
+      end
+    end
     wait_idle();
     if (round > 0 && dirty_writebacks == 0) begin
       report.fail($sformatf("tree set full, round %0d: no written counter block was written back, so the sets never evicted a dirty way",
