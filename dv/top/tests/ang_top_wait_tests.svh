@@ -1,18 +1,18 @@
 // waits of the metadata cache under pressure: MSHRs, full tree sets and the
 // failed-write-back buffer
 
-// every open request of the phase is held to a cycle limit, and reported once
+// every open request of the phase is held to a cycle limit and reported once
 bit wait_watching;
-longint wait_overdue_seen[ang_axi_txn];
+int wait_watch_turn;
+bit wait_overdue_seen[int];
 
-task wait_overdue_watch(longint limit, string label);
-  while (wait_watching) begin
+task wait_overdue_watch(longint limit, string label, int turn);
+  while (wait_watching && turn == wait_watch_turn) begin
     cycles(64);
     foreach (phase_txns[n]) begin
       if (phase_txns[n].accept_time >= 0 && phase_txns[n].done_time < 0 &&
-          !wait_overdue_seen.exists(phase_txns[n]) &&
-          ctl.cycle - phase_txns[n].accept_time > limit) begin
-        wait_overdue_seen[phase_txns[n]] = ctl.cycle;
+          !wait_overdue_seen.exists(n) && ctl.cycle - phase_txns[n].accept_time > limit) begin
+        wait_overdue_seen[n] = 1'b1;
         report.fail($sformatf("%s: %s accepted at %0d still open after %0d cycles", label,
                               phase_txns[n].describe(), phase_txns[n].accept_time, limit));
       end
@@ -20,11 +20,14 @@ task wait_overdue_watch(longint limit, string label);
   end
 endtask
 
+// A watch ends when a newer one starts, because requests are found by their
+// place in the phase, which starts again with each phase.
 task start_overdue_watch(longint limit, string label);
   wait_overdue_seen.delete();
   wait_watching = 1'b1;
+  wait_watch_turn++;
   fork
-    wait_overdue_watch(limit, label);
+    wait_overdue_watch(limit, label, wait_watch_turn);
   join_none
 endtask
 
