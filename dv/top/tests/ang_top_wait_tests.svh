@@ -88,16 +88,15 @@ endfunction
 // MSHR starvation. Counter-mode reads of random lines of the thrash pages
 // miss their counter blocks and MAC lines, and a slow memory keeps every
 // MSHR taken by walks and fills. Now and then a second group of reads has
-// its MAC-line fills held in memory, so that few MSHRs stay free. A read
-// that its walk woke and that keeps losing a free MSHR to other fills has
-// no bound stated, so every read is held to the testbench's limit and the
-// longest is reported.
+// its MAC-line fills held in memory, so that few MSHRs stay free, ten of
+// the 16 in the first phase and 14 in the second. A read that its walk
+// woke and that keeps losing a free MSHR to other fills has no bound
+// stated, so every read is held to the testbench's limit and the longest
+// is reported.
 localparam longint StarveReadLimit = 20000;
 localparam int StarveLatency = 240;
 localparam int StarveJitter = 60;
 localparam int StarveReads = 400;
-localparam int StarveBlockers = 10;
-localparam int StarveHoldCycles = 1500;
 localparam longint StarveFullMin = 2000;
 
 bit starve_running;
@@ -118,7 +117,7 @@ endtask
 // Fills of MAC lines of the bring-up counter pages held in memory, from
 // initiators of their own so that no read of the flood waits behind them
 // in its ID's order.
-task starve_hold_fills();
+task starve_hold_fills(int blockers, int hold_cycles);
   int round;
   int page;
   int group;
@@ -128,7 +127,7 @@ task starve_hold_fills();
   round = 0;
   while (starve_running) begin
     held.delete();
-    for (int n = 0; n < StarveBlockers; n++) begin
+    for (int n = 0; n < blockers; n++) begin
       page = PageCounter + (n + round) % 8;
       group = (n / 8 + 3 * round) % 8;
       mac = model.mac_line_addr(counter_line(page, 8 * group));
@@ -139,26 +138,19 @@ task starve_hold_fills();
       starve_blockers.push_back(txn);
       port.push(txn);
     end
-    cycles(StarveHoldCycles);
+    cycles(hold_cycles);
     foreach (held[n]) release_line(line_idx_t'(held[n] >> 6));
-    cycles(StarveHoldCycles / 3);
+    cycles(hold_cycles / 3);
     round++;
   end
   active_generators--;
 endtask
 
-task test_mshr_starve();
-  int pages[$];
+task starve_phase(int pages[$], int blockers, int hold_cycles);
+  string label;
   longint start;
   longint cycles_run;
-  require_tree();
-  watchdog_cycles = LongWatchdog;
-  bring_up();
-  prepare_thrash();
-  thrash(1);
-  check_log("MSHR starvation set-up");
-  for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) pages.push_back(page);
-
+  label = $sformatf("MSHR starvation, %0d fills held", blockers);
   start_wait_meta_monitor();
   ddr.set_ideal();
   ddr.latency = StarveLatency;
@@ -167,12 +159,12 @@ task test_mshr_starve();
   max_outstanding = 96;
   phase_txns.delete();
   starve_blockers.delete();
-  start_overdue_watch(StarveReadLimit, "MSHR starvation");
+  start_overdue_watch(StarveReadLimit, label);
   start = ctl.cycle;
   starve_running = 1'b1;
   active_generators = 5;
   fork
-    starve_hold_fills();
+    starve_hold_fills(blockers, hold_cycles);
   join_none
   for (int i = 0; i < 4; i++) begin
     fork
@@ -182,33 +174,46 @@ task test_mshr_starve();
   end
   while (active_generators > 1) cycles(16);
   starve_running = 1'b0;
-  await_phase(4 * StarveReadLimit, "MSHR starvation");
+  await_phase(4 * StarveReadLimit, label);
   cycles_run = ctl.cycle - start;
   wait_idle();
   wait_watching = 1'b0;
 
   foreach (starve_blockers[n]) begin
     if (starve_blockers[n].done_time < 0) begin
-      report.fail($sformatf("MSHR starvation: held read %s never completed",
+      report.fail($sformatf("%s: held read %s never completed", label,
                             starve_blockers[n].describe()));
     end
   end
-  $display("measure: MSHR starvation, %0d reads in %0d cycles, longest %0d cycles from AR to last R (testbench limit %0d), median %0d, %0d over 5000",
-           phase_txns.size(), cycles_run, worst_latency(phase_txns), StarveReadLimit,
+  $display("measure: %s, %0d reads in %0d cycles, longest %0d cycles from AR to last R (testbench limit %0d), median %0d, %0d over 5000",
+           label, phase_txns.size(), cycles_run, worst_latency(phase_txns), StarveReadLimit,
            median_latency(phase_txns), latency_over(phase_txns, 5000));
-  $display("measure: MSHR starvation, %0d reads with their MAC-line fill held %0d cycles, longest %0d cycles",
-           starve_blockers.size(), StarveHoldCycles, worst_latency(starve_blockers));
-  $display("measure: MSHR starvation, %0d metadata reads in flight at m_axi in %0d cycles, at most %0d in a row",
-           MetaFetches, wait_meta_full_cycles, wait_meta_longest_run);
+  $display("measure: %s, %0d reads with their MAC-line fill held %0d cycles, longest %0d cycles",
+           label, starve_blockers.size(), hold_cycles, worst_latency(starve_blockers));
+  $display("measure: %s, %0d metadata reads in flight at m_axi in %0d cycles, at most %0d in a row",
+           label, MetaFetches, wait_meta_full_cycles, wait_meta_longest_run);
   if (worst_latency(phase_txns) > StarveReadLimit) begin
-    report.fail($sformatf("MSHR starvation: a read took %0d cycles, limit %0d",
+    report.fail($sformatf("%s: a read took %0d cycles, limit %0d", label,
                           worst_latency(phase_txns), StarveReadLimit));
   end
   if (wait_meta_full_cycles < StarveFullMin) begin
-    report.fail($sformatf("MSHR starvation: %0d metadata reads were in flight for only %0d cycles, so the MSHRs were not kept busy",
-                          MetaFetches, wait_meta_full_cycles));
+    report.fail($sformatf("%s: %0d metadata reads were in flight for only %0d cycles, so the MSHRs were not kept busy",
+                          label, MetaFetches, wait_meta_full_cycles));
   end
-  check_log("MSHR starvation");
+  check_log(label);
+endtask
+
+task test_mshr_starve();
+  int pages[$];
+  require_tree();
+  watchdog_cycles = LongWatchdog;
+  bring_up();
+  prepare_thrash();
+  thrash(1);
+  check_log("MSHR starvation set-up");
+  for (int page = ThrashFirst; page < ThrashFirst + ThrashPages; page++) pages.push_back(page);
+  starve_phase(pages, 10, 1500);
+  starve_phase(pages, 14, 3000);
 
   // every page read back whole
   ddr.set_ideal();
