@@ -487,10 +487,11 @@ endtask
 // Three MAC lines of one set whose write-backs memory refuses, then fills
 // into that set. Each failed line is written twice and logged once. MAC lines
 // take at most two entries of the failed-write-back buffer, so the first two
-// to fail keep their lines readable and the third is dropped, after which its
-// stale field fails the check of its data line until the page is initialized
-// again. Lines under the buffered ones are never written again, because a
-// change would take them back into the cache and make a new write-back.
+// to fail stay readable and are written again from the buffer, while the third
+// is dropped, after which its stale field fails the check of its data line
+// until the page is initialized again. Lines under the buffered ones are never
+// written again, because a change would take them back into the cache and make
+// a new write-back.
 localparam int FailMacGroup = 6;
 localparam longint FailPhaseLimit = 60000;
 
@@ -524,6 +525,119 @@ task take_failed_macs(addr_t failed[$], ref addr_t logged[$], input string what)
   model.log_emptied();
 endtask
 
+// metadata writes of the watched MAC lines at m_axi, in AW order
+typedef struct {
+  addr_t addr;
+  longint aw;
+  lanes_t strb;
+  bit has_strb;
+  longint b;
+  bit failed;
+} meta_write_t;
+
+localparam int BufferedRetryGap = 1023;
+
+meta_write_t failed_writes[$];
+bit failed_watch[addr_t];
+
+task failed_write_monitor();
+  int aw_record[$];
+  int aw_beats[$];
+  lanes_t w_strb[$];
+  int by_id[int];
+  int index;
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.awvalid && m_vif.awready) begin
+      index = -1;
+      if (((m_vif.awid >> sid_width) & 3) == 2 && failed_watch.exists(m_vif.awaddr)) begin
+        failed_writes.push_back('{addr: m_vif.awaddr, aw: ctl.cycle, strb: '0, has_strb: 1'b0,
+                                  b: -1, failed: 1'b0});
+        index = failed_writes.size() - 1;
+        by_id[int'(m_vif.awid)] = index;
+      end
+      aw_record.push_back(index);
+      aw_beats.push_back(int'(m_vif.awlen) + 1);
+    end
+    if (m_vif.wvalid && m_vif.wready) w_strb.push_back(m_vif.wstrb);
+    while (aw_record.size() > 0 && w_strb.size() > 0) begin
+      if (aw_record[0] >= 0 && !failed_writes[aw_record[0]].has_strb) begin
+        failed_writes[aw_record[0]].strb = w_strb[0];
+        failed_writes[aw_record[0]].has_strb = 1'b1;
+      end
+      void'(w_strb.pop_front());
+      aw_beats[0]--;
+      if (aw_beats[0] == 0) begin
+        void'(aw_record.pop_front());
+        void'(aw_beats.pop_front());
+      end
+    end
+    if (m_vif.bvalid && m_vif.bready && by_id.exists(int'(m_vif.bid))) begin
+      failed_writes[by_id[int'(m_vif.bid)]].b = ctl.cycle;
+      failed_writes[by_id[int'(m_vif.bid)]].failed = m_vif.bresp != RespOkay;
+      by_id.delete(int'(m_vif.bid));
+    end
+  end
+endtask
+
+function void writes_of_line(addr_t addr, ref meta_write_t list[$]);
+  list.delete();
+  foreach (failed_writes[n]) if (failed_writes[n].addr == addr) list.push_back(failed_writes[n]);
+endfunction
+
+// Writes of a buffered MAC line after its first two are retries, each
+// issued once more if it fails. After a failed second issue no buffered MAC
+// line is retried for 1,023 cycles, counted here from that write's B. Every
+// write carries the mask of the line's first write-back.
+task check_buffered_writes(addr_t failed[$], int dropped, string what);
+  meta_write_t list[$];
+  meta_write_t retries[$];
+  meta_write_t reissues[$];
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    if (list.size() < 2 || !list[0].failed || !list[1].failed) begin
+      report.fail($sformatf("%s: MAC line %0h has %0d writes, expected two failed ones first",
+                            what, failed[n], list.size()));
+      continue;
+    end
+    if (n == dropped && list.size() != 2) begin
+      report.fail($sformatf("%s: dropped MAC line %0h written %0d times, expected twice", what,
+                            failed[n], list.size()));
+    end
+    foreach (list[k]) begin
+      if (!list[k].has_strb || list[k].strb != list[0].strb) begin
+        report.fail($sformatf("%s: write %0d of MAC line %0h has strobes %0h, the first %0h",
+                              what, k + 1, failed[n], list[k].strb, list[0].strb));
+      end
+      if (k >= 2 && (k % 2) == 0) retries.push_back(list[k]);
+      if (k >= 2 && (k % 2) == 1) reissues.push_back(list[k]);
+      if (k >= 2 && (k % 2) == 0 && list[k].failed &&
+          (k == list.size() - 1 || list[k].b < 0) && ctl.cycle - list[k].b > 500) begin
+        report.fail($sformatf("%s: failed retry of MAC line %0h at cycle %0d was not issued once more",
+                              what, failed[n], list[k].aw));
+      end
+      if (list[k].failed && k < list.size() - 1 && k >= 1 && (k % 2) == 1 &&
+          list[k + 1].aw < list[k].b) begin
+        report.fail($sformatf("%s: MAC line %0h retried at cycle %0d before its failed write ended at %0d",
+                              what, failed[n], list[k + 1].aw, list[k].b));
+      end
+    end
+  end
+  foreach (reissues[r]) begin
+    if (!reissues[r].failed || reissues[r].b < 0) continue;
+    foreach (retries[w]) begin
+      if (retries[w].aw > reissues[r].b && retries[w].aw - reissues[r].b < BufferedRetryGap) begin
+        report.fail($sformatf("%s: MAC line %0h retried at cycle %0d, %0d cycles after the failed retry of %0h ended",
+                              what, retries[w].addr, retries[w].aw,
+                              retries[w].aw - reissues[r].b, reissues[r].addr));
+      end
+    end
+  end
+  $display("measure: %s, %0d retries and %0d second issues of buffered MAC lines", what,
+           retries.size(), reissues.size());
+endtask
+
 task test_mac_writeback_twice();
   addr_t failed[$];
   addr_t logged[$];
@@ -531,6 +645,10 @@ task test_mac_writeback_twice();
   addr_t stale;
   int dropped;
   int writes;
+  meta_write_t list[$];
+  longint start;
+  int settled;
+  int counts[$];
   require_tree();
   watchdog_cycles = LongWatchdog;
   bring_up();
@@ -542,7 +660,11 @@ task test_mac_writeback_twice();
   foreach (pages[n]) begin
     failed.push_back(model.mac_line_addr(counter_line(pages[n], 8 * FailMacGroup)));
     model.watched[line_idx_t'(failed[n] >> 6)] = 1'b1;
+    failed_watch[failed[n]] = 1'b1;
   end
+  fork
+    failed_write_monitor();
+  join_none
   foreach (pages[n]) access_line(1'b1, counter_line(pages[n], 8 * FailMacGroup + n), n);
   foreach (failed[n]) model.write_error[line_idx_t'(failed[n] >> 6)] = 1'b1;
   dropped = -1;
@@ -587,18 +709,45 @@ task test_mac_writeback_twice();
              round, writes, failed.size(), worst_latency(phase_txns));
   end
 
-  foreach (failed[n]) begin
-    if (meta_writes_of(failed[n]) != 2) begin
-      report.fail($sformatf("failed MAC write-back: MAC line %0h written %0d times, expected twice",
-                            failed[n], meta_writes_of(failed[n])));
-    end
-  end
   check_log_any("failed MAC write-backs");
   if (dropped < 0) begin
     finish_test($sformatf("failed MAC write-back: %0d of %0d failed MAC lines logged",
                           logged.size(), failed.size()));
   end
+  cycles(600);
+  check_buffered_writes(failed, dropped, "failed MAC write-back under errors");
+
+  // Once memory takes them, each buffered line leaves the buffer on its
+  // first write with OKAY and is written no more. The specification gives
+  // no bound for the idle engine's retry, so the limit only stops a hang.
   foreach (failed[n]) model.write_error.delete(line_idx_t'(failed[n] >> 6));
+  start = ctl.cycle;
+  do begin
+    cycles(16);
+    settled = 0;
+    foreach (failed[n]) begin
+      writes_of_line(failed[n], list);
+      if (n == dropped || (list.size() > 0 && !list[$].failed && list[$].b >= 0)) settled++;
+    end
+  end while (settled < failed.size() && ctl.cycle - start < FailPhaseLimit);
+  if (settled < failed.size()) begin
+    finish_test($sformatf("failed MAC write-back: %0d of %0d buffered MAC lines still unwritten %0d cycles after memory took writes again",
+                          failed.size() - settled, failed.size() - 1, FailPhaseLimit));
+  end
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    counts.push_back(list.size());
+  end
+  cycles(4 * BufferedRetryGap);
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    if (list.size() != counts[n]) begin
+      report.fail($sformatf("failed MAC write-back: MAC line %0h written %0d more times after its write with OKAY",
+                            failed[n], list.size() - counts[n]));
+    end
+  end
+  check_buffered_writes(failed, dropped, "failed MAC write-back after memory recovered");
+  check_log("buffered MAC lines written back");
 
   // initialization recovers the dropped line's page
   page_init(page_addr(pages[dropped]), 1'b0);
