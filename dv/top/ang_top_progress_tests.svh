@@ -862,6 +862,194 @@ task test_command_queue_full();
   check_image("command queue");
 endtask
 
+// Commands refused by the result-code table: NOT_READY before the lock and
+// before Ki, BAD_ARG for addresses outside the protected range, REFUSED by
+// the page's policy or key, MEMORY for a page initialization whose line
+// write fails, and KEY_RETIRE held behind the reset sweep and behind a key
+// load into its slot. Only MEMORY is logged.
+localparam int CodeNotReady = 1;
+localparam int CodeRefused = 3;
+localparam int CodeMemoryError = 5;
+localparam int RefusalKey = 12;
+localparam int RefusalLine = 5;
+
+// memory requests of the engine classes seen so far at m_axi
+function int engine_requests();
+  return ddr.ar_count[1] + ddr.ar_count[2] + ddr.ar_count[3] + ddr.aw_count[1] +
+         ddr.aw_count[2] + ddr.aw_count[3];
+endfunction
+
+// A command refused before its walk touches no memory. REFUSED comes from
+// the page entry and policy, which the walk may have to fetch.
+task refused_command(int opcode, addr_t addr, bit [63:0] data, bit [7:0] mask, bit all,
+                     int code, string what);
+  bit [63:0] rdata;
+  int requests;
+  requests = engine_requests();
+  command(opcode, addr, data, mask, RefusalKey, all, code, rdata);
+  if (rdata != '0) report.fail($sformatf("%s: CMD_RDATA reads %016h, expected zero", what, rdata));
+  if (code != CodeRefused && engine_requests() != requests) begin
+    report.fail($sformatf("%s: %0d memory requests from a refused command", what,
+                          engine_requests() - requests));
+  end
+endtask
+
+// Pushes KEY_RETIRE right after the given trigger and checks that it does
+// not complete while the busy bit of the step it has to wait for is set.
+task retire_behind(bit [11:0] busy_reg, bit [31:0] busy_bit, int limit, string what,
+                   output int waited);
+  bit [31:0] status;
+  bit [31:0] busy;
+  bit done;
+  waited = 0;
+  apb.write(RegCmdPush, 32'(CmdKeyRetire));
+  do begin
+    apb.read(RegCmdStatus, status);
+    apb.read(busy_reg, busy);
+    done = status[9];
+    if (done && (busy & busy_bit) != 0) begin
+      report.fail($sformatf("%s: KEY_RETIRE completed while %03h still reads %08h", what,
+                            busy_reg, busy));
+    end
+    if (!done && (busy & busy_bit) != 0) waited++;
+  end while (!done && waited < limit);
+  poll(RegCmdStatus, 32'h200, 32'h200, 2000, what);
+  apb.read(RegCmdResult, status);
+  if (status[3:0] != CmdKeyRetire || status[11:8] != CodeOk) begin
+    report.fail($sformatf("%s: result opcode %0d code %0d, expected %0d OK", what, status[3:0],
+                          status[11:8], CmdKeyRetire));
+  end
+  apb.write(RegCmdPop, 32'h1);
+endtask
+
+task expect_key_state(bit valid, bit retired, string what);
+  bit [31:0] value;
+  apb.read(RegKeyValidLo, value);
+  if (value[RefusalKey] != valid) begin
+    report.fail($sformatf("%s: KEY_VALID of key %0d is %0d, expected %0d", what, RefusalKey,
+                          value[RefusalKey], valid));
+  end
+  apb.read(RegRetiredLo, value);
+  if (value[RefusalKey] != retired) begin
+    report.fail($sformatf("%s: RETIRED of key %0d is %0d, expected %0d", what, RefusalKey,
+                          value[RefusalKey], retired));
+  end
+endtask
+
+// A page initialization whose line RefusalLine gets an error B ends with
+// MEMORY and logs type 5 for that line. The page is initialized again and
+// then read and written.
+task init_with_write_error(int page, bit first, int key_id, string what);
+  addr_t line;
+  bit [63:0] rdata;
+  line = page_addr(page) + addr_t'(RefusalLine) * 64;
+  model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+  command(first ? CmdPageInitFirst : CmdPageInitNext, page_addr(page) + 12'h2c0, '0, '0, 0,
+          1'b0, CodeMemoryError, rdata);
+  model.write_error.delete(line_idx_t'(line >> 6));
+  model.expect_log(ErrDataWrite, 1'b1, 1'b1, key_id_t'(key_id), line);
+  check_log(what);
+  page_init(page_addr(page), first);
+  access_line(1'b0, line);
+  access_line(1'b1, line);
+  access_line(1'b0, line, 1);
+  access_line(1'b1, page_addr(page) + 12'hfc0, 2);
+  access_line(1'b0, page_addr(page) + 12'hfc0, 3);
+  check_log({what, ", page initialized again"});
+endtask
+
+task test_command_refusals();
+  bit [31:0] value;
+  int waited;
+  addr_t policy;
+  addr_t outside[$];
+  bit [KeyWidth-1:0] k1;
+  bit [KeyWidth-1:0] k2;
+
+  // KEY_RETIRE pushed during the reset sweep waits for it
+  apb.write(RegCmdArg, 32'(RefusalKey) << 8);
+  retire_behind(RegStatus, 32'h1, 1000, "retire during the reset sweep", waited);
+  if (waited == 0) report.fail("retire during the reset sweep: the sweep had ended before the push");
+  expect_key_state(1'b0, 1'b1, "retire after the reset sweep");
+
+  // unlocked
+  policy = table_base + (addr_t'(1) << (prot_log2 - 12));
+  refused_command(CmdPageInitFirst, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_FIRST unlocked");
+  refused_command(CmdPageInitNext, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_NEXT unlocked");
+  refused_command(CmdTableRead, table_base, '0, '0, 1'b0, CodeNotReady, "TABLE_READ unlocked");
+  refused_command(CmdTableWrite, policy, 64'h1, 8'h01, 1'b0, CodeNotReady,
+                  "TABLE_WRITE unlocked");
+
+  // locked, Ki not loaded
+  configure_range(1'b1);
+  refused_command(CmdPageInitFirst, table_base, '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_FIRST before Ki");
+  refused_command(CmdPageInitNext, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_NEXT before Ki");
+  refused_command(CmdTableRead, table_base, '0, '0, 1'b0, CodeNotReady, "TABLE_READ before Ki");
+  refused_command(CmdTableWrite, policy, 64'h1, 8'h01, 1'b0, CodeNotReady,
+                  "TABLE_WRITE before Ki");
+  check_log("commands before Ki");
+
+  bring_up();
+  check_log("bring-up");
+
+  // addresses outside the protected range
+  outside = '{BypassBase, prot_base - 64, prot_base + (addr_t'(1) << prot_log2), meta_base};
+  foreach (outside[n]) begin
+    refused_command(CmdPageInitFirst, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("PAGE_INIT_FIRST at %0h", outside[n]));
+    refused_command(CmdPageInitNext, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("PAGE_INIT_NEXT at %0h", outside[n]));
+    refused_command(CmdInvalidatePages, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("INVALIDATE_PAGES at %0h", outside[n]));
+  end
+
+  // refused by the page's policy or key
+  refused_command(CmdPageInitNext, page_addr(PagePolicyOff), '0, '0, 1'b0, CodeRefused,
+                  "PAGE_INIT_NEXT under a disabled policy");
+  refused_command(CmdPageInitNext, page_addr(PageNoKey), '0, '0, 1'b0, CodeRefused,
+                  "PAGE_INIT_NEXT under a key never loaded");
+  check_log("refused commands");
+
+  // memory error on one line of an initialization
+  init_with_write_error(PageXts128 + 1, 1'b0, 1, "XTS page initialization with a write error");
+  init_with_write_error(PageWriteOnce + 1, 1'b0, 3,
+                        "write-once page initialization with a write error");
+  if (tree_build) begin
+    init_with_write_error(PageCounter + 2, 1'b0, KeyCounter,
+                          "counter page initialization with a write error");
+  end
+
+  // KEY_RETIRE pushed right behind a key load into its slot retires the
+  // loaded key
+  k1 = random_key(1'b0);
+  do k2 = random_key(1'b0); while (k2 == k1);
+  for (int w = 0; w < 8; w++) begin
+    apb.write(RegKeyK1 + 4 * w, k1[32*w+:32]);
+    apb.write(RegKeyK2 + 4 * w, k2[32*w+:32]);
+  end
+  apb.write(RegCmdArg, 32'(RefusalKey) << 8);
+  apb.write(RegKeyCtrl, {1'b1, 22'h0, 1'b0, 2'b00, 6'(RefusalKey)});
+  retire_behind(RegKeyStatus, 32'h1, 1000, "retire behind a key load", waited);
+  apb.expect_read(RegKeyStatus, 32'h0, 32'h3, "KEY_STATUS after the load and retirement");
+  expect_key_state(1'b0, 1'b1, "retire behind a key load");
+  $display("measure: command refusals, KEY_RETIRE seen waiting on the key load in %0d polls",
+           waited);
+  load_key(RefusalKey, 1'b0);
+  expect_key_state(1'b1, 1'b0, "load after the retirement");
+
+  // the other pages still work
+  access_line(1'b1, page_addr(PageXts128) + 12'h040);
+  access_line(1'b0, page_addr(PageXts128) + 12'h040, 1);
+  access_line(1'b1, page_addr(PageWriteOnce) + 12'h080, 2);
+  access_line(1'b0, page_addr(PageWriteOnce) + 12'h080, 3);
+  check_log("command refusals");
+  check_image("command refusals");
+endtask
+
 // More failed write-backs at once than the failed-write-back buffer holds.
 // The fifth to fail is dropped, and the type 6 entries in the log come in
 // the order of the failures, so the last one names the dropped block.
@@ -1193,6 +1381,7 @@ task run_progress_case(string name, output bit found);
     "mcache_livelock": test_mcache_livelock();
     "mac_writeback_twice": test_mac_writeback_twice();
     "command_queue_full": test_command_queue_full();
+    "command_refusals": test_command_refusals();
     "write_back_dropped": test_write_back_dropped();
     "metadata_refetch": test_metadata_refetch();
     "register_map": test_register_map();
