@@ -566,9 +566,10 @@ or says that none does yet.
        OKAY. A retry waits for fills of its line, is not logged, and after
        two failures pauses all retries for 1,023 cycles.
      - ``test-tree-fwb-retry`` (both lines still differed in memory before
-       the fix). ``test-top-mac-writeback-twice`` counts exactly two writes
-       of each such line and is listed as failing until its count follows
-       this rule
+       the fix). ``test-top-mac-writeback-twice`` checks the two failed
+       writes and the one log entry of each such line, the pause after a
+       failed retry and each line's exit from the buffer on its first OKAY
+       write
    * - 47
      - Four walks run and more operations miss their counter blocks. Each
        finds no free walk slot and parks until any walk, fill or write-back

@@ -225,7 +225,7 @@ build keeps in its procedural code but never runs.
 
 ## Known issues
 
-Two tests are listed as failing in `dv/known_failures.txt`:
+One test is listed as failing in `dv/known_failures.txt`:
 
 - `test-top-block-mac-fill`: the case it was written for, a counter block
   written back while its page's first MAC line has a fill outstanding (review
@@ -234,10 +234,6 @@ Two tests are listed as failing in `dv/known_failures.txt`:
   argument that no traffic can reach the case any more. The check that the
   case was reached fails. Spreading its traffic over all 96 pages first found
   the hang of review row 43, which is fixed.
-- `test-top-mac-writeback-twice`: it expects a MAC line whose write-backs
-  keep failing to be written exactly twice. Such a line is now written again
-  from the failed-write-back buffer (review row 46), 42 times in its run, so
-  its count check needs the new rule.
 
 Other known weaknesses and checks not yet run:
 
