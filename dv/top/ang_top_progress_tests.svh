@@ -487,10 +487,11 @@ endtask
 // Three MAC lines of one set whose write-backs memory refuses, then fills
 // into that set. Each failed line is written twice and logged once. MAC lines
 // take at most two entries of the failed-write-back buffer, so the first two
-// to fail keep their lines readable and the third is dropped, after which its
-// stale field fails the check of its data line until the page is initialized
-// again. Lines under the buffered ones are never written again, because a
-// change would take them back into the cache and make a new write-back.
+// to fail stay readable and are written again from the buffer, while the third
+// is dropped, after which its stale field fails the check of its data line
+// until the page is initialized again. Lines under the buffered ones are never
+// written again, because a change would take them back into the cache and make
+// a new write-back.
 localparam int FailMacGroup = 6;
 localparam longint FailPhaseLimit = 60000;
 
@@ -524,6 +525,119 @@ task take_failed_macs(addr_t failed[$], ref addr_t logged[$], input string what)
   model.log_emptied();
 endtask
 
+// metadata writes of the watched MAC lines at m_axi, in AW order
+typedef struct {
+  addr_t addr;
+  longint aw;
+  lanes_t strb;
+  bit has_strb;
+  longint b;
+  bit failed;
+} meta_write_t;
+
+localparam int BufferedRetryGap = 1023;
+
+meta_write_t failed_writes[$];
+bit failed_watch[addr_t];
+
+task failed_write_monitor();
+  int aw_record[$];
+  int aw_beats[$];
+  lanes_t w_strb[$];
+  int by_id[int];
+  int index;
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.awvalid && m_vif.awready) begin
+      index = -1;
+      if (((m_vif.awid >> sid_width) & 3) == 2 && failed_watch.exists(m_vif.awaddr)) begin
+        failed_writes.push_back('{addr: m_vif.awaddr, aw: ctl.cycle, strb: '0, has_strb: 1'b0,
+                                  b: -1, failed: 1'b0});
+        index = failed_writes.size() - 1;
+        by_id[int'(m_vif.awid)] = index;
+      end
+      aw_record.push_back(index);
+      aw_beats.push_back(int'(m_vif.awlen) + 1);
+    end
+    if (m_vif.wvalid && m_vif.wready) w_strb.push_back(m_vif.wstrb);
+    while (aw_record.size() > 0 && w_strb.size() > 0) begin
+      if (aw_record[0] >= 0 && !failed_writes[aw_record[0]].has_strb) begin
+        failed_writes[aw_record[0]].strb = w_strb[0];
+        failed_writes[aw_record[0]].has_strb = 1'b1;
+      end
+      void'(w_strb.pop_front());
+      aw_beats[0]--;
+      if (aw_beats[0] == 0) begin
+        void'(aw_record.pop_front());
+        void'(aw_beats.pop_front());
+      end
+    end
+    if (m_vif.bvalid && m_vif.bready && by_id.exists(int'(m_vif.bid))) begin
+      failed_writes[by_id[int'(m_vif.bid)]].b = ctl.cycle;
+      failed_writes[by_id[int'(m_vif.bid)]].failed = m_vif.bresp != RespOkay;
+      by_id.delete(int'(m_vif.bid));
+    end
+  end
+endtask
+
+function void writes_of_line(addr_t addr, ref meta_write_t list[$]);
+  list.delete();
+  foreach (failed_writes[n]) if (failed_writes[n].addr == addr) list.push_back(failed_writes[n]);
+endfunction
+
+// Writes of a buffered MAC line after its first two are retries, each
+// issued once more if it fails. After a failed second issue no buffered MAC
+// line is retried for 1,023 cycles, counted here from that write's B. Every
+// write carries the mask of the line's first write-back.
+task check_buffered_writes(addr_t failed[$], int dropped, string what);
+  meta_write_t list[$];
+  meta_write_t retries[$];
+  meta_write_t reissues[$];
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    if (list.size() < 2 || !list[0].failed || !list[1].failed) begin
+      report.fail($sformatf("%s: MAC line %0h has %0d writes, expected two failed ones first",
+                            what, failed[n], list.size()));
+      continue;
+    end
+    if (n == dropped && list.size() != 2) begin
+      report.fail($sformatf("%s: dropped MAC line %0h written %0d times, expected twice", what,
+                            failed[n], list.size()));
+    end
+    foreach (list[k]) begin
+      if (!list[k].has_strb || list[k].strb != list[0].strb) begin
+        report.fail($sformatf("%s: write %0d of MAC line %0h has strobes %0h, the first %0h",
+                              what, k + 1, failed[n], list[k].strb, list[0].strb));
+      end
+      if (k >= 2 && (k % 2) == 0) retries.push_back(list[k]);
+      if (k >= 2 && (k % 2) == 1) reissues.push_back(list[k]);
+      if (k >= 2 && (k % 2) == 0 && list[k].failed &&
+          (k == list.size() - 1 || list[k].b < 0) && ctl.cycle - list[k].b > 500) begin
+        report.fail($sformatf("%s: failed retry of MAC line %0h at cycle %0d was not issued once more",
+                              what, failed[n], list[k].aw));
+      end
+      if (list[k].failed && k < list.size() - 1 && k >= 1 && (k % 2) == 1 &&
+          list[k + 1].aw < list[k].b) begin
+        report.fail($sformatf("%s: MAC line %0h retried at cycle %0d before its failed write ended at %0d",
+                              what, failed[n], list[k + 1].aw, list[k].b));
+      end
+    end
+  end
+  foreach (reissues[r]) begin
+    if (!reissues[r].failed || reissues[r].b < 0) continue;
+    foreach (retries[w]) begin
+      if (retries[w].aw > reissues[r].b && retries[w].aw - reissues[r].b < BufferedRetryGap) begin
+        report.fail($sformatf("%s: MAC line %0h retried at cycle %0d, %0d cycles after the failed retry of %0h ended",
+                              what, retries[w].addr, retries[w].aw,
+                              retries[w].aw - reissues[r].b, reissues[r].addr));
+      end
+    end
+  end
+  $display("measure: %s, %0d retries and %0d second issues of buffered MAC lines", what,
+           retries.size(), reissues.size());
+endtask
+
 task test_mac_writeback_twice();
   addr_t failed[$];
   addr_t logged[$];
@@ -531,6 +645,10 @@ task test_mac_writeback_twice();
   addr_t stale;
   int dropped;
   int writes;
+  meta_write_t list[$];
+  longint start;
+  int settled;
+  int counts[$];
   require_tree();
   watchdog_cycles = LongWatchdog;
   bring_up();
@@ -542,7 +660,11 @@ task test_mac_writeback_twice();
   foreach (pages[n]) begin
     failed.push_back(model.mac_line_addr(counter_line(pages[n], 8 * FailMacGroup)));
     model.watched[line_idx_t'(failed[n] >> 6)] = 1'b1;
+    failed_watch[failed[n]] = 1'b1;
   end
+  fork
+    failed_write_monitor();
+  join_none
   foreach (pages[n]) access_line(1'b1, counter_line(pages[n], 8 * FailMacGroup + n), n);
   foreach (failed[n]) model.write_error[line_idx_t'(failed[n] >> 6)] = 1'b1;
   dropped = -1;
@@ -587,18 +709,45 @@ task test_mac_writeback_twice();
              round, writes, failed.size(), worst_latency(phase_txns));
   end
 
-  foreach (failed[n]) begin
-    if (meta_writes_of(failed[n]) != 2) begin
-      report.fail($sformatf("failed MAC write-back: MAC line %0h written %0d times, expected twice",
-                            failed[n], meta_writes_of(failed[n])));
-    end
-  end
   check_log_any("failed MAC write-backs");
   if (dropped < 0) begin
     finish_test($sformatf("failed MAC write-back: %0d of %0d failed MAC lines logged",
                           logged.size(), failed.size()));
   end
+  cycles(600);
+  check_buffered_writes(failed, dropped, "failed MAC write-back under errors");
+
+  // Once memory takes them, each buffered line leaves the buffer on its
+  // first write with OKAY and is written no more. The specification gives
+  // no bound for the idle engine's retry, so the limit only stops a hang.
   foreach (failed[n]) model.write_error.delete(line_idx_t'(failed[n] >> 6));
+  start = ctl.cycle;
+  do begin
+    cycles(16);
+    settled = 0;
+    foreach (failed[n]) begin
+      writes_of_line(failed[n], list);
+      if (n == dropped || (list.size() > 0 && !list[$].failed && list[$].b >= 0)) settled++;
+    end
+  end while (settled < failed.size() && ctl.cycle - start < FailPhaseLimit);
+  if (settled < failed.size()) begin
+    finish_test($sformatf("failed MAC write-back: %0d of %0d buffered MAC lines still unwritten %0d cycles after memory took writes again",
+                          failed.size() - settled, failed.size() - 1, FailPhaseLimit));
+  end
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    counts.push_back(list.size());
+  end
+  cycles(4 * BufferedRetryGap);
+  foreach (failed[n]) begin
+    writes_of_line(failed[n], list);
+    if (list.size() != counts[n]) begin
+      report.fail($sformatf("failed MAC write-back: MAC line %0h written %0d more times after its write with OKAY",
+                            failed[n], list.size() - counts[n]));
+    end
+  end
+  check_buffered_writes(failed, dropped, "failed MAC write-back after memory recovered");
+  check_log("buffered MAC lines written back");
 
   // initialization recovers the dropped line's page
   page_init(page_addr(pages[dropped]), 1'b0);
@@ -711,6 +860,194 @@ task test_command_queue_full();
   apb.write(RegIrqEnable, 32'h0);
   check_log("command queue");
   check_image("command queue");
+endtask
+
+// Commands refused by the result-code table: NOT_READY before the lock and
+// before Ki, BAD_ARG for addresses outside the protected range, REFUSED by
+// the page's policy or key, MEMORY for a page initialization whose line
+// write fails, and KEY_RETIRE held behind the reset sweep and behind a key
+// load into its slot. Only MEMORY is logged.
+localparam int CodeNotReady = 1;
+localparam int CodeRefused = 3;
+localparam int CodeMemoryError = 5;
+localparam int RefusalKey = 12;
+localparam int RefusalLine = 5;
+
+// memory requests of the engine classes seen so far at m_axi
+function int engine_requests();
+  return ddr.ar_count[1] + ddr.ar_count[2] + ddr.ar_count[3] + ddr.aw_count[1] +
+         ddr.aw_count[2] + ddr.aw_count[3];
+endfunction
+
+// A command refused before its walk touches no memory. REFUSED comes from
+// the page entry and policy, which the walk may have to fetch.
+task refused_command(int opcode, addr_t addr, bit [63:0] data, bit [7:0] mask, bit all,
+                     int code, string what);
+  bit [63:0] rdata;
+  int requests;
+  requests = engine_requests();
+  command(opcode, addr, data, mask, RefusalKey, all, code, rdata);
+  if (rdata != '0) report.fail($sformatf("%s: CMD_RDATA reads %016h, expected zero", what, rdata));
+  if (code != CodeRefused && engine_requests() != requests) begin
+    report.fail($sformatf("%s: %0d memory requests from a refused command", what,
+                          engine_requests() - requests));
+  end
+endtask
+
+// Pushes KEY_RETIRE right after the given trigger and checks that it does
+// not complete while the busy bit of the step it has to wait for is set.
+task retire_behind(bit [11:0] busy_reg, bit [31:0] busy_bit, int limit, string what,
+                   output int waited);
+  bit [31:0] status;
+  bit [31:0] busy;
+  bit done;
+  waited = 0;
+  apb.write(RegCmdPush, 32'(CmdKeyRetire));
+  do begin
+    apb.read(RegCmdStatus, status);
+    apb.read(busy_reg, busy);
+    done = status[9];
+    if (done && (busy & busy_bit) != 0) begin
+      report.fail($sformatf("%s: KEY_RETIRE completed while %03h still reads %08h", what,
+                            busy_reg, busy));
+    end
+    if (!done && (busy & busy_bit) != 0) waited++;
+  end while (!done && waited < limit);
+  poll(RegCmdStatus, 32'h200, 32'h200, 2000, what);
+  apb.read(RegCmdResult, status);
+  if (status[3:0] != CmdKeyRetire || status[11:8] != CodeOk) begin
+    report.fail($sformatf("%s: result opcode %0d code %0d, expected %0d OK", what, status[3:0],
+                          status[11:8], CmdKeyRetire));
+  end
+  apb.write(RegCmdPop, 32'h1);
+endtask
+
+task expect_key_state(bit valid, bit retired, string what);
+  bit [31:0] value;
+  apb.read(RegKeyValidLo, value);
+  if (value[RefusalKey] != valid) begin
+    report.fail($sformatf("%s: KEY_VALID of key %0d is %0d, expected %0d", what, RefusalKey,
+                          value[RefusalKey], valid));
+  end
+  apb.read(RegRetiredLo, value);
+  if (value[RefusalKey] != retired) begin
+    report.fail($sformatf("%s: RETIRED of key %0d is %0d, expected %0d", what, RefusalKey,
+                          value[RefusalKey], retired));
+  end
+endtask
+
+// A page initialization whose line RefusalLine gets an error B ends with
+// MEMORY and logs type 5 for that line. The page is initialized again and
+// then read and written.
+task init_with_write_error(int page, bit first, int key_id, string what);
+  addr_t line;
+  bit [63:0] rdata;
+  line = page_addr(page) + addr_t'(RefusalLine) * 64;
+  model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+  command(first ? CmdPageInitFirst : CmdPageInitNext, page_addr(page) + 12'h2c0, '0, '0, 0,
+          1'b0, CodeMemoryError, rdata);
+  model.write_error.delete(line_idx_t'(line >> 6));
+  model.expect_log(ErrDataWrite, 1'b1, 1'b1, key_id_t'(key_id), line);
+  check_log(what);
+  page_init(page_addr(page), first);
+  access_line(1'b0, line);
+  access_line(1'b1, line);
+  access_line(1'b0, line, 1);
+  access_line(1'b1, page_addr(page) + 12'hfc0, 2);
+  access_line(1'b0, page_addr(page) + 12'hfc0, 3);
+  check_log({what, ", page initialized again"});
+endtask
+
+task test_command_refusals();
+  bit [31:0] value;
+  int waited;
+  addr_t policy;
+  addr_t outside[$];
+  bit [KeyWidth-1:0] k1;
+  bit [KeyWidth-1:0] k2;
+
+  // KEY_RETIRE pushed during the reset sweep waits for it
+  apb.write(RegCmdArg, 32'(RefusalKey) << 8);
+  retire_behind(RegStatus, 32'h1, 1000, "retire during the reset sweep", waited);
+  if (waited == 0) report.fail("retire during the reset sweep: the sweep had ended before the push");
+  expect_key_state(1'b0, 1'b1, "retire after the reset sweep");
+
+  // unlocked
+  policy = table_base + (addr_t'(1) << (prot_log2 - 12));
+  refused_command(CmdPageInitFirst, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_FIRST unlocked");
+  refused_command(CmdPageInitNext, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_NEXT unlocked");
+  refused_command(CmdTableRead, table_base, '0, '0, 1'b0, CodeNotReady, "TABLE_READ unlocked");
+  refused_command(CmdTableWrite, policy, 64'h1, 8'h01, 1'b0, CodeNotReady,
+                  "TABLE_WRITE unlocked");
+
+  // locked, Ki not loaded
+  configure_range(1'b1);
+  refused_command(CmdPageInitFirst, table_base, '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_FIRST before Ki");
+  refused_command(CmdPageInitNext, page_addr(PageXts128), '0, '0, 1'b0, CodeNotReady,
+                  "PAGE_INIT_NEXT before Ki");
+  refused_command(CmdTableRead, table_base, '0, '0, 1'b0, CodeNotReady, "TABLE_READ before Ki");
+  refused_command(CmdTableWrite, policy, 64'h1, 8'h01, 1'b0, CodeNotReady,
+                  "TABLE_WRITE before Ki");
+  check_log("commands before Ki");
+
+  bring_up();
+  check_log("bring-up");
+
+  // addresses outside the protected range
+  outside = '{BypassBase, prot_base - 64, prot_base + (addr_t'(1) << prot_log2), meta_base};
+  foreach (outside[n]) begin
+    refused_command(CmdPageInitFirst, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("PAGE_INIT_FIRST at %0h", outside[n]));
+    refused_command(CmdPageInitNext, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("PAGE_INIT_NEXT at %0h", outside[n]));
+    refused_command(CmdInvalidatePages, outside[n], '0, '0, 1'b0, CodeBadArg,
+                    $sformatf("INVALIDATE_PAGES at %0h", outside[n]));
+  end
+
+  // refused by the page's policy or key
+  refused_command(CmdPageInitNext, page_addr(PagePolicyOff), '0, '0, 1'b0, CodeRefused,
+                  "PAGE_INIT_NEXT under a disabled policy");
+  refused_command(CmdPageInitNext, page_addr(PageNoKey), '0, '0, 1'b0, CodeRefused,
+                  "PAGE_INIT_NEXT under a key never loaded");
+  check_log("refused commands");
+
+  // memory error on one line of an initialization
+  init_with_write_error(PageXts128 + 1, 1'b0, 1, "XTS page initialization with a write error");
+  init_with_write_error(PageWriteOnce + 1, 1'b0, 3,
+                        "write-once page initialization with a write error");
+  if (tree_build) begin
+    init_with_write_error(PageCounter + 2, 1'b0, KeyCounter,
+                          "counter page initialization with a write error");
+  end
+
+  // KEY_RETIRE pushed right behind a key load into its slot retires the
+  // loaded key
+  k1 = random_key(1'b0);
+  do k2 = random_key(1'b0); while (k2 == k1);
+  for (int w = 0; w < 8; w++) begin
+    apb.write(RegKeyK1 + 4 * w, k1[32*w+:32]);
+    apb.write(RegKeyK2 + 4 * w, k2[32*w+:32]);
+  end
+  apb.write(RegCmdArg, 32'(RefusalKey) << 8);
+  apb.write(RegKeyCtrl, {1'b1, 22'h0, 1'b0, 2'b00, 6'(RefusalKey)});
+  retire_behind(RegKeyStatus, 32'h1, 1000, "retire behind a key load", waited);
+  apb.expect_read(RegKeyStatus, 32'h0, 32'h3, "KEY_STATUS after the load and retirement");
+  expect_key_state(1'b0, 1'b1, "retire behind a key load");
+  $display("measure: command refusals, KEY_RETIRE seen waiting on the key load in %0d polls",
+           waited);
+  load_key(RefusalKey, 1'b0);
+  expect_key_state(1'b1, 1'b0, "load after the retirement");
+
+  // the other pages still work
+  access_line(1'b1, page_addr(PageXts128) + 12'h040);
+  access_line(1'b0, page_addr(PageXts128) + 12'h040, 1);
+  access_line(1'b1, page_addr(PageWriteOnce) + 12'h080, 2);
+  access_line(1'b0, page_addr(PageWriteOnce) + 12'h080, 3);
+  check_log("command refusals");
+  check_image("command refusals");
 endtask
 
 // More failed write-backs at once than the failed-write-back buffer holds.
@@ -1044,6 +1381,7 @@ task run_progress_case(string name, output bit found);
     "mcache_livelock": test_mcache_livelock();
     "mac_writeback_twice": test_mac_writeback_twice();
     "command_queue_full": test_command_queue_full();
+    "command_refusals": test_command_refusals();
     "write_back_dropped": test_write_back_dropped();
     "metadata_refetch": test_metadata_refetch();
     "register_map": test_register_map();
