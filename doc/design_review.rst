@@ -507,3 +507,17 @@ or says that none does yet.
        goes ahead of every source but the advances at its next chance.
      - ``test-top-block-mac-fill`` with its traffic on all 96 pages (hung
        before the fix, and still listed for the case of row 16)
+   * - 44
+     - Found by reading the design. An AES-128 XTS commit gives up its lane
+       turn in every cycle in which the commit queue is full, and takes a new
+       turn, round robin, only when the queue has room. While AES-256 and
+       other commits take each place that frees, its wait has no bound.
+     - medium, unbounded wait
+     - An AES-128 commit keeps its turn while the queue is full, and those
+       cycles are not counted towards ``ShortWaitMax``. Meanwhile the turn
+       turns nothing away. Once the turn is at its limit, other commits
+       launch only while the queue has two places free.
+     - ``test-top-commit-turn-full`` (passed before the fix as well, because
+       no check at the ports tells the lost turn apart; the bound is checked
+       by ``ops_short_wait_bound``, ``ops_commit_turn_reserved`` and
+       ``ops_commit_turn_room``)

@@ -60,6 +60,21 @@ Both paths choose a tracker round robin one cycle ahead and launch from
 registers after checking the room again. A step choice that cannot launch is
 dropped and made again. A keystream choice is held until it launches.
 
+The launch does not check again that the chosen step is still due, because
+nothing in the cycle of the choice can change it. A tracker's step changes
+only through its own requests and launches, the responses to work it has
+outstanding, and lock releases. A choice of the tracker that launches in the
+same cycle is dropped, and a tracker with a keystream due has no step due.
+Failures, deliveries, merges and commits are due only while the tracker has
+nothing outstanding, and such a tracker raises no request (policy, line read,
+MAC line, counters, tweak or pad). A MAC check or counter-mode check is due
+only with its line parked, its MAC or counters, keystream and pad returned
+and no check in flight. The only work that can be outstanding or requested
+beside it is the tweak of a write-once line, and that changes nothing the
+check depends on. A lock release only clears wait bits, which can make a
+step due but never changes one. The assertion ``ops_launch_still_due`` in
+``ang_tracker_ops`` guards this at every launch.
+
 Returning read data goes straight to the data lanes when its tweak is known
 (an XTS read), to the counter-mode check when its keystream and pad are
 ready, or to a plain completion, and is otherwise parked for a later step. In each cycle the data lanes take one
@@ -124,10 +139,21 @@ the case in which they meet: an AES-128 XTS read returns while full-line
 AES-256 XTS writes commit in every cycle, beside bursts of counter-mode reads
 that finish one a cycle.
 
-A commit is due only while the commit queue has room. A full queue ends its
-turn, and it takes a new turn, round robin, once the queue has room again, so
-the wait of an AES-128 commit has no stated bound while the commit queue
-stays full.
+An AES-128 commit takes and keeps the turn whether or not the commit queue
+has room. The cycles in which it holds the turn while the queue is full are
+not counted, and in them the turn holds nothing back, so AES-256 steps and
+returning data that need no queue room still issue. Once the turn has
+reached ``ShortWaitLimit``, other commits launch only while the queue has two
+places free, so a place that has come free stays free for the turn's commit
+(assertions ``ops_commit_turn_reserved`` and ``ops_commit_turn_room``). An
+AES-128 commit therefore launches within 12 cycles (``ShortWaitMax``) of
+taking the turn, not counting the cycles in which the commit queue is full.
+The queue drains at the rate at which the memory port takes writes, which the
+unit does not bound. The 14k bound above likewise leaves out the cycles in
+which a commit holding the turn waits for queue room.
+``test-top-commit-turn-full`` fills the queue with AES-128 and AES-256 XTS
+writes while ``m_axi`` holds back its write channels, and runs AES-128 XTS
+reads beside them.
 
 =======================  ================  =================  ==============
 launch                   data lanes        pad lane           ``ang_mac``

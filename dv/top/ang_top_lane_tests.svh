@@ -140,10 +140,124 @@ task test_lane_turn();
   monitor_summary("lane turn");
 endtask
 
+// AES-128 and AES-256 XTS writes arrive at full rate while m_axi holds back
+// its write addresses, write data and write responses, so the tracker's
+// commit queue fills, and then drains a few lines at a time. Holding the
+// responses alone does not fill it, because the memory port has more write
+// IDs than the engine has writes in flight. AES-128 XTS reads of other lines
+// run beside the writes, and their first beat must stay within the bound of
+// the lane-turn case. Every write must finish once the port flows again.
+localparam int CommitHoldCycles = 400;
+localparam int CommitTrickleCycles = 600;
+localparam int CommitTricklePercent = 10;
+localparam int CommitWriteLines = 8;
+localparam int CommitRounds = 6;
+
+longint commit_read_ar[addr_t];
+
+task commit_watch_reads();
+  forever begin
+    @(posedge ctl.clk);
+    if (m_vif.arvalid && m_vif.arready && commit_read_ar.exists(m_vif.araddr)
+        && commit_read_ar[m_vif.araddr] < 0) begin
+      commit_read_ar[m_vif.araddr] = ctl.cycle;
+    end
+  end
+endtask
+
+task commit_round_run(int round, ref longint worst_read, ref int reads_seen);
+  ang_axi_txn txns[$];
+  ang_axi_txn reads[$];
+  ang_axi_txn txn;
+  addr_t line;
+  longint extra;
+  string what;
+  what = $sformatf("commit turn, round %0d", round);
+
+  ddr.aw_ready_percent = 0;
+  ddr.w_ready_percent = 0;
+  ddr.b_valid_percent = 0;
+  for (int n = 0; n < 4; n++) begin
+    line = page_addr(PageXts256 + (round + n) % 4) + addr_t'(n % 4) * 64 * CommitWriteLines;
+    txn = full_write(n % 2, line, CommitWriteLines);
+    port.push(txn);
+    txns.push_back(txn);
+    line = page_addr(PageXts128 + (round + n) % 4) + addr_t'(n % 4) * 64 * CommitWriteLines;
+    txn = full_write(2, line, CommitWriteLines);
+    port.push(txn);
+    txns.push_back(txn);
+  end
+
+  // reads of lines the writes above leave alone
+  for (int n = 0; n < 8; n++) begin
+    cycles(CommitHoldCycles / 8);
+    line = page_addr(PageXts128 + n % 4) + addr_t'(4 * CommitWriteLines + (round * 8 + n) % 32) * 64;
+    commit_read_ar[line] = -1;
+    txn = make_txn(3, 1'b0, line, 0, 6, BurstIncr);
+    port.push(txn);
+    txns.push_back(txn);
+    reads.push_back(txn);
+  end
+
+  ddr.aw_ready_percent = CommitTricklePercent;
+  ddr.w_ready_percent = CommitTricklePercent;
+  ddr.b_valid_percent = CommitTricklePercent;
+  cycles(CommitTrickleCycles);
+  ddr.set_ideal();
+  turn_wait(txns, what);
+
+  foreach (reads[n]) begin
+    if (reads[n].first_data_time < 0 || commit_read_ar[reads[n].addr] < 0) begin
+      report.fail($sformatf("%s: read of %0h not seen on m_axi", what, reads[n].addr));
+      continue;
+    end
+    extra = reads[n].first_data_time - commit_read_ar[reads[n].addr] - ddr.latency;
+    reads_seen++;
+    if (extra > worst_read) worst_read = extra;
+    if (extra > TurnXtsFirstBeat + TurnShortWaitMax) begin
+      report.fail($sformatf("%s: AES-128 read's first beat %0d cycles over memory latency, bound %0d",
+                            what, extra, TurnXtsFirstBeat + TurnShortWaitMax));
+    end
+    commit_read_ar.delete(reads[n].addr);
+  end
+endtask
+
+task test_commit_turn_full();
+  longint worst_read;
+  int reads_seen;
+  require_tree();
+  bring_up();
+  for (int page = 0; page < 4; page++) begin
+    send_and_wait(make_txn(2, 1'b0, page_addr(PageXts128 + page), 0, 6, BurstIncr));
+    send_and_wait(make_txn(2, 1'b0, page_addr(PageXts256 + page), 0, 6, BurstIncr));
+  end
+  wait_idle();
+  check_log("commit turn set-up");
+
+  ddr.set_ideal();
+  port.set_ideal();
+  fork
+    commit_watch_reads();
+  join_none
+  worst_read = 0;
+  reads_seen = 0;
+  for (int round = 0; round < CommitRounds; round++) begin
+    commit_round_run(round, worst_read, reads_seen);
+  end
+  ddr.set_ideal();
+  wait_idle();
+  $display("measure: commit turn, %0d rounds, %0d AES-128 reads, first beat at most %0d cycles over memory latency",
+           CommitRounds, reads_seen, worst_read);
+  check_log("commit turn");
+  check_image("commit turn");
+  monitor_summary("commit turn");
+endtask
+
 task run_lane_case(string name, output bit found);
   found = 1'b1;
   case (name)
     "lane_turn": test_lane_turn();
+    "commit_turn_full": test_commit_turn_full();
     default: found = 1'b0;
   endcase
 endtask

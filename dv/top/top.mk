@@ -73,7 +73,8 @@ TOP_TREE_SMALL += node-tamper:node_tamper:1 node-meta-errors:node_meta_errors:1 
 
 # forward progress, cover points reached at the ports, and the register map
 TOP_BASE += register-map:register_map:1 command-queue-full:command_queue_full:1
-TOP_TREE += lanes-mixed-aes:lanes_mixed_aes:1 lane-turn:lane_turn:1
+TOP_TREE += lanes-mixed-aes:lanes_mixed_aes:1 lane-turn:lane_turn:1 \
+  commit-turn-full:commit_turn_full:1
 TOP_TREE_SMALL += mcache-livelock:mcache_livelock:1 mac-writeback-twice:mac_writeback_twice:1 \
   write-back-dropped:write_back_dropped:1 metadata-refetch:metadata_refetch:1
 

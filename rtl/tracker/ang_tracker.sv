@@ -498,6 +498,7 @@ module ang_tracker
   logic slot_internal, rob_next_valid, crypto_retry_pass;
   logic [RobIdxWidth-1:0] rob_next_idx;
   logic tweak_valid, tweak_ready, check_valid, check_room, commit_room, commit_launch;
+  logic commit_spare;
   pad_req_t tweak;
   mac_req_t check;
   logic ops_err_valid, ops_err_room;
@@ -594,6 +595,7 @@ module ang_tracker
       .check_o(check),
       .check_room_i(check_room),
       .commit_room_i(commit_room),
+      .commit_spare_i(commit_spare),
       .commit_launch_o(commit_launch),
       .release_valid_o(ops_release_valid),
       .release_set_o(ops_release_set),
@@ -637,6 +639,7 @@ module ang_tracker
       .slot_internal_i(slot_internal),
       .commit_launch_i(commit_launch),
       .commit_room_o(commit_room),
+      .commit_spare_o(commit_spare),
       .check_valid_i(check_valid),
       .check_i(check),
       .check_room_o(check_room),

@@ -18,6 +18,7 @@ module ang_tracker_crypto
     input  logic                  slot_internal_i,
     input  logic                  commit_launch_i,
     output logic                  commit_room_o,
+    output logic                  commit_spare_o,
 
     // mac checks and tweaks of the trackers
     input  logic     check_valid_i,
@@ -196,6 +197,7 @@ module ang_tracker_crypto
   end
 
   assign commit_room_o = (32'(commit_count) + 32'(commit_flight_q) < CommitFifoDepth);
+  assign commit_spare_o = (32'(commit_count) + 32'(commit_flight_q) + 1 < CommitFifoDepth);
 
   // line data waits in a register file beside the queue, and the head's line
   // sits on its read port while it is the head

@@ -306,10 +306,9 @@ module ang_tracker_entry
     endcase
   end
 
-  // an aes-128 lane step, whether or not its result cycle is free
+  // an aes-128 lane step, whether or not its result cycle or queue room is free
   assign short_lane_o = !aes256_q && lanes_up_i
-                        && ((act_kind_o inside {ActDeliverLane, ActMergeLane})
-                            || (act_kind_o == ActCommitLane && commit_room_i));
+                        && (act_kind_o inside {ActDeliverLane, ActMergeLane, ActCommitLane});
 
   // completion record, kind and source set at launch
   always_comb begin

@@ -82,6 +82,7 @@ module ang_tracker_ops
     output mac_req_t check_o,
     input  logic     check_room_i,
     input  logic     commit_room_i,
+    input  logic     commit_spare_i,
     output logic     commit_launch_o,
 
     output logic [               2:0]                   release_valid_o,
@@ -149,6 +150,7 @@ module ang_tracker_ops
   logic keystream_go, keystream_first_q, lanes_held;
   logic [TrackerIdxWidth-1:0] keystream_idx;
   logic short_grant_valid, short_owner_valid_q, short_turn_q, short_release, short_pick;
+  logic short_commit_q, short_turn, commit_held, commit_reserved;
   logic [TrackerIdxWidth-1:0] next_short_owner, short_owner_q;
   logic [ ShortWaitWidth-1:0] short_wait_q;
 
@@ -632,14 +634,14 @@ module ang_tracker_ops
       end
       ActCommitLane: begin
         pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_open)
-                        && commit_room_i;
+                        && commit_room_i && !commit_reserved;
       end
       ActDeliverPlain, ActMergePlain: pick_feasible = plain_free;
-      ActCommitPlain: pick_feasible = plain_free && commit_room_i;
+      ActCommitPlain: pick_feasible = plain_free && commit_room_i && !commit_reserved;
       ActFail: pick_feasible = plain_free && err_room_i;
       ActCheck: pick_feasible = check_room_i;
       ActCtrCheck: pick_feasible = ctr_room;
-      ActCommitCtr: pick_feasible = ctr_room && commit_room_i;
+      ActCommitCtr: pick_feasible = ctr_room && commit_room_i && !commit_reserved;
       default: pick_feasible = 1'b0;
     endcase
   end
@@ -655,7 +657,9 @@ module ang_tracker_ops
 
   // aes-128 lane steps take turns, because an aes-256 keystream or read issued
   // in every cycle would otherwise take every result cycle they could use.
-  // the turn passes on when its step launches or is no longer due
+  // the turn passes on when its step launches or is no longer due. a commit
+  // keeps its turn while the commit queue is full, and its wait is counted
+  // only in cycles with queue room
   ang_tracker_arb #(
       .Num(Num)
   ) u_short_arb (
@@ -673,24 +677,35 @@ module ang_tracker_ops
     if (!rst_ni) begin
       short_owner_valid_q <= 1'b0;
       short_owner_q <= '0;
+      short_commit_q <= 1'b0;
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
     end else if (!short_owner_valid_q || short_release) begin
       short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
       if (!short_owner_valid_q) short_owner_q <= next_short_owner;
+      short_commit_q <= !short_owner_valid_q && short_grant_valid
+                        && (act_kind[next_short_owner] == ActCommitLane);
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
-    end else begin
+    end else if (!commit_held) begin
       if (short_wait_q != '1) short_wait_q <= short_wait_q + 1'b1;
       if (short_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) short_turn_q <= 1'b1;
     end
   end
 
+  // while the turn's commit waits for queue room the turn holds nothing back,
+  // so aes-256 traffic that needs no room keeps flowing. once the turn is at
+  // its limit, other commits leave the last place in the queue to it
+  assign commit_held = short_commit_q && !commit_room_i;
+  assign short_turn = short_turn_q && !commit_held;
+  assign commit_reserved = short_turn_q && short_commit_q && !commit_spare_i
+                           && (act_idx != short_owner_q);
+
   // the turn's step is chosen whenever it could launch, and the round robin
   // choice fills the other cycles
   assign short_pick = short_turn_q && act_request[short_owner_q]
                       && !(act_go && act_idx == short_owner_q);
-  assign long_open = long_free && !short_turn_q;
+  assign long_open = long_free && !short_turn;
 
   // keystreams launch on a path of their own, beside the step above, because
   // every counter-mode line needs one ahead of its check or commit. they take
@@ -747,7 +762,7 @@ module ang_tracker_ops
 
   assign keystream_go = keystream_pick_valid_q && lanes_up && !act_lane
                         && (keystream_short_q ? short_free
-                                              : (long_free && (!short_turn_q || keystream_first_q)));
+                                              : (long_free && (!short_turn || keystream_first_q)));
 
   // a finished counter-mode line enters slot 0 of the timeline only when slot
   // 1 is empty, which lane issues in every cycle never leave. one that has
@@ -1127,8 +1142,17 @@ module ang_tracker_ops
   `ANG_ASSERT(ops_short_wait_bound, short_wait_q <= ShortWaitWidth'(ShortWaitMax))
   `ANG_ASSERT(
       ops_short_turn,
-      short_turn_q |-> !(act_lane && !pick_short_q) && !(port_lane && !short[port_idx]) && !(keystream_go && !keystream_short_q && !keystream_first_q))
+      short_turn |-> !(act_lane && !pick_short_q) && !(port_lane && !short[port_idx]) && !(keystream_go && !keystream_short_q && !keystream_first_q))
   `ANG_ASSERT(ops_short_owner_due, short_turn_q |-> short_owner_valid_q)
+  `ANG_ASSERT(
+      ops_short_commit_kind,
+      short_owner_valid_q && short_lane[short_owner_q] |-> short_commit_q == (act_kind[short_owner_q] == ActCommitLane))
+  `ANG_ASSERT(
+      ops_commit_turn_reserved,
+      short_turn_q && short_commit_q && commit_launch_o && (act_idx != short_owner_q) |-> commit_spare_i)
+  `ANG_ASSERT(
+      ops_commit_turn_room,
+      short_turn_q && short_commit_q && commit_room_i && !(commit_launch_o && act_idx == short_owner_q) |=> commit_room_i)
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
   `ANG_ASSERT(ops_lane_rd_tag, port_lane |-> lane_rd_tag_i == data_rd_rsp_i.tag)
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
