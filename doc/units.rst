@@ -73,7 +73,7 @@ and no check in flight. The only work that can be outstanding or requested
 beside it is the tweak of a write-once line, and that changes nothing the
 check depends on. A lock release only clears wait bits, which can make a
 step due but never changes one. The assertion ``ops_launch_still_due`` in
-``ang_tracker_ops`` guards this at every launch.
+``ang_tracker_launch`` guards this at every launch.
 
 Returning read data goes straight to the data lanes when its tweak is known
 (an XTS read), to the counter-mode check when its keystream and pad are
@@ -91,7 +91,7 @@ which is then parked. It launches once its result cycle is free, which an
 AES-256 operation issued before the turn can hold for 4 more cycles, so a
 keystream launches at most 8 cycles (``KeystreamWaitMax``) after it was
 chosen. While k keystreams are due, each of them launches within 9k cycles.
-The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_ops`` checks the
+The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_launch`` checks the
 8 cycles.
 
 Lines complete one a cycle through a timeline of 16 places. A lane operation

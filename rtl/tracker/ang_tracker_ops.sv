@@ -116,17 +116,17 @@ module ang_tracker_ops
   logic [Num-1:0] valid, short, table_line, drop, check_retry, ml_retry, contain, internal_busy;
   logic [Num-1:0] sweep, read_retry;
   logic [Num-1:0] entry_epoch;
-  logic [LineIdxWidth-1:0] line[Num];
-  logic [KeyIdWidth-1:0] key[Num];
+  logic [Num-1:0][LineIdxWidth-1:0] line;
+  logic [Num-1:0][KeyIdWidth-1:0] key;
   logic [MacWidth-1:0] mac_expected[Num];
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
   logic [Num-1:0] keystream_due, short_lane;
-  logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain;
-  ctr_op_e ctr_op[Num];
-  logic [MajorWidth-1:0] major[Num];
-  logic [MinorWidth-1:0] minor[Num];
-  action_e act_kind[Num];
+  logic [Num-1:0] pad_counter, ctr_request, ctr_retry, plain, keyed;
+  ctr_op_e [Num-1:0] ctr_op;
+  logic [Num-1:0][MajorWidth-1:0] major;
+  logic [Num-1:0][MinorWidth-1:0] minor;
+  action_e [Num-1:0] act_kind;
   slot_t entry_slot[Num];
   logic [StrbWidth-1:0] entry_strb[Num];
 
@@ -134,32 +134,27 @@ module ang_tracker_ops
   logic lanes_up, short_free, long_free, long_open, plain_free;
 
   // channel pickers
-  logic pol_valid, pol_from_hold, pol_fire, pol_stuck;
+  logic pol_from_hold, pol_fire, pol_stuck;
   logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
-  logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
+  logic rd_from_hold, rd_fire, rd_stuck;
   logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
-  logic sweep_rd_turn, sweep_rd_load;
+  logic sweep_rd_load;
   logic [TrackerIdxWidth-1:0] sweep_rd_idx;
-  logic ml_valid, ml_fire, ml_stuck, ml_early_sent;
+  logic ml_fire, ml_stuck, ml_early_sent;
   logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
-  logic tweak_grant_valid;
   logic [TrackerIdxWidth-1:0] tweak_idx;
-  logic act_grant_valid, act_go;
+  logic act_go, act_short;
   logic [TrackerIdxWidth-1:0] act_idx;
   action_e act;
-  logic keystream_go, keystream_first_q, lanes_held;
+  logic keystream_go, keystream_short, lanes_held;
   logic [TrackerIdxWidth-1:0] keystream_idx;
-  logic short_grant_valid, short_owner_valid_q, short_turn_q, short_release, short_pick;
-  logic short_commit_q, short_turn, commit_held, commit_reserved;
-  logic [TrackerIdxWidth-1:0] next_short_owner, short_owner_q;
-  logic [ ShortWaitWidth-1:0] short_wait_q;
 
   // port
   logic [TrackerIdxWidth-1:0] port_idx;
   logic port_drop, port_err, port_lane, port_plain, port_ctr, port_park;
 
   // counter mode
-  logic ctr_valid, ctr_fire, ctr_stuck, ctr_room, ctr_want, ctr_insert, ctr_free;
+  logic ctr_fire, ctr_stuck, ctr_room, ctr_want, ctr_insert, ctr_free;
   logic [TrackerIdxWidth-1:0] ctr_idx, ctr_stuck_idx;
   logic keystream_write, result_valid, result_match, act_ctr_start, pad_ctr_rsp;
   logic [TrackerIdxWidth-1:0] keystream_write_idx, result_idx;
@@ -322,6 +317,8 @@ module ang_tracker_ops
         .read_retry_o(read_retry[i]),
         .epoch_o(entry_epoch[i])
     );
+
+    assign keyed[i] = entry_slot[i].key_valid;
   end
 
   // returning line data
@@ -342,244 +339,79 @@ module ang_tracker_ops
 
   // policy, line reads, mac lines and tweaks
 
-  ang_tracker_pick #(
-      .Num(Num)
-  ) u_pol_pick (
+  ang_tracker_requests #(
+      .EnableTree(EnableTree)
+  ) u_requests (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(pol_request),
-      .hold_valid_i(init_valid_i && !init_i.table_line && (init_i.int_op != IntSweepLine)),
-      .hold_idx_i(init_i.idx),
-      .ready_i(pol_req_ready_i),
-      .valid_o(pol_valid),
-      .idx_o(pol_idx),
-      .from_hold_o(pol_from_hold),
-      .fire_o(pol_fire),
-      .stuck_valid_o(pol_stuck),
-      .stuck_idx_o(pol_stuck_idx)
+      .cfg_i(cfg_i),
+      .claim_valid_i(claim_valid_i),
+      .claim_i(claim_i),
+      .init_valid_i(init_valid_i),
+      .init_i(init_i),
+      .pol_request_i(pol_request),
+      .rd_request_i(rd_request),
+      .ml_request_i(ml_request),
+      .tweak_request_i(tweak_request),
+      .ctr_request_i(ctr_request),
+      .sweep_i(sweep),
+      .line_i(line),
+      .key_i(key),
+      .keyed_i(keyed),
+      .short_i(short),
+      .contain_i(contain),
+      .ctr_op_i(ctr_op),
+      .ctr_retry_i(ctr_retry),
+      .pad_counter_i(pad_counter),
+      .plain_i(plain),
+      .major_i(major),
+      .minor_i(minor),
+      .pol_req_valid_o(pol_req_valid_o),
+      .pol_req_ready_i(pol_req_ready_i),
+      .pol_req_o(pol_req_o),
+      .pol_rsp_valid_i(pol_rsp_valid_i),
+      .pol_rsp_i(pol_rsp_i),
+      .data_rd_req_valid_o(data_rd_req_valid_o),
+      .data_rd_req_ready_i(data_rd_req_ready_i),
+      .data_rd_req_o(data_rd_req_o),
+      .reenc_rd_req_valid_o(reenc_rd_req_valid_o),
+      .reenc_rd_req_ready_i(reenc_rd_req_ready_i),
+      .reenc_rd_req_o(reenc_rd_req_o),
+      .meta_rd_req_valid_o(meta_rd_req_valid_o),
+      .meta_rd_req_ready_i(meta_rd_req_ready_i),
+      .meta_rd_req_o(meta_rd_req_o),
+      .ctr_req_valid_o(ctr_req_valid_o),
+      .ctr_req_ready_i(ctr_req_ready_i),
+      .ctr_req_o(ctr_req_o),
+      .tweak_valid_o(tweak_valid_o),
+      .tweak_ready_i(tweak_ready_i),
+      .tweak_o(tweak_o),
+      .pol_fire_o(pol_fire),
+      .pol_from_hold_o(pol_from_hold),
+      .pol_idx_o(pol_idx),
+      .pol_stuck_o(pol_stuck),
+      .pol_stuck_idx_o(pol_stuck_idx),
+      .rd_fire_o(rd_fire),
+      .rd_from_hold_o(rd_from_hold),
+      .rd_idx_o(rd_idx),
+      .rd_stuck_o(rd_stuck),
+      .rd_stuck_idx_o(rd_stuck_idx),
+      .sweep_rd_load_o(sweep_rd_load),
+      .sweep_rd_idx_o(sweep_rd_idx),
+      .ml_fire_o(ml_fire),
+      .ml_early_sent_o(ml_early_sent),
+      .ml_idx_o(ml_idx),
+      .ml_stuck_o(ml_stuck),
+      .ml_stuck_idx_o(ml_stuck_idx),
+      .ctr_fire_o(ctr_fire),
+      .ctr_idx_o(ctr_idx),
+      .ctr_stuck_o(ctr_stuck),
+      .ctr_stuck_idx_o(ctr_stuck_idx),
+      .tweak_idx_o(tweak_idx)
   );
 
-  logic [PageIdxWidth-1:0] pol_page;
-
-  assign pol_page = pol_from_hold ? init_i.line[LineIdxWidth-1:LinesPerPageWidth]
-                                  : line[pol_idx][LineIdxWidth-1:LinesPerPageWidth];
-  assign pol_req_valid_o = pol_valid;
-  assign pol_req_o = '{
-          page: pol_page,
-          write: (pol_idx >= TrackerIdxWidth'(FirstWrite)),
-          tag: PolicyTagWidth'(pol_idx)
-      };
-
-  ang_tracker_pick #(
-      .Num(Num)
-  ) u_rd_pick (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(rd_request & ~sweep & ~{Num{sweep_rd_turn}}),
-      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite)) && !sweep_rd_turn),
-      .hold_idx_i(init_i.idx),
-      .ready_i(data_rd_req_ready_i),
-      .valid_o(rd_valid),
-      .idx_o(rd_idx),
-      .from_hold_o(rd_from_hold),
-      .fire_o(rd_fire),
-      .stuck_valid_o(rd_stuck),
-      .stuck_idx_o(rd_stuck_idx)
-  );
-
-  assign data_rd_req_valid_o = rd_valid;
-  assign data_rd_req_o = '{
-          tag: EngineTagWidth'(rd_idx),
-          line: rd_from_hold ? init_i.line : line[rd_idx]
-      };
-
-  // sweep reads leave on the re-encryption class from a register of their
-  // own, so a sweep read held back by the metadata share never holds up a
-  // user read. the entries note one sent read a cycle, so a sweep read takes
-  // its turn in a cycle in which the user picker shows nothing new. the
-  // register loads only when empty, because its ready would otherwise reach
-  // the user picker's valid through the memory port's arbiter
-  localparam int unsigned IntWriteIdxWidth = $clog2(NumIntWrites);
-
-  logic [NumIntWrites-1:0] sweep_rd_request;
-  logic sweep_rd_grant_valid, sweep_rd_valid_q;
-  logic [IntWriteIdxWidth-1:0] sweep_rd_grant;
-  mem_rd_req_t sweep_rd_q;
-
-  assign sweep_rd_request = EnableTree ? (rd_request[FirstIntWrite+:NumIntWrites]
-                                          & sweep[FirstIntWrite+:NumIntWrites]) : '0;
-  assign sweep_rd_turn = sweep_rd_grant_valid && !sweep_rd_valid_q && !rd_stuck;
-  assign sweep_rd_load = sweep_rd_turn;
-  assign sweep_rd_idx = TrackerIdxWidth'(FirstIntWrite + 32'(sweep_rd_grant));
-
-  ang_tracker_arb #(
-      .Num(NumIntWrites)
-  ) u_sweep_rd_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(sweep_rd_request),
-      .accept_i(sweep_rd_load),
-      .grant_idx_o(sweep_rd_grant),
-      .grant_valid_o(sweep_rd_grant_valid)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_rd_valid_q <= 1'b0;
-      sweep_rd_q <= '0;
-    end else if (sweep_rd_load) begin
-      sweep_rd_valid_q <= 1'b1;
-      sweep_rd_q <= '{tag: EngineTagWidth'(sweep_rd_idx), line: line[sweep_rd_idx]};
-    end else if (reenc_rd_req_ready_i) begin
-      sweep_rd_valid_q <= 1'b0;
-    end
-  end
-
-  assign reenc_rd_req_valid_o = sweep_rd_valid_q;
-  assign reenc_rd_req_o = sweep_rd_q;
-
-  // counter operations, after the line lock and the policy
-
-  ang_tracker_pick #(
-      .Num(Num)
-  ) u_ctr_pick (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(ctr_request),
-      .hold_valid_i(1'b0),
-      .hold_idx_i('0),
-      .ready_i(ctr_req_ready_i),
-      .valid_o(ctr_valid),
-      .idx_o(ctr_idx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .from_hold_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .fire_o(ctr_fire),
-      .stuck_valid_o(ctr_stuck),
-      .stuck_idx_o(ctr_stuck_idx)
-  );
-
-  assign ctr_req_valid_o = EnableTree && ctr_valid;
-  assign ctr_req_o = '{
-          op: ctr_op[ctr_idx],
-          line: line[ctr_idx],
-          retry: ctr_retry[ctr_idx],
-          key: '{
-              keyed: entry_slot[ctr_idx].key_valid,
-              key_id: key[ctr_idx],
-              aes256: !short[ctr_idx],
-              contain: contain[ctr_idx]
-          },
-          tag: TrackerTagWidth'(ctr_idx)
-      };
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // mac-line reads are chosen a cycle ahead with their address, so the request
-  // leaves from registers
-  logic ml_grant_valid, ml_load, ml_early, ml_pending_q, ml_leave;
-  logic [TrackerIdxWidth-1:0] ml_grant_idx, pol_rsp_idx;
-  logic [LineIdxWidth-1:0] ml_line_q;
-  logic hint_valid_q;
-  logic [PageIdxWidth-1:0] hint_page_q, hint_next_q;
-  logic [PageIdxWidth-1:0] claim_page, pol_rsp_page;
-
-  // without the tree, a user write to the page whose last write policy was
-  // write-once, or to the page after it, has its mac-line read staged at
-  // acceptance, and the read leaves with the line lock, before the policy
-  // returns. the 32 write trackers could not keep half a line per cycle if each
-  // waited out the policy lookup as well as the mac-line read. a wrong guess
-  // costs one read that the tracker waits for and ignores. the staged read goes
-  // ahead of the arbiter, or writes that lose to it would keep the arbiter busy
-  // in turn. a staged read whose write does not take its lock in the next cycle
-  // is dropped, because reads that hold the lock set may be waiting for the
-  // mac-line channel
-  assign pol_rsp_idx = TrackerIdxWidth'(pol_rsp_i.tag);
-  assign claim_page = claim_i.line[LineIdxWidth-1:LinesPerPageWidth];
-  assign pol_rsp_page = line[pol_rsp_idx][LineIdxWidth-1:LinesPerPageWidth];
-  assign ml_early = !EnableTree && claim_valid_i && claim_i.user_write && hint_valid_q
-                    && (claim_page == hint_page_q || claim_page == hint_next_q);
-  assign ml_leave = !ml_pending_q || (init_valid_i && init_i.idx == ml_idx);
-  assign ml_early_sent = ml_valid && ml_pending_q && (init_valid_i && init_i.idx == ml_idx);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hint_valid_q <= 1'b0;
-      hint_page_q  <= '0;
-      hint_next_q  <= '0;
-    end else if (pol_rsp_valid_i && pol_rsp_idx >= TrackerIdxWidth'(FirstWrite)
-                 && pol_rsp_idx < TrackerIdxWidth'(FirstIntWrite)) begin
-      hint_valid_q <= (pol_rsp_i.mode == ModeWriteOnce);
-      hint_page_q  <= pol_rsp_page;
-      hint_next_q  <= pol_rsp_page + 1'b1;
-    end
-  end
-
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_ml_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(ml_request),
-      .accept_i(ml_load && ml_grant_valid && !ml_early),
-      .grant_idx_o(ml_grant_idx),
-      .grant_valid_o(ml_grant_valid)
-  );
-
-  assign ml_load = !ml_valid || ml_fire || !ml_leave;
-  assign ml_fire = ml_valid && ml_leave && meta_rd_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ml_valid <= 1'b0;
-      ml_pending_q <= 1'b0;
-      ml_idx <= '0;
-      ml_line_q <= '0;
-    end else if (ml_load) begin
-      ml_valid <= ml_early || (ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx));
-      ml_pending_q <= ml_early;
-      ml_idx <= ml_early ? claim_i.idx : ml_grant_idx;
-      ml_line_q <= mac_line(cfg_i, ml_early ? claim_i.line : line[ml_grant_idx]);
-    end else if (ml_leave) begin
-      ml_pending_q <= 1'b0;
-    end
-  end
-
-  assign ml_stuck = ml_valid;
-  assign ml_stuck_idx = ml_idx;
-  assign meta_rd_req_valid_o = ml_valid && ml_leave;
-  assign meta_rd_req_o = '{tag: EngineTagWidth'(ml_idx), line: ml_line_q};
   assign meta_rd_rsp_ready_o = 1'b1;
   assign meta_idx = TrackerIdxWidth'(meta_rd_rsp_i.tag);
-
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_tweak_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(tweak_request),
-      .accept_i(tweak_ready_i),
-      .grant_idx_o(tweak_idx),
-      .grant_valid_o(tweak_grant_valid)
-  );
-
-  assign tweak_valid_o = tweak_grant_valid;
-  always_comb begin
-    if (pad_counter[tweak_idx]) begin
-      tweak_o = '{
-          key_sel: PadKeyIntegrity,
-          key_id: '0,
-          block: pad_block(line[tweak_idx], plain[tweak_idx], major[tweak_idx], minor[tweak_idx]),
-          tag: {PadKindCounter, (PadTagWidth - 2)'(tweak_idx)}
-      };
-    end else begin
-      tweak_o = '{
-          key_sel: PadKeyTweak,
-          key_id: key[tweak_idx],
-          block: BlockWidth'(line[tweak_idx]),
-          tag: {PadKindTweak, (PadTagWidth - 2)'(tweak_idx)}
-      };
-    end
-  end
 
   assign pad_idx = TrackerIdxWidth'(pad_rsp_i.tag);
   assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
@@ -589,217 +421,42 @@ module ang_tracker_ops
 
   // one step launch per cycle into the lanes, the timeline or the mac
 
-  // the step is chosen a cycle ahead and launched from registers, after its
-  // lane, slot or queue room is checked again. a launch owns its lane or slot,
-  // and returning data that meets it is parked.
-  logic [TrackerIdxWidth-1:0] next_act_idx;
-  logic pick_valid_q, pick_short_q, pick_feasible;
-  action_e pick_kind_q;
-
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_act_arb (
+  ang_tracker_launch u_launch (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(act_request),
-      .accept_i(act_grant_valid && !short_pick),
-      .grant_idx_o(next_act_idx),
-      .grant_valid_o(act_grant_valid)
+      .act_request_i(act_request),
+      .act_kind_i(act_kind),
+      .short_i(short),
+      .short_lane_i(short_lane),
+      .keystream_due_i(keystream_due),
+      .lanes_up_i(lanes_up),
+      .short_free_i(short_free),
+      .long_free_i(long_free),
+      .plain_free_i(plain_free),
+      .commit_room_i(commit_room_i),
+      .commit_spare_i(commit_spare_i),
+      .err_room_i(err_room_i),
+      .check_room_i(check_room_i),
+      .ctr_room_i(ctr_room),
+      .ctr_want_i(ctr_want),
+      .ctr_insert_i(ctr_insert),
+      .port_lane_i(port_lane),
+      .port_short_i(short[port_idx]),
+      .act_go_o(act_go),
+      .act_idx_o(act_idx),
+      .act_o(act),
+      .act_short_o(act_short),
+      .act_lane_o(act_lane),
+      .act_plain_o(act_plain),
+      .act_ctr_start_o(act_ctr_start),
+      .park_read_o(park_read),
+      .commit_launch_o(commit_launch_o),
+      .keystream_go_o(keystream_go),
+      .keystream_idx_o(keystream_idx),
+      .keystream_short_o(keystream_short),
+      .lanes_held_o(lanes_held),
+      .long_open_o(long_open)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_kind_q <= ActNone;
-      pick_short_q <= 1'b0;
-      act_idx <= '0;
-    end else if (short_pick) begin
-      pick_valid_q <= 1'b1;
-      pick_kind_q <= act_kind[short_owner_q];
-      pick_short_q <= 1'b1;
-      act_idx <= short_owner_q;
-    end else begin
-      // a choice of the entry launching now is dropped, it is no longer due
-      pick_valid_q <= act_grant_valid && !(act_go && next_act_idx == act_idx);
-      pick_kind_q <= act_kind[next_act_idx];
-      pick_short_q <= short[next_act_idx];
-      act_idx <= next_act_idx;
-    end
-  end
-
-  always_comb begin
-    unique case (pick_kind_q)
-      ActDeliverLane, ActMergeLane: begin
-        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_open);
-      end
-      ActCommitLane: begin
-        pick_feasible = lanes_up && !lanes_held && (pick_short_q ? short_free : long_open)
-                        && commit_room_i && !commit_reserved;
-      end
-      ActDeliverPlain, ActMergePlain: pick_feasible = plain_free;
-      ActCommitPlain: pick_feasible = plain_free && commit_room_i && !commit_reserved;
-      ActFail: pick_feasible = plain_free && err_room_i;
-      ActCheck: pick_feasible = check_room_i;
-      ActCtrCheck: pick_feasible = ctr_room;
-      ActCommitCtr: pick_feasible = ctr_room && commit_room_i && !commit_reserved;
-      default: pick_feasible = 1'b0;
-    endcase
-  end
-
-  assign act_go = pick_valid_q && pick_feasible;
-  assign act = act_go ? pick_kind_q : ActNone;
-  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane};
-  assign act_ctr_start = act inside {ActCtrCheck, ActCommitCtr};
-  assign act_plain = act inside {ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail};
-  assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
-                                 ActCheck, ActCtrCheck};
-  assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain, ActCommitCtr};
-
-  // aes-128 lane steps take turns, because an aes-256 keystream or read issued
-  // in every cycle would otherwise take every result cycle they could use.
-  // the turn passes on when its step launches or is no longer due. a commit
-  // keeps its turn while the commit queue is full, and its wait is counted
-  // only in cycles with queue room
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_short_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(short_lane),
-      .accept_i(!short_owner_valid_q),
-      .grant_idx_o(next_short_owner),
-      .grant_valid_o(short_grant_valid)
-  );
-
-  assign short_release = (act_go && act_idx == short_owner_q) || !short_lane[short_owner_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      short_owner_valid_q <= 1'b0;
-      short_owner_q <= '0;
-      short_commit_q <= 1'b0;
-      short_wait_q <= '0;
-      short_turn_q <= 1'b0;
-    end else if (!short_owner_valid_q || short_release) begin
-      short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
-      if (!short_owner_valid_q) short_owner_q <= next_short_owner;
-      short_commit_q <= !short_owner_valid_q && short_grant_valid
-                        && (act_kind[next_short_owner] == ActCommitLane);
-      short_wait_q <= '0;
-      short_turn_q <= 1'b0;
-    end else if (!commit_held) begin
-      if (short_wait_q != '1) short_wait_q <= short_wait_q + 1'b1;
-      if (short_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) short_turn_q <= 1'b1;
-    end
-  end
-
-  // while the turn's commit waits for queue room the turn holds nothing back,
-  // so aes-256 traffic that needs no room keeps flowing. once the turn is at
-  // its limit, other commits leave the last place in the queue to it
-  assign commit_held = short_commit_q && !commit_room_i;
-  assign short_turn = short_turn_q && !commit_held;
-  assign commit_reserved = short_turn_q && short_commit_q && !commit_spare_i
-                           && (act_idx != short_owner_q);
-
-  // the turn's step is chosen whenever it could launch, and the round robin
-  // choice fills the other cycles
-  assign short_pick = short_turn_q && act_request[short_owner_q]
-                      && !(act_go && act_idx == short_owner_q);
-  assign long_open = long_free && !short_turn;
-
-  // keystreams launch on a path of their own, beside the step above, because
-  // every counter-mode line needs one ahead of its check or commit. they take
-  // the lanes when the step leaves them free, and a pick is held until it
-  // launches. a pick held for KeystreamWaitLimit cycles turns away the step's
-  // lane launches and the port's lane issue until it launches, because a
-  // stream of xts commits would otherwise keep a counter-mode line waiting
-  // for as long as the stream lasts
-  logic [TrackerIdxWidth-1:0] next_keystream_idx;
-  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q, keystream_load;
-  logic [KeystreamWaitWidth-1:0] keystream_wait_q;
-
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_keystream_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(keystream_due),
-      .accept_i(keystream_load),
-      .grant_idx_o(next_keystream_idx),
-      .grant_valid_o(keystream_grant_valid)
-  );
-
-  assign keystream_load = !keystream_pick_valid_q || keystream_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keystream_pick_valid_q <= 1'b0;
-      keystream_short_q <= 1'b0;
-      keystream_idx <= '0;
-    end else if (keystream_load) begin
-      keystream_pick_valid_q <= keystream_grant_valid
-                                && !(keystream_go && next_keystream_idx == keystream_idx);
-      keystream_short_q <= short[next_keystream_idx];
-      keystream_idx <= next_keystream_idx;
-    end
-  end
-
-  // age of the held pick
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keystream_wait_q  <= '0;
-      keystream_first_q <= 1'b0;
-    end else if (keystream_load) begin
-      keystream_wait_q  <= '0;
-      keystream_first_q <= 1'b0;
-    end else if (lanes_up) begin
-      if (keystream_wait_q != '1) keystream_wait_q <= keystream_wait_q + 1'b1;
-      if (keystream_wait_q >= KeystreamWaitWidth'(KeystreamWaitLimit - 1)) begin
-        keystream_first_q <= 1'b1;
-      end
-    end
-  end
-
-  assign keystream_go = keystream_pick_valid_q && lanes_up && !act_lane
-                        && (keystream_short_q ? short_free
-                                              : (long_free && (!short_turn || keystream_first_q)));
-
-  // a finished counter-mode line enters slot 0 of the timeline only when slot
-  // 1 is empty, which lane issues in every cycle never leave. one that has
-  // waited CompletionWaitLimit cycles holds the step's and the port's lane
-  // issues off, the aes-128 turn's step included, until the aes-128 result
-  // place is free, so that this place comes down the timeline empty.
-  // keystreams take no place and still issue. no other gap is made while it
-  // travels, so the turn's step loses at most one cycle to it
-  logic [CompletionWaitWidth-1:0] completion_wait_q;
-  logic [GapTravelWidth-1:0] gap_travel_q;
-  logic completion_first_q, completion_hold, gap_made;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      completion_wait_q  <= '0;
-      completion_first_q <= 1'b0;
-    end else if (!ctr_want || ctr_insert) begin
-      completion_wait_q  <= '0;
-      completion_first_q <= 1'b0;
-    end else begin
-      if (completion_wait_q != '1) completion_wait_q <= completion_wait_q + 1'b1;
-      if (completion_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) begin
-        completion_first_q <= 1'b1;
-      end
-    end
-  end
-
-  assign completion_hold = completion_first_q && (gap_travel_q == '0);
-  assign gap_made = completion_hold && short_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) gap_travel_q <= '0;
-    else if (gap_made) gap_travel_q <= GapTravelWidth'(GapTravel);
-    else if (gap_travel_q != '0) gap_travel_q <= gap_travel_q - 1'b1;
-  end
-
-  assign lanes_held = keystream_first_q || completion_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -900,11 +557,11 @@ module ang_tracker_ops
       .act_idx_i(act_idx),
       .act_lane_i(act_lane),
       .act_plain_i(act_plain),
-      .act_short_i(pick_short_q),
+      .act_short_i(act_short),
       .act_encrypt_i(act == ActCommitLane),
       .keystream_i(keystream_go),
       .keystream_idx_i(keystream_idx),
-      .keystream_short_i(keystream_short_q),
+      .keystream_short_i(keystream_short),
       .keystream_input_i(keystream_input(
           line[keystream_idx], major[keystream_idx], minor[keystream_idx]
       )),
@@ -1131,40 +788,9 @@ module ang_tracker_ops
     end
   end
 
-  `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind[act_idx] == pick_kind_q)
-  `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due[keystream_idx])
-  `ANG_ASSERT(ops_keystream_pick_due, keystream_pick_valid_q |-> keystream_due[keystream_idx])
-  `ANG_ASSERT(ops_keystream_first, keystream_first_q |-> !act_lane && !port_lane)
-  `ANG_ASSERT(ops_completion_hold, completion_hold |-> !act_lane && !port_lane)
-  `ANG_ASSERT(ops_completion_wait_bound,
-              completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
-  `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
-  `ANG_ASSERT(ops_short_wait_bound, short_wait_q <= ShortWaitWidth'(ShortWaitMax))
-  `ANG_ASSERT(
-      ops_short_turn,
-      short_turn |-> !(act_lane && !pick_short_q) && !(port_lane && !short[port_idx]) && !(keystream_go && !keystream_short_q && !keystream_first_q))
-  `ANG_ASSERT(ops_short_owner_due, short_turn_q |-> short_owner_valid_q)
-  `ANG_ASSERT(
-      ops_short_commit_kind,
-      short_owner_valid_q && short_lane[short_owner_q] |-> short_commit_q == (act_kind[short_owner_q] == ActCommitLane))
-  `ANG_ASSERT(
-      ops_commit_turn_reserved,
-      short_turn_q && short_commit_q && commit_launch_o && (act_idx != short_owner_q) |-> commit_spare_i)
-  `ANG_ASSERT(
-      ops_commit_turn_room,
-      short_turn_q && short_commit_q && commit_room_i && !(commit_launch_o && act_idx == short_owner_q) |=> commit_room_i)
   `ANG_ASSERT(ops_port_to_tracker, data_rd_rsp_valid_i |-> valid[port_idx])
   `ANG_ASSERT(ops_lane_rd_tag, port_lane |-> lane_rd_tag_i == data_rd_rsp_i.tag)
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
-  `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
-  `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,
-                        reenc_rd_req_o)
-  `ANG_ASSERT(ops_sweep_reads_apart, data_rd_req_valid_o |-> !sweep[rd_idx])
-  `ANG_ASSERT(ops_sweep_read_alone, sweep_rd_load |-> !rd_fire)
-  `ANG_ASSERT(ops_minimal_no_sweep, EnableTree || !reenc_rd_req_valid_o)
-  `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
-  `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
-  `ANG_ASSERT_HANDSHAKE(ops_ctr_req, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o)
   `ANG_ASSERT(ops_ctr_rsp_to_tracker, ctr_rsp_valid_i |-> valid[TrackerIdxWidth'(ctr_rsp_i.tag)])
   `ANG_ASSERT(ops_ctr_start_one, !(port_ctr && act_ctr_start))
   `ANG_ASSERT(ops_retry_count_range, retry_pending_q < RetryCountWidth'(12))

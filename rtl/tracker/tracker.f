@@ -14,6 +14,8 @@ rtl/tracker/ang_tracker_rob.sv
 rtl/tracker/ang_tracker_lanes.sv
 rtl/tracker/ang_tracker_ctr.sv
 rtl/tracker/ang_tracker_entry.sv
+rtl/tracker/ang_tracker_requests.sv
+rtl/tracker/ang_tracker_launch.sv
 rtl/tracker/ang_tracker_ops.sv
 rtl/tracker/ang_tracker_crypto.sv
 rtl/tracker/ang_tracker.sv

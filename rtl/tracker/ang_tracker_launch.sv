@@ -1,0 +1,311 @@
+`include "ang_assert.svh"
+
+module ang_tracker_launch
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // entry state
+    input logic    [NumTrackers-1:0] act_request_i,
+    input action_e [NumTrackers-1:0] act_kind_i,
+    input logic    [NumTrackers-1:0] short_i,
+    input logic    [NumTrackers-1:0] short_lane_i,
+    input logic    [NumTrackers-1:0] keystream_due_i,
+
+    // room this cycle
+    input logic lanes_up_i,
+    input logic short_free_i,
+    input logic long_free_i,
+    input logic plain_free_i,
+    input logic commit_room_i,
+    input logic commit_spare_i,
+    input logic err_room_i,
+    input logic check_room_i,
+    input logic ctr_room_i,
+    input logic ctr_want_i,
+    input logic ctr_insert_i,
+
+    // returning data's lane issue, for the checks of the turns
+    input logic port_lane_i,
+    input logic port_short_i,
+
+    output logic                          act_go_o,
+    output logic    [TrackerIdxWidth-1:0] act_idx_o,
+    output action_e                       act_o,
+    output logic                          act_short_o,
+    output logic                          act_lane_o,
+    output logic                          act_plain_o,
+    output logic                          act_ctr_start_o,
+    output logic                          park_read_o,
+    output logic                          commit_launch_o,
+    output logic                          keystream_go_o,
+    output logic    [TrackerIdxWidth-1:0] keystream_idx_o,
+    output logic                          keystream_short_o,
+    output logic                          lanes_held_o,
+    output logic                          long_open_o
+);
+
+  localparam int unsigned Num = NumTrackers;
+
+  logic act_grant_valid, act_go, act_lane, act_plain, act_ctr_start, park_read;
+  logic [TrackerIdxWidth-1:0] act_idx;
+  action_e act;
+  logic keystream_go, keystream_first_q, lanes_held, long_open;
+  logic [TrackerIdxWidth-1:0] keystream_idx;
+  logic short_grant_valid, short_owner_valid_q, short_turn_q, short_release, short_pick;
+  logic short_commit_q, short_turn, commit_held, commit_reserved;
+  logic [TrackerIdxWidth-1:0] next_short_owner, short_owner_q;
+  logic [ ShortWaitWidth-1:0] short_wait_q;
+
+  // the step is chosen a cycle ahead and launched from registers, after its
+  // lane, slot or queue room is checked again. a launch owns its lane or slot,
+  // and returning data that meets it is parked.
+  logic [TrackerIdxWidth-1:0] next_act_idx;
+  logic pick_valid_q, pick_short_q, pick_feasible;
+  action_e pick_kind_q;
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_act_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(act_request_i),
+      .accept_i(act_grant_valid && !short_pick),
+      .grant_idx_o(next_act_idx),
+      .grant_valid_o(act_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_kind_q <= ActNone;
+      pick_short_q <= 1'b0;
+      act_idx <= '0;
+    end else if (short_pick) begin
+      pick_valid_q <= 1'b1;
+      pick_kind_q <= act_kind_i[short_owner_q];
+      pick_short_q <= 1'b1;
+      act_idx <= short_owner_q;
+    end else begin
+      // a choice of the entry launching now is dropped, it is no longer due
+      pick_valid_q <= act_grant_valid && !(act_go && next_act_idx == act_idx);
+      pick_kind_q <= act_kind_i[next_act_idx];
+      pick_short_q <= short_i[next_act_idx];
+      act_idx <= next_act_idx;
+    end
+  end
+
+  always_comb begin
+    unique case (pick_kind_q)
+      ActDeliverLane, ActMergeLane: begin
+        pick_feasible = lanes_up_i && !lanes_held && (pick_short_q ? short_free_i : long_open);
+      end
+      ActCommitLane: begin
+        pick_feasible = lanes_up_i && !lanes_held && (pick_short_q ? short_free_i : long_open)
+                        && commit_room_i && !commit_reserved;
+      end
+      ActDeliverPlain, ActMergePlain: pick_feasible = plain_free_i;
+      ActCommitPlain: pick_feasible = plain_free_i && commit_room_i && !commit_reserved;
+      ActFail: pick_feasible = plain_free_i && err_room_i;
+      ActCheck: pick_feasible = check_room_i;
+      ActCtrCheck: pick_feasible = ctr_room_i;
+      ActCommitCtr: pick_feasible = ctr_room_i && commit_room_i && !commit_reserved;
+      default: pick_feasible = 1'b0;
+    endcase
+  end
+
+  assign act_go = pick_valid_q && pick_feasible;
+  assign act = act_go ? pick_kind_q : ActNone;
+  assign act_lane = act inside {ActDeliverLane, ActMergeLane, ActCommitLane};
+  assign act_ctr_start = act inside {ActCtrCheck, ActCommitCtr};
+  assign act_plain = act inside {ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail};
+  assign park_read = act inside {ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain,
+                                 ActCheck, ActCtrCheck};
+  assign commit_launch_o = act inside {ActCommitLane, ActCommitPlain, ActCommitCtr};
+
+  // aes-128 lane steps take turns, because an aes-256 keystream or read issued
+  // in every cycle would otherwise take every result cycle they could use.
+  // the turn passes on when its step launches or is no longer due. a commit
+  // keeps its turn while the commit queue is full, and its wait is counted
+  // only in cycles with queue room
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_short_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(short_lane_i),
+      .accept_i(!short_owner_valid_q),
+      .grant_idx_o(next_short_owner),
+      .grant_valid_o(short_grant_valid)
+  );
+
+  assign short_release = (act_go && act_idx == short_owner_q) || !short_lane_i[short_owner_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_owner_valid_q <= 1'b0;
+      short_owner_q <= '0;
+      short_commit_q <= 1'b0;
+      short_wait_q <= '0;
+      short_turn_q <= 1'b0;
+    end else if (!short_owner_valid_q || short_release) begin
+      short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
+      if (!short_owner_valid_q) short_owner_q <= next_short_owner;
+      short_commit_q <= !short_owner_valid_q && short_grant_valid
+                        && (act_kind_i[next_short_owner] == ActCommitLane);
+      short_wait_q <= '0;
+      short_turn_q <= 1'b0;
+    end else if (!commit_held) begin
+      if (short_wait_q != '1) short_wait_q <= short_wait_q + 1'b1;
+      if (short_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) short_turn_q <= 1'b1;
+    end
+  end
+
+  // while the turn's commit waits for queue room the turn holds nothing back,
+  // so aes-256 traffic that needs no room keeps flowing. once the turn is at
+  // its limit, other commits leave the last place in the queue to it
+  assign commit_held = short_commit_q && !commit_room_i;
+  assign short_turn = short_turn_q && !commit_held;
+  assign commit_reserved = short_turn_q && short_commit_q && !commit_spare_i
+                           && (act_idx != short_owner_q);
+
+  // the turn's step is chosen whenever it could launch, and the round robin
+  // choice fills the other cycles
+  assign short_pick = short_turn_q && act_request_i[short_owner_q]
+                      && !(act_go && act_idx == short_owner_q);
+  assign long_open = long_free_i && !short_turn;
+
+  // keystreams launch on a path of their own, beside the step above, because
+  // every counter-mode line needs one ahead of its check or commit. they take
+  // the lanes when the step leaves them free, and a pick is held until it
+  // launches. a pick held for KeystreamWaitLimit cycles turns away the step's
+  // lane launches and the port's lane issue until it launches, because a
+  // stream of xts commits would otherwise keep a counter-mode line waiting
+  // for as long as the stream lasts
+  logic [TrackerIdxWidth-1:0] next_keystream_idx;
+  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q, keystream_load;
+  logic [KeystreamWaitWidth-1:0] keystream_wait_q;
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_keystream_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(keystream_due_i),
+      .accept_i(keystream_load),
+      .grant_idx_o(next_keystream_idx),
+      .grant_valid_o(keystream_grant_valid)
+  );
+
+  assign keystream_load = !keystream_pick_valid_q || keystream_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keystream_pick_valid_q <= 1'b0;
+      keystream_short_q <= 1'b0;
+      keystream_idx <= '0;
+    end else if (keystream_load) begin
+      keystream_pick_valid_q <= keystream_grant_valid
+                                && !(keystream_go && next_keystream_idx == keystream_idx);
+      keystream_short_q <= short_i[next_keystream_idx];
+      keystream_idx <= next_keystream_idx;
+    end
+  end
+
+  // age of the held pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keystream_wait_q  <= '0;
+      keystream_first_q <= 1'b0;
+    end else if (keystream_load) begin
+      keystream_wait_q  <= '0;
+      keystream_first_q <= 1'b0;
+    end else if (lanes_up_i) begin
+      if (keystream_wait_q != '1) keystream_wait_q <= keystream_wait_q + 1'b1;
+      if (keystream_wait_q >= KeystreamWaitWidth'(KeystreamWaitLimit - 1)) begin
+        keystream_first_q <= 1'b1;
+      end
+    end
+  end
+
+  assign keystream_go = keystream_pick_valid_q && lanes_up_i && !act_lane
+                        && (keystream_short_q ? short_free_i
+                                              : (long_free_i && (!short_turn || keystream_first_q)));
+
+  // a finished counter-mode line enters slot 0 of the timeline only when slot
+  // 1 is empty, which lane issues in every cycle never leave. one that has
+  // waited CompletionWaitLimit cycles holds the step's and the port's lane
+  // issues off, the aes-128 turn's step included, until the aes-128 result
+  // place is free, so that this place comes down the timeline empty.
+  // keystreams take no place and still issue. no other gap is made while it
+  // travels, so the turn's step loses at most one cycle to it
+  logic [CompletionWaitWidth-1:0] completion_wait_q;
+  logic [GapTravelWidth-1:0] gap_travel_q;
+  logic completion_first_q, completion_hold, gap_made;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completion_wait_q  <= '0;
+      completion_first_q <= 1'b0;
+    end else if (!ctr_want_i || ctr_insert_i) begin
+      completion_wait_q  <= '0;
+      completion_first_q <= 1'b0;
+    end else begin
+      if (completion_wait_q != '1) completion_wait_q <= completion_wait_q + 1'b1;
+      if (completion_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) begin
+        completion_first_q <= 1'b1;
+      end
+    end
+  end
+
+  assign completion_hold = completion_first_q && (gap_travel_q == '0);
+  assign gap_made = completion_hold && short_free_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) gap_travel_q <= '0;
+    else if (gap_made) gap_travel_q <= GapTravelWidth'(GapTravel);
+    else if (gap_travel_q != '0) gap_travel_q <= gap_travel_q - 1'b1;
+  end
+
+  assign lanes_held = keystream_first_q || completion_hold;
+
+  assign act_go_o = act_go;
+  assign act_idx_o = act_idx;
+  assign act_o = act;
+  assign act_short_o = pick_short_q;
+  assign act_lane_o = act_lane;
+  assign act_plain_o = act_plain;
+  assign act_ctr_start_o = act_ctr_start;
+  assign park_read_o = park_read;
+  assign keystream_go_o = keystream_go;
+  assign keystream_idx_o = keystream_idx;
+  assign keystream_short_o = keystream_short_q;
+  assign lanes_held_o = lanes_held;
+  assign long_open_o = long_open;
+
+  `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind_i[act_idx] == pick_kind_q)
+  `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due_i[keystream_idx])
+  `ANG_ASSERT(ops_keystream_pick_due, keystream_pick_valid_q |-> keystream_due_i[keystream_idx])
+  `ANG_ASSERT(ops_keystream_first, keystream_first_q |-> !act_lane && !port_lane_i)
+  `ANG_ASSERT(ops_completion_hold, completion_hold |-> !act_lane && !port_lane_i)
+  `ANG_ASSERT(ops_completion_wait_bound,
+              completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
+  `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
+  `ANG_ASSERT(ops_short_wait_bound, short_wait_q <= ShortWaitWidth'(ShortWaitMax))
+  `ANG_ASSERT(
+      ops_short_turn,
+      short_turn |-> !(act_lane && !pick_short_q) && !(port_lane_i && !port_short_i) && !(keystream_go && !keystream_short_q && !keystream_first_q))
+  `ANG_ASSERT(ops_short_owner_due, short_turn_q |-> short_owner_valid_q)
+  `ANG_ASSERT(
+      ops_short_commit_kind,
+      short_owner_valid_q && short_lane_i[short_owner_q] |-> short_commit_q == (act_kind_i[short_owner_q] == ActCommitLane))
+  `ANG_ASSERT(
+      ops_commit_turn_reserved,
+      short_turn_q && short_commit_q && commit_launch_o && (act_idx != short_owner_q) |-> commit_spare_i)
+  `ANG_ASSERT(
+      ops_commit_turn_room,
+      short_turn_q && short_commit_q && commit_room_i && !(commit_launch_o && act_idx == short_owner_q) |=> commit_room_i)
+
+endmodule

@@ -1,0 +1,374 @@
+`include "ang_assert.svh"
+
+module ang_tracker_requests
+  import ang_pkg::*;
+  import ang_tracker_pkg::*;
+#(
+    parameter bit EnableTree = 1'b1
+) (
+    input logic   clk_i,
+    input logic   rst_ni,
+    input cfg_t   cfg_i,
+    input logic   claim_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input claim_t claim_i,
+    input start_t init_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   init_valid_i,
+
+    // entry state
+    input logic    [NumTrackers-1:0]                   pol_request_i,
+    input logic    [NumTrackers-1:0]                   rd_request_i,
+    input logic    [NumTrackers-1:0]                   ml_request_i,
+    input logic    [NumTrackers-1:0]                   tweak_request_i,
+    input logic    [NumTrackers-1:0]                   ctr_request_i,
+    input logic    [NumTrackers-1:0]                   sweep_i,
+    input logic    [NumTrackers-1:0][LineIdxWidth-1:0] line_i,
+    input logic    [NumTrackers-1:0][  KeyIdWidth-1:0] key_i,
+    input logic    [NumTrackers-1:0]                   keyed_i,
+    input logic    [NumTrackers-1:0]                   short_i,
+    input logic    [NumTrackers-1:0]                   contain_i,
+    input ctr_op_e [NumTrackers-1:0]                   ctr_op_i,
+    input logic    [NumTrackers-1:0]                   ctr_retry_i,
+    input logic    [NumTrackers-1:0]                   pad_counter_i,
+    input logic    [NumTrackers-1:0]                   plain_i,
+    input logic    [NumTrackers-1:0][  MajorWidth-1:0] major_i,
+    input logic    [NumTrackers-1:0][  MinorWidth-1:0] minor_i,
+
+    output logic        pol_req_valid_o,
+    input  logic        pol_req_ready_i,
+    output pol_req_t    pol_req_o,
+    input  logic        pol_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pol_rsp_t    pol_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        data_rd_req_valid_o,
+    input  logic        data_rd_req_ready_i,
+    output mem_rd_req_t data_rd_req_o,
+    output logic        reenc_rd_req_valid_o,
+    input  logic        reenc_rd_req_ready_i,
+    output mem_rd_req_t reenc_rd_req_o,
+    output logic        meta_rd_req_valid_o,
+    input  logic        meta_rd_req_ready_i,
+    output mem_rd_req_t meta_rd_req_o,
+    output logic        ctr_req_valid_o,
+    input  logic        ctr_req_ready_i,
+    output ctr_req_t    ctr_req_o,
+    output logic        tweak_valid_o,
+    input  logic        tweak_ready_i,
+    output pad_req_t    tweak_o,
+
+    // requests taken and held, by tracker index
+    output logic                       pol_fire_o,
+    output logic                       pol_from_hold_o,
+    output logic [TrackerIdxWidth-1:0] pol_idx_o,
+    output logic                       pol_stuck_o,
+    output logic [TrackerIdxWidth-1:0] pol_stuck_idx_o,
+    output logic                       rd_fire_o,
+    output logic                       rd_from_hold_o,
+    output logic [TrackerIdxWidth-1:0] rd_idx_o,
+    output logic                       rd_stuck_o,
+    output logic [TrackerIdxWidth-1:0] rd_stuck_idx_o,
+    output logic                       sweep_rd_load_o,
+    output logic [TrackerIdxWidth-1:0] sweep_rd_idx_o,
+    output logic                       ml_fire_o,
+    output logic                       ml_early_sent_o,
+    output logic [TrackerIdxWidth-1:0] ml_idx_o,
+    output logic                       ml_stuck_o,
+    output logic [TrackerIdxWidth-1:0] ml_stuck_idx_o,
+    output logic                       ctr_fire_o,
+    output logic [TrackerIdxWidth-1:0] ctr_idx_o,
+    output logic                       ctr_stuck_o,
+    output logic [TrackerIdxWidth-1:0] ctr_stuck_idx_o,
+    output logic [TrackerIdxWidth-1:0] tweak_idx_o
+);
+
+  localparam int unsigned Num = NumTrackers;
+
+  logic pol_valid, pol_from_hold, pol_fire, pol_stuck;
+  logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
+  logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
+  logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
+  logic sweep_rd_turn, sweep_rd_load;
+  logic [TrackerIdxWidth-1:0] sweep_rd_idx;
+  logic ml_valid, ml_fire, ml_stuck, ml_early_sent;
+  logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
+  logic ctr_valid, ctr_fire, ctr_stuck;
+  logic [TrackerIdxWidth-1:0] ctr_idx, ctr_stuck_idx;
+  logic tweak_grant_valid;
+  logic [TrackerIdxWidth-1:0] tweak_idx;
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_pol_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(pol_request_i),
+      .hold_valid_i(init_valid_i && !init_i.table_line && (init_i.int_op != IntSweepLine)),
+      .hold_idx_i(init_i.idx),
+      .ready_i(pol_req_ready_i),
+      .valid_o(pol_valid),
+      .idx_o(pol_idx),
+      .from_hold_o(pol_from_hold),
+      .fire_o(pol_fire),
+      .stuck_valid_o(pol_stuck),
+      .stuck_idx_o(pol_stuck_idx)
+  );
+
+  logic [PageIdxWidth-1:0] pol_page;
+
+  assign pol_page = pol_from_hold ? init_i.line[LineIdxWidth-1:LinesPerPageWidth]
+                                  : line_i[pol_idx][LineIdxWidth-1:LinesPerPageWidth];
+  assign pol_req_valid_o = pol_valid;
+  assign pol_req_o = '{
+          page: pol_page,
+          write: (pol_idx >= TrackerIdxWidth'(FirstWrite)),
+          tag: PolicyTagWidth'(pol_idx)
+      };
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_rd_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(rd_request_i & ~sweep_i & ~{Num{sweep_rd_turn}}),
+      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite)) && !sweep_rd_turn),
+      .hold_idx_i(init_i.idx),
+      .ready_i(data_rd_req_ready_i),
+      .valid_o(rd_valid),
+      .idx_o(rd_idx),
+      .from_hold_o(rd_from_hold),
+      .fire_o(rd_fire),
+      .stuck_valid_o(rd_stuck),
+      .stuck_idx_o(rd_stuck_idx)
+  );
+
+  assign data_rd_req_valid_o = rd_valid;
+  assign data_rd_req_o = '{
+          tag: EngineTagWidth'(rd_idx),
+          line: rd_from_hold ? init_i.line : line_i[rd_idx]
+      };
+
+  // sweep_i reads leave on the re-encryption class from a register of their
+  // own, so a sweep_i read held back by the metadata share never holds up a
+  // user read. the entries note one sent read a cycle, so a sweep_i read takes
+  // its turn in a cycle in which the user picker shows nothing new. the
+  // register loads only when empty, because its ready would otherwise reach
+  // the user picker's valid through the memory port's arbiter
+  localparam int unsigned IntWriteIdxWidth = $clog2(NumIntWrites);
+
+  logic [NumIntWrites-1:0] sweep_rd_request;
+  logic sweep_rd_grant_valid, sweep_rd_valid_q;
+  logic [IntWriteIdxWidth-1:0] sweep_rd_grant;
+  mem_rd_req_t sweep_rd_q;
+
+  assign sweep_rd_request = EnableTree ? (rd_request_i[FirstIntWrite+:NumIntWrites]
+                                          & sweep_i[FirstIntWrite+:NumIntWrites]) : '0;
+  assign sweep_rd_turn = sweep_rd_grant_valid && !sweep_rd_valid_q && !rd_stuck;
+  assign sweep_rd_load = sweep_rd_turn;
+  assign sweep_rd_idx = TrackerIdxWidth'(FirstIntWrite + 32'(sweep_rd_grant));
+
+  ang_tracker_arb #(
+      .Num(NumIntWrites)
+  ) u_sweep_rd_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(sweep_rd_request),
+      .accept_i(sweep_rd_load),
+      .grant_idx_o(sweep_rd_grant),
+      .grant_valid_o(sweep_rd_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_rd_valid_q <= 1'b0;
+      sweep_rd_q <= '0;
+    end else if (sweep_rd_load) begin
+      sweep_rd_valid_q <= 1'b1;
+      sweep_rd_q <= '{tag: EngineTagWidth'(sweep_rd_idx), line: line_i[sweep_rd_idx]};
+    end else if (reenc_rd_req_ready_i) begin
+      sweep_rd_valid_q <= 1'b0;
+    end
+  end
+
+  assign reenc_rd_req_valid_o = sweep_rd_valid_q;
+  assign reenc_rd_req_o = sweep_rd_q;
+
+  // counter operations, after the line lock and the policy
+
+  ang_tracker_pick #(
+      .Num(Num)
+  ) u_ctr_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(ctr_request_i),
+      .hold_valid_i(1'b0),
+      .hold_idx_i('0),
+      .ready_i(ctr_req_ready_i),
+      .valid_o(ctr_valid),
+      .idx_o(ctr_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .from_hold_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .fire_o(ctr_fire),
+      .stuck_valid_o(ctr_stuck),
+      .stuck_idx_o(ctr_stuck_idx)
+  );
+
+  assign ctr_req_valid_o = EnableTree && ctr_valid;
+  assign ctr_req_o = '{
+          op: ctr_op_i[ctr_idx],
+          line: line_i[ctr_idx],
+          retry: ctr_retry_i[ctr_idx],
+          key: '{
+              keyed: keyed_i[ctr_idx],
+              key_id: key_i[ctr_idx],
+              aes256: !short_i[ctr_idx],
+              contain: contain_i[ctr_idx]
+          },
+          tag: TrackerTagWidth'(ctr_idx)
+      };
+
+  // mac-line reads are chosen a cycle ahead with their address, so the request
+  // leaves from registers
+  logic ml_grant_valid, ml_load, ml_early, ml_pending_q, ml_leave;
+  logic [TrackerIdxWidth-1:0] ml_grant_idx, pol_rsp_idx;
+  logic [LineIdxWidth-1:0] ml_line_q;
+  logic hint_valid_q;
+  logic [PageIdxWidth-1:0] hint_page_q, hint_next_q;
+  logic [PageIdxWidth-1:0] claim_page, pol_rsp_page;
+
+  // without the tree, a user write to the page whose last write policy was
+  // write-once, or to the page after it, has its mac-line read staged at
+  // acceptance, and the read leaves with the line lock, before the policy
+  // returns. the 32 write trackers could not keep half a line per cycle if each
+  // waited out the policy lookup as well as the mac-line read. a wrong guess
+  // costs one read that the tracker waits for and ignores. the staged read goes
+  // ahead of the arbiter, or writes that lose to it would keep the arbiter busy
+  // in turn. a staged read whose write does not take its lock in the next cycle
+  // is dropped, because reads that hold the lock set may be waiting for the
+  // mac-line channel
+  assign pol_rsp_idx = TrackerIdxWidth'(pol_rsp_i.tag);
+  assign claim_page = claim_i.line[LineIdxWidth-1:LinesPerPageWidth];
+  assign pol_rsp_page = line_i[pol_rsp_idx][LineIdxWidth-1:LinesPerPageWidth];
+  assign ml_early = !EnableTree && claim_valid_i && claim_i.user_write && hint_valid_q
+                    && (claim_page == hint_page_q || claim_page == hint_next_q);
+  assign ml_leave = !ml_pending_q || (init_valid_i && init_i.idx == ml_idx);
+  assign ml_early_sent = ml_valid && ml_pending_q && (init_valid_i && init_i.idx == ml_idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= 1'b0;
+      hint_page_q  <= '0;
+      hint_next_q  <= '0;
+    end else if (pol_rsp_valid_i && pol_rsp_idx >= TrackerIdxWidth'(FirstWrite)
+                 && pol_rsp_idx < TrackerIdxWidth'(FirstIntWrite)) begin
+      hint_valid_q <= (pol_rsp_i.mode == ModeWriteOnce);
+      hint_page_q  <= pol_rsp_page;
+      hint_next_q  <= pol_rsp_page + 1'b1;
+    end
+  end
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_ml_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(ml_request_i),
+      .accept_i(ml_load && ml_grant_valid && !ml_early),
+      .grant_idx_o(ml_grant_idx),
+      .grant_valid_o(ml_grant_valid)
+  );
+
+  assign ml_load = !ml_valid || ml_fire || !ml_leave;
+  assign ml_fire = ml_valid && ml_leave && meta_rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ml_valid <= 1'b0;
+      ml_pending_q <= 1'b0;
+      ml_idx <= '0;
+      ml_line_q <= '0;
+    end else if (ml_load) begin
+      ml_valid <= ml_early || (ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx));
+      ml_pending_q <= ml_early;
+      ml_idx <= ml_early ? claim_i.idx : ml_grant_idx;
+      ml_line_q <= mac_line(cfg_i, ml_early ? claim_i.line : line_i[ml_grant_idx]);
+    end else if (ml_leave) begin
+      ml_pending_q <= 1'b0;
+    end
+  end
+
+  assign ml_stuck = ml_valid;
+  assign ml_stuck_idx = ml_idx;
+  assign meta_rd_req_valid_o = ml_valid && ml_leave;
+  assign meta_rd_req_o = '{tag: EngineTagWidth'(ml_idx), line: ml_line_q};
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_tweak_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(tweak_request_i),
+      .accept_i(tweak_ready_i),
+      .grant_idx_o(tweak_idx),
+      .grant_valid_o(tweak_grant_valid)
+  );
+
+  assign tweak_valid_o = tweak_grant_valid;
+  always_comb begin
+    if (pad_counter_i[tweak_idx]) begin
+      tweak_o = '{
+          key_sel: PadKeyIntegrity,
+          key_id: '0,
+          block:
+          pad_block
+          (
+            line_i[tweak_idx], plain_i[tweak_idx], major_i[tweak_idx], minor_i[tweak_idx]
+          ),
+          tag: {PadKindCounter, (PadTagWidth - 2)'(tweak_idx)}
+      };
+    end else begin
+      tweak_o = '{
+          key_sel: PadKeyTweak,
+          key_id: key_i[tweak_idx],
+          block: BlockWidth'(line_i[tweak_idx]),
+          tag: {PadKindTweak, (PadTagWidth - 2)'(tweak_idx)}
+      };
+    end
+  end
+
+  assign pol_fire_o = pol_fire;
+  assign pol_from_hold_o = pol_from_hold;
+  assign pol_idx_o = pol_idx;
+  assign pol_stuck_o = pol_stuck;
+  assign pol_stuck_idx_o = pol_stuck_idx;
+  assign rd_fire_o = rd_fire;
+  assign rd_from_hold_o = rd_from_hold;
+  assign rd_idx_o = rd_idx;
+  assign rd_stuck_o = rd_stuck;
+  assign rd_stuck_idx_o = rd_stuck_idx;
+  assign sweep_rd_load_o = sweep_rd_load;
+  assign sweep_rd_idx_o = sweep_rd_idx;
+  assign ml_fire_o = ml_fire;
+  assign ml_early_sent_o = ml_early_sent;
+  assign ml_idx_o = ml_idx;
+  assign ml_stuck_o = ml_stuck;
+  assign ml_stuck_idx_o = ml_stuck_idx;
+  assign ctr_fire_o = ctr_fire;
+  assign ctr_idx_o = ctr_idx;
+  assign ctr_stuck_o = ctr_stuck;
+  assign ctr_stuck_idx_o = ctr_stuck_idx;
+  assign tweak_idx_o = tweak_idx;
+
+  `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,
+                        reenc_rd_req_o)
+  `ANG_ASSERT(ops_sweep_reads_apart, data_rd_req_valid_o |-> !sweep_i[rd_idx])
+  `ANG_ASSERT(ops_sweep_read_alone, sweep_rd_load |-> !rd_fire)
+  `ANG_ASSERT(ops_minimal_no_sweep, EnableTree || !reenc_rd_req_valid_o)
+  `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
+  `ANG_ASSERT_HANDSHAKE(ops_ctr_req, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o)
+
+endmodule
