@@ -162,177 +162,105 @@ module ang_tracker_entry
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
 
-  logic is_write_once, is_xts, is_bound, is_cw, is_keyed_cw, counter_only, sweep, uses_ctr;
-  logic wait_clear, key_known, rmw, none, full, need_ml, mac_known, cw_ready, quiet;
-  logic stuck_here;
+  logic is_write_once, is_cw, counter_only, sweep, rmw, none, full;
+  entry_state_t state;
 
-  // conditions
+  // state seen by the step choice
+  assign state = '{
+          live: live_q,
+          table_line: table_q,
+          zero_fill: zero_fill_q,
+          epoch: epoch_q,
+          client: client_q,
+          op: op_q,
+          int_tag: int_tag_q,
+          line: line_q,
+          rob: rob_q,
+          burst: burst_q,
+          lock_set: lock_set_q,
+          lock_way: lock_way_q,
+          wait_ways: wait_q,
+          pol_pend: pol_pend_q,
+          pol_out: pol_out_q,
+          pol_done: pol_done_q,
+          aes256: aes256_q,
+          mode: mode_q,
+          key: key_q,
+          key_valid: key_valid_q,
+          fail: fail_q,
+          fault: fault_q,
+          rd_need: rd_need_q,
+          rd_out: rd_out_q,
+          here: here_q,
+          tweak_out: tweak_out_q,
+          tweak_done: tweak_done_q,
+          ml_out: ml_out_q,
+          ml_done: ml_done_q,
+          check_busy: check_busy_q,
+          check_done: check_done_q,
+          beats_done: beats_done_q,
+          merge_busy: merge_busy_q,
+          merged: merged_q,
+          ctr_out: ctr_out_q,
+          ctr_done: ctr_done_q,
+          ctr_retry: ctr_retry_q,
+          sweep_skip: sweep_skip_q,
+          pad_out: pad_out_q,
+          pad_done: pad_done_q,
+          keystream_busy: keystream_busy_q,
+          keystream_done: keystream_done_q,
+          major: major_q,
+          minor: minor_q,
+          strb: strb,
+          full: full,
+          none: none
+      };
 
-  // an init operation only installs the page's counters
-  assign counter_only = EnableTree && (op_q inside {IntInitFirst, IntInitNext});
-  // a sweep line is a read-modify-write that keeps none of its own bytes
-  assign sweep = EnableTree && (op_q == IntSweepLine);
-  assign is_write_once = pol_done_q && !table_q && !counter_only && (mode_q == ModeWriteOnce);
-  assign is_xts = pol_done_q && !table_q && !counter_only
-                  && (mode_q == ModeXts || mode_q == ModeWriteOnce);
-  // carter-wegman lines: counter-mode data and, with the tree, table lines
-  assign is_cw = EnableTree && pol_done_q && !counter_only && (table_q || mode_q == ModeCounter);
-  assign is_keyed_cw = is_cw && !table_q;
-  // address-bound lines: write-once, and table lines without the tree
-  assign is_bound = is_write_once || (!EnableTree && table_q);
-  assign uses_ctr = counter_only || is_cw || (EnableTree && is_write_once);
-  assign wait_clear = (wait_q == '0);
-  assign key_known = pol_done_q && !table_q && key_valid_q;
-
-  // a bypass-mode partial write goes out with its strobes and no read
-  assign rmw = IsWrite && beats_done_q && pol_done_q && !full && (!none || sweep) && !zero_fill_q
-               && !counter_only && (table_q || mode_q != ModeBypass);
-  assign need_ml = !EnableTree && is_bound
-                   && (!IsWrite || (beats_done_q && !none && (is_write_once || rmw)));
-  assign mac_known = EnableTree ? ctr_done_q : ml_done_q;
-  assign cw_ready = ctr_done_q && pad_done_q && (keystream_done_q || !is_keyed_cw);
-
-  assign stuck_here = (pol_stuck_i && pol_stuck_idx_i == Self)
-                      || (rd_stuck_i && rd_stuck_idx_i == Self)
-                      || (ml_stuck_i && ml_stuck_idx_i == Self)
-                      || (ctr_stuck_i && ctr_stuck_idx_i == Self);
-  assign quiet = !pol_pend_q && !pol_out_q && !rd_out_q && !ml_out_q && !tweak_out_q
-                 && !check_busy_q && !merge_busy_q && !ctr_out_q && !pad_out_q && !keystream_busy_q
-                 && !stuck_here;
-
-  // requests on the shared channels
-  assign pol_request_o = live_q && pol_pend_q && !fail_q;
-  // a sweep line found swept sends no read, because its drop is chosen a cycle
-  // ahead and may launch in the cycle the read would be taken
-  assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q && !sweep_skip_q
-                        && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
-  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear;
-  assign ctr_request_o = live_q && pol_done_q && uses_ctr && !ctr_out_q && !ctr_done_q && !fail_q
-                         && wait_clear && !sweep_skip_q
-                         && (!IsWrite || (beats_done_q && (!none || sweep) && !merge_busy_q));
-  // a write without strobes finishes without its tweak, and must not leave one
-  // in flight when it does
-  assign tweak_request_o = live_q && !fail_q && (act_kind_o != ActFail)
-                           && ((is_xts && !tweak_out_q && !tweak_done_q)
-                               || (is_cw && ctr_done_q && !pad_out_q && !pad_done_q));
-  assign pad_counter_o = is_cw;
-
-  always_comb begin
-    if (counter_only) ctr_op_o = (op_q == IntInitFirst) ? CtrInitFirst : CtrInitNext;
-    else if (!IsWrite || zero_fill_q || (rmw && !merged_q)) ctr_op_o = CtrRead;
-    else if (sweep) ctr_op_o = CtrSweepCommit;
-    else if (is_write_once) ctr_op_o = CtrSetWritten;
-    else ctr_op_o = CtrIncrement;
-  end
-  assign ctr_retry_o = ctr_retry_q && (ctr_op_o == CtrRead);
-
-  // returning data that can skip the parking store
-  assign port_lane_ok_o = !IsWrite && !fail_q && is_xts && !is_bound && tweak_done_q
-                          && wait_clear && lanes_up_i && (aes256_q ? long_free_i : short_free_i);
-  assign port_plain_ok_o = !IsWrite && !fail_q && pol_done_q && !is_xts && !is_bound && !is_cw
-                           && wait_clear && plain_free_i;
-  assign port_ctr_ok_o = live_q && !fail_q && is_cw && cw_ready && wait_clear && !check_busy_q
-                         && !check_done_q && ctr_room_i
-                         && (!IsWrite || (rmw && !merged_q && !merge_busy_q));
-
-  // keystream, launched on its own path
-  assign keystream_due_o = live_q && is_keyed_cw && ctr_done_q && !keystream_done_q
-                           && !keystream_busy_q;
-
-  // next step
-  //
-  // a due keystream holds back every other step, also on a line that has
-  // failed meanwhile, because a chosen step must still be due in the cycle it
-  // launches
-  always_comb begin
-    act_kind_o = ActNone;
-    if (live_q && !keystream_due_o) begin
-      if (fail_q) begin
-        if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
-      end else if (counter_only || sweep_skip_q) begin
-        // the answer leaves as a drop without a fault
-        if ((ctr_done_q || sweep_skip_q) && quiet) act_kind_o = ActFail;
-      end else if (!IsWrite) begin
-        if (here_q && is_cw) begin
-          if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
-        end else if (here_q && is_bound && !check_done_q) begin
-          if (mac_known && !check_busy_q) act_kind_o = ActCheck;
-        end else if (here_q && pol_done_q && quiet && wait_clear) begin
-          if (!is_xts) act_kind_o = ActDeliverPlain;
-          else if (tweak_done_q) act_kind_o = ActDeliverLane;
-        end
-      end else if (beats_done_q && pol_done_q) begin
-        if (none && !sweep) begin
-          if (quiet) act_kind_o = ActFail;
-        end else if (rmw && !merged_q) begin
-          if (here_q && is_cw && !check_done_q) begin
-            if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
-          end else if (here_q && is_bound && !check_done_q) begin
-            if (mac_known && !check_busy_q) act_kind_o = ActCheck;
-          end else if (here_q && !is_cw && quiet) begin
-            if (!is_xts) act_kind_o = ActMergePlain;
-            else if (tweak_done_q) act_kind_o = ActMergeLane;
-          end
-        end else if (wait_clear && quiet && (!need_ml || ml_done_q) && (!uses_ctr || ctr_done_q))
-        begin
-          if (is_cw) begin
-            if (cw_ready) act_kind_o = ActCommitCtr;
-          end else if (!is_xts) begin
-            act_kind_o = ActCommitPlain;
-          end else if (tweak_done_q) begin
-            act_kind_o = ActCommitLane;
-          end
-        end
-      end
-    end
-  end
-
-  // launch only what the shared resources take this cycle
-  always_comb begin
-    unique case (act_kind_o)
-      ActDeliverLane, ActMergeLane: begin
-        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i);
-      end
-      ActCommitLane: begin
-        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i) && commit_room_i;
-      end
-      ActDeliverPlain, ActMergePlain: act_request_o = plain_free_i;
-      ActCommitPlain: act_request_o = plain_free_i && commit_room_i;
-      ActFail: act_request_o = plain_free_i && (fault_q == ErrNone || err_room_i);
-      ActCheck: act_request_o = check_room_i;
-      ActCtrCheck: act_request_o = ctr_room_i;
-      ActCommitCtr: act_request_o = ctr_room_i && commit_room_i;
-      default: act_request_o = 1'b0;
-    endcase
-  end
-
-  // an aes-128 lane step, whether or not its result cycle or queue room is free
-  assign short_lane_o = !aes256_q && lanes_up_i
-                        && (act_kind_o inside {ActDeliverLane, ActMergeLane, ActCommitLane});
-
-  // completion record, kind and source set at launch
-  always_comb begin
-    slot_o.kind = EvNone;
-    slot_o.source = SrcZero;
-    slot_o.tracker = Self;
-    slot_o.lock = {lock_set_q, lock_way_q};
-    slot_o.rob = rob_q;
-    slot_o.burst = burst_q;
-    slot_o.client = client_q;
-    slot_o.int_tag = int_tag_q;
-    slot_o.fault = fail_q ? fault_q : ErrNone;
-    slot_o.line = line_q;
-    slot_o.key_valid = key_known;
-    slot_o.key_id = key_q;
-    slot_o.epoch = epoch_q;
-    slot_o.mac = is_bound;
-    slot_o.table_line = table_q;
-    slot_o.major = (uses_ctr && ctr_done_q) ? major_q : '0;
-    slot_o.minor = (uses_ctr && ctr_done_q) ? minor_q : '0;
-    slot_o.flags_valid = !EnableTree && is_write_once;
-    slot_o.written = !zero_fill_q;
-    slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
-  end
+  ang_tracker_entry_step #(
+      .Idx(Idx),
+      .EnableTree(EnableTree)
+  ) u_step (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .state_i(state),
+      .pol_stuck_i(pol_stuck_i),
+      .pol_stuck_idx_i(pol_stuck_idx_i),
+      .rd_stuck_i(rd_stuck_i),
+      .rd_stuck_idx_i(rd_stuck_idx_i),
+      .ml_stuck_i(ml_stuck_i),
+      .ml_stuck_idx_i(ml_stuck_idx_i),
+      .ctr_stuck_i(ctr_stuck_i),
+      .ctr_stuck_idx_i(ctr_stuck_idx_i),
+      .lanes_up_i(lanes_up_i),
+      .short_free_i(short_free_i),
+      .long_free_i(long_free_i),
+      .plain_free_i(plain_free_i),
+      .commit_room_i(commit_room_i),
+      .err_room_i(err_room_i),
+      .check_room_i(check_room_i),
+      .ctr_room_i(ctr_room_i),
+      .counter_only_o(counter_only),
+      .sweep_o(sweep),
+      .is_write_once_o(is_write_once),
+      .is_cw_o(is_cw),
+      .rmw_o(rmw),
+      .pol_request_o(pol_request_o),
+      .rd_request_o(rd_request_o),
+      .ml_request_o(ml_request_o),
+      .tweak_request_o(tweak_request_o),
+      .pad_counter_o(pad_counter_o),
+      .ctr_request_o(ctr_request_o),
+      .ctr_op_o(ctr_op_o),
+      .ctr_retry_o(ctr_retry_o),
+      .port_lane_ok_o(port_lane_ok_o),
+      .port_plain_ok_o(port_plain_ok_o),
+      .port_ctr_ok_o(port_ctr_ok_o),
+      .act_kind_o(act_kind_o),
+      .act_request_o(act_request_o),
+      .keystream_due_o(keystream_due_o),
+      .short_lane_o(short_lane_o),
+      .slot_o(slot_o)
+  );
 
   assign valid_o = valid_q;
   assign line_o = line_q;

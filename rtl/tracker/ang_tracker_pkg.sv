@@ -253,4 +253,55 @@ package ang_tracker_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // entry state that chooses a tracker's requests and next step
+  typedef struct packed {
+    logic live;
+    logic table_line;
+    logic zero_fill;
+    logic epoch;
+    client_e client;
+    int_op_e op;
+    logic [IntTagWidth-1:0] int_tag;
+    logic [LineIdxWidth-1:0] line;
+    logic [RobIdxWidth-1:0] rob;
+    logic [BurstIdxWidth-1:0] burst;
+    logic [LockSetWidth-1:0] lock_set;
+    logic [LockWayWidth-1:0] lock_way;
+    logic [LockWays-1:0] wait_ways;
+    logic pol_pend;
+    logic pol_out;
+    logic pol_done;
+    logic aes256;
+    page_mode_e mode;
+    logic [KeyIdWidth-1:0] key;
+    logic key_valid;
+    logic fail;
+    err_type_e fault;
+    logic rd_need;
+    logic rd_out;
+    logic here;
+    logic tweak_out;
+    logic tweak_done;
+    logic ml_out;
+    logic ml_done;
+    logic check_busy;
+    logic check_done;
+    logic beats_done;
+    logic merge_busy;
+    logic merged;
+    logic ctr_out;
+    logic ctr_done;
+    logic ctr_retry;
+    logic sweep_skip;
+    logic pad_out;
+    logic pad_done;
+    logic keystream_busy;
+    logic keystream_done;
+    logic [MajorWidth-1:0] major;
+    logic [MinorWidth-1:0] minor;
+    logic [StrbWidth-1:0] strb;
+    logic full;
+    logic none;
+  } entry_state_t;
+
 endpackage
