@@ -162,8 +162,57 @@ module ang_tracker_entry
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
 
+  logic
+      valid_d,
+      live_d,
+      table_d,
+      zero_fill_d,
+      epoch_d,
+      pol_pend_d,
+      pol_out_d,
+      pol_done_d,
+      aes256_d,
+      contain_d,
+      key_valid_d,
+      fail_d,
+      rd_need_d,
+      rd_out_d,
+      discard_d,
+      here_d,
+      tweak_out_d,
+      tweak_done_d,
+      ml_out_d,
+      ml_done_d,
+      ml_retry_d,
+      ml_stale_d,
+      check_busy_d,
+      check_done_d,
+      check_retry_d,
+      merge_busy_d,
+      merged_d,
+      ctr_out_d,
+      ctr_done_d,
+      ctr_retry_d,
+      ctr_failed_d,
+      sweep_skip_d,
+      read_retry_d,
+      read_again_d,
+      pad_out_d,
+      pad_done_d,
+      keystream_busy_d,
+      keystream_done_d;
+  client_e client_d;
+  int_op_e op_d;
+  logic [LockWays-1:0] wait_d;
+  page_mode_e mode_d;
+  logic [KeyIdWidth-1:0] key_d;
+  err_type_e fault_d;
   logic is_write_once, is_cw, counter_only, sweep, rmw, none, full;
-  entry_state_t state;
+  entry_state_t state, state_next;
+  logic full_next, none_next, beats_done_next;
+  logic pol_request_now, rd_request_now, ml_request_now, ctr_request_now;
+  logic pol_request_next, rd_request_next, ml_request_next, ctr_request_next;
+  logic pol_request_q, rd_request_q, ml_request_q, ctr_request_q;
 
   // state seen by the step choice
   assign state = '{
@@ -216,6 +265,56 @@ module ang_tracker_entry
           none: none
       };
 
+  assign state_next = '{
+          live: live_d,
+          table_line: table_d,
+          zero_fill: zero_fill_d,
+          epoch: epoch_d,
+          client: client_d,
+          op: op_d,
+          int_tag: int_tag_q,
+          line: line_q,
+          rob: rob_q,
+          burst: burst_q,
+          lock_set: lock_set_q,
+          lock_way: lock_way_q,
+          wait_ways: wait_d,
+          pol_pend: pol_pend_d,
+          pol_out: pol_out_d,
+          pol_done: pol_done_d,
+          aes256: aes256_d,
+          mode: mode_d,
+          key: key_d,
+          key_valid: key_valid_d,
+          fail: fail_d,
+          fault: fault_d,
+          rd_need: rd_need_d,
+          rd_out: rd_out_d,
+          here: here_d,
+          tweak_out: tweak_out_d,
+          tweak_done: tweak_done_d,
+          ml_out: ml_out_d,
+          ml_done: ml_done_d,
+          check_busy: check_busy_d,
+          check_done: check_done_d,
+          beats_done: beats_done_next,
+          merge_busy: merge_busy_d,
+          merged: merged_d,
+          ctr_out: ctr_out_d,
+          ctr_done: ctr_done_d,
+          ctr_retry: ctr_retry_d,
+          sweep_skip: sweep_skip_d,
+          pad_out: pad_out_d,
+          pad_done: pad_done_d,
+          keystream_busy: keystream_busy_d,
+          keystream_done: keystream_done_d,
+          major: major_q,
+          minor: minor_q,
+          strb: strb,
+          full: full_next,
+          none: none_next
+      };
+
   ang_tracker_entry_step #(
       .Idx(Idx),
       .EnableTree(EnableTree)
@@ -244,12 +343,12 @@ module ang_tracker_entry
       .is_write_once_o(is_write_once),
       .is_cw_o(is_cw),
       .rmw_o(rmw),
-      .pol_request_o(pol_request_o),
-      .rd_request_o(rd_request_o),
-      .ml_request_o(ml_request_o),
+      .pol_request_o(pol_request_now),
+      .rd_request_o(rd_request_now),
+      .ml_request_o(ml_request_now),
       .tweak_request_o(tweak_request_o),
       .pad_counter_o(pad_counter_o),
-      .ctr_request_o(ctr_request_o),
+      .ctr_request_o(ctr_request_now),
       .ctr_op_o(ctr_op_o),
       .ctr_retry_o(ctr_retry_o),
       .port_lane_ok_o(port_lane_ok_o),
@@ -261,6 +360,77 @@ module ang_tracker_entry
       .short_lane_o(short_lane_o),
       .slot_o(slot_o)
   );
+
+  // the requests of the next state, registered, so that the pickers over
+  // every tracker start from flops
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_tracker_entry_step #(
+      .Idx(Idx),
+      .EnableTree(EnableTree),
+      .Checks(1'b0)
+  ) u_step_next (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .state_i(state_next),
+      .pol_stuck_i(pol_stuck_i),
+      .pol_stuck_idx_i(pol_stuck_idx_i),
+      .rd_stuck_i(rd_stuck_i),
+      .rd_stuck_idx_i(rd_stuck_idx_i),
+      .ml_stuck_i(ml_stuck_i),
+      .ml_stuck_idx_i(ml_stuck_idx_i),
+      .ctr_stuck_i(ctr_stuck_i),
+      .ctr_stuck_idx_i(ctr_stuck_idx_i),
+      .lanes_up_i(lanes_up_i),
+      .short_free_i(short_free_i),
+      .long_free_i(long_free_i),
+      .plain_free_i(plain_free_i),
+      .commit_room_i(commit_room_i),
+      .err_room_i(err_room_i),
+      .check_room_i(check_room_i),
+      .ctr_room_i(ctr_room_i),
+      .counter_only_o(),
+      .sweep_o(),
+      .is_write_once_o(),
+      .is_cw_o(),
+      .rmw_o(),
+      .pol_request_o(pol_request_next),
+      .rd_request_o(rd_request_next),
+      .ml_request_o(ml_request_next),
+      .tweak_request_o(),
+      .pad_counter_o(),
+      .ctr_request_o(ctr_request_next),
+      .ctr_op_o(),
+      .ctr_retry_o(),
+      .port_lane_ok_o(),
+      .port_plain_ok_o(),
+      .port_ctr_ok_o(),
+      .act_kind_o(),
+      .act_request_o(),
+      .keystream_due_o(),
+      .short_lane_o(),
+      .slot_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pol_request_q <= 1'b0;
+      rd_request_q  <= 1'b0;
+      ml_request_q  <= 1'b0;
+      ctr_request_q <= 1'b0;
+    end else begin
+      pol_request_q <= pol_request_next;
+      rd_request_q  <= rd_request_next;
+      ml_request_q  <= ml_request_next;
+      ctr_request_q <= ctr_request_next;
+    end
+  end
+
+  assign pol_request_o = pol_request_q;
+  assign rd_request_o = rd_request_q;
+  assign ml_request_o = ml_request_q;
+  assign ctr_request_o = ctr_request_q;
+
 
   assign valid_o = valid_q;
   assign line_o = line_q;
@@ -341,6 +511,283 @@ module ang_tracker_entry
 
   // state
 
+  // next state
+  always_comb begin
+    valid_d = valid_q;
+    live_d = live_q;
+    table_d = table_q;
+    zero_fill_d = zero_fill_q;
+    epoch_d = epoch_q;
+    client_d = client_q;
+    op_d = op_q;
+    wait_d = wait_q;
+    pol_pend_d = pol_pend_q;
+    pol_out_d = pol_out_q;
+    pol_done_d = pol_done_q;
+    aes256_d = aes256_q;
+    contain_d = contain_q;
+    mode_d = mode_q;
+    key_d = key_q;
+    key_valid_d = key_valid_q;
+    fail_d = fail_q;
+    fault_d = fault_q;
+    rd_need_d = rd_need_q;
+    rd_out_d = rd_out_q;
+    discard_d = discard_q;
+    here_d = here_q;
+    tweak_out_d = tweak_out_q;
+    tweak_done_d = tweak_done_q;
+    ml_out_d = ml_out_q;
+    ml_done_d = ml_done_q;
+    ml_retry_d = ml_retry_q;
+    ml_stale_d = ml_stale_q;
+    check_busy_d = check_busy_q;
+    check_done_d = check_done_q;
+    check_retry_d = check_retry_q;
+    merge_busy_d = merge_busy_q;
+    merged_d = merged_q;
+    ctr_out_d = ctr_out_q;
+    ctr_done_d = ctr_done_q;
+    ctr_retry_d = ctr_retry_q;
+    ctr_failed_d = ctr_failed_q;
+    sweep_skip_d = sweep_skip_q;
+    read_retry_d = read_retry_q;
+    read_again_d = read_again_q;
+    pad_out_d = pad_out_q;
+    pad_done_d = pad_done_q;
+    keystream_busy_d = keystream_busy_q;
+    keystream_done_d = keystream_done_q;
+
+    wait_d = wait_q & ~wait_release;
+
+    if (claim) begin
+      valid_d = 1'b1;
+      live_d  = 1'b0;
+    end
+
+    if (init) begin
+      live_d = 1'b1;
+      table_d = init_i.table_line;
+      zero_fill_d = init_i.zero_fill;
+      epoch_d = init_i.epoch;
+      client_d = init_i.client;
+      op_d = init_i.int_op;
+      wait_d = init_i.wait_ways;
+      pol_done_d = init_i.table_line || init_sweep;
+      pol_pend_d = !init_i.table_line && !init_sweep && !init_pol_sent_i;
+      pol_out_d = !init_i.table_line && !init_sweep && init_pol_sent_i;
+      mode_d = init_sweep ? ModeCounter : ModeBypass;
+      key_d = init_sweep ? init_i.key.key_id : '0;
+      key_valid_d = init_sweep;
+      aes256_d = init_sweep && init_i.key.aes256;
+      contain_d = init_sweep && init_i.key.contain;
+      fail_d = 1'b0;
+      fault_d = ErrNone;
+      rd_need_d = !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
+      rd_out_d = init_rd_sent_i;
+      discard_d = init_rd_sent_i && (init_i.wait_ways != '0);
+      here_d = 1'b0;
+      tweak_out_d = 1'b0;
+      tweak_done_d = 1'b0;
+      ml_out_d = init_ml_sent_i;
+      ml_done_d = 1'b0;
+      ml_retry_d = 1'b0;
+      ml_stale_d = init_ml_sent_i && (init_i.wait_ways != '0);
+      check_busy_d = 1'b0;
+      check_done_d = 1'b0;
+      check_retry_d = 1'b0;
+      merge_busy_d = 1'b0;
+      merged_d = 1'b0;
+      ctr_out_d = 1'b0;
+      ctr_done_d = 1'b0;
+      ctr_retry_d = 1'b0;
+      ctr_failed_d = 1'b0;
+      sweep_skip_d = 1'b0;
+      read_retry_d = 1'b0;
+      read_again_d = 1'b0;
+      pad_out_d = 1'b0;
+      pad_done_d = 1'b0;
+      keystream_busy_d = 1'b0;
+      keystream_done_d = 1'b0;
+    end else if (live_q) begin
+      // policy
+      if (pol_sent_i && pol_idx_i == Self) begin
+        pol_pend_d = 1'b0;
+        pol_out_d  = 1'b1;
+      end else if (fail_q && pol_pend_q && !(pol_stuck_i && pol_stuck_idx_i == Self)) begin
+        pol_pend_d = 1'b0;
+      end
+      if (pol_rsp) begin
+        pol_out_d = 1'b0;
+        pol_done_d = 1'b1;
+        mode_d = pol_rsp_i.mode;
+        key_d = pol_rsp_i.key_id;
+        key_valid_d = pol_rsp_i.key_valid;
+        aes256_d = pol_rsp_i.aes256;
+        contain_d = pol_rsp_i.contain;
+        // a refusal outranks a data read error that came back first
+        if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
+          fail_d  = 1'b1;
+          fault_d = pol_fault;
+        end else if (IsWrite && !zero_fill_q && pol_rsp_i.mode == ModeWriteOnce && written_early
+                     && !fail_q) begin
+          fail_d  = 1'b1;
+          fault_d = ErrWriteOnce;
+        end
+      end
+
+      // line read
+      if (rd_sent_i && rd_idx_i == Self) begin
+        rd_out_d  = 1'b1;
+        discard_d = (wait_q != '0);
+      end
+      if (port_rsp) begin
+        rd_out_d  = 1'b0;
+        discard_d = 1'b0;
+        if (!port_drop) begin
+          rd_need_d = 1'b0;
+          read_again_d = 1'b0;
+          if (port_err && sweep && !read_retry_q) begin
+            // a sweep reads its line once more before it gives up on it
+            read_retry_d = 1'b1;
+            read_again_d = 1'b1;
+            rd_need_d = 1'b1;
+          end else if (port_err) begin
+            if (!fail_q) begin
+              fail_d  = 1'b1;
+              fault_d = ErrDataRead;
+            end
+          end else if (port_park_i) begin
+            here_d = 1'b1;
+          end else if (port_ctr_i) begin
+            check_busy_d = 1'b1;
+          end
+        end
+      end
+
+      // counters from the tree, a major of zero being an uninitialized page
+      if (ctr_sent_i && ctr_idx_i == Self) begin
+        ctr_out_d   = 1'b1;
+        ctr_retry_d = 1'b0;
+      end
+      if (ctr_rsp) begin
+        ctr_out_d = 1'b0;
+        if (ctr_rsp_i.fault != ErrNone) begin
+          ctr_failed_d = 1'b1;
+          if (!fail_q) begin
+            fail_d  = 1'b1;
+            fault_d = ctr_rsp_i.fault;
+          end
+        end else if (ctr_rsp_i.major == '0 && !counter_only) begin
+          if (!fail_q) begin
+            fail_d  = 1'b1;
+            fault_d = ErrUninitialized;
+          end
+        end else if (rmw && !merged_q && is_write_once && ctr_rsp_i.minor != '0) begin
+          // a second write-once write is refused before its read is checked
+          if (!fail_q) begin
+            fail_d  = 1'b1;
+            fault_d = ErrWriteOnce;
+          end
+        end else if (sweep && !merged_q && !ctr_rsp_i.unswept) begin
+          // swept since the sweep unit sent it, so nothing is rewritten
+          sweep_skip_d = 1'b1;
+        end else begin
+          ctr_done_d = 1'b1;
+        end
+      end
+
+      // tweak or carter-wegman pad, and keystream
+      if (tweak_sent_i && tweak_idx_i == Self) begin
+        if (is_cw) pad_out_d = 1'b1;
+        else tweak_out_d = 1'b1;
+      end
+      if (tweak_rsp) begin
+        tweak_out_d  = 1'b0;
+        tweak_done_d = 1'b1;
+      end
+      if (pad_rsp) begin
+        pad_out_d  = 1'b0;
+        pad_done_d = 1'b1;
+      end
+      if (keystream_launch) keystream_busy_d = 1'b1;
+      if (keystream_rsp) begin
+        keystream_busy_d = 1'b0;
+        keystream_done_d = 1'b1;
+      end
+
+      // mac line
+      if (ml_sent_i && ml_idx_i == Self) ml_out_d = 1'b1;
+      if (meta_rsp) begin
+        ml_out_d = 1'b0;
+        // a read that left ahead of an older write of the line is dropped
+        if (ml_stale_q) begin
+          ml_stale_d = 1'b0;
+        end else if (meta_err_i) begin
+          ml_retry_d = 1'b1;
+          if (ml_retry_q && !fail_q) begin
+            fail_d  = 1'b1;
+            fault_d = ErrMetaRead;
+          end
+        end else begin
+          ml_done_d = 1'b1;
+          if (IsWrite && is_write_once && !zero_fill_q && meta_own_flag_i && !fail_q) begin
+            fail_d  = 1'b1;
+            fault_d = ErrWriteOnce;
+          end
+        end
+      end
+
+      // address-bound check, and the one retry from memory
+      if (launch && act_i inside {ActCheck, ActCtrCheck}) check_busy_d = 1'b1;
+      if (check_rsp || result) begin
+        check_busy_d = 1'b0;
+        if (check_rsp ? pad_check_match_i : result_match_i) begin
+          check_done_d = 1'b1;
+          // a carter-wegman line leaves with its check
+          if (result) begin
+            if (IsWrite) merge_busy_d = 1'b1;
+            else begin
+              valid_d = 1'b0;
+              live_d  = 1'b0;
+            end
+          end
+        end else if (!check_retry_q) begin
+          check_retry_d = 1'b1;
+          here_d = 1'b0;
+          rd_need_d = 1'b1;
+          ml_done_d = 1'b0;
+          ctr_done_d = 1'b0;
+          ctr_retry_d = EnableTree;
+          pad_done_d = 1'b0;
+          keystream_done_d = 1'b0;
+        end else if (!fail_q) begin
+          fail_d  = 1'b1;
+          fault_d = ErrDataMac;
+        end
+      end
+
+      // merge of a read-modify-write, after which a counter line takes its
+      // new counters
+      if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) merge_busy_d = 1'b1;
+      if (merged_now) begin
+        merge_busy_d = 1'b0;
+        merged_d = 1'b1;
+        here_d = 1'b0;
+        ctr_done_d = 1'b0;
+        pad_done_d = 1'b0;
+        keystream_done_d = 1'b0;
+      end
+
+      if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
+                                  ActCommitPlain, ActCommitCtr}))
+          || (port_rsp && port_done_i)) begin
+        valid_d = 1'b0;
+        live_d  = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
@@ -388,234 +835,50 @@ module ang_tracker_entry
       keystream_busy_q <= 1'b0;
       keystream_done_q <= 1'b0;
     end else begin
-      wait_q <= wait_q & ~wait_release;
-
-      if (claim) begin
-        valid_q <= 1'b1;
-        live_q  <= 1'b0;
-      end
-
-      if (init) begin
-        live_q <= 1'b1;
-        table_q <= init_i.table_line;
-        zero_fill_q <= init_i.zero_fill;
-        epoch_q <= init_i.epoch;
-        client_q <= init_i.client;
-        op_q <= init_i.int_op;
-        wait_q <= init_i.wait_ways;
-        pol_done_q <= init_i.table_line || init_sweep;
-        pol_pend_q <= !init_i.table_line && !init_sweep && !init_pol_sent_i;
-        pol_out_q <= !init_i.table_line && !init_sweep && init_pol_sent_i;
-        mode_q <= init_sweep ? ModeCounter : ModeBypass;
-        key_q <= init_sweep ? init_i.key.key_id : '0;
-        key_valid_q <= init_sweep;
-        aes256_q <= init_sweep && init_i.key.aes256;
-        contain_q <= init_sweep && init_i.key.contain;
-        fail_q <= 1'b0;
-        fault_q <= ErrNone;
-        rd_need_q <= !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
-        rd_out_q <= init_rd_sent_i;
-        discard_q <= init_rd_sent_i && (init_i.wait_ways != '0);
-        here_q <= 1'b0;
-        tweak_out_q <= 1'b0;
-        tweak_done_q <= 1'b0;
-        ml_out_q <= init_ml_sent_i;
-        ml_done_q <= 1'b0;
-        ml_retry_q <= 1'b0;
-        ml_stale_q <= init_ml_sent_i && (init_i.wait_ways != '0);
-        check_busy_q <= 1'b0;
-        check_done_q <= 1'b0;
-        check_retry_q <= 1'b0;
-        merge_busy_q <= 1'b0;
-        merged_q <= 1'b0;
-        ctr_out_q <= 1'b0;
-        ctr_done_q <= 1'b0;
-        ctr_retry_q <= 1'b0;
-        ctr_failed_q <= 1'b0;
-        sweep_skip_q <= 1'b0;
-        read_retry_q <= 1'b0;
-        read_again_q <= 1'b0;
-        pad_out_q <= 1'b0;
-        pad_done_q <= 1'b0;
-        keystream_busy_q <= 1'b0;
-        keystream_done_q <= 1'b0;
-      end else if (live_q) begin
-        // policy
-        if (pol_sent_i && pol_idx_i == Self) begin
-          pol_pend_q <= 1'b0;
-          pol_out_q  <= 1'b1;
-        end else if (fail_q && pol_pend_q && !(pol_stuck_i && pol_stuck_idx_i == Self)) begin
-          pol_pend_q <= 1'b0;
-        end
-        if (pol_rsp) begin
-          pol_out_q <= 1'b0;
-          pol_done_q <= 1'b1;
-          mode_q <= pol_rsp_i.mode;
-          key_q <= pol_rsp_i.key_id;
-          key_valid_q <= pol_rsp_i.key_valid;
-          aes256_q <= pol_rsp_i.aes256;
-          contain_q <= pol_rsp_i.contain;
-          // a refusal outranks a data read error that came back first
-          if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
-            fail_q  <= 1'b1;
-            fault_q <= pol_fault;
-          end else if (IsWrite && !zero_fill_q && pol_rsp_i.mode == ModeWriteOnce && written_early
-                       && !fail_q) begin
-            fail_q  <= 1'b1;
-            fault_q <= ErrWriteOnce;
-          end
-        end
-
-        // line read
-        if (rd_sent_i && rd_idx_i == Self) begin
-          rd_out_q  <= 1'b1;
-          discard_q <= (wait_q != '0);
-        end
-        if (port_rsp) begin
-          rd_out_q  <= 1'b0;
-          discard_q <= 1'b0;
-          if (!port_drop) begin
-            rd_need_q <= 1'b0;
-            read_again_q <= 1'b0;
-            if (port_err && sweep && !read_retry_q) begin
-              // a sweep reads its line once more before it gives up on it
-              read_retry_q <= 1'b1;
-              read_again_q <= 1'b1;
-              rd_need_q <= 1'b1;
-            end else if (port_err) begin
-              if (!fail_q) begin
-                fail_q  <= 1'b1;
-                fault_q <= ErrDataRead;
-              end
-            end else if (port_park_i) begin
-              here_q <= 1'b1;
-            end else if (port_ctr_i) begin
-              check_busy_q <= 1'b1;
-            end
-          end
-        end
-
-        // counters from the tree, a major of zero being an uninitialized page
-        if (ctr_sent_i && ctr_idx_i == Self) begin
-          ctr_out_q   <= 1'b1;
-          ctr_retry_q <= 1'b0;
-        end
-        if (ctr_rsp) begin
-          ctr_out_q <= 1'b0;
-          if (ctr_rsp_i.fault != ErrNone) begin
-            ctr_failed_q <= 1'b1;
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ctr_rsp_i.fault;
-            end
-          end else if (ctr_rsp_i.major == '0 && !counter_only) begin
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrUninitialized;
-            end
-          end else if (rmw && !merged_q && is_write_once && ctr_rsp_i.minor != '0) begin
-            // a second write-once write is refused before its read is checked
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrWriteOnce;
-            end
-          end else if (sweep && !merged_q && !ctr_rsp_i.unswept) begin
-            // swept since the sweep unit sent it, so nothing is rewritten
-            sweep_skip_q <= 1'b1;
-          end else begin
-            ctr_done_q <= 1'b1;
-          end
-        end
-
-        // tweak or carter-wegman pad, and keystream
-        if (tweak_sent_i && tweak_idx_i == Self) begin
-          if (is_cw) pad_out_q <= 1'b1;
-          else tweak_out_q <= 1'b1;
-        end
-        if (tweak_rsp) begin
-          tweak_out_q  <= 1'b0;
-          tweak_done_q <= 1'b1;
-        end
-        if (pad_rsp) begin
-          pad_out_q  <= 1'b0;
-          pad_done_q <= 1'b1;
-        end
-        if (keystream_launch) keystream_busy_q <= 1'b1;
-        if (keystream_rsp) begin
-          keystream_busy_q <= 1'b0;
-          keystream_done_q <= 1'b1;
-        end
-
-        // mac line
-        if (ml_sent_i && ml_idx_i == Self) ml_out_q <= 1'b1;
-        if (meta_rsp) begin
-          ml_out_q <= 1'b0;
-          // a read that left ahead of an older write of the line is dropped
-          if (ml_stale_q) begin
-            ml_stale_q <= 1'b0;
-          end else if (meta_err_i) begin
-            ml_retry_q <= 1'b1;
-            if (ml_retry_q && !fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrMetaRead;
-            end
-          end else begin
-            ml_done_q <= 1'b1;
-            if (IsWrite && is_write_once && !zero_fill_q && meta_own_flag_i && !fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrWriteOnce;
-            end
-          end
-        end
-
-        // address-bound check, and the one retry from memory
-        if (launch && act_i inside {ActCheck, ActCtrCheck}) check_busy_q <= 1'b1;
-        if (check_rsp || result) begin
-          check_busy_q <= 1'b0;
-          if (check_rsp ? pad_check_match_i : result_match_i) begin
-            check_done_q <= 1'b1;
-            // a carter-wegman line leaves with its check
-            if (result) begin
-              if (IsWrite) merge_busy_q <= 1'b1;
-              else begin
-                valid_q <= 1'b0;
-                live_q  <= 1'b0;
-              end
-            end
-          end else if (!check_retry_q) begin
-            check_retry_q <= 1'b1;
-            here_q <= 1'b0;
-            rd_need_q <= 1'b1;
-            ml_done_q <= 1'b0;
-            ctr_done_q <= 1'b0;
-            ctr_retry_q <= EnableTree;
-            pad_done_q <= 1'b0;
-            keystream_done_q <= 1'b0;
-          end else if (!fail_q) begin
-            fail_q  <= 1'b1;
-            fault_q <= ErrDataMac;
-          end
-        end
-
-        // merge of a read-modify-write, after which a counter line takes its
-        // new counters
-        if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) merge_busy_q <= 1'b1;
-        if (merged_now) begin
-          merge_busy_q <= 1'b0;
-          merged_q <= 1'b1;
-          here_q <= 1'b0;
-          ctr_done_q <= 1'b0;
-          pad_done_q <= 1'b0;
-          keystream_done_q <= 1'b0;
-        end
-
-        if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
-                                    ActCommitPlain, ActCommitCtr}))
-            || (port_rsp && port_done_i)) begin
-          valid_q <= 1'b0;
-          live_q  <= 1'b0;
-        end
-      end
+      valid_q <= valid_d;
+      live_q <= live_d;
+      table_q <= table_d;
+      zero_fill_q <= zero_fill_d;
+      epoch_q <= epoch_d;
+      client_q <= client_d;
+      op_q <= op_d;
+      wait_q <= wait_d;
+      pol_pend_q <= pol_pend_d;
+      pol_out_q <= pol_out_d;
+      pol_done_q <= pol_done_d;
+      aes256_q <= aes256_d;
+      contain_q <= contain_d;
+      mode_q <= mode_d;
+      key_q <= key_d;
+      key_valid_q <= key_valid_d;
+      fail_q <= fail_d;
+      fault_q <= fault_d;
+      rd_need_q <= rd_need_d;
+      rd_out_q <= rd_out_d;
+      discard_q <= discard_d;
+      here_q <= here_d;
+      tweak_out_q <= tweak_out_d;
+      tweak_done_q <= tweak_done_d;
+      ml_out_q <= ml_out_d;
+      ml_done_q <= ml_done_d;
+      ml_retry_q <= ml_retry_d;
+      ml_stale_q <= ml_stale_d;
+      check_busy_q <= check_busy_d;
+      check_done_q <= check_done_d;
+      check_retry_q <= check_retry_d;
+      merge_busy_q <= merge_busy_d;
+      merged_q <= merged_d;
+      ctr_out_q <= ctr_out_d;
+      ctr_done_q <= ctr_done_d;
+      ctr_retry_q <= ctr_retry_d;
+      ctr_failed_q <= ctr_failed_d;
+      sweep_skip_q <= sweep_skip_d;
+      read_retry_q <= read_retry_d;
+      read_again_q <= read_again_d;
+      pad_out_q <= pad_out_d;
+      pad_done_q <= pad_done_d;
+      keystream_busy_q <= keystream_busy_d;
+      keystream_done_q <= keystream_done_d;
     end
   end
 
@@ -664,6 +927,9 @@ module ang_tracker_entry
     // the manager port's read address, starts from them
     assign full = full_q;
     assign none = none_q;
+    assign full_next = (claim || beat_here) ? (strb_d == '1) : full_q;
+    assign none_next = (claim || beat_here) ? (strb_d == '0) : none_q;
+    assign beats_done_next = claim ? claim_i.int_write : (beats_done_q || (beat_here && beat_last_i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -691,9 +957,15 @@ module ang_tracker_entry
     assign full = 1'b1;
     assign none = 1'b0;
     assign beats_done_q = 1'b0;
+    assign full_next = 1'b1;
+    assign none_next = 1'b0;
+    assign beats_done_next = 1'b0;
   end
 
   `ANG_ASSERT(entry_claim_free, claim |-> !valid_q)
+  `ANG_ASSERT(
+      entry_requests_registered,
+      {pol_request_q, rd_request_q, ml_request_q, ctr_request_q} == {pol_request_now, rd_request_now, ml_request_now, ctr_request_now})
   `ANG_ASSERT(entry_init_claimed, init |-> valid_q && !live_q)
   `ANG_ASSERT(entry_rsp_expected, port_rsp |-> live_q && rd_out_q)
   // a freed tracker's read would come back under the tag of its next use

@@ -5,10 +5,15 @@ module ang_tracker_entry_step
   import ang_tracker_pkg::*;
 #(
     parameter int unsigned Idx = 0,
-    parameter bit EnableTree = 1'b1
+    parameter bit EnableTree = 1'b1,
+    // the copy that reads the next state leaves its checks to the other
+    parameter bit Checks = 1'b1
 ) (
+    // clock and reset of the checks alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk_i,
     input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     /* verilator lint_off UNUSEDSIGNAL */
     input entry_state_t state_i,
@@ -64,7 +69,7 @@ module ang_tracker_entry_step
 
   logic is_write_once, is_xts, is_bound, is_cw, is_keyed_cw, counter_only, sweep, uses_ctr;
   logic wait_clear, key_known, rmw, need_ml, mac_known, cw_ready, quiet;
-  logic stuck_here, any_request;
+  logic stuck_here;
 
   // conditions
 
@@ -240,15 +245,17 @@ module ang_tracker_entry_step
   assign is_cw_o = is_cw;
   assign rmw_o = rmw;
 
-  // a chosen step stays due until its launch because no request is raised
-  // beside it, apart from a write-once line's tweak beside its mac check
-  assign any_request = pol_request_o || rd_request_o || ml_request_o || ctr_request_o;
-  `ANG_ASSERT(
-      entry_step_quiet_alone,
-      act_kind_o inside {ActFail, ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain, ActCommitLane, ActCommitPlain, ActCommitCtr} |-> !any_request && !tweak_request_o && quiet)
-  `ANG_ASSERT(entry_step_check_alone,
-              act_kind_o inside {ActCheck, ActCtrCheck} |-> !any_request && !state_i.check_busy)
-  `ANG_ASSERT(entry_step_keystream_first, keystream_due_o |-> act_kind_o == ActNone)
-  `ANG_ASSERT(entry_step_request_due, act_request_o |-> act_kind_o != ActNone)
+  if (Checks) begin : gen_checks
+    // a chosen step stays due until its launch because no request is raised
+    // beside it, apart from a write-once line's tweak beside its mac check
+    logic any_request;
+    assign any_request = pol_request_o || rd_request_o || ml_request_o || ctr_request_o;
+    `ANG_ASSERT(entry_step_quiet_alone,
+                act_kind_o inside {ActFail, ActDeliverLane, ActDeliverPlain, ActMergeLane, ActMergePlain, ActCommitLane, ActCommitPlain, ActCommitCtr} |-> !any_request && !tweak_request_o && quiet)
+    `ANG_ASSERT(entry_step_check_alone,
+                act_kind_o inside {ActCheck, ActCtrCheck} |-> !any_request && !state_i.check_busy)
+    `ANG_ASSERT(entry_step_keystream_first, keystream_due_o |-> act_kind_o == ActNone)
+    `ANG_ASSERT(entry_step_request_due, act_request_o |-> act_kind_o != ActNone)
+  end
 
 endmodule
