@@ -69,7 +69,7 @@ module ang_tracker_entry_step
 
   logic is_write_once, is_xts, is_bound, is_cw, is_keyed_cw, counter_only, sweep, uses_ctr;
   logic wait_clear, key_known, rmw, need_ml, mac_known, cw_ready, quiet;
-  logic stuck_here;
+  logic stuck_here, empty_write;
 
   // conditions
 
@@ -116,8 +116,10 @@ module ang_tracker_entry_step
                          && wait_clear && !state_i.sweep_skip
                          && (!IsWrite || (state_i.beats_done && (!state_i.none || sweep) && !state_i.merge_busy));
   // a write without strobes finishes without its tweak, and must not leave one
-  // in flight when it does
-  assign tweak_request_o = state_i.live && !state_i.fail && (act_kind_o != ActFail)
+  // in flight when it does. it is told from its flags rather than from its
+  // next step, which keeps the pickers' held indices off the tweak request
+  assign empty_write = IsWrite && state_i.beats_done && state_i.pol_done && state_i.none && !sweep;
+  assign tweak_request_o = state_i.live && !state_i.fail && !empty_write
                            && ((is_xts && !state_i.tweak_out && !state_i.tweak_done)
                                || (is_cw && state_i.ctr_done && !state_i.pad_out && !state_i.pad_done));
   assign pad_counter_o = is_cw;
