@@ -42,7 +42,7 @@ group                              direction  peer and use
 
 A line read on ``data_*`` or ``reenc_*`` carries the tracker index as its tag,
 so a tracker is not freed while its read is outstanding (assertion
-``entry_free_read_idle`` in ``ang_tracker_entry``). A sweep line whose CtrRead
+``entry_free_read_idle`` in ``ang_tracker_entry_next``). A sweep line whose CtrRead
 finds the line already swept rewrites nothing. It sends no read from then on,
 waits for a read that has already left, and leaves as a drop without a fault.
 

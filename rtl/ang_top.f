@@ -41,6 +41,7 @@ rtl/tracker/ang_tracker_rob.sv
 rtl/tracker/ang_tracker_lanes.sv
 rtl/tracker/ang_tracker_ctr.sv
 rtl/tracker/ang_tracker_entry_step.sv
+rtl/tracker/ang_tracker_entry_next.sv
 rtl/tracker/ang_tracker_entry.sv
 rtl/tracker/ang_tracker_requests.sv
 rtl/tracker/ang_tracker_launch.sv

@@ -304,4 +304,52 @@ package ang_tracker_pkg;
     logic none;
   } entry_state_t;
 
+  // a tracker's own flags, all reset to zero
+  typedef struct packed {
+    logic valid;
+    logic live;
+    logic table_line;
+    logic zero_fill;
+    logic epoch;
+    client_e client;
+    int_op_e op;
+    logic [LockWays-1:0] wait_ways;
+    logic pol_pend;
+    logic pol_out;
+    logic pol_done;
+    logic aes256;
+    logic contain;
+    page_mode_e mode;
+    logic [KeyIdWidth-1:0] key;
+    logic key_valid;
+    logic fail;
+    err_type_e fault;
+    logic rd_need;
+    logic rd_out;
+    logic discard;
+    logic here;
+    logic tweak_out;
+    logic tweak_done;
+    logic ml_out;
+    logic ml_done;
+    logic ml_retry;
+    logic ml_stale;
+    logic check_busy;
+    logic check_done;
+    logic check_retry;
+    logic merge_busy;
+    logic merged;
+    logic ctr_out;
+    logic ctr_done;
+    logic ctr_retry;
+    logic ctr_failed;
+    logic sweep_skip;
+    logic read_retry;
+    logic read_again;
+    logic pad_out;
+    logic pad_done;
+    logic keystream_busy;
+    logic keystream_done;
+  } entry_flags_t;
+
 endpackage
