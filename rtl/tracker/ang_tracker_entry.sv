@@ -145,7 +145,8 @@ module ang_tracker_entry
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
 
-  entry_flags_t flags_q, flags_d;
+  entry_flags_t flags_q, flags_d, flags_held;
+  logic launch_ends, launch_ends_q;
   logic init, meta_rsp, ctr_rsp;
   logic is_write_once, is_cw, counter_only, sweep, rmw, none, full;
   entry_state_t state, state_next;
@@ -206,48 +207,48 @@ module ang_tracker_entry
       };
 
   assign state_next = '{
-          live: flags_d.live,
-          table_line: flags_d.table_line,
-          zero_fill: flags_d.zero_fill,
-          epoch: flags_d.epoch,
-          client: flags_d.client,
-          op: flags_d.op,
+          live: flags_held.live,
+          table_line: flags_held.table_line,
+          zero_fill: flags_held.zero_fill,
+          epoch: flags_held.epoch,
+          client: flags_held.client,
+          op: flags_held.op,
           int_tag: int_tag_q,
           line: line_q,
           rob: rob_q,
           burst: burst_q,
           lock_set: lock_set_q,
           lock_way: lock_way_q,
-          wait_ways: flags_d.wait_ways,
-          pol_pend: flags_d.pol_pend,
-          pol_out: flags_d.pol_out,
-          pol_done: flags_d.pol_done,
-          aes256: flags_d.aes256,
-          mode: flags_d.mode,
-          key: flags_d.key,
-          key_valid: flags_d.key_valid,
-          fail: flags_d.fail,
-          fault: flags_d.fault,
-          rd_need: flags_d.rd_need,
-          rd_out: flags_d.rd_out,
-          here: flags_d.here,
-          tweak_out: flags_d.tweak_out,
-          tweak_done: flags_d.tweak_done,
-          ml_out: flags_d.ml_out,
-          ml_done: flags_d.ml_done,
-          check_busy: flags_d.check_busy,
-          check_done: flags_d.check_done,
+          wait_ways: flags_held.wait_ways,
+          pol_pend: flags_held.pol_pend,
+          pol_out: flags_held.pol_out,
+          pol_done: flags_held.pol_done,
+          aes256: flags_held.aes256,
+          mode: flags_held.mode,
+          key: flags_held.key,
+          key_valid: flags_held.key_valid,
+          fail: flags_held.fail,
+          fault: flags_held.fault,
+          rd_need: flags_held.rd_need,
+          rd_out: flags_held.rd_out,
+          here: flags_held.here,
+          tweak_out: flags_held.tweak_out,
+          tweak_done: flags_held.tweak_done,
+          ml_out: flags_held.ml_out,
+          ml_done: flags_held.ml_done,
+          check_busy: flags_held.check_busy,
+          check_done: flags_held.check_done,
           beats_done: beats_done_next,
-          merge_busy: flags_d.merge_busy,
-          merged: flags_d.merged,
-          ctr_out: flags_d.ctr_out,
-          ctr_done: flags_d.ctr_done,
-          ctr_retry: flags_d.ctr_retry,
-          sweep_skip: flags_d.sweep_skip,
-          pad_out: flags_d.pad_out,
-          pad_done: flags_d.pad_done,
-          keystream_busy: flags_d.keystream_busy,
-          keystream_done: flags_d.keystream_done,
+          merge_busy: flags_held.merge_busy,
+          merged: flags_held.merged,
+          ctr_out: flags_held.ctr_out,
+          ctr_done: flags_held.ctr_done,
+          ctr_retry: flags_held.ctr_retry,
+          sweep_skip: flags_held.sweep_skip,
+          pad_out: flags_held.pad_out,
+          pad_done: flags_held.pad_done,
+          keystream_busy: flags_held.keystream_busy,
+          keystream_done: flags_held.keystream_done,
           major: major_q,
           minor: minor_q,
           strb: strb,
@@ -302,7 +303,8 @@ module ang_tracker_entry
   );
 
   // the requests of the next state, registered, so that the pickers over
-  // every tracker start from flops
+  // every tracker start from flops. the state is taken before this cycle's
+  // launch, and a launch that ends the requests clears them after the flops
   /* verilator lint_off PINCONNECTEMPTY */
   ang_tracker_entry_step #(
       .Idx(Idx),
@@ -358,18 +360,20 @@ module ang_tracker_entry
       rd_request_q  <= 1'b0;
       ml_request_q  <= 1'b0;
       ctr_request_q <= 1'b0;
+      launch_ends_q <= 1'b0;
     end else begin
       pol_request_q <= pol_request_next;
       rd_request_q  <= rd_request_next;
       ml_request_q  <= ml_request_next;
       ctr_request_q <= ctr_request_next;
+      launch_ends_q <= launch_ends;
     end
   end
 
-  assign pol_request_o = pol_request_q;
-  assign rd_request_o = rd_request_q;
-  assign ml_request_o = ml_request_q;
-  assign ctr_request_o = ctr_request_q;
+  assign pol_request_o = pol_request_q && !launch_ends_q;
+  assign rd_request_o = rd_request_q && !launch_ends_q;
+  assign ml_request_o = ml_request_q && !launch_ends_q;
+  assign ctr_request_o = ctr_request_q && !launch_ends_q;
 
 
   assign valid_o = flags_q.valid;
@@ -464,6 +468,8 @@ module ang_tracker_entry
       .rmw_i(rmw),
       .keystream_due_i(keystream_due_o),
       .flags_o(flags_d),
+      .flags_held_o(flags_held),
+      .launch_ends_o(launch_ends),
       .init_o(init),
       .meta_rsp_o(meta_rsp),
       .ctr_rsp_o(ctr_rsp)
@@ -558,6 +564,6 @@ module ang_tracker_entry
 
   `ANG_ASSERT(
       entry_requests_registered,
-      {pol_request_q, rd_request_q, ml_request_q, ctr_request_q} == {pol_request_now, rd_request_now, ml_request_now, ctr_request_now})
+      {pol_request_o, rd_request_o, ml_request_o, ctr_request_o} == {pol_request_now, rd_request_now, ml_request_now, ctr_request_now})
 
 endmodule

@@ -85,6 +85,8 @@ module ang_tracker_entry_next
     input logic                            keystream_due_i,
 
     output entry_flags_t flags_o,
+    output entry_flags_t flags_held_o,
+    output logic         launch_ends_o,
     output logic         init_o,
     output logic         meta_rsp_o,
     output logic         ctr_rsp_o
@@ -335,7 +337,6 @@ module ang_tracker_entry_next
       end
 
       // address-bound check, and the one retry from memory
-      if (launch && act_i inside {ActCheck, ActCtrCheck}) flags_o.check_busy = 1'b1;
       if (check_rsp || result) begin
         flags_o.check_busy = 1'b0;
         if (check_rsp ? pad_check_match_i : result_match_i) begin
@@ -365,7 +366,6 @@ module ang_tracker_entry_next
 
       // merge of a read-modify-write, after which a counter line takes its
       // new counters
-      if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) flags_o.merge_busy = 1'b1;
       if (merged_now) begin
         flags_o.merge_busy = 1'b0;
         flags_o.merged = 1'b1;
@@ -375,14 +375,32 @@ module ang_tracker_entry_next
         flags_o.keystream_done = 1'b0;
       end
 
-      if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
-                                  ActCommitPlain, ActCommitCtr}))
-          || (port_rsp && port_done_i)) begin
+      if (port_rsp && port_done_i) begin
+        flags_o.valid = 1'b0;
+        flags_o.live  = 1'b0;
+      end
+    end
+
+    // the tracker's own launch goes last, and the state before it is kept for
+    // the registered requests, because the launch decision arrives late. a
+    // launch never meets a response that changes the same flag, so the order
+    // does not matter
+    flags_held_o = flags_o;
+    if (launch) begin
+      if (act_i inside {ActCheck, ActCtrCheck}) flags_o.check_busy = 1'b1;
+      if (act_i inside {ActMergeLane, ActMergePlain}) flags_o.merge_busy = 1'b1;
+      if (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane, ActCommitPlain,
+                        ActCommitCtr}) begin
         flags_o.valid = 1'b0;
         flags_o.live  = 1'b0;
       end
     end
   end
+
+  // a launch that ends the tracker's channel requests
+  assign launch_ends_o = launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail,
+                                                  ActMergeLane, ActMergePlain, ActCommitLane,
+                                                  ActCommitPlain, ActCommitCtr});
 
   assign init_o = init;
   assign meta_rsp_o = meta_rsp;
@@ -402,6 +420,7 @@ module ang_tracker_entry_next
   `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> flags_i.live && flags_i.keystream_busy)
   `ANG_ASSERT(entry_keystream_launch_due, keystream_launch |-> keystream_due_i)
   `ANG_ASSERT(entry_one_launch, !(keystream_launch && launch))
+  `ANG_ASSERT(entry_launch_live, launch |-> flags_i.live && !init && !claim)
   `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !flags_i.ctr_out)
   `ANG_ASSERT(entry_sweep_without_policy, init && init_sweep |-> !init_pol_sent_i)
 
