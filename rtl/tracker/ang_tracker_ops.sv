@@ -707,30 +707,33 @@ module ang_tracker_ops
   assign act_release = act inside {ActDeliverLane, ActDeliverPlain, ActFail};
   assign act_done = act_release || (act inside {ActCommitLane, ActCommitPlain, ActCommitCtr});
 
-  // the port's release reaches the lock table a cycle late, which keeps the
-  // response tag decode off the lock table's reader counts and wait masks. the
-  // tracker itself is freed at once
-  logic port_release_q;
-  logic [LockSetWidth-1:0] port_release_set_q;
-  logic [LockWayWidth-1:0] port_release_way_q;
+  // the port's and the launch's releases reach the lock table a cycle late,
+  // which keeps the response tag decode and the launch's index off the lock
+  // table's reader counts and wait masks. the tracker itself is freed at once
+  logic port_release_q, act_release_q;
+  logic [LockSetWidth-1:0] port_release_set_q, act_release_set_q;
+  logic [LockWayWidth-1:0] port_release_way_q, act_release_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) port_release_q <= 1'b0;
-    else port_release_q <= port_done;
+    if (!rst_ni) begin
+      port_release_q <= 1'b0;
+      act_release_q  <= 1'b0;
+    end else begin
+      port_release_q <= port_done;
+      act_release_q  <= act_release;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     port_release_set_q <= entry_slot[port_idx].lock[LockIdxWidth-1:LockWayWidth];
     port_release_way_q <= entry_slot[port_idx].lock[LockWayWidth-1:0];
+    act_release_set_q  <= entry_slot[act_idx].lock[LockIdxWidth-1:LockWayWidth];
+    act_release_way_q  <= entry_slot[act_idx].lock[LockWayWidth-1:0];
   end
 
-  assign release_valid_o = {ctr_release_valid, act_release, port_release_q};
-  assign release_set_o = {
-    ctr_release_set, entry_slot[act_idx].lock[LockIdxWidth-1:LockWayWidth], port_release_set_q
-  };
-  assign release_way_o = {
-    ctr_release_way, entry_slot[act_idx].lock[LockWayWidth-1:0], port_release_way_q
-  };
+  assign release_valid_o = {ctr_release_valid, act_release_q, port_release_q};
+  assign release_set_o = {ctr_release_set, act_release_set_q, port_release_set_q};
+  assign release_way_o = {ctr_release_way, act_release_way_q, port_release_way_q};
   assign free_valid_o = {ctr_release_valid, act_done, port_done};
   assign free_idx_o = {result_idx, act_idx, port_idx};
 
