@@ -25,7 +25,6 @@ module ang_tracker_entry_next
     input logic                                             pol_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   pol_idx_i,
     input logic                                             pol_stuck_i,
-    input logic     [TrackerIdxWidth-1:0]                   pol_stuck_idx_i,
     input logic                                             pol_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input pol_rsp_t                                         pol_rsp_i,
@@ -212,7 +211,7 @@ module ang_tracker_entry_next
       if (pol_sent_i && pol_idx_i == Self) begin
         flags_o.pol_pend = 1'b0;
         flags_o.pol_out  = 1'b1;
-      end else if (flags_i.fail && flags_i.pol_pend && !(pol_stuck_i && pol_stuck_idx_i == Self)) begin
+      end else if (flags_i.fail && flags_i.pol_pend && !pol_stuck_i) begin
         flags_o.pol_pend = 1'b0;
       end
       if (pol_rsp) begin

@@ -19,15 +19,8 @@ module ang_tracker_entry_step
     input entry_state_t state_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // requests held by the pickers
-    input logic                       pol_stuck_i,
-    input logic [TrackerIdxWidth-1:0] pol_stuck_idx_i,
-    input logic                       rd_stuck_i,
-    input logic [TrackerIdxWidth-1:0] rd_stuck_idx_i,
-    input logic                       ml_stuck_i,
-    input logic [TrackerIdxWidth-1:0] ml_stuck_idx_i,
-    input logic                       ctr_stuck_i,
-    input logic [TrackerIdxWidth-1:0] ctr_stuck_idx_i,
+    // a request of the tracker held by a picker
+    input logic stuck_i,
 
     // shared resources free this cycle
     input logic lanes_up_i,
@@ -97,10 +90,7 @@ module ang_tracker_entry_step
   assign mac_known = EnableTree ? state_i.ctr_done : state_i.ml_done;
   assign cw_ready = state_i.ctr_done && state_i.pad_done && (state_i.keystream_done || !is_keyed_cw);
 
-  assign stuck_here = (pol_stuck_i && pol_stuck_idx_i == Self)
-                      || (rd_stuck_i && rd_stuck_idx_i == Self)
-                      || (ml_stuck_i && ml_stuck_idx_i == Self)
-                      || (ctr_stuck_i && ctr_stuck_idx_i == Self);
+  assign stuck_here = stuck_i;
   assign quiet = !state_i.pol_pend && !state_i.pol_out && !state_i.rd_out && !state_i.ml_out && !state_i.tweak_out
                  && !state_i.check_busy && !state_i.merge_busy && !state_i.ctr_out && !state_i.pad_out && !state_i.keystream_busy
                  && !stuck_here;

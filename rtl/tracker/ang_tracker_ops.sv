@@ -134,14 +134,15 @@ module ang_tracker_ops
   logic lanes_up, short_free, long_free, long_open, plain_free;
 
   // channel pickers
-  logic pol_from_hold, pol_fire, pol_stuck;
-  logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
-  logic rd_from_hold, rd_fire, rd_stuck;
-  logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
+  logic pol_from_hold, pol_fire;
+  logic [TrackerIdxWidth-1:0] pol_idx;
+  logic rd_from_hold, rd_fire;
+  logic [TrackerIdxWidth-1:0] rd_idx;
+  logic [Num-1:0] pol_stuck, stuck;
   logic sweep_rd_load;
   logic [TrackerIdxWidth-1:0] sweep_rd_idx;
-  logic ml_fire, ml_stuck, ml_early_sent;
-  logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
+  logic ml_fire, ml_early_sent;
+  logic [TrackerIdxWidth-1:0] ml_idx;
   logic [TrackerIdxWidth-1:0] tweak_idx;
   logic act_go, act_short;
   logic [TrackerIdxWidth-1:0] act_idx;
@@ -154,8 +155,8 @@ module ang_tracker_ops
   logic port_drop, port_err, port_lane, port_plain, port_ctr, port_park;
 
   // counter mode
-  logic ctr_fire, ctr_stuck, ctr_room, ctr_want, ctr_insert, ctr_free;
-  logic [TrackerIdxWidth-1:0] ctr_idx, ctr_stuck_idx;
+  logic ctr_fire, ctr_room, ctr_want, ctr_insert, ctr_free;
+  logic [TrackerIdxWidth-1:0] ctr_idx;
   logic keystream_write, result_valid, result_match, act_ctr_start, pad_ctr_rsp;
   logic [TrackerIdxWidth-1:0] keystream_write_idx, result_idx;
   slot_t ctr_slot;
@@ -219,14 +220,12 @@ module ang_tracker_ops
         .init_ml_sent_i(ml_early_sent),
         .pol_sent_i(pol_fire && !pol_from_hold),
         .pol_idx_i(pol_idx),
-        .pol_stuck_i(pol_stuck),
-        .pol_stuck_idx_i(pol_stuck_idx),
+        .pol_stuck_i(pol_stuck[i]),
+        .stuck_i(stuck[i]),
         .pol_rsp_valid_i(pol_rsp_valid_i),
         .pol_rsp_i(pol_rsp_i),
         .rd_sent_i((rd_fire && !rd_from_hold) || sweep_rd_load),
         .rd_idx_i(sweep_rd_load ? sweep_rd_idx : rd_idx),
-        .rd_stuck_i(rd_stuck),
-        .rd_stuck_idx_i(rd_stuck_idx),
         .port_valid_i(data_rd_rsp_valid_i),
         .port_idx_i(port_idx),
         .port_err_i(data_rd_rsp_i.err),
@@ -241,8 +240,6 @@ module ang_tracker_ops
         .pad_ctr_rsp_i(pad_ctr_rsp),
         .ctr_sent_i(ctr_fire),
         .ctr_idx_i(ctr_idx),
-        .ctr_stuck_i(ctr_stuck),
-        .ctr_stuck_idx_i(ctr_stuck_idx),
         .ctr_rsp_valid_i(ctr_rsp_valid_i),
         .ctr_rsp_i(ctr_rsp_i),
         .keystream_write_i(keystream_write),
@@ -253,8 +250,6 @@ module ang_tracker_ops
         .result_match_i(result_match),
         .ml_sent_i(ml_fire),
         .ml_idx_i(ml_idx),
-        .ml_stuck_i(ml_stuck),
-        .ml_stuck_idx_i(ml_stuck_idx),
         .meta_valid_i(meta_rd_rsp_valid_i),
         .meta_idx_i(meta_idx),
         .meta_err_i(meta_rd_rsp_i.err),
@@ -390,23 +385,17 @@ module ang_tracker_ops
       .pol_from_hold_o(pol_from_hold),
       .pol_idx_o(pol_idx),
       .pol_stuck_o(pol_stuck),
-      .pol_stuck_idx_o(pol_stuck_idx),
+      .stuck_o(stuck),
       .rd_fire_o(rd_fire),
       .rd_from_hold_o(rd_from_hold),
       .rd_idx_o(rd_idx),
-      .rd_stuck_o(rd_stuck),
-      .rd_stuck_idx_o(rd_stuck_idx),
       .sweep_rd_load_o(sweep_rd_load),
       .sweep_rd_idx_o(sweep_rd_idx),
       .ml_fire_o(ml_fire),
       .ml_early_sent_o(ml_early_sent),
       .ml_idx_o(ml_idx),
-      .ml_stuck_o(ml_stuck),
-      .ml_stuck_idx_o(ml_stuck_idx),
       .ctr_fire_o(ctr_fire),
       .ctr_idx_o(ctr_idx),
-      .ctr_stuck_o(ctr_stuck),
-      .ctr_stuck_idx_o(ctr_stuck_idx),
       .tweak_idx_o(tweak_idx)
   );
 

@@ -17,11 +17,13 @@ module ang_tracker_pick #(
     output logic                from_hold_o,
     output logic                fire_o,
     output logic                stuck_valid_o,
-    output logic [IdxWidth-1:0] stuck_idx_o
+    output logic [IdxWidth-1:0] stuck_idx_o,
+    output logic [     Num-1:0] stuck_onehot_o
 );
 
   logic stuck_q;
   logic [IdxWidth-1:0] stuck_idx_q;
+  logic [Num-1:0] stuck_onehot_q;
   logic grant_valid;
   logic [IdxWidth-1:0] grant_idx;
 
@@ -54,18 +56,22 @@ module ang_tracker_pick #(
   assign fire_o = valid_o && ready_i;
   assign stuck_valid_o = stuck_q;
   assign stuck_idx_o = stuck_idx_q;
+  assign stuck_onehot_o = stuck_onehot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stuck_q <= 1'b0;
       stuck_idx_q <= '0;
+      stuck_onehot_q <= '0;
     end else begin
       stuck_q <= valid_o && !ready_i;
       if (valid_o && !ready_i) stuck_idx_q <= idx_o;
+      stuck_onehot_q <= (valid_o && !ready_i) ? (Num'(1) << idx_o) : '0;
     end
   end
 
   `ANG_ASSERT(pick_stuck_holds, stuck_q |-> valid_o && idx_o == stuck_idx_q)
+  `ANG_ASSERT(pick_stuck_onehot, stuck_onehot_q == (stuck_q ? (Num'(1) << stuck_idx_q) : '0))
   `ANG_ASSERT_KNOWN(pick_valid_known, valid_o)
 
 endmodule

@@ -62,39 +62,34 @@ module ang_tracker_requests
     output logic                       pol_fire_o,
     output logic                       pol_from_hold_o,
     output logic [TrackerIdxWidth-1:0] pol_idx_o,
-    output logic                       pol_stuck_o,
-    output logic [TrackerIdxWidth-1:0] pol_stuck_idx_o,
+    output logic [    NumTrackers-1:0] pol_stuck_o,
+    output logic [    NumTrackers-1:0] stuck_o,
     output logic                       rd_fire_o,
     output logic                       rd_from_hold_o,
     output logic [TrackerIdxWidth-1:0] rd_idx_o,
-    output logic                       rd_stuck_o,
-    output logic [TrackerIdxWidth-1:0] rd_stuck_idx_o,
     output logic                       sweep_rd_load_o,
     output logic [TrackerIdxWidth-1:0] sweep_rd_idx_o,
     output logic                       ml_fire_o,
     output logic                       ml_early_sent_o,
     output logic [TrackerIdxWidth-1:0] ml_idx_o,
-    output logic                       ml_stuck_o,
-    output logic [TrackerIdxWidth-1:0] ml_stuck_idx_o,
     output logic                       ctr_fire_o,
     output logic [TrackerIdxWidth-1:0] ctr_idx_o,
-    output logic                       ctr_stuck_o,
-    output logic [TrackerIdxWidth-1:0] ctr_stuck_idx_o,
     output logic [TrackerIdxWidth-1:0] tweak_idx_o
 );
 
   localparam int unsigned Num = NumTrackers;
 
-  logic pol_valid, pol_from_hold, pol_fire, pol_stuck;
-  logic [TrackerIdxWidth-1:0] pol_idx, pol_stuck_idx;
+  logic pol_valid, pol_from_hold, pol_fire;
+  logic [TrackerIdxWidth-1:0] pol_idx;
   logic rd_valid, rd_from_hold, rd_fire, rd_stuck;
-  logic [TrackerIdxWidth-1:0] rd_idx, rd_stuck_idx;
+  logic [TrackerIdxWidth-1:0] rd_idx;
+  logic [Num-1:0] pol_stuck, rd_stuck_onehot, ml_stuck, ctr_stuck;
   logic sweep_rd_turn, sweep_rd_load;
   logic [TrackerIdxWidth-1:0] sweep_rd_idx;
-  logic ml_valid, ml_fire, ml_stuck, ml_early_sent;
-  logic [TrackerIdxWidth-1:0] ml_idx, ml_stuck_idx;
-  logic ctr_valid, ctr_fire, ctr_stuck;
-  logic [TrackerIdxWidth-1:0] ctr_idx, ctr_stuck_idx;
+  logic ml_valid, ml_fire, ml_early_sent;
+  logic [TrackerIdxWidth-1:0] ml_idx;
+  logic ctr_valid, ctr_fire;
+  logic [TrackerIdxWidth-1:0] ctr_idx;
   logic tweak_grant_valid;
   logic [TrackerIdxWidth-1:0] tweak_idx;
 
@@ -111,8 +106,11 @@ module ang_tracker_requests
       .idx_o(pol_idx),
       .from_hold_o(pol_from_hold),
       .fire_o(pol_fire),
-      .stuck_valid_o(pol_stuck),
-      .stuck_idx_o(pol_stuck_idx)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stuck_valid_o(),
+      .stuck_idx_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .stuck_onehot_o(pol_stuck)
   );
 
   logic [PageIdxWidth-1:0] pol_page;
@@ -140,7 +138,10 @@ module ang_tracker_requests
       .from_hold_o(rd_from_hold),
       .fire_o(rd_fire),
       .stuck_valid_o(rd_stuck),
-      .stuck_idx_o(rd_stuck_idx)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stuck_idx_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .stuck_onehot_o(rd_stuck_onehot)
   );
 
   assign data_rd_req_valid_o = rd_valid;
@@ -211,8 +212,11 @@ module ang_tracker_requests
       .from_hold_o(),
       /* verilator lint_on PINCONNECTEMPTY */
       .fire_o(ctr_fire),
-      .stuck_valid_o(ctr_stuck),
-      .stuck_idx_o(ctr_stuck_idx)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stuck_valid_o(),
+      .stuck_idx_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .stuck_onehot_o(ctr_stuck)
   );
 
   assign ctr_req_valid_o = EnableTree && ctr_valid;
@@ -288,19 +292,20 @@ module ang_tracker_requests
       ml_valid <= 1'b0;
       ml_pending_q <= 1'b0;
       ml_idx <= '0;
+      ml_stuck <= '0;
       ml_line_q <= '0;
     end else if (ml_load) begin
       ml_valid <= ml_early || (ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx));
       ml_pending_q <= ml_early;
       ml_idx <= ml_early ? claim_i.idx : ml_grant_idx;
+      ml_stuck <= (ml_early || (ml_grant_valid && !(ml_fire && ml_grant_idx == ml_idx)))
+                  ? (Num'(1) << (ml_early ? claim_i.idx : ml_grant_idx)) : '0;
       ml_line_q <= mac_line(cfg_i, ml_early ? claim_i.line : line_i[ml_grant_idx]);
     end else if (ml_leave) begin
       ml_pending_q <= 1'b0;
     end
   end
 
-  assign ml_stuck = ml_valid;
-  assign ml_stuck_idx = ml_idx;
   assign meta_rd_req_valid_o = ml_valid && ml_leave;
   assign meta_rd_req_o = '{tag: EngineTagWidth'(ml_idx), line: ml_line_q};
 
@@ -341,26 +346,22 @@ module ang_tracker_requests
   assign pol_fire_o = pol_fire;
   assign pol_from_hold_o = pol_from_hold;
   assign pol_idx_o = pol_idx;
+  // requests held by the pickers, one bit for each tracker
   assign pol_stuck_o = pol_stuck;
-  assign pol_stuck_idx_o = pol_stuck_idx;
+  assign stuck_o = pol_stuck | rd_stuck_onehot | ml_stuck | ctr_stuck;
   assign rd_fire_o = rd_fire;
   assign rd_from_hold_o = rd_from_hold;
   assign rd_idx_o = rd_idx;
-  assign rd_stuck_o = rd_stuck;
-  assign rd_stuck_idx_o = rd_stuck_idx;
   assign sweep_rd_load_o = sweep_rd_load;
   assign sweep_rd_idx_o = sweep_rd_idx;
   assign ml_fire_o = ml_fire;
   assign ml_early_sent_o = ml_early_sent;
   assign ml_idx_o = ml_idx;
-  assign ml_stuck_o = ml_stuck;
-  assign ml_stuck_idx_o = ml_stuck_idx;
   assign ctr_fire_o = ctr_fire;
   assign ctr_idx_o = ctr_idx;
-  assign ctr_stuck_o = ctr_stuck;
-  assign ctr_stuck_idx_o = ctr_stuck_idx;
   assign tweak_idx_o = tweak_idx;
 
+  `ANG_ASSERT(requests_ml_stuck, ml_stuck == (ml_valid ? (Num'(1) << ml_idx) : '0))
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,
                         reenc_rd_req_o)
