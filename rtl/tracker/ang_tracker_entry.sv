@@ -139,7 +139,11 @@ module ang_tracker_entry
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
 
-  entry_flags_t flags_q, flags_d, flags_held;
+  entry_flags_t flags_q, flags_d;
+  // the requests read only some of the flags as they stand before the launch
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_flags_t flags_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic launch_ends, launch_ends_q;
   logic init, meta_rsp, ctr_rsp;
   logic is_write_once, is_cw, counter_only, sweep, rmw, none, full;
