@@ -273,13 +273,13 @@ RTL:
 A lock is held for one more cycle, and no latency or throughput figure of
 the tests changed.
 
-================================  =========  =========  =========  =========
-revision                          cells      setup      setup      hold
-                                             worst (ps) total (ps) worst (ps)
-================================  =========  =========  =========  =========
-before the changes                436,547    -25        -136       +7
-after the changes                 435,745    +97        0          +7
-================================  =========  =========  =========  =========
+================================  =========  ==========  ==========  ==========
+revision                          cells      setup       setup       hold
+                                             worst (ps)  total (ps)  worst (ps)
+================================  =========  ==========  ==========  ==========
+before the changes                436,547    -25         -136        +7
+after the changes                 435,745    +97         0           +7
+================================  =========  ==========  ==========  ==========
 
 The worst path in synthesis now runs from the step launch's register
 (``u_ops.act_idx``) into the entries' ``discard_q``. The groups from
@@ -298,6 +298,62 @@ request pick to ``data_rd_req_o``, and from the read pick's held index
 (``u_ops.u_rd_pick.stuck_idx_q``) into the step launch's choice
 (``u_ops.pick_kind_q``). Global routing had not finished when these figures
 were taken.
+
+The RTL was then changed on the paths of that run:
+
+* the policy, line read, MAC-line and counter requests of every tracker are
+  registered, loaded from the tracker's next state as it stands before its
+  own launch. A launch that ends them (a delivery, merge, commit or failure)
+  clears them behind the register. The request picks over the 112 trackers
+  start from flops, and the first read beat takes no extra cycle;
+* the tweak request of a write reads the write's own flags rather than its
+  next step, which takes the pickers' held indices off the path of about 60
+  levels from the policy pick into ``u_crypto.pad_q``;
+* a line lock released by a step launch reaches the lock table a cycle late,
+  as one released by a read delivered from the port already did, which takes
+  the launch's index off the lock table's wait masks and the entries'
+  ``discard_q``;
+* the pickers hold a waiting request as one bit for each tracker, so no
+  tracker compares a held index with its own.
+
+Each change was timed by ``make synth-unit UNIT=ang_tracker
+FILES=rtl/tracker/tracker.f``. The worst path of these runs moves between
+changes that do not touch it, because the buffering of the widest fanouts
+differs from run to run.
+
+============================  ================  ============================================================
+revision                      setup worst (ps)  worst path
+============================  ================  ============================================================
+before the changes            +151              ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+registered requests           +31               ``u_ops.u_launch.act_idx`` to the entries' ``ctr_request_q``
+tweak request from the flags  +61               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+launch off the requests       +42               ``data_rd_rsp_valid_i`` to an entry's ``check_busy``
+lock release of a launch      -63               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+held requests as one bit      +76               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+============================  ================  ============================================================
+
+The groups of the placement run compare as follows. Each figure is the worst
+path into the group's endpoints, read from the netlists of the first and the
+last of these runs by a timing query of the same corner.
+
+=====================================================  ===========  ==========
+group (endpoints)                                      before (ps)  after (ps)
+=====================================================  ===========  ==========
+entry state through the read pick (``data_rd_req_o``)  +188         +272
+policy pick (``pol_req_o``)                            +184         +329
+counter pick (``ctr_req_o``)                           +294         +322
+tweak and pad requests (``u_crypto.pad_q``)            +354         +388
+step choice (``pick_kind_q``)                          +435         +359
+into the step launch index (``act_idx``)               +661         +603
+=====================================================  ===========  ==========
+
+The worst path left runs from ``data_rd_rsp_valid_i`` to
+``lane_issue_valid_o``. It passes only a few gates between the external
+delays of both ports, but shares the valid's fanout to every tracker. The
+step choice still starts from the entry state and runs through the next step
+of every tracker and the round-robin choice, and it lost 76 ps in synthesis.
+
+``make pnr-ang_tracker`` has not been run on these changes.
 
 Equivalence
 -----------
