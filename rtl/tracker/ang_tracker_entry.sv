@@ -26,13 +26,11 @@ module ang_tracker_entry
     input logic                                             pol_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   pol_idx_i,
     input logic                                             pol_stuck_i,
-    input logic     [TrackerIdxWidth-1:0]                   pol_stuck_idx_i,
+    input logic                                             stuck_i,
     input logic                                             pol_rsp_valid_i,
     input pol_rsp_t                                         pol_rsp_i,
     input logic                                             rd_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   rd_idx_i,
-    input logic                                             rd_stuck_i,
-    input logic     [TrackerIdxWidth-1:0]                   rd_stuck_idx_i,
     input logic                                             port_valid_i,
     input logic     [TrackerIdxWidth-1:0]                   port_idx_i,
     input logic                                             port_err_i,
@@ -47,8 +45,6 @@ module ang_tracker_entry
     input logic                                             pad_ctr_rsp_i,
     input logic                                             ctr_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   ctr_idx_i,
-    input logic                                             ctr_stuck_i,
-    input logic     [TrackerIdxWidth-1:0]                   ctr_stuck_idx_i,
     input logic                                             ctr_rsp_valid_i,
     input ctr_rsp_t                                         ctr_rsp_i,
     input logic                                             keystream_write_i,
@@ -59,8 +55,6 @@ module ang_tracker_entry
     input logic                                             result_match_i,
     input logic                                             ml_sent_i,
     input logic     [TrackerIdxWidth-1:0]                   ml_idx_i,
-    input logic                                             ml_stuck_i,
-    input logic     [TrackerIdxWidth-1:0]                   ml_stuck_idx_i,
     input logic                                             meta_valid_i,
     input logic     [TrackerIdxWidth-1:0]                   meta_idx_i,
     input logic                                             meta_err_i,
@@ -131,565 +125,342 @@ module ang_tracker_entry
 );
 
   localparam bit IsWrite = (Idx >= FirstWrite);
-  localparam logic [TrackerIdxWidth-1:0] Self = TrackerIdxWidth'(Idx);
 
-  logic valid_q, live_q, table_q, zero_fill_q, epoch_q;
-  client_e client_q;
-  int_op_e op_q;
   logic [IntTagWidth-1:0] int_tag_q;
   logic [LineIdxWidth-1:0] line_q;
   logic [RobIdxWidth-1:0] rob_q;
   logic [BurstIdxWidth-1:0] burst_q;
   logic [LockSetWidth-1:0] lock_set_q;
   logic [LockWayWidth-1:0] lock_way_q;
-  logic [LockWays-1:0] wait_q;
-  logic pol_pend_q, pol_out_q, pol_done_q, aes256_q, contain_q, key_valid_q;
-  page_mode_e mode_q;
-  logic [KeyIdWidth-1:0] key_q;
-  logic fail_q;
-  err_type_e fault_q;
-  logic rd_need_q, rd_out_q, discard_q, here_q;
-  logic tweak_out_q, tweak_done_q;
-  logic ml_out_q, ml_done_q, ml_retry_q, ml_stale_q;
   logic [MacWidth-1:0] mac_expected_q;
   logic written_seen_q;
-  logic check_busy_q, check_done_q, check_retry_q;
-  logic beats_done_q, merge_busy_q, merged_q;
+  logic beats_done_q;
   logic [StrbWidth-1:0] strb;
-  logic ctr_out_q, ctr_done_q, ctr_retry_q, ctr_failed_q, sweep_skip_q, read_retry_q;
-  logic read_again_q;
-  logic pad_out_q, pad_done_q, keystream_busy_q, keystream_done_q;
   logic [MajorWidth-1:0] major_q;
   logic [MinorWidth-1:0] minor_q;
 
-  logic is_write_once, is_xts, is_bound, is_cw, is_keyed_cw, counter_only, sweep, uses_ctr;
-  logic wait_clear, key_known, rmw, none, full, need_ml, mac_known, cw_ready, quiet;
-  logic stuck_here;
+  entry_flags_t flags_q, flags_d;
+  // the requests read only some of the flags as they stand before the launch
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_flags_t flags_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic launch_ends, launch_ends_q;
+  logic init, meta_rsp, ctr_rsp;
+  logic is_write_once, is_cw, counter_only, sweep, rmw, none, full;
+  entry_state_t state, state_next;
+  logic full_next, none_next, beats_done_next;
+  logic pol_request_now, rd_request_now, ml_request_now, ctr_request_now;
+  logic pol_request_next, rd_request_next, ml_request_next, ctr_request_next;
+  logic pol_request_q, rd_request_q, ml_request_q, ctr_request_q;
 
-  // conditions
+  // state seen by the step choice
+  assign state = '{
+          live: flags_q.live,
+          table_line: flags_q.table_line,
+          zero_fill: flags_q.zero_fill,
+          epoch: flags_q.epoch,
+          client: flags_q.client,
+          op: flags_q.op,
+          int_tag: int_tag_q,
+          line: line_q,
+          rob: rob_q,
+          burst: burst_q,
+          lock_set: lock_set_q,
+          lock_way: lock_way_q,
+          wait_ways: flags_q.wait_ways,
+          pol_pend: flags_q.pol_pend,
+          pol_out: flags_q.pol_out,
+          pol_done: flags_q.pol_done,
+          aes256: flags_q.aes256,
+          mode: flags_q.mode,
+          key: flags_q.key,
+          key_valid: flags_q.key_valid,
+          fail: flags_q.fail,
+          fault: flags_q.fault,
+          rd_need: flags_q.rd_need,
+          rd_out: flags_q.rd_out,
+          here: flags_q.here,
+          tweak_out: flags_q.tweak_out,
+          tweak_done: flags_q.tweak_done,
+          ml_out: flags_q.ml_out,
+          ml_done: flags_q.ml_done,
+          check_busy: flags_q.check_busy,
+          check_done: flags_q.check_done,
+          beats_done: beats_done_q,
+          merge_busy: flags_q.merge_busy,
+          merged: flags_q.merged,
+          ctr_out: flags_q.ctr_out,
+          ctr_done: flags_q.ctr_done,
+          ctr_retry: flags_q.ctr_retry,
+          sweep_skip: flags_q.sweep_skip,
+          pad_out: flags_q.pad_out,
+          pad_done: flags_q.pad_done,
+          keystream_busy: flags_q.keystream_busy,
+          keystream_done: flags_q.keystream_done,
+          major: major_q,
+          minor: minor_q,
+          strb: strb,
+          full: full,
+          none: none
+      };
 
-  // an init operation only installs the page's counters
-  assign counter_only = EnableTree && (op_q inside {IntInitFirst, IntInitNext});
-  // a sweep line is a read-modify-write that keeps none of its own bytes
-  assign sweep = EnableTree && (op_q == IntSweepLine);
-  assign is_write_once = pol_done_q && !table_q && !counter_only && (mode_q == ModeWriteOnce);
-  assign is_xts = pol_done_q && !table_q && !counter_only
-                  && (mode_q == ModeXts || mode_q == ModeWriteOnce);
-  // carter-wegman lines: counter-mode data and, with the tree, table lines
-  assign is_cw = EnableTree && pol_done_q && !counter_only && (table_q || mode_q == ModeCounter);
-  assign is_keyed_cw = is_cw && !table_q;
-  // address-bound lines: write-once, and table lines without the tree
-  assign is_bound = is_write_once || (!EnableTree && table_q);
-  assign uses_ctr = counter_only || is_cw || (EnableTree && is_write_once);
-  assign wait_clear = (wait_q == '0);
-  assign key_known = pol_done_q && !table_q && key_valid_q;
+  assign state_next = '{
+          live: flags_held.live,
+          table_line: flags_held.table_line,
+          zero_fill: flags_held.zero_fill,
+          epoch: flags_held.epoch,
+          client: flags_held.client,
+          op: flags_held.op,
+          int_tag: int_tag_q,
+          line: line_q,
+          rob: rob_q,
+          burst: burst_q,
+          lock_set: lock_set_q,
+          lock_way: lock_way_q,
+          wait_ways: flags_held.wait_ways,
+          pol_pend: flags_held.pol_pend,
+          pol_out: flags_held.pol_out,
+          pol_done: flags_held.pol_done,
+          aes256: flags_held.aes256,
+          mode: flags_held.mode,
+          key: flags_held.key,
+          key_valid: flags_held.key_valid,
+          fail: flags_held.fail,
+          fault: flags_held.fault,
+          rd_need: flags_held.rd_need,
+          rd_out: flags_held.rd_out,
+          here: flags_held.here,
+          tweak_out: flags_held.tweak_out,
+          tweak_done: flags_held.tweak_done,
+          ml_out: flags_held.ml_out,
+          ml_done: flags_held.ml_done,
+          check_busy: flags_held.check_busy,
+          check_done: flags_held.check_done,
+          beats_done: beats_done_next,
+          merge_busy: flags_held.merge_busy,
+          merged: flags_held.merged,
+          ctr_out: flags_held.ctr_out,
+          ctr_done: flags_held.ctr_done,
+          ctr_retry: flags_held.ctr_retry,
+          sweep_skip: flags_held.sweep_skip,
+          pad_out: flags_held.pad_out,
+          pad_done: flags_held.pad_done,
+          keystream_busy: flags_held.keystream_busy,
+          keystream_done: flags_held.keystream_done,
+          major: major_q,
+          minor: minor_q,
+          strb: strb,
+          full: full_next,
+          none: none_next
+      };
 
-  // a bypass-mode partial write goes out with its strobes and no read
-  assign rmw = IsWrite && beats_done_q && pol_done_q && !full && (!none || sweep) && !zero_fill_q
-               && !counter_only && (table_q || mode_q != ModeBypass);
-  assign need_ml = !EnableTree && is_bound
-                   && (!IsWrite || (beats_done_q && !none && (is_write_once || rmw)));
-  assign mac_known = EnableTree ? ctr_done_q : ml_done_q;
-  assign cw_ready = ctr_done_q && pad_done_q && (keystream_done_q || !is_keyed_cw);
+  ang_tracker_entry_step #(
+      .Idx(Idx),
+      .EnableTree(EnableTree)
+  ) u_step (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .state_i(state),
+      .stuck_i(stuck_i),
+      .lanes_up_i(lanes_up_i),
+      .short_free_i(short_free_i),
+      .long_free_i(long_free_i),
+      .plain_free_i(plain_free_i),
+      .commit_room_i(commit_room_i),
+      .err_room_i(err_room_i),
+      .check_room_i(check_room_i),
+      .ctr_room_i(ctr_room_i),
+      .counter_only_o(counter_only),
+      .sweep_o(sweep),
+      .is_write_once_o(is_write_once),
+      .is_cw_o(is_cw),
+      .rmw_o(rmw),
+      .pol_request_o(pol_request_now),
+      .rd_request_o(rd_request_now),
+      .ml_request_o(ml_request_now),
+      .tweak_request_o(tweak_request_o),
+      .pad_counter_o(pad_counter_o),
+      .ctr_request_o(ctr_request_now),
+      .ctr_op_o(ctr_op_o),
+      .ctr_retry_o(ctr_retry_o),
+      .port_lane_ok_o(port_lane_ok_o),
+      .port_plain_ok_o(port_plain_ok_o),
+      .port_ctr_ok_o(port_ctr_ok_o),
+      .act_kind_o(act_kind_o),
+      .act_request_o(act_request_o),
+      .keystream_due_o(keystream_due_o),
+      .short_lane_o(short_lane_o),
+      .slot_o(slot_o)
+  );
 
-  assign stuck_here = (pol_stuck_i && pol_stuck_idx_i == Self)
-                      || (rd_stuck_i && rd_stuck_idx_i == Self)
-                      || (ml_stuck_i && ml_stuck_idx_i == Self)
-                      || (ctr_stuck_i && ctr_stuck_idx_i == Self);
-  assign quiet = !pol_pend_q && !pol_out_q && !rd_out_q && !ml_out_q && !tweak_out_q
-                 && !check_busy_q && !merge_busy_q && !ctr_out_q && !pad_out_q && !keystream_busy_q
-                 && !stuck_here;
-
-  // requests on the shared channels
-  assign pol_request_o = live_q && pol_pend_q && !fail_q;
-  // a sweep line found swept sends no read, because its drop is chosen a cycle
-  // ahead and may launch in the cycle the read would be taken
-  assign rd_request_o = live_q && rd_need_q && !rd_out_q && wait_clear && !fail_q && !sweep_skip_q
-                        && (!IsWrite || (rmw && !here_q && !merged_q && !merge_busy_q));
-  assign ml_request_o = live_q && need_ml && !ml_out_q && !ml_done_q && !fail_q && wait_clear;
-  assign ctr_request_o = live_q && pol_done_q && uses_ctr && !ctr_out_q && !ctr_done_q && !fail_q
-                         && wait_clear && !sweep_skip_q
-                         && (!IsWrite || (beats_done_q && (!none || sweep) && !merge_busy_q));
-  // a write without strobes finishes without its tweak, and must not leave one
-  // in flight when it does
-  assign tweak_request_o = live_q && !fail_q && (act_kind_o != ActFail)
-                           && ((is_xts && !tweak_out_q && !tweak_done_q)
-                               || (is_cw && ctr_done_q && !pad_out_q && !pad_done_q));
-  assign pad_counter_o = is_cw;
-
-  always_comb begin
-    if (counter_only) ctr_op_o = (op_q == IntInitFirst) ? CtrInitFirst : CtrInitNext;
-    else if (!IsWrite || zero_fill_q || (rmw && !merged_q)) ctr_op_o = CtrRead;
-    else if (sweep) ctr_op_o = CtrSweepCommit;
-    else if (is_write_once) ctr_op_o = CtrSetWritten;
-    else ctr_op_o = CtrIncrement;
-  end
-  assign ctr_retry_o = ctr_retry_q && (ctr_op_o == CtrRead);
-
-  // returning data that can skip the parking store
-  assign port_lane_ok_o = !IsWrite && !fail_q && is_xts && !is_bound && tweak_done_q
-                          && wait_clear && lanes_up_i && (aes256_q ? long_free_i : short_free_i);
-  assign port_plain_ok_o = !IsWrite && !fail_q && pol_done_q && !is_xts && !is_bound && !is_cw
-                           && wait_clear && plain_free_i;
-  assign port_ctr_ok_o = live_q && !fail_q && is_cw && cw_ready && wait_clear && !check_busy_q
-                         && !check_done_q && ctr_room_i
-                         && (!IsWrite || (rmw && !merged_q && !merge_busy_q));
-
-  // keystream, launched on its own path
-  assign keystream_due_o = live_q && is_keyed_cw && ctr_done_q && !keystream_done_q
-                           && !keystream_busy_q;
-
-  // next step
-  //
-  // a due keystream holds back every other step, also on a line that has
-  // failed meanwhile, because a chosen step must still be due in the cycle it
-  // launches
-  always_comb begin
-    act_kind_o = ActNone;
-    if (live_q && !keystream_due_o) begin
-      if (fail_q) begin
-        if (quiet && (!IsWrite || beats_done_q)) act_kind_o = ActFail;
-      end else if (counter_only || sweep_skip_q) begin
-        // the answer leaves as a drop without a fault
-        if ((ctr_done_q || sweep_skip_q) && quiet) act_kind_o = ActFail;
-      end else if (!IsWrite) begin
-        if (here_q && is_cw) begin
-          if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
-        end else if (here_q && is_bound && !check_done_q) begin
-          if (mac_known && !check_busy_q) act_kind_o = ActCheck;
-        end else if (here_q && pol_done_q && quiet && wait_clear) begin
-          if (!is_xts) act_kind_o = ActDeliverPlain;
-          else if (tweak_done_q) act_kind_o = ActDeliverLane;
-        end
-      end else if (beats_done_q && pol_done_q) begin
-        if (none && !sweep) begin
-          if (quiet) act_kind_o = ActFail;
-        end else if (rmw && !merged_q) begin
-          if (here_q && is_cw && !check_done_q) begin
-            if (cw_ready && !check_busy_q && wait_clear) act_kind_o = ActCtrCheck;
-          end else if (here_q && is_bound && !check_done_q) begin
-            if (mac_known && !check_busy_q) act_kind_o = ActCheck;
-          end else if (here_q && !is_cw && quiet) begin
-            if (!is_xts) act_kind_o = ActMergePlain;
-            else if (tweak_done_q) act_kind_o = ActMergeLane;
-          end
-        end else if (wait_clear && quiet && (!need_ml || ml_done_q) && (!uses_ctr || ctr_done_q))
-        begin
-          if (is_cw) begin
-            if (cw_ready) act_kind_o = ActCommitCtr;
-          end else if (!is_xts) begin
-            act_kind_o = ActCommitPlain;
-          end else if (tweak_done_q) begin
-            act_kind_o = ActCommitLane;
-          end
-        end
-      end
-    end
-  end
-
-  // launch only what the shared resources take this cycle
-  always_comb begin
-    unique case (act_kind_o)
-      ActDeliverLane, ActMergeLane: begin
-        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i);
-      end
-      ActCommitLane: begin
-        act_request_o = lanes_up_i && (aes256_q ? long_free_i : short_free_i) && commit_room_i;
-      end
-      ActDeliverPlain, ActMergePlain: act_request_o = plain_free_i;
-      ActCommitPlain: act_request_o = plain_free_i && commit_room_i;
-      ActFail: act_request_o = plain_free_i && (fault_q == ErrNone || err_room_i);
-      ActCheck: act_request_o = check_room_i;
-      ActCtrCheck: act_request_o = ctr_room_i;
-      ActCommitCtr: act_request_o = ctr_room_i && commit_room_i;
-      default: act_request_o = 1'b0;
-    endcase
-  end
-
-  // an aes-128 lane step, whether or not its result cycle is free
-  assign short_lane_o = !aes256_q && lanes_up_i
-                        && ((act_kind_o inside {ActDeliverLane, ActMergeLane})
-                            || (act_kind_o == ActCommitLane && commit_room_i));
-
-  // completion record, kind and source set at launch
-  always_comb begin
-    slot_o.kind = EvNone;
-    slot_o.source = SrcZero;
-    slot_o.tracker = Self;
-    slot_o.lock = {lock_set_q, lock_way_q};
-    slot_o.rob = rob_q;
-    slot_o.burst = burst_q;
-    slot_o.client = client_q;
-    slot_o.int_tag = int_tag_q;
-    slot_o.fault = fail_q ? fault_q : ErrNone;
-    slot_o.line = line_q;
-    slot_o.key_valid = key_known;
-    slot_o.key_id = key_q;
-    slot_o.epoch = epoch_q;
-    slot_o.mac = is_bound;
-    slot_o.table_line = table_q;
-    slot_o.major = (uses_ctr && ctr_done_q) ? major_q : '0;
-    slot_o.minor = (uses_ctr && ctr_done_q) ? minor_q : '0;
-    slot_o.flags_valid = !EnableTree && is_write_once;
-    slot_o.written = !zero_fill_q;
-    slot_o.strb = (!table_q && mode_q == ModeBypass) ? strb : '1;
-  end
-
-  assign valid_o = valid_q;
-  assign line_o = line_q;
-  assign key_o = key_q;
-  assign short_o = !aes256_q;
-  assign table_o = table_q;
-  assign mac_expected_o = mac_expected_q;
-  assign drop_o = discard_q || fail_q;
-  assign check_retry_o = check_retry_q;
-  assign ml_retry_o = ml_retry_q;
-  assign strb_o = strb;
-  // a write whose counter update failed contains its key id whatever the policy
-  assign contain_o = contain_q || (IsWrite && ctr_failed_q);
-  assign internal_busy_o = valid_q && fenced(client_q, table_q);
-  assign sweep_o = sweep;
-  assign read_retry_o = read_again_q;
-  assign epoch_o = epoch_q;
-  assign major_o = major_q;
-  assign minor_o = minor_q;
-  assign plain_o = table_q;
-
-  // events
-
-  logic init_sweep;
-  logic claim, init, pol_rsp, port_rsp, meta_rsp, tweak_rsp, check_rsp, launch, merged_now;
-  logic keystream_launch;
-  logic ctr_rsp, pad_rsp, keystream_rsp, result;
-  logic port_drop, port_err;
-  logic [LockWays-1:0] wait_release;
-  err_type_e pol_fault;
-  logic written_early;
-
-  assign claim = claim_valid_i && claim_i.idx == Self;
-  assign init = init_valid_i && init_i.idx == Self;
-  // a sweep line of a data page runs under the key that its context copied
-  // from the overflowing write, without a policy lookup, because a table write
-  // may wait for the sweep while it holds the table line
-  assign init_sweep = EnableTree && (init_i.int_op == IntSweepLine) && !init_i.table_line;
-  assign pol_rsp = pol_rsp_valid_i && PolicyTagWidth'(Idx) == pol_rsp_i.tag;
-  assign port_rsp = port_valid_i && port_idx_i == Self;
-  assign meta_rsp = meta_valid_i && meta_idx_i == Self;
-  assign tweak_rsp = pad_tweak_rsp_i && pad_idx_i == Self;
-  assign check_rsp = pad_check_rsp_i && pad_idx_i == Self;
-  assign pad_rsp = pad_ctr_rsp_i && pad_idx_i == Self;
-  assign ctr_rsp = ctr_rsp_valid_i && ctr_rsp_i.tag == TrackerTagWidth'(Idx);
-  assign keystream_rsp = keystream_write_i && keystream_write_idx_i == Self;
-  assign result = result_valid_i && result_idx_i == Self;
-  assign launch = act_go_i && act_idx_i == Self;
-  assign keystream_launch = keystream_go_i && keystream_idx_i == Self;
-  assign merged_now = merge_done_i && merge_idx_i == Self;
-  assign port_drop = discard_q || fail_q;
-  assign port_err = port_err_i && !port_drop;
-
-  // the flag of a mac line read ahead of the policy is judged when the policy returns
-  assign written_early = (ml_done_q && written_seen_q)
-                         || (meta_rsp && !ml_stale_q && !meta_err_i && meta_own_flag_i);
-
-  always_comb begin
-    wait_release = '0;
-    for (int unsigned port = 0; port < NumLockRelease; port++) begin
-      if (lock_release_valid_i[port] && lock_release_set_i[port] == lock_set_q) begin
-        wait_release[lock_release_way_i[port]] = 1'b1;
-      end
-    end
-  end
-
-  // refusals found on the policy response, first in the specified order
-  always_comb begin
-    pol_fault = pol_rsp_i.fault;
-    if (pol_fault == ErrNone) begin
-      if ((!EnableTree && pol_rsp_i.mode inside {ModeCounter, ModeBypass})) begin
-        pol_fault = ErrModeDenied;
-      end else if (contained_i[pol_rsp_i.key_id]) begin
-        pol_fault = ErrContained;
-      end
-    end
-  end
-
-  // state
+  // the requests of the next state, registered, so that the pickers over
+  // every tracker start from flops. the state is taken before this cycle's
+  // launch, and a launch that ends the requests clears them after the flops
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_tracker_entry_step #(
+      .Idx(Idx),
+      .EnableTree(EnableTree),
+      .Checks(1'b0)
+  ) u_step_next (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .state_i(state_next),
+      .stuck_i(stuck_i),
+      .lanes_up_i(lanes_up_i),
+      .short_free_i(short_free_i),
+      .long_free_i(long_free_i),
+      .plain_free_i(plain_free_i),
+      .commit_room_i(commit_room_i),
+      .err_room_i(err_room_i),
+      .check_room_i(check_room_i),
+      .ctr_room_i(ctr_room_i),
+      .counter_only_o(),
+      .sweep_o(),
+      .is_write_once_o(),
+      .is_cw_o(),
+      .rmw_o(),
+      .pol_request_o(pol_request_next),
+      .rd_request_o(rd_request_next),
+      .ml_request_o(ml_request_next),
+      .tweak_request_o(),
+      .pad_counter_o(),
+      .ctr_request_o(ctr_request_next),
+      .ctr_op_o(),
+      .ctr_retry_o(),
+      .port_lane_ok_o(),
+      .port_plain_ok_o(),
+      .port_ctr_ok_o(),
+      .act_kind_o(),
+      .act_request_o(),
+      .keystream_due_o(),
+      .short_lane_o(),
+      .slot_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
-      live_q <= 1'b0;
-      table_q <= 1'b0;
-      zero_fill_q <= 1'b0;
-      epoch_q <= 1'b0;
-      client_q <= ClientUser;
-      op_q <= IntRead;
-      wait_q <= '0;
-      pol_pend_q <= 1'b0;
-      pol_out_q <= 1'b0;
-      pol_done_q <= 1'b0;
-      aes256_q <= 1'b0;
-      contain_q <= 1'b0;
-      mode_q <= ModeBypass;
-      key_q <= '0;
-      key_valid_q <= 1'b0;
-      fail_q <= 1'b0;
-      fault_q <= ErrNone;
-      rd_need_q <= 1'b0;
-      rd_out_q <= 1'b0;
-      discard_q <= 1'b0;
-      here_q <= 1'b0;
-      tweak_out_q <= 1'b0;
-      tweak_done_q <= 1'b0;
-      ml_out_q <= 1'b0;
-      ml_done_q <= 1'b0;
-      ml_retry_q <= 1'b0;
-      ml_stale_q <= 1'b0;
-      check_busy_q <= 1'b0;
-      check_done_q <= 1'b0;
-      check_retry_q <= 1'b0;
-      merge_busy_q <= 1'b0;
-      merged_q <= 1'b0;
-      ctr_out_q <= 1'b0;
-      ctr_done_q <= 1'b0;
-      ctr_retry_q <= 1'b0;
-      ctr_failed_q <= 1'b0;
-      sweep_skip_q <= 1'b0;
-      read_retry_q <= 1'b0;
-      read_again_q <= 1'b0;
-      pad_out_q <= 1'b0;
-      pad_done_q <= 1'b0;
-      keystream_busy_q <= 1'b0;
-      keystream_done_q <= 1'b0;
+      pol_request_q <= 1'b0;
+      rd_request_q  <= 1'b0;
+      ml_request_q  <= 1'b0;
+      ctr_request_q <= 1'b0;
+      launch_ends_q <= 1'b0;
     end else begin
-      wait_q <= wait_q & ~wait_release;
-
-      if (claim) begin
-        valid_q <= 1'b1;
-        live_q  <= 1'b0;
-      end
-
-      if (init) begin
-        live_q <= 1'b1;
-        table_q <= init_i.table_line;
-        zero_fill_q <= init_i.zero_fill;
-        epoch_q <= init_i.epoch;
-        client_q <= init_i.client;
-        op_q <= init_i.int_op;
-        wait_q <= init_i.wait_ways;
-        pol_done_q <= init_i.table_line || init_sweep;
-        pol_pend_q <= !init_i.table_line && !init_sweep && !init_pol_sent_i;
-        pol_out_q <= !init_i.table_line && !init_sweep && init_pol_sent_i;
-        mode_q <= init_sweep ? ModeCounter : ModeBypass;
-        key_q <= init_sweep ? init_i.key.key_id : '0;
-        key_valid_q <= init_sweep;
-        aes256_q <= init_sweep && init_i.key.aes256;
-        contain_q <= init_sweep && init_i.key.contain;
-        fail_q <= 1'b0;
-        fault_q <= ErrNone;
-        rd_need_q <= !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
-        rd_out_q <= init_rd_sent_i;
-        discard_q <= init_rd_sent_i && (init_i.wait_ways != '0);
-        here_q <= 1'b0;
-        tweak_out_q <= 1'b0;
-        tweak_done_q <= 1'b0;
-        ml_out_q <= init_ml_sent_i;
-        ml_done_q <= 1'b0;
-        ml_retry_q <= 1'b0;
-        ml_stale_q <= init_ml_sent_i && (init_i.wait_ways != '0);
-        check_busy_q <= 1'b0;
-        check_done_q <= 1'b0;
-        check_retry_q <= 1'b0;
-        merge_busy_q <= 1'b0;
-        merged_q <= 1'b0;
-        ctr_out_q <= 1'b0;
-        ctr_done_q <= 1'b0;
-        ctr_retry_q <= 1'b0;
-        ctr_failed_q <= 1'b0;
-        sweep_skip_q <= 1'b0;
-        read_retry_q <= 1'b0;
-        read_again_q <= 1'b0;
-        pad_out_q <= 1'b0;
-        pad_done_q <= 1'b0;
-        keystream_busy_q <= 1'b0;
-        keystream_done_q <= 1'b0;
-      end else if (live_q) begin
-        // policy
-        if (pol_sent_i && pol_idx_i == Self) begin
-          pol_pend_q <= 1'b0;
-          pol_out_q  <= 1'b1;
-        end else if (fail_q && pol_pend_q && !(pol_stuck_i && pol_stuck_idx_i == Self)) begin
-          pol_pend_q <= 1'b0;
-        end
-        if (pol_rsp) begin
-          pol_out_q <= 1'b0;
-          pol_done_q <= 1'b1;
-          mode_q <= pol_rsp_i.mode;
-          key_q <= pol_rsp_i.key_id;
-          key_valid_q <= pol_rsp_i.key_valid;
-          aes256_q <= pol_rsp_i.aes256;
-          contain_q <= pol_rsp_i.contain;
-          // a refusal outranks a data read error that came back first
-          if (pol_fault != ErrNone && (!fail_q || fault_q == ErrDataRead)) begin
-            fail_q  <= 1'b1;
-            fault_q <= pol_fault;
-          end else if (IsWrite && !zero_fill_q && pol_rsp_i.mode == ModeWriteOnce && written_early
-                       && !fail_q) begin
-            fail_q  <= 1'b1;
-            fault_q <= ErrWriteOnce;
-          end
-        end
-
-        // line read
-        if (rd_sent_i && rd_idx_i == Self) begin
-          rd_out_q  <= 1'b1;
-          discard_q <= (wait_q != '0);
-        end
-        if (port_rsp) begin
-          rd_out_q  <= 1'b0;
-          discard_q <= 1'b0;
-          if (!port_drop) begin
-            rd_need_q <= 1'b0;
-            read_again_q <= 1'b0;
-            if (port_err && sweep && !read_retry_q) begin
-              // a sweep reads its line once more before it gives up on it
-              read_retry_q <= 1'b1;
-              read_again_q <= 1'b1;
-              rd_need_q <= 1'b1;
-            end else if (port_err) begin
-              if (!fail_q) begin
-                fail_q  <= 1'b1;
-                fault_q <= ErrDataRead;
-              end
-            end else if (port_park_i) begin
-              here_q <= 1'b1;
-            end else if (port_ctr_i) begin
-              check_busy_q <= 1'b1;
-            end
-          end
-        end
-
-        // counters from the tree, a major of zero being an uninitialized page
-        if (ctr_sent_i && ctr_idx_i == Self) begin
-          ctr_out_q   <= 1'b1;
-          ctr_retry_q <= 1'b0;
-        end
-        if (ctr_rsp) begin
-          ctr_out_q <= 1'b0;
-          if (ctr_rsp_i.fault != ErrNone) begin
-            ctr_failed_q <= 1'b1;
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ctr_rsp_i.fault;
-            end
-          end else if (ctr_rsp_i.major == '0 && !counter_only) begin
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrUninitialized;
-            end
-          end else if (rmw && !merged_q && is_write_once && ctr_rsp_i.minor != '0) begin
-            // a second write-once write is refused before its read is checked
-            if (!fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrWriteOnce;
-            end
-          end else if (sweep && !merged_q && !ctr_rsp_i.unswept) begin
-            // swept since the sweep unit sent it, so nothing is rewritten
-            sweep_skip_q <= 1'b1;
-          end else begin
-            ctr_done_q <= 1'b1;
-          end
-        end
-
-        // tweak or carter-wegman pad, and keystream
-        if (tweak_sent_i && tweak_idx_i == Self) begin
-          if (is_cw) pad_out_q <= 1'b1;
-          else tweak_out_q <= 1'b1;
-        end
-        if (tweak_rsp) begin
-          tweak_out_q  <= 1'b0;
-          tweak_done_q <= 1'b1;
-        end
-        if (pad_rsp) begin
-          pad_out_q  <= 1'b0;
-          pad_done_q <= 1'b1;
-        end
-        if (keystream_launch) keystream_busy_q <= 1'b1;
-        if (keystream_rsp) begin
-          keystream_busy_q <= 1'b0;
-          keystream_done_q <= 1'b1;
-        end
-
-        // mac line
-        if (ml_sent_i && ml_idx_i == Self) ml_out_q <= 1'b1;
-        if (meta_rsp) begin
-          ml_out_q <= 1'b0;
-          // a read that left ahead of an older write of the line is dropped
-          if (ml_stale_q) begin
-            ml_stale_q <= 1'b0;
-          end else if (meta_err_i) begin
-            ml_retry_q <= 1'b1;
-            if (ml_retry_q && !fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrMetaRead;
-            end
-          end else begin
-            ml_done_q <= 1'b1;
-            if (IsWrite && is_write_once && !zero_fill_q && meta_own_flag_i && !fail_q) begin
-              fail_q  <= 1'b1;
-              fault_q <= ErrWriteOnce;
-            end
-          end
-        end
-
-        // address-bound check, and the one retry from memory
-        if (launch && act_i inside {ActCheck, ActCtrCheck}) check_busy_q <= 1'b1;
-        if (check_rsp || result) begin
-          check_busy_q <= 1'b0;
-          if (check_rsp ? pad_check_match_i : result_match_i) begin
-            check_done_q <= 1'b1;
-            // a carter-wegman line leaves with its check
-            if (result) begin
-              if (IsWrite) merge_busy_q <= 1'b1;
-              else begin
-                valid_q <= 1'b0;
-                live_q  <= 1'b0;
-              end
-            end
-          end else if (!check_retry_q) begin
-            check_retry_q <= 1'b1;
-            here_q <= 1'b0;
-            rd_need_q <= 1'b1;
-            ml_done_q <= 1'b0;
-            ctr_done_q <= 1'b0;
-            ctr_retry_q <= EnableTree;
-            pad_done_q <= 1'b0;
-            keystream_done_q <= 1'b0;
-          end else if (!fail_q) begin
-            fail_q  <= 1'b1;
-            fault_q <= ErrDataMac;
-          end
-        end
-
-        // merge of a read-modify-write, after which a counter line takes its
-        // new counters
-        if (launch && (act_i == ActMergeLane || act_i == ActMergePlain)) merge_busy_q <= 1'b1;
-        if (merged_now) begin
-          merge_busy_q <= 1'b0;
-          merged_q <= 1'b1;
-          here_q <= 1'b0;
-          ctr_done_q <= 1'b0;
-          pad_done_q <= 1'b0;
-          keystream_done_q <= 1'b0;
-        end
-
-        if ((launch && (act_i inside {ActDeliverLane, ActDeliverPlain, ActFail, ActCommitLane,
-                                    ActCommitPlain, ActCommitCtr}))
-            || (port_rsp && port_done_i)) begin
-          valid_q <= 1'b0;
-          live_q  <= 1'b0;
-        end
-      end
+      pol_request_q <= pol_request_next;
+      rd_request_q  <= rd_request_next;
+      ml_request_q  <= ml_request_next;
+      ctr_request_q <= ctr_request_next;
+      launch_ends_q <= launch_ends;
     end
+  end
+
+  assign pol_request_o = pol_request_q && !launch_ends_q;
+  assign rd_request_o = rd_request_q && !launch_ends_q;
+  assign ml_request_o = ml_request_q && !launch_ends_q;
+  assign ctr_request_o = ctr_request_q && !launch_ends_q;
+
+
+  assign valid_o = flags_q.valid;
+  assign line_o = line_q;
+  assign key_o = flags_q.key;
+  assign short_o = !flags_q.aes256;
+  assign table_o = flags_q.table_line;
+  assign mac_expected_o = mac_expected_q;
+  assign drop_o = flags_q.discard || flags_q.fail;
+  assign check_retry_o = flags_q.check_retry;
+  assign ml_retry_o = flags_q.ml_retry;
+  assign strb_o = strb;
+  // a write whose counter update failed contains its key id whatever the policy
+  assign contain_o = flags_q.contain || (IsWrite && flags_q.ctr_failed);
+  assign internal_busy_o = flags_q.valid && fenced(flags_q.client, flags_q.table_line);
+  assign sweep_o = sweep;
+  assign read_retry_o = flags_q.read_again;
+  assign epoch_o = flags_q.epoch;
+  assign major_o = major_q;
+  assign minor_o = minor_q;
+  assign plain_o = flags_q.table_line;
+
+
+  // events and the next state
+  ang_tracker_entry_next #(
+      .Idx(Idx),
+      .EnableTree(EnableTree)
+  ) u_next (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .contained_i(contained_i),
+      .claim_valid_i(claim_valid_i),
+      .claim_i(claim_i),
+      .init_valid_i(init_valid_i),
+      .init_i(init_i),
+      .init_pol_sent_i(init_pol_sent_i),
+      .init_rd_sent_i(init_rd_sent_i),
+      .init_ml_sent_i(init_ml_sent_i),
+      .pol_sent_i(pol_sent_i),
+      .pol_idx_i(pol_idx_i),
+      .pol_stuck_i(pol_stuck_i),
+      .pol_rsp_valid_i(pol_rsp_valid_i),
+      .pol_rsp_i(pol_rsp_i),
+      .rd_sent_i(rd_sent_i),
+      .rd_idx_i(rd_idx_i),
+      .port_valid_i(port_valid_i),
+      .port_idx_i(port_idx_i),
+      .port_err_i(port_err_i),
+      .port_park_i(port_park_i),
+      .port_done_i(port_done_i),
+      .tweak_sent_i(tweak_sent_i),
+      .tweak_idx_i(tweak_idx_i),
+      .pad_tweak_rsp_i(pad_tweak_rsp_i),
+      .pad_check_rsp_i(pad_check_rsp_i),
+      .pad_idx_i(pad_idx_i),
+      .pad_check_match_i(pad_check_match_i),
+      .pad_ctr_rsp_i(pad_ctr_rsp_i),
+      .ctr_sent_i(ctr_sent_i),
+      .ctr_idx_i(ctr_idx_i),
+      .ctr_rsp_valid_i(ctr_rsp_valid_i),
+      .ctr_rsp_i(ctr_rsp_i),
+      .keystream_write_i(keystream_write_i),
+      .keystream_write_idx_i(keystream_write_idx_i),
+      .port_ctr_i(port_ctr_i),
+      .result_valid_i(result_valid_i),
+      .result_idx_i(result_idx_i),
+      .result_match_i(result_match_i),
+      .ml_sent_i(ml_sent_i),
+      .ml_idx_i(ml_idx_i),
+      .meta_valid_i(meta_valid_i),
+      .meta_idx_i(meta_idx_i),
+      .meta_err_i(meta_err_i),
+      .meta_own_flag_i(meta_own_flag_i),
+      .act_go_i(act_go_i),
+      .act_idx_i(act_idx_i),
+      .act_i(act_i),
+      .keystream_go_i(keystream_go_i),
+      .keystream_idx_i(keystream_idx_i),
+      .merge_done_i(merge_done_i),
+      .merge_idx_i(merge_idx_i),
+      .lock_release_valid_i(lock_release_valid_i),
+      .lock_release_set_i(lock_release_set_i),
+      .lock_release_way_i(lock_release_way_i),
+      .flags_i(flags_q),
+      .written_seen_i(written_seen_q),
+      .lock_set_i(lock_set_q),
+      .counter_only_i(counter_only),
+      .sweep_i(sweep),
+      .is_write_once_i(is_write_once),
+      .is_cw_i(is_cw),
+      .rmw_i(rmw),
+      .keystream_due_i(keystream_due_o),
+      .flags_o(flags_d),
+      .flags_held_o(flags_held),
+      .launch_ends_o(launch_ends),
+      .init_o(init),
+      .meta_rsp_o(meta_rsp),
+      .ctr_rsp_o(ctr_rsp)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flags_q <= '0;
+    else flags_q <= flags_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -701,7 +472,7 @@ module ang_tracker_entry
       lock_set_q <= init_i.lock_set;
       lock_way_q <= init_i.lock_way;
     end
-    if (meta_rsp && !ml_stale_q && !meta_err_i) begin
+    if (meta_rsp && !flags_q.ml_stale && !meta_err_i) begin
       mac_expected_q <= meta_mac_i;
       written_seen_q <= meta_own_flag_i;
     end
@@ -727,23 +498,28 @@ module ang_tracker_entry
   if (IsWrite) begin : gen_beats
     localparam logic [BufferIdxWidth-1:0] Buffer = BufferIdxWidth'(Idx - FirstWrite);
     logic [StrbWidth-1:0] strb_d, strb_q;
-    logic beat_here, full_q, none_q;
+    logic claim_here, beat_here, full_q, none_q;
+
+    assign claim_here = claim_valid_i && claim_i.idx == TrackerIdxWidth'(Idx);
 
     assign strb = strb_q;
     assign beat_here = beat_take_i && beat_buffer_i == Buffer;
-    assign strb_d = claim ? (claim_i.int_write ? claim_i.strb : '0) : (strb_q | beat_strb_i);
+    assign strb_d = claim_here ? (claim_i.int_write ? claim_i.strb : '0) : (strb_q | beat_strb_i);
 
     // full and empty are kept in flops because the read choice, and from it
     // the manager port's read address, starts from them
     assign full = full_q;
     assign none = none_q;
+    assign full_next = (claim_here || beat_here) ? (strb_d == '1) : full_q;
+    assign none_next = (claim_here || beat_here) ? (strb_d == '0) : none_q;
+    assign beats_done_next = claim_here ? claim_i.int_write : (beats_done_q || (beat_here && beat_last_i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         strb_q <= '0;
         full_q <= 1'b0;
         none_q <= 1'b1;
-      end else if (claim || beat_here) begin
+      end else if (claim_here || beat_here) begin
         strb_q <= strb_d;
         full_q <= (strb_d == '1);
         none_q <= (strb_d == '0);
@@ -753,7 +529,7 @@ module ang_tracker_entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         beats_done_q <= 1'b0;
-      end else if (claim) begin
+      end else if (claim_here) begin
         beats_done_q <= claim_i.int_write;
       end else if (beat_here && beat_last_i) begin
         beats_done_q <= 1'b1;
@@ -764,23 +540,13 @@ module ang_tracker_entry
     assign full = 1'b1;
     assign none = 1'b0;
     assign beats_done_q = 1'b0;
+    assign full_next = 1'b1;
+    assign none_next = 1'b0;
+    assign beats_done_next = 1'b0;
   end
 
-  `ANG_ASSERT(entry_claim_free, claim |-> !valid_q)
-  `ANG_ASSERT(entry_init_claimed, init |-> valid_q && !live_q)
-  `ANG_ASSERT(entry_rsp_expected, port_rsp |-> live_q && rd_out_q)
-  // a freed tracker's read would come back under the tag of its next use
-  `ANG_ASSERT(entry_free_read_idle, !valid_q |-> !rd_out_q)
-  `ANG_ASSERT(entry_meta_expected, meta_rsp |-> live_q && ml_out_q)
-  `ANG_ASSERT(entry_pol_expected, pol_rsp |-> live_q && pol_out_q)
-  `ANG_ASSERT(entry_check_expected, check_rsp || result |-> live_q && check_busy_q)
-  `ANG_ASSERT(entry_tweak_expected, tweak_rsp |-> live_q && tweak_out_q)
-  `ANG_ASSERT(entry_pad_expected, pad_rsp |-> live_q && pad_out_q)
-  `ANG_ASSERT(entry_ctr_expected, ctr_rsp |-> live_q && ctr_out_q)
-  `ANG_ASSERT(entry_keystream_expected, keystream_rsp |-> live_q && keystream_busy_q)
-  `ANG_ASSERT(entry_keystream_launch_due, keystream_launch |-> keystream_due_o)
-  `ANG_ASSERT(entry_one_launch, !(keystream_launch && launch))
-  `ANG_ASSERT(entry_ctr_only_tree, EnableTree || !ctr_out_q)
-  `ANG_ASSERT(entry_sweep_without_policy, init && init_sweep |-> !init_pol_sent_i)
+  `ANG_ASSERT(
+      entry_requests_registered,
+      {pol_request_o, rd_request_o, ml_request_o, ctr_request_o} == {pol_request_now, rd_request_now, ml_request_now, ctr_request_now})
 
 endmodule
