@@ -566,9 +566,10 @@ or says that none does yet.
        OKAY. A retry waits for fills of its line, is not logged, and after
        two failures pauses all retries for 1,023 cycles.
      - ``test-tree-fwb-retry`` (both lines still differed in memory before
-       the fix). ``test-top-mac-writeback-twice`` counts exactly two writes
-       of each such line and is listed as failing until its count follows
-       this rule
+       the fix). ``test-top-mac-writeback-twice`` checks the two failed
+       writes and the one log entry of each such line, the pause after a
+       failed retry and each line's exit from the buffer on its first OKAY
+       write
    * - 47
      - Four walks run and more operations miss their counter blocks. Each
        finds no free walk slot and parks until any walk, fill or write-back
@@ -584,3 +585,17 @@ or says that none does yet.
      - ``test-tree-walk-turn``, ``test-tree-context-turn`` (both pass on the
        RTL before the fix too; the turns are checked by ``turn_bound`` and
        the park proof)
+   * - 48
+     - Found by reading the design. An AES-128 XTS commit gives up its lane
+       turn in every cycle in which the commit queue is full, and takes a new
+       turn, round robin, only when the queue has room. While AES-256 and
+       other commits take each place that frees, its wait has no bound.
+     - medium, unbounded wait
+     - An AES-128 commit keeps its turn while the queue is full, and those
+       cycles are not counted towards ``ShortWaitMax``. Meanwhile the turn
+       turns nothing away. Once the turn is at its limit, other commits
+       launch only while the queue has two places free.
+     - ``test-top-commit-turn-full`` (passed before the fix as well, because
+       no check at the ports tells the lost turn apart; the bound is checked
+       by ``ops_short_wait_bound``, ``ops_commit_turn_reserved`` and
+       ``ops_commit_turn_room``)

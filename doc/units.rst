@@ -42,9 +42,41 @@ group                              direction  peer and use
 
 A line read on ``data_*`` or ``reenc_*`` carries the tracker index as its tag,
 so a tracker is not freed while its read is outstanding (assertion
-``entry_free_read_idle`` in ``ang_tracker_entry``). A sweep line whose CtrRead
+``entry_free_read_idle`` in ``ang_tracker_entry_next``). A sweep line whose CtrRead
 finds the line already swept rewrites nothing. It sends no read from then on,
 waits for a read that has already left, and leaves as a drop without a fault.
+
+Intake
+~~~~~~
+
+The intake takes one line operation a cycle, round robin over five sources:
+user reads, user writes, walks, commands and sweep lines. An operation is
+taken only when a tracker of its kind is free and its holding register is
+free or leaving. Internal operations have one tracker reserved for each
+client and share the rest. A taken operation waits in its holding register
+until its line lock is granted. User and internal operations have a holding
+register each, and the internal one goes first into the lock table, so a user
+operation stalled on a full lock set never holds back a walk or a command.
+
+A write line enters a two-entry acceptance register on its ``wr_line``
+handshake and is offered to the arbiter from there, one cycle later at the
+earliest. ``wr_line_ready_o`` is therefore driven from a register, and it can
+be asserted while no write tracker is free. A read line goes to the arbiter
+in the cycle of its handshake, because a register there would add a cycle to
+the first read beat. A read line that the arbiter does not take waits in a
+two-entry register beside the port, so ``rd_line_ready_o`` is driven from a
+register as well.
+
+While ``init_hold_valid_i`` is asserted, an operation of the current epoch to
+page ``init_hold_page_i`` is not taken. It waits in its own source (the
+front, the acceptance register or the walker), never in a holding register,
+where it could keep out an older write or the command's own zero fills.
+Commands and sweep lines are never held back, because the command waits for
+them. Lines in the acceptance and holding registers count in
+``epoch_busy_o``.
+The page is compared against a copy of ``init_hold_page_i`` taken a cycle
+earlier, so the page must be stable from the cycle before the hold rises
+until it falls (assertion ``tracker_hold_page_stable``).
 
 Launches
 ~~~~~~~~
@@ -59,6 +91,21 @@ takes one keystream a cycle. A keystream is due once a counter-mode data line
 Both paths choose a tracker round robin one cycle ahead and launch from
 registers after checking the room again. A step choice that cannot launch is
 dropped and made again. A keystream choice is held until it launches.
+
+The launch does not check again that the chosen step is still due, because
+nothing in the cycle of the choice can change it. A tracker's step changes
+only through its own requests and launches, the responses to work it has
+outstanding, and lock releases. A choice of the tracker that launches in the
+same cycle is dropped, and a tracker with a keystream due has no step due.
+Failures, deliveries, merges and commits are due only while the tracker has
+nothing outstanding, and such a tracker raises no request (policy, line read,
+MAC line, counters, tweak or pad). A MAC check or counter-mode check is due
+only with its line parked, its MAC or counters, keystream and pad returned
+and no check in flight. The only work that can be outstanding or requested
+beside it is the tweak of a write-once line, and that changes nothing the
+check depends on. A lock release only clears wait bits, which can make a
+step due but never changes one. The assertion ``ops_launch_still_due`` in
+``ang_tracker_launch`` guards this at every launch.
 
 Returning read data goes straight to the data lanes when its tweak is known
 (an XTS read), to the counter-mode check when its keystream and pad are
@@ -76,7 +123,7 @@ which is then parked. It launches once its result cycle is free, which an
 AES-256 operation issued before the turn can hold for 4 more cycles, so a
 keystream launches at most 8 cycles (``KeystreamWaitMax``) after it was
 chosen. While k keystreams are due, each of them launches within 9k cycles.
-The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_ops`` checks the
+The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_launch`` checks the
 8 cycles.
 
 Lines complete one a cycle through a timeline of 16 places. A lane operation
@@ -124,10 +171,21 @@ the case in which they meet: an AES-128 XTS read returns while full-line
 AES-256 XTS writes commit in every cycle, beside bursts of counter-mode reads
 that finish one a cycle.
 
-A commit is due only while the commit queue has room. A full queue ends its
-turn, and it takes a new turn, round robin, once the queue has room again, so
-the wait of an AES-128 commit has no stated bound while the commit queue
-stays full.
+An AES-128 commit takes and keeps the turn whether or not the commit queue
+has room. The cycles in which it holds the turn while the queue is full are
+not counted, and in them the turn holds nothing back, so AES-256 steps and
+returning data that need no queue room still issue. Once the turn has
+reached ``ShortWaitLimit``, other commits launch only while the queue has two
+places free, so a place that has come free stays free for the turn's commit
+(assertions ``ops_commit_turn_reserved`` and ``ops_commit_turn_room``). An
+AES-128 commit therefore launches within 12 cycles (``ShortWaitMax``) of
+taking the turn, not counting the cycles in which the commit queue is full.
+The queue drains at the rate at which the memory port takes writes, which the
+unit does not bound. The 14k bound above likewise leaves out the cycles in
+which a commit holding the turn waits for queue room.
+``test-top-commit-turn-full`` fills the queue with AES-128 and AES-256 XTS
+writes while ``m_axi`` holds back its write channels, and runs AES-128 XTS
+reads beside them.
 
 =======================  ================  =================  ==============
 launch                   data lanes        pad lane           ``ang_mac``
@@ -147,7 +205,9 @@ policy or counters are known, so neither launch path carries them. A
 counter-mode check or commit waits for both its keystream and its pad, and an
 XTS step for its tweak. The tracker's pad register takes a MAC value ahead of a tweak or
 pad, and ``ang_crypto_share`` grants the pad lane and ``ang_mac`` round robin
-between the tracker and the tree. A counter-mode check or commit reads the
+between the tracker and the tree. Tweaks and pads reach the pad register
+through a two-entry register slice, so a pad request leaves two cycles after
+the tracker's pick at the earliest. A counter-mode check or commit reads the
 keystream and the pad from the tracker's own stores and asks ``ang_mac``
 ahead of write-once tags waiting in the tracker. A write-once commit forms its
 tag after its encryption, from a copy of the committed line.
