@@ -83,7 +83,9 @@ its module hits it in any build.
 ``dv/coverage/report.py`` prints the table of units, the exclusions, the
 cover points with their counts per build, the runs left out as known
 failures, the figures of each build and the target result. It also writes
-every line and branch not hit to ``holes.txt`` in the build folder.
+every line and branch not hit to ``holes.txt`` in the build folder, and
+those of each shipped build after its own exclusions to
+``holes-<build>.txt``.
 
 Cover points
 ------------
@@ -174,8 +176,52 @@ row, as ``<file>:<first>[-<last>]``, the text of the first line in double
 quotes, and the reason. A row without the text or a reason, or naming a whole
 file, is refused, and so is a row whose first line no longer holds its text,
 because the RTL has moved under it. Every line and branch point in
-the range is left out of both counts. The report lists rows that no longer
+the range, and every line of a branch arm that starts in it, is left out of
+both counts. The report lists rows that no longer
 match any point, so a stale row is seen after the RTL moves.
+
+Exclusions of one build
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The minimal build elaborates the procedural code of the counter mode, the
+tree, sweeps, keystreams and AES-256 keys, but a parameter or a tie-off of
+its top rules these paths out. Their points are left out of the minimal
+build's figure by the rows of ``dv/coverage/exclusions_minimal.txt``, which
+are read for that build's target only. The table of units and the default
+build keep them, because the default build reaches them. A row is written
+only where the build provably cannot enter the path, and its reason names
+the parameter or tie-off that rules it out (``EnableTree`` or
+``EnableAes256`` at 0, or a signal that the top or the unit ties to a
+constant without the tree).
+
+Rows have the format of ``exclusions.txt``, with one addition. The first
+line can be followed by the name of one arm (``:if``, ``:elsif``, ``:else``,
+``:case``, ``:cond_then`` or ``:cond_else``), and then only that arm of the
+first line is left out, with its own lines and every point on the lines
+below it in the range. This leaves out the unreachable arm of a branch whose
+other arm is reached. An ``if`` that is followed by ``else if`` carries its
+taken arm as ``elsif``, and the last ``if`` of a chain carries the taken arm
+as ``if`` and the final ``else``, written or not, as ``else``, all on the
+line of that ``if``. A ``?:`` carries ``cond_then`` and ``cond_else`` on
+the line that Verilator gives it, which for an expression over two lines is
+the second one.
+
+A row of this file claims that the build never reaches its points, so the
+report fails if the build hits any point that the rows leave out. Points hit
+only before the first reset, from the random initial state, count as hit.
+Such an arm cannot be excluded, and it counts as hit although it is never
+entered after reset (two are named under Results).
+
+When the RTL moves under a row, the report stops with the row's number and
+text. The row is moved by searching the RTL for its quoted text and writing
+the new first line, and the last line, so that the range covers the same
+arm and no more. Where the branch itself has changed, the reason is checked
+again against the new code, and the new range is checked against
+``holes-minimal.txt`` in the build folder, which lists every line and branch
+that the minimal build misses after its exclusions. A range that takes in a
+reached point is refused by the check above. Rows are kept on the line of
+the ``if``, ``case`` item or ``?:`` of the excluded arm, because those lines
+move least.
 
 Ranges of the RTL can also be kept out of the builds by ``coverage_off``
 lines in ``dv/coverage/coverage.vlt``. Each one needs its lines and a comment
@@ -440,9 +486,9 @@ The minimal build misses 136 branches. The default build hits 103 of them.
 They lie on the counter-mode, sweep and keystream paths of the tracker (86
 of its 99 misses), the counter initialization and sweep waits of the command
 engine, and the AES-256 key schedule, which the minimal build keeps in its
-procedural code but never runs. No top-level case of the minimal build can
-reach them, because every case that does not need the tree already runs in
-it. The 33 branches that neither build hits are these:
+procedural code but never runs. These are now left out of the minimal
+build's figure by its own exclusions (see below). The 33 branches that
+neither build hits are these:
 
 * ``rtl/regs``: the refusals of ``PAGE_INIT`` and ``TABLE_*`` before
   ``CTRL.LOCK`` or a valid Ki (``NOT_READY``) and of ``PAGE_INIT`` and
@@ -465,6 +511,60 @@ In the default build the misses lie mostly in ``rtl/tree`` (the walk slot,
 the execution stage and its MAC-line module, and write-backs) and in the
 failed-write-back buffer of ``rtl/mcache``, whose cases run in the
 small-cache build.
+
+Exclusions of the minimal build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The minimal build was measured again with the rows of
+``dv/coverage/exclusions_minimal.txt``, on the RTL of ``main`` after the
+tracker was split into its step, next-state, request, launch, tag and intake
+modules. Its build and its 32 runs were made with ``make coverage
+COV_BUILDS=minimal COV_JOBS=2 COV_RUN_JOBS=2``, and every run passed. The
+target then stopped on four cover points of the tree (``minor_overflow``,
+``sweep_contexts_busy``, ``mshrs_full``, ``logged_uninitialized``), which
+only the default build hits, because the minimal build ran alone. The
+default build was not run on this revision.
+
+.. list-table:: Minimal build, lines and branches hit
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Exclusions
+     - Lines
+     - Branches
+   * - ``exclusions.txt`` only
+     - 97.1 % (1462/1505)
+     - 91.5 % (1389/1518)
+   * - with the 61 rows of ``exclusions_minimal.txt``
+     - 99.7 % (1462/1466)
+     - 98.2 % (1389/1415)
+
+The rows leave out 39 lines and 103 branches, none of them hit. The 26
+branches still missed are not excluded. Four of them are missing from the list above of
+what neither build hit on revision ``105fb9e``, so the default build hit
+them then. No row could be shown to hold for them in the minimal build:
+
+* the arm of ``ang_tracker_entry_step`` in which a read-modify-write of an
+  XTS line waits for its tweak before the merge,
+* the ``ready`` arm of the sweep read register in ``ang_tracker_requests``,
+* the two arms of ``ang_tracker_tag`` that hold a pad request while the pad
+  lane is busy.
+
+The other 22 lie on paths that do not depend on the tree or on AES-256:
+the same eight in ``rtl/common``, ``rtl/mem`` and ``rtl/policy`` as above,
+in ``rtl/regs`` the wait of a table command's request, the wait of key
+retirement for the zeroization, the Ki hash request held back and three
+``default`` arms, and in ``rtl/tracker`` a write-once line found written
+when its policy answers, the ``else`` arms of two checks that an entry has
+not failed yet, the saturated short-turn wait counter, the internal read
+delivered from the data lanes (two arms), the ``else`` arm of the MAC-line
+pick and the ``default`` arm of the lock's class decode. Which of them the
+default build hits was not measured on this revision.
+
+Two arms that the minimal build can never enter after reset are hit from the
+random initial state before it, and stay counted: the ``if`` arm of
+``EngInitCounter`` in ``ang_regs_cmd`` and the keystream write-back arm of
+``ang_tracker_entry_next``.
 
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
