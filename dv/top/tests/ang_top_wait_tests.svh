@@ -423,9 +423,12 @@ endtask
 // line fails its check (type 1) until the page is initialized again. Two
 // entries remain for tree lines, so the first two counter blocks to fail
 // are kept and the third is dropped (type 2 on its page). Each failed line
-// is written twice and logged once, and fills into the MAC set of the
-// failed lines go on throughout. Nothing stores to a kept MAC line until
-// the end, because a store would take it back into the cache.
+// is logged once, and fills into the MAC set of the failed lines go on
+// throughout. A dropped MAC line is written twice. A kept one is then
+// retried from the buffer, in pairs of failed writes while memory refuses
+// it, so its count is open and only the retry rule is checked. Memory keeps
+// refusing the kept lines until a store has taken each back into the cache,
+// because a retry with OKAY would let it leave the buffer first.
 localparam int FwbGroup = 3;
 localparam int FwbMacLines = 5;
 localparam int FwbKeptMacs = 2;
@@ -440,7 +443,7 @@ function int fwb_page(int n);
 endfunction
 
 // thrash until every listed MAC line has been written twice
-task fwb_evict_twice(addr_t macs[$], string what);
+task fwb_evict_twice(addr_t macs[$], bit kept, string what);
   bit settled;
   for (int round = 0; round < FwbEvictRounds; round++) begin
     settled = 1'b1;
@@ -448,12 +451,23 @@ task fwb_evict_twice(addr_t macs[$], string what);
     if (settled) break;
     thrash(1);
   end
+  fwb_check_writes(macs, kept, what);
+  foreach (macs[n]) model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, macs[n]);
+endtask
+
+// kept lines by the retry rule, dropped lines exactly twice
+task fwb_check_writes(addr_t macs[$], bit kept, string what);
+  meta_write_t list[$];
+  if (kept) begin
+    check_buffered_writes(macs, -1, what);
+    return;
+  end
   foreach (macs[n]) begin
-    if (meta_writes_of(macs[n]) != 2) begin
-      report.fail($sformatf("%s: MAC line %0h written %0d times, expected twice", what, macs[n],
-                            meta_writes_of(macs[n])));
+    writes_of_line(macs[n], list);
+    if (list.size() != 2 || !list[0].failed || !list[1].failed) begin
+      report.fail($sformatf("%s: dropped MAC line %0h written %0d times, expected twice with errors",
+                            what, macs[n], list.size()));
     end
-    model.expect_log(ErrMetaWrite, 1'b1, 1'b0, 0, macs[n]);
   end
 endtask
 
@@ -480,6 +494,10 @@ task test_fwb_mac_only();
   int tree_pages[$];
   addr_t blocks[$];
   addr_t later[$];
+  addr_t kept[$];
+  meta_write_t list[$];
+  int stored[$];
+  int settled;
   require_tree();
   if (mcache_kib != 8) begin
     report.fail($sformatf("test %s needs the 8 KiB metadata cache", test_name));
@@ -496,17 +514,22 @@ task test_fwb_mac_only();
     fwb_lines.push_back(counter_line(fwb_page(n), 8 * FwbGroup + n));
     fwb_macs.push_back(model.mac_line_addr(fwb_lines[n]));
     model.watched[line_idx_t'(fwb_macs[n] >> 6)] = 1'b1;
+    failed_watch[fwb_macs[n]] = 1'b1;
+    if (n < FwbKeptMacs) kept.push_back(fwb_macs[n]);
     if (metadata_set(fwb_macs[n]) != metadata_set(fwb_macs[0])) begin
       report.fail($sformatf("failed MAC write-backs: MAC line %0h lies outside the set of %0h",
                             fwb_macs[n], fwb_macs[0]));
     end
   end
+  fork
+    failed_write_monitor();
+  join_none
 
   // the first two fail one at a time and take the two MAC entries
   for (int n = 0; n < FwbKeptMacs; n++) begin
     model.write_error[line_idx_t'(fwb_macs[n] >> 6)] = 1'b1;
     access_line(1'b1, fwb_lines[n], n % 4);
-    fwb_evict_twice({fwb_macs[n]}, $sformatf("kept MAC line %0d", n));
+    fwb_evict_twice({fwb_macs[n]}, 1'b1, $sformatf("kept MAC line %0d", n));
     check_log($sformatf("kept MAC line %0d", n));
     fwb_fill_phase($sformatf("failed MAC write-backs, after kept MAC line %0d", n));
     check_log($sformatf("fills after kept MAC line %0d", n));
@@ -519,7 +542,7 @@ task test_fwb_mac_only();
     send(full_write(n % 4, fwb_lines[n], 1));
   end
   wait_idle();
-  fwb_evict_twice(later, "dropped MAC lines");
+  fwb_evict_twice(later, 1'b0, "dropped MAC lines");
   check_log_any("dropped MAC lines");
   for (int n = FwbKeptMacs; n < FwbMacLines; n++) model.line_bad[line_idx_t'(fwb_lines[n] >> 6)] = 1'b1;
   fwb_fill_phase("failed MAC write-backs, after the dropped MAC lines");
@@ -547,16 +570,12 @@ task test_fwb_mac_only();
   for (int n = 0; n < FwbKeptMacs; n++) access_line(1'b0, fwb_lines[n], n % 4);
   check_log("kept and dropped counter blocks");
   expect_contained(64'h0, "failed write-backs under continue");
-  foreach (fwb_macs[n]) begin
-    if (meta_writes_of(fwb_macs[n]) != 2) begin
-      report.fail($sformatf("failed MAC write-backs: MAC line %0h written %0d times in all, expected twice",
-                            fwb_macs[n], meta_writes_of(fwb_macs[n])));
-    end
-  end
+  fwb_check_writes(kept, 1'b1, "failed MAC write-backs, kept lines in all");
+  fwb_check_writes(later, 1'b0, "failed MAC write-backs, dropped lines in all");
 
   // initialization recovers the dropped lines' pages
-  foreach (fwb_macs[n]) model.write_error.delete(line_idx_t'(fwb_macs[n] >> 6));
   for (int n = FwbKeptMacs; n < FwbMacLines; n++) begin
+    model.write_error.delete(line_idx_t'(fwb_macs[n] >> 6));
     page_init(page_addr(fwb_page(n)), 1'b0);
     access_line(1'b0, fwb_lines[n], n % 4);
     access_line(1'b1, fwb_lines[n], n % 4);
@@ -568,17 +587,36 @@ task test_fwb_mac_only();
   access_line(1'b0, counter_line(tree_pages[2], 5));
   check_log("dropped lines after initialization");
 
-  // a store takes a kept MAC line back into the cache with its fields, and
-  // its next write-back carries both
+  // Each kept line must have been retried by now, because the engine has had
+  // long idle stretches since it failed. A store takes a kept MAC line back
+  // into the cache with its fields, and a write-back after it with OKAY
+  // carries both. A retry still in flight at the store may end either way,
+  // so only the last write is checked.
+  fwb_check_writes(kept, 1'b1, "failed MAC write-backs, kept lines before the stores");
+  foreach (kept[n]) begin
+    writes_of_line(kept[n], list);
+    stored.push_back(list.size());
+    if (list.size() < 3) begin
+      report.fail($sformatf("failed MAC write-backs: kept MAC line %0h never retried from the buffer, %0d writes",
+                            kept[n], list.size()));
+    end
+  end
   for (int n = 0; n < FwbKeptMacs; n++) access_line(1'b1, fwb_lines[n] + 64 * 4, n % 4);
+  foreach (kept[n]) model.write_error.delete(line_idx_t'(kept[n] >> 6));
   for (int round = 0; round < FwbEvictRounds; round++) begin
-    if (meta_writes_of(fwb_macs[0]) > 2 && meta_writes_of(fwb_macs[1]) > 2) break;
+    settled = 0;
+    foreach (kept[n]) begin
+      writes_of_line(kept[n], list);
+      if (list.size() > stored[n] && !list[$].failed && list[$].b >= 0) settled++;
+    end
+    if (settled == kept.size()) break;
     thrash(1);
   end
-  for (int n = 0; n < FwbKeptMacs; n++) begin
-    if (meta_writes_of(fwb_macs[n]) < 3) begin
-      report.fail($sformatf("failed MAC write-backs: kept MAC line %0h not written back after a store took it back",
-                            fwb_macs[n]));
+  foreach (kept[n]) begin
+    writes_of_line(kept[n], list);
+    if (list.size() <= stored[n] || list[$].failed || list[$].b < 0) begin
+      report.fail($sformatf("failed MAC write-backs: kept MAC line %0h not written back with OKAY after a store took it back",
+                            kept[n]));
     end
   end
   thrash(1);
