@@ -14,14 +14,13 @@ UNIT_TESTS :=
 TOP_TESTS :=
 COVERAGE_TESTS :=
 
-.PHONY: all ci ci-lint ci-tests ci-checks ci-test ci-mutants ci-coverage ci-proofs lint test elab model mutants coverage-runs synth-unit clean
+.PHONY: all ci ci-lint ci-checks ci-test ci-mutants ci-proofs coverage-shipped lint test elab model mutants coverage-runs synth-unit clean
 
 all: lint test elab
 
-# The per-landing checks, run by continuous integration. Coverage of the two
-# shipped builds runs beside the tests, elaboration and mutants, and the proofs
-# run last because their time-outs count wall time. Every step runs, and the
-# failed ones are named at the end.
+# The per-landing checks, run by continuous integration. The proofs run last
+# because their time-outs count wall time. Every step runs, and the failed
+# ones are named at the end. Coverage stays outside (doc/coverage.rst).
 CI_JOBS ?= $(shell nproc)
 CI_COV_JOBS = $(if $(filter 1,$(CI_JOBS)),1,$(shell expr $(CI_JOBS) / 2))
 
@@ -36,16 +35,11 @@ ci_steps = failed=; \
 
 ci:
 	@echo "ci: revision $$(git rev-parse --short HEAD 2>/dev/null), $(CI_JOBS) jobs"
-	@start=$$(date +%s); ( $(call ci_steps,ci-lint ci-tests ci-proofs) ); status=$$?; \
+	@start=$$(date +%s); ( $(call ci_steps,ci-lint ci-checks ci-proofs) ); status=$$?; \
 	echo "ci: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ] && echo "ci passed"
 
 ci-lint:
 	@$(MAKE) --no-print-directory -j4 lint
-
-# the model library is made first, so that the two sides do not both make it
-ci-tests:
-	@$(MAKE) --no-print-directory $(TOP_DPI).so
-	@$(MAKE) --no-print-directory -k -j2 ci-checks ci-coverage
 
 ci-checks:
 	@$(call ci_steps,ci-test elab ci-mutants)
@@ -56,11 +50,10 @@ ci-test:
 ci-mutants:
 	@$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_JOBS)
 
-# the two shipped builds side by side, each over half the jobs
-ci-coverage:
-	@start=$$(date +%s); $(MAKE) --no-print-directory coverage COV_BUILDS="default minimal" \
-	  COV_JOBS=$(CI_COV_JOBS) COV_RUN_JOBS=$(CI_JOBS) COV_PARALLEL_BUILDS=2; status=$$?; \
-	echo "ci step ci-coverage: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
+# coverage of the two shipped builds side by side, each over half the jobs
+coverage-shipped:
+	@$(MAKE) --no-print-directory coverage COV_BUILDS="default minimal" \
+	  COV_JOBS=$(CI_COV_JOBS) COV_RUN_JOBS=$(CI_JOBS) COV_PARALLEL_BUILDS=2
 
 ci-proofs:
 	@$(call ci_steps,formal formal-sim)
