@@ -2089,10 +2089,13 @@ still serves every lookup, so data under it stays readable, and it is
 handled as a clean line whose parent already holds the right counter for it.
 A line in the buffer that has to change moves back into the cache. A MAC
 line in the buffer is also written to memory again, with the same byte mask,
-whenever the engine has no other MAC line to write back, and leaves the
-buffer when that write gets OKAY. A failed retry is issued once more, is not
-logged, and is followed by no further retry of a buffered MAC line for 1,023
-cycles. When the
+and leaves the buffer when that write gets OKAY. At most one such line is
+being written again at a time. It is written beside the engine's other
+MAC-line write-backs and does not wait for them to stop, and the two
+buffered MAC lines take turns. A failed retry is issued once more, is not logged, and is
+followed by no further retry of a buffered MAC line for 1,023 cycles. A
+later write-back of the same line is issued only after memory has answered
+the retry. When the
 buffer has no entry for the line (four lines held, or two MAC lines held for
 a MAC line), the line is dropped. Its stale copy in memory then fails its
 next check after the retry (type 1 for a MAC line, type 2 for a counter block

@@ -580,10 +580,16 @@ for tree lines, because a dropped node would fail every page under it
 (``test-tree-fwb-tree-room``).
 
 A buffered MAC line is also written back again from the buffer, so that it
-leaves even when its page is never written again. In a cycle in which both
-MAC-line write-back slots are idle and no line is entering a slot, the lowest
-buffered MAC line that is not already being written takes the first of them,
-with its buffered fields as the byte mask. The slot shows the line as being
+leaves even when its page is never written again. Such a retry takes a free
+MAC-line write-back slot in any cycle in which no other retry holds one and
+no retry pause runs, ahead of an eviction that wants the slot in the same
+cycle. At most one slot therefore holds a retry, and the other always ends
+at a memory answer, so evictions still get a slot and steady MAC-line
+write-back traffic cannot hold the retry back. The buffered MAC lines that
+are not being written are chosen in round robin by entry, starting after the
+entry retried last, so a line that keeps failing cannot hold back the other
+(``test-tree-fwb-retry-busy``). The retry writes the line's buffered fields
+as the byte mask. The slot shows the line as being
 written back from that cycle, so no fill of it starts, and the write waits 4
 cycles and then until no MSHR holds the line. A fill that read memory before
 the write would otherwise install the older fields after the entry is gone.
@@ -591,10 +597,14 @@ On OKAY the entry is freed. An error response is answered by one more write,
 and after a second failure the entry stays, nothing is logged again, and no
 buffered MAC line is written again for the next 1,023 cycles. A store or
 block MAC that takes the buffered fields frees the entry as before, and a
-slot whose entry has gone that way writes nothing more, so the retried write
-never lands after the newer one. A buffered MAC line therefore leaves the
-buffer at its first retried write that memory answers OKAY
-(``test-tree-fwb-retry``).
+slot whose entry has gone that way writes nothing more. A retried write that
+was already sent is answered first, because no slot issues a write of a line
+while another slot's write of that line waits for its answer, so the retried
+write never lands after the newer one. A buffered MAC line therefore leaves
+the buffer at its first retried write that memory answers OKAY
+(``test-tree-fwb-retry``). The assertions ``wb_retry_one_slot`` in
+``ang_tree_wb`` and ``fwb_retry_one_at_a_time`` and ``fwb_retry_round_robin``
+in ``ang_mcache_fwb`` check these rules.
 
 A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill

@@ -90,13 +90,17 @@ module ang_mcache_fwb
       end
     end
   end
-  // the lowest buffered mac line that is not being written
+  // buffered mac lines not being written, in round robin after the entry
+  // retried last, so that a line that keeps failing cannot hold back another
+  logic [FwbIdxWidth-1:0] retry_last_q;
   always_comb begin
     retry_o = '0;
-    for (int e = NumFwb - 1; e >= 0; e--) begin
+    for (int step = NumFwb; step >= 1; step--) begin
+      logic [FwbIdxWidth-1:0] e;
+      e = retry_last_q + FwbIdxWidth'(step);
       if (valid_q[e] && line_q[e].is_mac && !retrying_q[e]) begin
         retry_o.valid = 1'b1;
-        retry_o.idx = FwbIdxWidth'(e);
+        retry_o.idx = e;
       end
     end
     retry_o.line = line_q[retry_o.idx];
@@ -114,8 +118,12 @@ module ang_mcache_fwb
       valid_q <= '0;
       line_q  <= '0;
       retrying_q <= '0;
+      retry_last_q <= '0;
     end else begin
-      if (retry_take_i) retrying_q[retry_o.idx] <= 1'b1;
+      if (retry_take_i) begin
+        retrying_q[retry_o.idx] <= 1'b1;
+        retry_last_q <= retry_o.idx;
+      end
       if (retry_done_i.valid) retrying_q[retry_done_i.idx] <= 1'b0;
       if (retry_free) valid_q[retry_done_i.idx] <= 1'b0;
       if (free_i) begin
@@ -161,6 +169,19 @@ module ang_mcache_fwb
 
   `ANG_ASSERT(fwb_free_valid, free_i |-> valid_q[free_idx_i])
   `ANG_ASSERT(fwb_retry_take_offered, retry_take_i |-> retry_o.valid)
+  `ANG_ASSERT(fwb_retry_one_at_a_time, retry_take_i |-> (retrying_q & valid_q) == '0)
+  // the entry after the one retried last goes first
+`ifndef ANG_SYNTHESIS
+  logic [FwbIdxWidth-1:0] taken_distance;
+  assign taken_distance = retry_o.idx - retry_last_q - FwbIdxWidth'(1);
+  for (genvar e = 0; e < NumFwb; e++) begin : gen_check_round_robin
+    logic [FwbIdxWidth-1:0] distance;
+    assign distance = FwbIdxWidth'(e) - retry_last_q - FwbIdxWidth'(1);
+    `ANG_ASSERT(fwb_retry_round_robin,
+                retry_take_i && valid_q[e] && line_q[e].is_mac && !retrying_q[e]
+                |-> (distance >= taken_distance))
+  end
+`endif
   for (genvar e = 0; e < NumFwb; e++) begin : gen_check_retry
     `ANG_ASSERT(fwb_retry_only_mac, valid_q[e] && retrying_q[e] |-> line_q[e].is_mac)
   end

@@ -118,13 +118,18 @@ module ang_tree_wb
     return !slot.line.is_mac && (id.level == '0);
   endfunction
 
-  // free slots, tree lines in the low slots
-  logic [WbIdxWidth-1:0] tree_idx, mac_idx;
+  // free slots, tree lines in the low slots. a retry from the buffer takes
+  // the highest free mac slot and an eviction the lowest
+  logic [WbIdxWidth-1:0] tree_idx, mac_idx, retry_idx;
+  logic [WbIdxWidth-1:0] mac_free_count;
+  logic any_mac_free;
   always_comb begin
     tree_free_o = 1'b0;
-    mac_free_o = 1'b0;
+    any_mac_free = 1'b0;
+    mac_free_count = '0;
     tree_idx = '0;
     mac_idx = WbIdxWidth'(NumTreeWb);
+    retry_idx = WbIdxWidth'(NumTreeWb);
     for (int s = NumWb - 1; s >= 0; s--) begin
       active_o[s] = (slot_q[s].state != SlotFree);
       line_o[s]   = slot_q[s].line;
@@ -133,10 +138,14 @@ module ang_tree_wb
           tree_free_o = 1'b1;
           tree_idx = WbIdxWidth'(s);
         end else begin
-          mac_free_o = 1'b1;
+          any_mac_free = 1'b1;
+          mac_free_count = mac_free_count + 1'b1;
           mac_idx = WbIdxWidth'(s);
         end
       end
+    end
+    for (int s = NumTreeWb; s < NumWb; s++) begin
+      if (slot_q[s].state == SlotFree) retry_idx = WbIdxWidth'(s);
     end
   end
 
@@ -181,18 +190,21 @@ module ang_tree_wb
     end
   end
 
-  // a mac write-back slot is kept for evictions, and a retry that fails twice
-  // waits RetryPause cycles before the next
+  // A retry takes any free mac slot ahead of evictions, but only while no
+  // other retry holds one. The other slot then always ends at a memory
+  // answer, so evictions still get a slot. A retry that fails twice waits
+  // RetryPause cycles before the next.
   localparam int unsigned RetryPause = 1023;
   logic [9:0] pause_q;
-  logic both_mac_free;
+  logic retry_held;
   always_comb begin
-    both_mac_free = 1'b1;
+    retry_held = 1'b0;
     for (int unsigned s = NumTreeWb; s < NumWb; s++) begin
-      if (slot_q[s].state != SlotFree) both_mac_free = 1'b0;
+      if ((slot_q[s].state != SlotFree) && slot_q[s].from_fwb) retry_held = 1'b1;
     end
   end
-  assign fwb_retry_take_o = fwb_retry_i.valid && both_mac_free && !alloc_i.valid && (pause_q == '0);
+  assign fwb_retry_take_o = fwb_retry_i.valid && any_mac_free && !retry_held && (pause_q == '0);
+  assign mac_free_o = (mac_free_count > WbIdxWidth'(fwb_retry_take_o));
 
   // one operation, one hash and one write at a time, each held until taken
   logic op_valid_q, job_valid_q, write_valid_q;
@@ -462,7 +474,7 @@ module ang_tree_wb
         slot_d[s].parent_root = !alloc_i.is_mac && (alloc_level == top_level_i);
         slot_d[s].state = alloc_i.is_mac ? SlotWrite : SlotParent;
       end
-      if (fwb_retry_take_o && (mac_idx == WbIdxWidth'(s))) begin
+      if (fwb_retry_take_o && (retry_idx == WbIdxWidth'(s))) begin
         slot_d[s] = '0;
         slot_d[s].line = fwb_retry_i.line;
         slot_d[s].fields = fwb_retry_i.fields;
@@ -487,7 +499,7 @@ module ang_tree_wb
       if (alloc_i.valid && ((alloc_i.is_mac ? mac_idx : tree_idx) == WbIdxWidth'(s))) begin
         data_q[s] <= alloc_data_i;
       end
-      if (fwb_retry_take_o && (mac_idx == WbIdxWidth'(s))) data_q[s] <= fwb_retry_data_i;
+      if (fwb_retry_take_o && (retry_idx == WbIdxWidth'(s))) data_q[s] <= fwb_retry_data_i;
     end
   end
 
@@ -500,6 +512,12 @@ module ang_tree_wb
   `ANG_ASSERT(wb_alloc_free, alloc_i.valid |-> (alloc_i.is_mac ? mac_free_o : tree_free_o))
   `ANG_ASSERT(wb_rsp_expected, meta_wr_rsp_valid_i |-> slot_q[rsp_slot].state == SlotSent)
   `ANG_ASSERT(wb_retry_mac_line, fwb_retry_take_o |-> fwb_retry_i.line.is_mac)
+  `ANG_ASSERT(wb_retry_alloc_apart,
+              fwb_retry_take_o && alloc_i.valid && alloc_i.is_mac |-> (mac_idx != retry_idx))
+  for (genvar s = NumTreeWb; s < NumWb; s++) begin : gen_check_retry_one
+    `ANG_ASSERT(wb_retry_one_slot,
+                fwb_retry_take_o |-> !((slot_q[s].state != SlotFree) && slot_q[s].from_fwb))
+  end
   // a retried line is never written while a fill of it is in flight
   for (genvar s = NumTreeWb; s < NumWb; s++) begin : gen_check_retry
     `ANG_ASSERT(wb_retry_write_clear,

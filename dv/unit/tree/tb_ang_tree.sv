@@ -2401,6 +2401,70 @@ module tb_ang_tree #(
     end
   endtask
 
+  // Two buffered MAC lines under steady MAC write-back traffic. Line A fails
+  // every write, and line B every write until the traffic starts and then
+  // one more retry. B must still be written back from the buffer and leave it
+  // while the traffic runs.
+  task automatic test_fwb_retry_busy();
+    line_idx_t line_a, line_b;
+    longint traffic_start, mac_writes, b_left;
+    bit done;
+    spread_pages(20, 37, 3);
+    setup_pages(pages_list);
+    line_b = layout.mac_line_of(layout.data_line(pages_list[0], 8));
+    line_a = layout.mac_line_of(layout.data_line(pages_list[1], 8));
+    wr_fail_plan[line_b] = 1000000;
+    wr_fail_plan[line_a] = 1000000;
+    for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[0], slot));
+    for (int slot = 8; slot < 16; slot++) write_line(layout.data_line(pages_list[1], slot));
+    thrash(300);
+    wait_quiet("failed MAC lines");
+    if (!stale_lines.exists(line_a) || stale_lines[line_a] || !stale_lines.exists(line_b) || stale_lines[line_b]) begin
+      fail("the two failing MAC lines are not both in the failed-write-back buffer");
+    end
+
+    // counter-mode writes over 18 pages, so a dirty MAC line leaves the cache every few writes
+    done = 1'b0;
+    b_left = -1;
+    mac_writes = 0;
+    traffic_start = cycle;
+    wr_fail_plan[line_b] = 2;
+    fork
+      begin
+        for (int client = 0; client < 4; client++) begin
+          fork
+            automatic int first = client;
+            for (int n = first; cycle < traffic_start + 20000; n += 4) begin
+              write_line(layout.data_line(pages_list[2 + n % 18], (n / 18) % 64));
+            end
+          join_none
+        end
+        wait fork;
+        done = 1'b1;
+      end
+      begin
+        longint writes_before;
+        writes_before = writes_issued;
+        while (!done) begin
+          tick();
+          if ((b_left < 0) && !stale_lines.exists(line_b)) begin
+            b_left = cycle - traffic_start;
+          end
+        end
+        mac_writes = writes_issued - writes_before;
+      end
+    join
+    $display("retry under traffic: %0d metadata writes in %0d cycles, line B left after %0d cycles, A written %0d times",
+             mac_writes, cycle - traffic_start, b_left, writes_of_line[line_a]);
+    if (b_left < 0) begin
+      fail($sformatf("%s was never written back from the buffer while MAC lines kept leaving the cache",
+                     layout.describe(line_b)));
+    end
+    if (writes_of_line[line_a] < 4) fail($sformatf("%s was written back from the buffer only %0d times",
+                                                    layout.describe(line_a), writes_of_line[line_a]));
+    wr_fail_plan[line_a] = 0;
+  endtask
+
   // MAC lines that failed twice must not take the entries that tree lines need
   task automatic test_fwb_tree_room();
     line_idx_t failing[$];
@@ -2669,6 +2733,7 @@ module tb_ang_tree #(
       "mshr-turn": test_mshr_turn();
       "replay-turn": test_replay_turn();
       "fwb-retry": test_fwb_retry();
+      "fwb-retry-busy": test_fwb_retry_busy();
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
       "reset": test_reset();
