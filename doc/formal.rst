@@ -495,7 +495,11 @@ The park harness also follows the three turns of the park (the MSHR
 reservation, the walk-slot turn and the context turn) for the watched entry.
 The turn registers are read from the unit, and the update contract is
 extended so that an update asks for a turn only when it parks the operation
-again (for any event, or for a context).
+again (for any event, or for a context). The harness keeps an ask for the
+MSHR reservation across updates that do not finish the entry or park it on a
+fill, and an ask for the context turn until the entry finishes, as the unit
+does, so the bound of grants to others covers replays that miss the counter
+block.
 
 .. list-table::
    :header-rows: 1
@@ -508,8 +512,8 @@ again (for any event, or for a context).
      - Kind
      - Result
    * - The owner of each turn is a parked entry that asked for it, and the
-       MSHR reservation stays with its owner until the owner's update ends
-       it
+       MSHR reservation stays with its owner until an update of the owner
+       finishes it or parks it on a fill
      - ``ang_tree_park``
      - 4 entries, 2 walk slots, 4 MSHRs
      - abc pdr

@@ -652,15 +652,22 @@ reservation is held leaves one MSHR free. No other hold waits for memory,
 for another line or for a free way.
 
 Every read that finds no MSHR for its MAC-line fill, whether or not it keeps
-a hold, asks for the MSHR reservation. The unit grants it to one such read at
-a time, in round robin over the 64 park entries. While it is held, a fill of
-any other read is allocated only when two MSHRs are available, a walk only
-when one stays available after it, and the owner is woken as soon as one
-MSHR is available. The owner therefore takes the next MSHR that frees, at
-its first replay after that. The reservation ends at the owner's replay
-whatever the outcome, unless the replay finds no MSHR again. A read that
-waits for an MSHR sees at most 63 other reads granted the reservation before
-it. The assertions ``park_reserve_kept`` (an available MSHR stays available
+a hold, asks for the MSHR reservation. The ask is kept while the read is
+parked or woken, and across every later replay until the read finishes or
+allocates or joins the fill of its MAC line. A replay that parks for another
+reason (a walk of its counter block, evicted meanwhile, a first
+initialization of its group or a write-back of its MAC line) keeps the ask.
+The unit grants the reservation to one asking read at a time, in round robin
+over the 64 park entries. While it is held, a fill of any other read is
+allocated only when two MSHRs are available and a walk only when one stays
+available after it. The owner is woken as soon as one MSHR is available if
+its last replay found no MSHR, and otherwise when what it parked on ends. It
+takes the next MSHR that frees, at its first replay after that. The
+reservation ends at the owner's replay that finishes the read or allocates
+or joins the fill of its MAC line, and at reset, and at no other time. A
+replay that misses the counter block therefore keeps it, and the replay
+after that walk finds the block, which the walk holds for it. A read that
+asks for the reservation sees at most 63 other reads granted it before it. The assertions ``park_reserve_kept`` (an available MSHR stays available
 until the owner replays) and ``park_mshr_turn_bound`` (at most 63 grants to
 others) in ``ang_tree_park`` check this (``test-tree-mshr-turn``). A walk
 returns its MSHRs when it has installed its lines, one walk slot a cycle,
@@ -692,11 +699,23 @@ most 63 others granted the turn before it. While the walk-slot turn is
 held, other operations start a walk only while two slots are free, and the
 owner is woken as soon as one is free. While the context turn is held, other
 overflows take a context only when both are free, and the owner is woken
-with the other overflows when a context frees. A turn ends at its owner's
-replay, unless the owner finds no slot or context again. The assertions
+with the other overflows when a context frees.
+
+An ask for the walk-slot turn lasts until the operation's next replay, and
+the turn ends at the owner's first replay that does not find every walk
+slot taken, because that replay starts or joins a walk or finds its block.
+An overflow asks for the context turn from its first replay that finds no
+context until it finishes, and the context turn ends only when its owner
+finishes, by taking a context or because a sweep of its page has made the
+increment fit. A replay that misses the owner's counter block parks on a
+walk and keeps the turn, and the walk holds the block for the replay after
+it, so the owner cannot lose a freed context to a miss. Both turns also end
+at reset, with their round-robin pointers. The assertions
 ``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
-``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr`` check these
-rules (``test-tree-walk-turn``, ``test-tree-context-turn``).
+``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr``, and
+``park_reserve_kept_over_walk`` and ``park_ctx_turn_kept_over_walk`` in
+``ang_tree_park``, check these rules (``test-tree-walk-turn``,
+``test-tree-context-turn``).
 
 A walk that waits in admission for the MSHRs of all its lines, and an
 install or MAC-line allocation that waits for a write-back slot, have no

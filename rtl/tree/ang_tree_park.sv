@@ -70,7 +70,7 @@ module ang_tree_park
   logic [ParkDepth-1:0][ MshrIdxWidth-1:0] mac_mark_id_q;
   logic [ParkDepth-1:0][ParkMissWidth-1:0] miss_q;
   logic walks_own_mshrs;
-  logic [ParkDepth-1:0] want_mshr_q;
+  logic [ParkDepth-1:0] want_mshr_q, need_mshr_q;
   logic reserve_valid_q;
   logic [ParkIdxWidth-1:0] reserve_idx_q;
   logic reserve_grant_valid, reserve_take, reserve_end, owner_wake;
@@ -223,6 +223,7 @@ module ang_tree_park
       mac_mark_id_q <= '0;
       miss_q <= '0;
       want_mshr_q <= '0;
+      need_mshr_q <= '0;
       want_walk_q <= '0;
       want_ctx_q <= '0;
     end else begin
@@ -273,9 +274,15 @@ module ang_tree_park
           end
           if (update_i.clear_retry) retry_q[i] <= 1'b0;
           if (update_i.set_second) second_q[i] <= 1'b1;
-          want_mshr_q[i] <= update_i.want_mshr && !update_i.done;
+          // An ask for the mshr reservation or the context turn is kept
+          // across replays that park for anything else, such as a walk of a
+          // counter block evicted meanwhile, so that the owner does not lose
+          // its turn to a miss and others do not restart their count.
+          want_mshr_q[i] <= !update_i.done && (update_i.want_mshr
+              || (want_mshr_q[i] && (update_i.wait_kind != WaitMshr)));
+          need_mshr_q[i] <= update_i.want_mshr && !update_i.done;
           want_walk_q[i] <= update_i.want_walk && !update_i.done;
-          want_ctx_q[i] <= update_i.want_ctx && !update_i.done;
+          want_ctx_q[i] <= !update_i.done && (update_i.want_ctx || want_ctx_q[i]);
         end
         if (take_i && (free_idx_o == ParkIdxWidth'(i))) begin
           valid_q[i] <= 1'b1;
@@ -288,6 +295,7 @@ module ang_tree_park
           mac_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
           want_mshr_q[i] <= 1'b0;
+          need_mshr_q[i] <= 1'b0;
           want_walk_q[i] <= 1'b0;
           want_ctx_q[i] <= 1'b0;
         end
@@ -312,10 +320,11 @@ module ang_tree_park
   );
 
   assign reserve_end = reserve_valid_q && update_i.valid && (update_i.park == reserve_idx_q)
-      && (update_i.done || !update_i.want_mshr);
+      && (update_i.done || (update_i.wait_kind == WaitMshr));
   assign reserve_take = reserve_grant_valid && !reserve_valid_q
       && !(update_i.valid && (update_i.park == reserve_grant_idx));
-  assign owner_wake = reserve_valid_q && mshr_avail_i && (wait_q[reserve_idx_q] == WaitAny);
+  assign owner_wake = reserve_valid_q && mshr_avail_i && (wait_q[reserve_idx_q] == WaitAny)
+      && need_mshr_q[reserve_idx_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,7 +373,7 @@ module ang_tree_park
     .request_i(want_ctx_q & valid_q),
     .update_i(update_i.valid),
     .update_park_i(update_i.park),
-    .update_keeps_i(update_i.want_ctx && !update_i.done),
+    .update_keeps_i(!update_i.done),
     .valid_o(ctx_turn),
     .owner_o(ctx_owner)
   );
@@ -418,6 +427,14 @@ module ang_tree_park
   logic owner_update;
   assign owner_update = update_i.valid && (update_i.park == reserve_idx_q);
   `ANG_ASSERT(park_reserve_kept, reserve_valid_q && mshr_avail_i && !owner_update |=> mshr_avail_i)
+  // an owner that misses its counter block keeps the reservation or the
+  // context turn through the walk
+  `ANG_ASSERT(park_reserve_kept_over_walk,
+              reserve_valid_q && owner_update && !update_i.done && (update_i.wait_kind == WaitWalk)
+              |=> reserve_valid_q && (reserve_idx_q == $past(reserve_idx_q)))
+  `ANG_ASSERT(park_ctx_turn_kept_over_walk,
+              ctx_turn && update_i.valid && (update_i.park == ctx_owner) && !update_i.done
+              |=> ctx_turn && (ctx_owner == $past(ctx_owner)))
 `ifndef ANG_SYNTHESIS
   logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -140,7 +140,7 @@ module fv_tree_park_hold
   logic [WalkIdxWidth-1:0] walk_mark_id_q;
   logic [MshrIdxWidth-1:0] mshr_mark_id_q;
   logic watch_update, watch_take, wake_now, wake_fresh;
-  logic want_q, owner, owner_q, owner_end_q, grant_other;
+  logic want_q, need_q, owner, owner_q, owner_end_q, grant_other;
   logic want_walk_q, want_ctx_q, walk_owner, ctx_owner;
   logic [ParkIdxWidth:0] walk_passed_q, ctx_passed_q;
   assign walk_owner = u_park.walk_turn && (u_park.walk_owner == watch_q);
@@ -155,7 +155,7 @@ module fv_tree_park_hold
   assign watch_update = update_i.valid && update_i.park == watch_i;
   assign watch_take = take_i && free_idx == watch_i;
   assign wake_now = waiting_q && (woken(wait_kind_q, wait_id_q, 1'b0)
-      || (owner && (wait_kind_q == WaitAny) && mshr_avail_i)
+      || (owner && (wait_kind_q == WaitAny) && need_q && mshr_avail_i)
       || (u_park.walk_owner_wake && (u_park.walk_owner == watch_q)));
   assign wake_fresh = watch_update && !update_i.done && woken(
       update_i.wait_kind, update_i.wait_id, update_i.fresh
@@ -174,6 +174,7 @@ module fv_tree_park_hold
       walk_mark_id_q <= '0;
       mshr_mark_id_q <= '0;
       want_q <= 1'b0;
+      need_q <= 1'b0;
       owner_q <= 1'b0;
       owner_end_q <= 1'b0;
       passed_q <= '0;
@@ -183,7 +184,7 @@ module fv_tree_park_hold
       ctx_passed_q <= '0;
     end else begin
       owner_q <= owner;
-      owner_end_q <= watch_update && (update_i.done || !update_i.want_mshr);
+      owner_end_q <= watch_update && (update_i.done || (update_i.wait_kind == WaitMshr));
       if (walk_owner || !want_walk_q) walk_passed_q <= '0;
       else if (u_park.u_walk_turn.take && (u_park.u_walk_turn.grant_idx != watch_q)) begin
         walk_passed_q <= walk_passed_q + 1'b1;
@@ -194,7 +195,7 @@ module fv_tree_park_hold
       end
       if (watch_update) begin
         want_walk_q <= update_i.want_walk;
-        want_ctx_q  <= update_i.want_ctx;
+        want_ctx_q  <= !update_i.done && (update_i.want_ctx || want_ctx_q);
       end
       if (watch_take) begin
         want_walk_q <= 1'b0;
@@ -202,8 +203,15 @@ module fv_tree_park_hold
       end
       if (owner || !want_q) passed_q <= '0;
       else if (grant_other) passed_q <= passed_q + 1'b1;
-      if (watch_update) want_q <= update_i.want_mshr;
-      if (watch_take) want_q <= 1'b0;
+      // an ask survives replays that do not finish or wait on a fill
+      if (watch_update) begin
+        want_q <= !update_i.done && (update_i.want_mshr || (want_q && update_i.wait_kind != WaitMshr));
+        need_q <= update_i.want_mshr;
+      end
+      if (watch_take) begin
+        want_q <= 1'b0;
+        need_q <= 1'b0;
+      end
       if (wake_now) begin
         waiting_q <= 1'b0;
         if (wait_kind_q == WaitWalk && walk_hold_i[wait_id_q[WalkIdxWidth-1:0]]) begin
@@ -276,7 +284,10 @@ module fv_tree_park_hold
       assert (passed_q <= (ParkIdxWidth + 1)'(ParkDepth - 1));
       assert (fill_open == (!u_park.reserve_valid_q || mshr_free_count_i >= 2));
       if (u_park.reserve_valid_q) assert (reserve_park == u_park.reserve_idx_q);
-      if (held_q[watch_q]) assert (u_park.want_mshr_q[watch_q] == want_q);
+      if (held_q[watch_q]) begin
+        assert (u_park.want_mshr_q[watch_q] == want_q);
+        assert (u_park.need_mshr_q[watch_q] == need_q);
+      end
       if (u_park.reserve_valid_q) assert (held_q[u_park.reserve_idx_q]);
 
       // the walk-slot and context turns follow the same rule

@@ -562,7 +562,7 @@ module tb_tree_hold;
 
   // the mshr reservation is read from the unit, and its owner is also woken
   // by a free mshr
-  logic [ParkDepth-1:0] want_q, owner;
+  logic [ParkDepth-1:0] want_q, need_q, owner;
   logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
   logic reserve_other_grant;
   always_comb begin
@@ -596,6 +596,7 @@ module tb_tree_hold;
       mshr_mark_id_q <= '0;
       miss_q <= '0;
       want_q <= '0;
+      need_q <= '0;
       passed_q <= '0;
     end else begin
       for (int i = 0; i < ParkDepth; i++) begin
@@ -606,7 +607,7 @@ module tb_tree_hold;
         end
         if (park_replay_take && park_replay.park == ParkIdxWidth'(i)) flight_q[i] <= 1'b1;
         if (waiting_q[i] && (woken(wait_kind_q[i], wait_id_q[i], 1'b0)
-            || (owner[i] && (wait_kind_q[i] == WaitAny) && park_mshr_avail)
+            || (owner[i] && (wait_kind_q[i] == WaitAny) && need_q[i] && park_mshr_avail)
             || (u_park.walk_owner_wake && (u_park.walk_owner == ParkIdxWidth'(i))))) begin
           waiting_q[i] <= 1'b0;
           if (wait_kind_q[i] == WaitWalk && walk_hold[wait_id_q[i][WalkIdxWidth-1:0]]) begin
@@ -626,7 +627,9 @@ module tb_tree_hold;
           mshr_mark_q[i] <= 1'b0;
           wait_kind_q[i] <= park_update.wait_kind;
           wait_id_q[i] <= id;
-          want_q[i] <= park_update.want_mshr;
+          want_q[i] <= !park_update.done && (park_update.want_mshr
+              || (want_q[i] && park_update.wait_kind != WaitMshr));
+          need_q[i] <= park_update.want_mshr;
           miss_q[i] <= (!park_update.done && park_update.wait_kind inside {WaitWalk, WaitMshr})
               ? miss_q[i] + 1'b1 : '0;
           if (park_update.done) begin
@@ -654,6 +657,7 @@ module tb_tree_hold;
           mshr_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
           want_q[i] <= 1'b0;
+          need_q[i] <= 1'b0;
         end
       end
     end
@@ -708,6 +712,10 @@ module tb_tree_hold;
             default: park_update.wait_kind = WaitContext;
           endcase
         end
+        // an owner keeps the reservation over walks, so it comes back asking more often
+        if (owner[pick] && (miss_q[pick] != 2'd3) && ($urandom_range(1, 0) != 0)) begin
+          park_update.wait_kind = WaitAny;
+        end
         park_update.wait_id = MshrIdxWidth
             '(park_update.wait_kind == WaitWalk ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
         park_update.keep_hold = !park_update.done && (park_update.wait_kind == WaitAny)
@@ -751,7 +759,7 @@ module tb_tree_hold;
     park_reserve_kept_to_update :
     assert property (@(posedge clk) disable iff (!rst_n)
       owner[i] && !(park_update.valid && park_update.park == i
-                    && (park_update.done || !park_update.want_mshr)) |=> owner[i]);
+                    && (park_update.done || park_update.wait_kind == WaitMshr)) |=> owner[i]);
 
     park_mshr_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -759,7 +767,7 @@ module tb_tree_hold;
 
     park_owner_woken :
     assert property (@(posedge clk) disable iff (!rst_n)
-      owner[i] && u_park.wait_q[i] == WaitAny && park_mshr_avail
+      owner[i] && u_park.wait_q[i] == WaitAny && need_q[i] && park_mshr_avail
       && !(park_update.valid && park_update.park == i)
       |=> u_park.wait_q[i] == WaitNone && u_park.ready_q[i]);
   end
