@@ -546,7 +546,7 @@ entry. The following are not proved:
 * That an available MSHR stays available until the owner replays
   (``park_reserve_kept``) needs the pipeline, the walk engine and the MSHR
   file together, and is checked only in simulation.
-* The 192-cycle turn of a replay at the issue stage
+* The 116-cycle turn of a replay at the issue stage
   (``issue_replay_turn_bound``) and the retried write-backs of buffered MAC
   lines have no proof. They are checked by their assertions in the tree unit
   tests and the top-level tests.

@@ -452,9 +452,12 @@ An operation that misses is parked and offered again when the walk, fill or
 context it waits for is done. Parked operations are answered in any order.
 The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
+Walk operations include the installs of walks and of MAC-line fills.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group. A replay that waits while an operation takes a bank's tags gets
+that group. The park offers its woken operations one at a time, in round
+robin over its 64 entries, so a woken operation is offered after at most 63
+others. A replay that waits while an operation takes a bank's tags gets
 the turn, and then issues ahead of all but the advances (ang_mcache, Held
 lines). The lines that a walk or fill brings in stay cached
 until the operations it woke have replayed (ang_mcache, Held lines), which
@@ -745,15 +748,27 @@ Likewise, a replay that waits at the issue stage while another operation
 takes a bank's tags (a MAC-line fill, a block MAC write, a buffered store or
 an install) gets the turn. From the next cycle until the replay issues, only
 advances and the replay itself are issued, so no other operation can make
-the tags busy again, and the replay issues within 192 cycles of the cycle
-that gave it the turn. The 192 cycles cover the 4-cycle tag busy of that
-operation and the advances. At most 11 advances are queued or in flight
-when the turn starts, each can queue one for its parent up the 8 levels of
-the tree, and the figure allows two cycles for each. The longest turn in
-the tree unit tests and the top-level tests of the cache was 9 cycles. The
-assertion
-``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound, and
-``issue_turn_only_replay`` checks that nothing else issues meanwhile
+the tags busy again, and the replay issues within 116 cycles of the cycle
+that gave it the turn.
+
+The figure follows from the advances. A chain of advances starts when a
+clean line turns dirty (a counter write, or a line installed again from the
+failed-write-back buffer), and each advance that dirties a clean parent
+queues one for the parent's parent, so a chain has at most 8 advances
+(levels 1 to 7 and the root). The queued advances and the operations in
+stages 1 to 3 that will queue one are at most 7. An operation that can
+start a chain issues only while the queue holds at most 3, which with itself
+and the 3 operations ahead of it makes 7, and an advance that issues leaves
+the queue. At most 7 chains are therefore open when the turn starts, none can
+start during it, and at most 56 advances issue before the replay. The
+replay waits at most 4 cycles for the tags, and after that only in a cycle
+in which an advance issues or in which the advance at stage 3 writes the
+tree bank while its write buffer is busy, which is at most once for each
+advance. This gives 4 + 2 x 56 = 116 cycles. The longest turn in the tree
+unit tests and the top-level tests of the cache was 9 cycles. The assertion
+``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound,
+``issue_advance_chains`` the 7 open chains, and ``issue_turn_only_replay``
+that nothing else issues meanwhile
 (``test-tree-replay-turn``). The replays that end the holds on a full set are
 user operations, and fills, writes and installs that retry into that set
 keep its tags busy for 4 cycles at every try. A user operation reads a tag
@@ -772,6 +787,18 @@ more while a read keeps a walk's hold or holds the MSHR reservation, see
 Held lines) and none of them has
 an MSHR or a write-back in flight. A read that gets an error response is
 issued once more.
+
+An MSHR is available when it holds no walk line or fill and no parked
+operation waits for it or keeps the line it brought in. A fill ends at the
+install of its line, which wakes the reads that joined it, and its MSHR is
+released then but stays unavailable until those reads have replayed. The
+free counts in the rules above are counts of available MSHRs. A fill and a
+walk are never allocated in the same cycle. The fill goes first, and the
+walk is admitted in a later cycle against the count left after it. Every
+MAC-line fetch of a read, a retried read or a sweep read is a fill and
+follows the fill rule. The first and later initializations fetch through
+walks, and a walk's own MAC line is one of the lines it is admitted with,
+so it follows the walk rule.
 
 A walk fetches all its missing lines at once when the parent counter of its
 topmost line is not zero, and fetches nothing when it is zero. A lower line

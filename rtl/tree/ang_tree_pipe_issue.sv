@@ -384,7 +384,24 @@ module ang_tree_pipe_issue
       turn_cycles_q <= turn_cycles_q + 1'b1;
     end
   end
-  `ANG_ASSERT(issue_replay_turn_bound, turn_cycles_q < ReplayTurnWidth'(ReplayTurnMax))
+  `ANG_ASSERT(issue_replay_turn_bound, turn_cycles_q <= ReplayTurnWidth'(ReplayTurnMax))
+
+  // Queued advances and the operations in stages 1 to 3 that will push one
+  // never exceed AdvanceChainsMax, because work that starts a chain issues
+  // only while the queue holds at most 3. Each of them heads one chain of at
+  // most NumLevels advances, which the turn bound counts on.
+`ifndef ANG_SYNTHESIS
+  logic [AdvanceCountWidth:0] chains;
+  always_comb begin
+    chains = (AdvanceCountWidth + 1)'(advance_count_i);
+    for (int unsigned stage = 1; stage <= 3; stage++) begin
+      if (stage_valid_i[stage] && (use_q[stage].advance || (stage_op_i[stage].kind == PipeAdvance))) begin
+        chains += 1'b1;
+      end
+    end
+  end
+  `ANG_ASSERT(issue_advance_chains, chains <= (AdvanceCountWidth + 1)'(AdvanceChainsMax))
+`endif
   `ANG_ASSERT(issue_replay_turn_held, user_turn_q && !replay_ready_o |=> user_turn_q)
   `ANG_ASSERT(issue_turn_only_replay, user_turn_q && issue_o |-> pick[0] || replay_ready_o)
 

@@ -47,8 +47,10 @@ package ang_tree_pkg;
   localparam int unsigned ParkMissMax = 3;
   localparam int unsigned ParkMissWidth = 3;
 
-  // cycles from a replay's turn at the issue stage to its issue
-  localparam int unsigned ReplayTurnMax = 192;
+  // Cycles from a replay's turn at the issue stage to its issue: 4 of tag
+  // busy, and two for each advance of at most 7 chains of 8 levels.
+  localparam int unsigned AdvanceChainsMax = 7;
+  localparam int unsigned ReplayTurnMax = 4 + 2 * AdvanceChainsMax * NumLevels;
   localparam int unsigned ReplayTurnWidth = 8;
 
   // tree line identity, level 0 being the counter block of a page

@@ -241,7 +241,7 @@ Other known weaknesses and checks not yet run:
   `ang_tree_pipe` are still over 600 lines.
 - Reads that find no MSHR, operations that find no walk slot and overflows
   that find no sweep context take turns (review rows 44 and 47), and a replay
-  that waits while another operation takes a bank's tags issues within 192
+  that waits while another operation takes a bank's tags issues within 116
   cycles (row 45). A walk that waits in admission for MSHRs, and an install
   or MAC-line allocation that waits for a write-back slot, still have no
   stated bound, and fills can keep a walk from admission for as long as reads
