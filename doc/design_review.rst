@@ -17,10 +17,11 @@ the design. The rules that those fixes brought in (held lines, MAC lines in
 the failed-write-back buffer and the AES-128 lane turn) were reviewed in the
 same way from the unit contracts alone, which gave rows 38 to 42. Two of
 those findings did not hold against the RTL, and their rows keep the test
-that shows it. Row 43 is a fault that a test found after that review. Rows 44 on are
-the cases worked through for the rules that bound the remaining waits of the
-metadata cache. They have not been given to reviewers without a part in
-those rules. Every fix below has been adopted in the design, and the
+that shows it. Row 43 is a fault that a test found after that review. Rows
+44 to 47 are the cases worked through for the rules that bound the remaining
+waits of the metadata cache. Those rules were then reviewed in the same way
+from the unit contracts alone, which gave rows 48 to 50, and the review's
+recount of the replay turn changed the bound of row 45. Every fix below has been adopted in the design, and the
 rules that can be seen at the ports are stated in the interface
 specification. The last column names the test or run that covers each row,
 or says that none does yet.
@@ -550,10 +551,13 @@ or says that none does yet.
      - high, hang
      - A replay that waits while any operation takes a bank's tags gets the
        turn, and while it holds the turn only advances and the replay are
-       issued, so it issues within 192 cycles.
+       issued, so it issues within 116 cycles: 4 cycles of tag busy and two
+       for each advance of at most 7 open chains of 8 (the first figure, 192
+       cycles, did not count the chains that operations already in the
+       pipeline start).
      - ``test-tree-replay-turn`` (passes on the RTL before the fix too; its
        longest operation took 1,932 cycles before and 956 after) and the
-       assertion ``issue_replay_turn_bound``
+       assertions ``issue_replay_turn_bound`` and ``issue_advance_chains``
    * - 46
      - Two MAC lines of pages that are no longer written fail their
        write-backs twice and take both MAC-line entries of the
@@ -584,3 +588,49 @@ or says that none does yet.
      - ``test-tree-walk-turn``, ``test-tree-context-turn`` (both pass on the
        RTL before the fix too; the turns are checked by ``turn_bound`` and
        the park proof)
+   * - 48
+     - A counter-mode write stream over more than the MAC bank's lines
+       evicts a dirty MAC line every few writes, and each write-back holds a
+       MAC-line write-back slot for at least the memory latency. One slot is
+       then always busy or being entered, and a buffered MAC line, which was
+       retried only while both slots were idle, is never retried. Two such
+       lines keep both MAC-line entries of the failed-write-back buffer, and
+       the next MAC line that fails twice is dropped, so its data lines fail
+       their next check.
+     - medium, false errors and containment
+     - A retry takes any free MAC-line write-back slot, ahead of an eviction
+       in the same cycle, while no other retry holds a slot. The other slot
+       always ends at a memory answer, so evictions still get one.
+     - ``test-tree-fwb-retry-busy`` (the recovering line was never written
+       back from the buffer during 20,000 cycles of counter writes before the
+       fix) and the assertion ``wb_retry_one_slot``
+   * - 49
+     - Both MAC-line entries of the failed-write-back buffer are taken. The
+       lower entry's line fails every write and the other line's failure was
+       transient. The lowest buffered line was always retried first, so after
+       every pause the failing line was chosen again and the other never
+       left the buffer.
+     - medium, false errors and containment
+     - Buffered MAC lines are retried in round robin by entry, starting after
+       the entry retried last.
+     - ``test-tree-fwb-retry-busy`` (same run as row 48) and the assertion
+       ``fwb_retry_round_robin``
+   * - 50
+     - Both sweep contexts are busy and an overflow is granted the context
+       turn. While it waits, other traffic evicts its counter block. When a
+       context frees, its replay misses the block and starts a walk, which
+       ended the turn, so the next owner took the context, and the overflow
+       asked again behind up to 63 others, on every round. A read that owns
+       the MSHR reservation lost it the same way.
+     - medium, starvation
+     - The ask for the MSHR reservation is kept until the read finishes or
+       waits on a fill of its MAC line, and the ask for the context turn
+       until the overflow finishes. The owner keeps its turn through the
+       walk, which holds the block for the replay after it.
+     - No test reproduces the eviction during the wait. The park proof
+       (``formal-tree-park-hold``, at 4 entries) checks under the new asks
+       that the reservation stays with its owner until the owner finishes or
+       waits on a fill and that an asking entry sees at most 3 grants to
+       others, and the assertions
+       ``park_reserve_kept_over_walk`` and ``park_ctx_turn_kept_over_walk``
+       check the kept turns in every tree and top-level test
