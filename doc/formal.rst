@@ -546,6 +546,11 @@ entry. The following are not proved:
 * That an available MSHR stays available until the owner replays
   (``park_reserve_kept``) needs the pipeline, the walk engine and the MSHR
   file together, and is checked only in simulation.
+* The admission claim of the walk engine (``walk_claim_room``,
+  ``walk_claim_bound``) has no proof of its own. The walk admission proof
+  still holds with it, and the claim is checked by its assertions in the
+  tree unit tests, the top-level tests and the walk admission testbench,
+  whose fills keep the claimant's room.
 * The 116-cycle turn of a replay at the issue stage
   (``issue_replay_turn_bound``) and the retried write-backs of buffered MAC
   lines have no proof. They are checked by their assertions in the tree unit

@@ -720,11 +720,26 @@ at reset, with their round-robin pointers. The assertions
 ``ang_tree_park``, check these rules (``test-tree-walk-turn``,
 ``test-tree-context-turn``).
 
-A walk that waits in admission for the MSHRs of all its lines, and an
-install or MAC-line allocation that waits for a write-back slot, have no
+A walk that has waited 64 cycles in admission asks for the admission claim,
+which one walk holds at a time and which passes in round robin over the 4
+walk slots, after the slot that held it last. The claim ends when its walk
+is admitted or leaves admission. While it is held, other walks are admitted
+only while the claimant's need (its lines, plus one while a read keeps a
+hold or holds the MSHR reservation) stays available after them, and a fill
+only while that need plus one stays available. The fills of the reservation
+owner and of reads that keep a walk's hold are exempt, because walks in
+flight can wait for the ways those reads hold, and the claimant can wait for
+those walks. MSHRs that free are therefore kept for the claimant, which is
+admitted once the fills and walks that were in flight when it took the
+claim, and the fills of those exempt reads, have freed enough of them,
+whatever new reads keep missing. A walk
+that asks sees at most 3 other walks granted the claim before it. The
+assertions ``walk_claim_bound``, ``walk_claim_room`` and
+``walk_claim_admitting`` in ``ang_tree_walk`` check this.
+
+An install or MAC-line allocation that waits for a write-back slot has no
 turn and no stated bound. Every write-back slot frees when memory answers,
-but fills can keep a walk from admission for as long as reads keep missing
-on MAC lines.
+but another install can take each freed slot first.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
@@ -783,9 +798,9 @@ fetched data in a register file. Operations that miss on one counter block
 join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
 cycle. A walk is admitted only when MSHRs for all its lines are free (one
-more while a read keeps a walk's hold or holds the MSHR reservation, see
-Held lines) and none of them has
-an MSHR or a write-back in flight. A read that gets an error response is
+more while a read keeps a walk's hold or holds the MSHR reservation, and
+the need of another walk that holds the admission claim, see Held lines) and
+none of them has an MSHR or a write-back in flight. A read that gets an error response is
 issued once more.
 
 An MSHR is available when it holds no walk line or fill and no parked

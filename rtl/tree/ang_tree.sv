@@ -149,7 +149,7 @@ module ang_tree
 
   // lines held for woken operations
   logic [NumWalkSlots-1:0] walk_hold, walk_hold_active, walk_blocked;
-  logic hold_waits, fill_open;
+  logic hold_waits, fill_open, walk_fill_room;
   logic [ParkIdxWidth-1:0] reserve_park;
   turns_t turns;
   logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
@@ -582,6 +582,7 @@ module ang_tree
     .fill_alloc_line_o(fill_alloc_line),
     .fill_alloc_ready_i(fill_alloc_ready),
     .fill_open_i(fill_open),
+    .fill_room_i(walk_fill_room),
     .reserve_park_i(reserve_park),
     .turns_i(turns),
     .fill_alloc_idx_i(fill_alloc_idx),
@@ -653,6 +654,7 @@ module ang_tree
     .fault_o(walk_fault),
     .blocked_i(walk_blocked),
     .hold_waits_i(hold_waits),
+    .fill_room_o(walk_fill_room),
     .hold_o(walk_hold),
     .hold_active_o(walk_hold_active),
     .hold_way_o(walk_hold_way),

@@ -27,6 +27,7 @@ module ang_tree_exec_ctr
   input logic                    mac_in_wb_i,
   input logic                    fill_ready_i,
   input logic                    fill_open_i,
+  input logic                    fill_room_i,
   input logic [ParkIdxWidth-1:0] reserve_park_i,
   input turns_t                  turns_i,
   input logic [MshrIdxWidth-1:0] fill_idx_i,
@@ -219,7 +220,8 @@ module ang_tree_exec_ctr
               park_o.wait_id = mac_mshr_idx_i;
               park_o.clear_retry = 1'b1;
             end else if (!mac_in_wb_i && fill_ready_i
-                && (fill_open_i || (op_i.park == reserve_park_i))) begin
+                && ((fill_open_i && (fill_room_i || op_i.hold_tree))
+                    || (op_i.park == reserve_park_i))) begin
               fill_alloc_o = 1'b1;
               park_o.fresh = 1'b1;
               park_o.wait_kind = WaitMshr;

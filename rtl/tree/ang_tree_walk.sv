@@ -29,6 +29,7 @@ module ang_tree_walk
   // counter blocks held for the operations woken by each walk
   input  logic [NumWalkSlots-1:0]               blocked_i,
   input  logic                                  hold_waits_i,
+  output logic                                  fill_room_o,
   output logic [NumWalkSlots-1:0]               hold_o,
   output logic [NumWalkSlots-1:0]               hold_active_o,
   output logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way_o,
@@ -142,14 +143,16 @@ module ang_tree_walk
   logic [NumWalkSlots-1:0][WalkLines-1:0] want;
   logic [NumWalkSlots-1:0][WalkLines-1:0] want_zero;
   meta_id_t [NumWalkSlots-1:0][WalkLines-1:0] want_line;
+  logic [NumWalkSlots-1:0][AdmitWidth-1:0] slot_need;
+  logic [NumWalkSlots-1:0] slot_conflict;
+  logic claim_valid_q;
+  logic [WalkIdxWidth-1:0] claim_slot_q;
+  logic [AdmitWidth-1:0] claim_keep;
   always_comb begin
-    admit = 1'b0;
-    admit_idx = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       logic [LevelWidth+1:0] need;
-      logic conflict;
       need = '0;
-      conflict = 1'b0;
+      slot_conflict[w] = 1'b0;
       want[w] = '0;
       want_zero[w] = '0;
       for (int unsigned l = 0; l < WalkLines; l++) begin
@@ -167,18 +170,33 @@ module ang_tree_walk
       for (int unsigned l = 0; l < WalkLines; l++) begin
         need += (LevelWidth + 2)'(want[w][l]);
         for (int unsigned b = 0; b < NumWb; b++) begin
-          if (want[w][l] && wb_active_i[b] && (wb_line_i[b] == want_line[w][l])) conflict = 1'b1;
+          if (want[w][l] && wb_active_i[b] && (wb_line_i[b] == want_line[w][l])) begin
+            slot_conflict[w] = 1'b1;
+          end
         end
         for (int unsigned m = 0; m < NumMshrs; m++) begin
           if (want[w][l] && mshr_valid_i[m] && (mshr_line_i[m] == want_line[w][l])) begin
-            conflict = 1'b1;
+            slot_conflict[w] = 1'b1;
           end
         end
       end
-      // while a woken read keeps its walk's hold for an mshr, walks leave one
-      // mshr to fills, which never wait for a way of the tree bank
-      admit_ok[w] = slot_admit[w] && !conflict && (!slot_restarted[w] || !token_valid_q)
-          && (AdmitWidth'(need) + AdmitWidth'(hold_waits_i) <= AdmitWidth'(mshr_free_count_i));
+      slot_need[w] = AdmitWidth'(need);
+    end
+  end
+  assign claim_keep = claim_valid_q ? slot_need[claim_slot_q] + AdmitWidth'(hold_waits_i) : '0;
+
+  // while a woken read keeps its walk's hold for an mshr, walks leave one
+  // mshr to fills, which never wait for a way of the tree bank. other walks
+  // also leave what the walk with the admission claim needs
+  always_comb begin
+    admit = 1'b0;
+    admit_idx = '0;
+    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
+      logic claimant;
+      claimant = claim_valid_q && (claim_slot_q == WalkIdxWidth'(w));
+      admit_ok[w] = slot_admit[w] && !slot_conflict[w] && (!slot_restarted[w] || !token_valid_q)
+          && (slot_need[w] + AdmitWidth'(hold_waits_i) + (claimant ? '0 : claim_keep)
+              <= AdmitWidth'(mshr_free_count_i));
       if (admit_ok[w]) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
@@ -187,6 +205,56 @@ module ang_tree_walk
   end
 
   assign mshr_alloc_o = admit && mshr_alloc_ready_i;
+
+  // Admission claim. A walk that has waited AdmitClaimWait cycles in
+  // admission asks for the claim, held by one walk at a time until it is
+  // admitted or leaves admission. Meanwhile other walks, and fills of reads
+  // that neither own the mshr reservation nor keep a walk's hold, leave its
+  // need free, so the MSHRs that free are kept for it.
+  localparam int unsigned AdmitClaimWait = 64;
+  logic [NumWalkSlots-1:0][6:0] admit_wait_q;
+  logic claim_take, claim_end;
+  logic [WalkIdxWidth-1:0] claim_take_slot;
+  // the claim goes round robin, after the slot that held it last
+  always_comb begin
+    claim_take = 1'b0;
+    claim_take_slot = '0;
+    for (int step = NumWalkSlots; step >= 1; step--) begin
+      logic [WalkIdxWidth-1:0] w;
+      w = claim_slot_q + WalkIdxWidth'(step);
+      if (slot_admit[w] && (admit_wait_q[w] >= 7'(AdmitClaimWait))) begin
+        claim_take = !claim_valid_q;
+        claim_take_slot = w;
+      end
+    end
+  end
+  assign claim_end = claim_valid_q && (!slot_admit[claim_slot_q]
+      || (mshr_alloc_o && (admit_idx == claim_slot_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_wait_q  <= '0;
+      claim_valid_q <= 1'b0;
+      claim_slot_q  <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if (!slot_admit[w] || (mshr_alloc_o && (admit_idx == WalkIdxWidth'(w)))) begin
+          admit_wait_q[w] <= '0;
+        end else if (admit_wait_q[w] != '1) begin
+          admit_wait_q[w] <= admit_wait_q[w] + 1'b1;
+        end
+      end
+      if (claim_end) begin
+        claim_valid_q <= 1'b0;
+      end else if (claim_take) begin
+        claim_valid_q <= 1'b1;
+        claim_slot_q  <= claim_take_slot;
+      end
+    end
+  end
+
+  assign fill_room_o = !claim_valid_q
+      || (AdmitWidth'(mshr_free_count_i) >= claim_keep + AdmitWidth'(1));
   assign mshr_alloc_walk_o = admit_idx;
   assign mshr_alloc_need_o = want[admit_idx];
   assign mshr_alloc_zero_o = want_zero[admit_idx];
@@ -484,6 +552,32 @@ module ang_tree_walk
   `ANG_ASSERT_HANDSHAKE(walk_op, op_valid_o, op_ready_i, op_o)
   `ANG_ASSERT_HANDSHAKE(walk_job, job_valid_o, job_ready_i, job_block_o)
   `ANG_ASSERT(walk_start_free, start_i |-> free_o)
+  `ANG_ASSERT(walk_claim_admitting, claim_valid_q |-> slot_admit[claim_slot_q] || claim_end)
+  // a walk that asks for the claim sees at most NumWalkSlots - 1 claims to others
+`ifndef ANG_SYNTHESIS
+  logic [NumWalkSlots-1:0][WalkIdxWidth:0] claims_passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claims_passed_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if (!slot_admit[w] || (admit_wait_q[w] < 7'(AdmitClaimWait))
+            || (claim_valid_q && (claim_slot_q == WalkIdxWidth'(w)))) begin
+          claims_passed_q[w] <= '0;
+        end else if (claim_take && (claim_take_slot != WalkIdxWidth'(w))) begin
+          claims_passed_q[w] <= claims_passed_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_claim
+    `ANG_ASSERT(walk_claim_bound, claims_passed_q[w] <= (WalkIdxWidth + 1)'(NumWalkSlots - 1))
+  end
+`endif
+  `ANG_ASSERT(walk_claim_room,
+              mshr_alloc_o && claim_valid_q && (admit_idx != claim_slot_q)
+              |-> slot_need[admit_idx] + AdmitWidth'(hold_waits_i) + claim_keep
+                  <= AdmitWidth'(mshr_free_count_i))
   `ANG_ASSERT(walk_mshr_read_free, mshr_read_o |-> !mshr_read_busy_i)
 
 endmodule

@@ -64,7 +64,7 @@ module tb_tree_hold;
   logic exec_mac_in_wb;
   logic exec_fill_ready;
   logic [MshrIdxWidth-1:0] exec_fill_idx;
-  logic exec_fill_open;
+  logic exec_fill_open, exec_fill_room;
   logic [ParkIdxWidth-1:0] exec_reserve_park;
   turns_t exec_turns;
   logic exec_walk_page_hit;
@@ -183,6 +183,7 @@ module tb_tree_hold;
       .fill_ready_i        (exec_fill_ready),
       .fill_idx_i          (exec_fill_idx),
       .fill_open_i         (exec_fill_open),
+      .fill_room_i         (exec_fill_room),
       .reserve_park_i      (exec_reserve_park),
       .turns_i             (exec_turns),
       .walk_page_hit_i     (exec_walk_page_hit),
@@ -289,6 +290,7 @@ module tb_tree_hold;
     exec_fill_ready = $bits(exec_fill_ready)'(random_bits());
     exec_fill_idx = $bits(exec_fill_idx)'(random_bits());
     exec_fill_open = $bits(exec_fill_open)'(random_bits());
+    exec_fill_room = $bits(exec_fill_room)'(random_bits());
     exec_reserve_park = $bits(exec_reserve_park)'(random_bits());
     exec_turns = $bits(exec_turns)'(random_bits());
     exec_walk_page_hit = $bits(exec_walk_page_hit)'(random_bits());

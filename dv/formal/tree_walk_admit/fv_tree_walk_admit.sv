@@ -94,6 +94,7 @@ module fv_tree_walk_admit
       .fault_o             (fault),
       .blocked_i           (blocked_i),
       .hold_waits_i        (hold_waits_i),
+      .fill_room_o         (),
       .hold_o              (hold),
       .hold_active_o       (hold_active),
       .hold_way_o          (hold_way),

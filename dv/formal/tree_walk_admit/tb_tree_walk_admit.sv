@@ -22,7 +22,7 @@ module tb_tree_walk_admit;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] page;
   err_type_e [NumWalkSlots-1:0] fault;
   logic [NumWalkSlots-1:0] walk_blocked, hold, hold_active;
-  logic hold_waits;
+  logic hold_waits, fill_room;
   logic [NumWalkSlots-1:0][WayWidth-1:0] hold_way;
   logic [NumMshrs-1:0] mshr_blocked;
   pipe_op_t op;
@@ -82,6 +82,7 @@ module tb_tree_walk_admit;
       .fault_o             (fault),
       .blocked_i           (walk_blocked),
       .hold_waits_i        (hold_waits),
+      .fill_room_o         (fill_room),
       .hold_o              (hold),
       .hold_active_o       (hold_active),
       .hold_way_o          (hold_way),
@@ -305,7 +306,9 @@ module tb_tree_walk_admit;
         for (int m = 0; m < NumMshrs; m++) begin
           if (mshr_valid[m] && mshr_line[m] == fill_alloc_line) held = 1'b1;
         end
-        fill_alloc = !held && !walk_alloc;
+        // most fills keep the room of a walk with the admission claim, and
+        // those of reads that keep a walk's hold do not
+        fill_alloc = !held && !walk_alloc && (fill_room || ($urandom_range(99, 0) < 10));
       end
     end
   end

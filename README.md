@@ -242,10 +242,9 @@ Other known weaknesses and checks not yet run:
 - Reads that find no MSHR, operations that find no walk slot and overflows
   that find no sweep context take turns (review rows 44 and 47), and a replay
   that waits while another operation takes a bank's tags issues within 116
-  cycles (row 45). A walk that waits in admission for MSHRs, and an install
-  or MAC-line allocation that waits for a write-back slot, still have no
-  stated bound, and fills can keep a walk from admission for as long as reads
-  keep missing on MAC lines. When walks own all 16 MSHRs, a read's kept hold
+  cycles (row 45). A walk that waits in admission for MSHRs takes an
+  admission claim that keeps freed MSHRs for it. An install or MAC-line
+  allocation that waits for a write-back slot still has no stated bound. When walks own all 16 MSHRs, a read's kept hold
   still ends and the read can be walked again. The tests of the turns pass on
   the RTL before these changes too, so the rules rest on their assertions and
   on the park proof.
