@@ -512,9 +512,12 @@ An operation that misses is parked and offered again when the walk, fill or
 context it waits for is done. Parked operations are answered in any order.
 The unit's own work (counter advances, walk operations, write-backs, buffered
 stores and evictions) takes the pipeline's issue port first, in that order.
+Walk operations include the installs of walks and of MAC-line fills.
 Replays, ``mac_store`` requests and new ``ctr_req`` requests share what is
 left in round robin, so a replay waits for at most two other requests of
-that group. A replay that waits while an operation takes a bank's tags gets
+that group. The park offers its woken operations one at a time, in round
+robin over its 64 entries, so a woken operation is offered after at most 63
+others. A replay that waits while an operation takes a bank's tags gets
 the turn, and then issues ahead of all but the advances (ang_mcache, Held
 lines). The lines that a walk or fill brings in stay cached
 until the operations it woke have replayed (ang_mcache, Held lines), which
@@ -640,10 +643,16 @@ for tree lines, because a dropped node would fail every page under it
 (``test-tree-fwb-tree-room``).
 
 A buffered MAC line is also written back again from the buffer, so that it
-leaves even when its page is never written again. In a cycle in which both
-MAC-line write-back slots are idle and no line is entering a slot, the lowest
-buffered MAC line that is not already being written takes the first of them,
-with its buffered fields as the byte mask. The slot shows the line as being
+leaves even when its page is never written again. Such a retry takes a free
+MAC-line write-back slot in any cycle in which no other retry holds one and
+no retry pause runs, ahead of an eviction that wants the slot in the same
+cycle. At most one slot therefore holds a retry, and the other always ends
+at a memory answer, so evictions still get a slot and steady MAC-line
+write-back traffic cannot hold the retry back. The buffered MAC lines that
+are not being written are chosen in round robin by entry, starting after the
+entry retried last, so a line that keeps failing cannot hold back the other
+(``test-tree-fwb-retry-busy``). The retry writes the line's buffered fields
+as the byte mask. The slot shows the line as being
 written back from that cycle, so no fill of it starts, and the write waits 4
 cycles and then until no MSHR holds the line. A fill that read memory before
 the write would otherwise install the older fields after the entry is gone.
@@ -651,10 +660,14 @@ On OKAY the entry is freed. An error response is answered by one more write,
 and after a second failure the entry stays, nothing is logged again, and no
 buffered MAC line is written again for the next 1,023 cycles. A store or
 block MAC that takes the buffered fields frees the entry as before, and a
-slot whose entry has gone that way writes nothing more, so the retried write
-never lands after the newer one. A buffered MAC line therefore leaves the
-buffer at its first retried write that memory answers OKAY
-(``test-tree-fwb-retry``).
+slot whose entry has gone that way writes nothing more. A retried write that
+was already sent is answered first, because no slot issues a write of a line
+while another slot's write of that line waits for its answer, so the retried
+write never lands after the newer one. A buffered MAC line therefore leaves
+the buffer at its first retried write that memory answers OKAY
+(``test-tree-fwb-retry``). The assertions ``wb_retry_one_slot`` in
+``ang_tree_wb`` and ``fwb_retry_one_at_a_time`` and ``fwb_retry_round_robin``
+in ``ang_mcache_fwb`` check these rules.
 
 A store that allocates a buffered MAC line takes the buffered fields, dirty,
 with the stored field written over them, and frees the entry. A later fill
@@ -702,15 +715,22 @@ reservation is held leaves one MSHR free. No other hold waits for memory,
 for another line or for a free way.
 
 Every read that finds no MSHR for its MAC-line fill, whether or not it keeps
-a hold, asks for the MSHR reservation. The unit grants it to one such read at
-a time, in round robin over the 64 park entries. While it is held, a fill of
-any other read is allocated only when two MSHRs are available, a walk only
-when one stays available after it, and the owner is woken as soon as one
-MSHR is available. The owner therefore takes the next MSHR that frees, at
-its first replay after that. The reservation ends at the owner's replay
-whatever the outcome, unless the replay finds no MSHR again. A read that
-waits for an MSHR sees at most 63 other reads granted the reservation before
-it. The assertions ``park_reserve_kept`` (an available MSHR stays available
+a hold, asks for the MSHR reservation. The ask is kept while the read is
+parked or woken, and across every later replay until the read finishes or
+allocates or joins the fill of its MAC line. A replay that parks for another
+reason (a walk of its counter block, evicted meanwhile, a first
+initialization of its group or a write-back of its MAC line) keeps the ask.
+The unit grants the reservation to one asking read at a time, in round robin
+over the 64 park entries. While it is held, a fill of any other read is
+allocated only when two MSHRs are available and a walk only when one stays
+available after it. The owner is woken as soon as one MSHR is available if
+its last replay found no MSHR, and otherwise when what it parked on ends. It
+takes the next MSHR that frees, at its first replay after that. The
+reservation ends at the owner's replay that finishes the read or allocates
+or joins the fill of its MAC line, and at reset, and at no other time. A
+replay that misses the counter block therefore keeps it, and the replay
+after that walk finds the block, which the walk holds for it. A read that
+asks for the reservation sees at most 63 other reads granted it before it. The assertions ``park_reserve_kept`` (an available MSHR stays available
 until the owner replays) and ``park_mshr_turn_bound`` (at most 63 grants to
 others) in ``ang_tree_park`` check this (``test-tree-mshr-turn``). A walk
 returns its MSHRs when it has installed its lines, one walk slot a cycle,
@@ -742,17 +762,44 @@ most 63 others granted the turn before it. While the walk-slot turn is
 held, other operations start a walk only while two slots are free, and the
 owner is woken as soon as one is free. While the context turn is held, other
 overflows take a context only when both are free, and the owner is woken
-with the other overflows when a context frees. A turn ends at its owner's
-replay, unless the owner finds no slot or context again. The assertions
-``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
-``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr`` check these
-rules (``test-tree-walk-turn``, ``test-tree-context-turn``).
+with the other overflows when a context frees.
 
-A walk that waits in admission for the MSHRs of all its lines, and an
-install or MAC-line allocation that waits for a write-back slot, have no
+An ask for the walk-slot turn lasts until the operation's next replay, and
+the turn ends at the owner's first replay that does not find every walk
+slot taken, because that replay starts or joins a walk or finds its block.
+An overflow asks for the context turn from its first replay that finds no
+context until it finishes, and the context turn ends only when its owner
+finishes, by taking a context or because a sweep of its page has made the
+increment fit. A replay that misses the owner's counter block parks on a
+walk and keeps the turn, and the walk holds the block for the replay after
+it, so the owner cannot lose a freed context to a miss. Both turns also end
+at reset, with their round-robin pointers. The assertions
+``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
+``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr``, and
+``park_reserve_kept_over_walk`` and ``park_ctx_turn_kept_over_walk`` in
+``ang_tree_park``, check these rules (``test-tree-walk-turn``,
+``test-tree-context-turn``).
+
+A walk that has waited 64 cycles in admission asks for the admission claim,
+which one walk holds at a time and which passes in round robin over the 4
+walk slots, after the slot that held it last. The claim ends when its walk
+is admitted or leaves admission. While it is held, other walks are admitted
+only while the claimant's need (its lines, plus one while a read keeps a
+hold or holds the MSHR reservation) stays available after them, and a fill
+only while that need plus one stays available. The fills of the reservation
+owner and of reads that keep a walk's hold are exempt, because walks in
+flight can wait for the ways those reads hold, and the claimant can wait for
+those walks. MSHRs that free are therefore kept for the claimant, which is
+admitted once the fills and walks that were in flight when it took the
+claim, and the fills of those exempt reads, have freed enough of them,
+whatever new reads keep missing. A walk
+that asks sees at most 3 other walks granted the claim before it. The
+assertions ``walk_claim_bound``, ``walk_claim_room`` and
+``walk_claim_admitting`` in ``ang_tree_walk`` check this.
+
+An install or MAC-line allocation that waits for a write-back slot has no
 turn and no stated bound. Every write-back slot frees when memory answers,
-but fills can keep a walk from admission for as long as reads keep missing
-on MAC lines.
+but another install can take each freed slot first.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
@@ -776,15 +823,27 @@ Likewise, a replay that waits at the issue stage while another operation
 takes a bank's tags (a MAC-line fill, a block MAC write, a buffered store or
 an install) gets the turn. From the next cycle until the replay issues, only
 advances and the replay itself are issued, so no other operation can make
-the tags busy again, and the replay issues within 192 cycles of the cycle
-that gave it the turn. The 192 cycles cover the 4-cycle tag busy of that
-operation and the advances. At most 11 advances are queued or in flight
-when the turn starts, each can queue one for its parent up the 8 levels of
-the tree, and the figure allows two cycles for each. The longest turn in
-the tree unit tests and the top-level tests of the cache was 9 cycles. The
-assertion
-``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound, and
-``issue_turn_only_replay`` checks that nothing else issues meanwhile
+the tags busy again, and the replay issues within 116 cycles of the cycle
+that gave it the turn.
+
+The figure follows from the advances. A chain of advances starts when a
+clean line turns dirty (a counter write, or a line installed again from the
+failed-write-back buffer), and each advance that dirties a clean parent
+queues one for the parent's parent, so a chain has at most 8 advances
+(levels 1 to 7 and the root). The queued advances and the operations in
+stages 1 to 3 that will queue one are at most 7. An operation that can
+start a chain issues only while the queue holds at most 3, which with itself
+and the 3 operations ahead of it makes 7, and an advance that issues leaves
+the queue. At most 7 chains are therefore open when the turn starts, none can
+start during it, and at most 56 advances issue before the replay. The
+replay waits at most 4 cycles for the tags, and after that only in a cycle
+in which an advance issues or in which the advance at stage 3 writes the
+tree bank while its write buffer is busy, which is at most once for each
+advance. This gives 4 + 2 x 56 = 116 cycles. The longest turn in the tree
+unit tests and the top-level tests of the cache was 9 cycles. The assertion
+``issue_replay_turn_bound`` in ``ang_tree_pipe_issue`` checks the bound,
+``issue_advance_chains`` the 7 open chains, and ``issue_turn_only_replay``
+that nothing else issues meanwhile
 (``test-tree-replay-turn``). The replays that end the holds on a full set are
 user operations, and fills, writes and installs that retry into that set
 keep its tags busy for 4 cycles at every try. A user operation reads a tag
@@ -799,10 +858,22 @@ fetched data in a register file. Operations that miss on one counter block
 join that block's walk, and reads that miss on one MAC line join its fill,
 including a fill allocated by the operation one stage ahead in the previous
 cycle. A walk is admitted only when MSHRs for all its lines are free (one
-more while a read keeps a walk's hold or holds the MSHR reservation, see
-Held lines) and none of them has
-an MSHR or a write-back in flight. A read that gets an error response is
+more while a read keeps a walk's hold or holds the MSHR reservation, and
+the need of another walk that holds the admission claim, see Held lines) and
+none of them has an MSHR or a write-back in flight. A read that gets an error response is
 issued once more.
+
+An MSHR is available when it holds no walk line or fill and no parked
+operation waits for it or keeps the line it brought in. A fill ends at the
+install of its line, which wakes the reads that joined it, and its MSHR is
+released then but stays unavailable until those reads have replayed. The
+free counts in the rules above are counts of available MSHRs. A fill and a
+walk are never allocated in the same cycle. The fill goes first, and the
+walk is admitted in a later cycle against the count left after it. Every
+MAC-line fetch of a read, a retried read or a sweep read is a fill and
+follows the fill rule. The first and later initializations fetch through
+walks, and a walk's own MAC line is one of the lines it is admitted with,
+so it follows the walk rule.
 
 A walk fetches all its missing lines at once when the parent counter of its
 topmost line is not zero, and fetches nothing when it is zero. A lower line

@@ -64,7 +64,7 @@ module tb_tree_hold;
   logic exec_mac_in_wb;
   logic exec_fill_ready;
   logic [MshrIdxWidth-1:0] exec_fill_idx;
-  logic exec_fill_open;
+  logic exec_fill_open, exec_fill_room;
   logic [ParkIdxWidth-1:0] exec_reserve_park;
   turns_t exec_turns;
   logic exec_walk_page_hit;
@@ -183,6 +183,7 @@ module tb_tree_hold;
       .fill_ready_i        (exec_fill_ready),
       .fill_idx_i          (exec_fill_idx),
       .fill_open_i         (exec_fill_open),
+      .fill_room_i         (exec_fill_room),
       .reserve_park_i      (exec_reserve_park),
       .turns_i             (exec_turns),
       .walk_page_hit_i     (exec_walk_page_hit),
@@ -289,6 +290,7 @@ module tb_tree_hold;
     exec_fill_ready = $bits(exec_fill_ready)'(random_bits());
     exec_fill_idx = $bits(exec_fill_idx)'(random_bits());
     exec_fill_open = $bits(exec_fill_open)'(random_bits());
+    exec_fill_room = $bits(exec_fill_room)'(random_bits());
     exec_reserve_park = $bits(exec_reserve_park)'(random_bits());
     exec_turns = $bits(exec_turns)'(random_bits());
     exec_walk_page_hit = $bits(exec_walk_page_hit)'(random_bits());
@@ -562,7 +564,7 @@ module tb_tree_hold;
 
   // the mshr reservation is read from the unit, and its owner is also woken
   // by a free mshr
-  logic [ParkDepth-1:0] want_q, owner;
+  logic [ParkDepth-1:0] want_q, need_q, owner;
   logic [ParkDepth-1:0][ParkIdxWidth:0] passed_q;
   logic reserve_other_grant;
   always_comb begin
@@ -596,6 +598,7 @@ module tb_tree_hold;
       mshr_mark_id_q <= '0;
       miss_q <= '0;
       want_q <= '0;
+      need_q <= '0;
       passed_q <= '0;
     end else begin
       for (int i = 0; i < ParkDepth; i++) begin
@@ -606,7 +609,7 @@ module tb_tree_hold;
         end
         if (park_replay_take && park_replay.park == ParkIdxWidth'(i)) flight_q[i] <= 1'b1;
         if (waiting_q[i] && (woken(wait_kind_q[i], wait_id_q[i], 1'b0)
-            || (owner[i] && (wait_kind_q[i] == WaitAny) && park_mshr_avail)
+            || (owner[i] && (wait_kind_q[i] == WaitAny) && need_q[i] && park_mshr_avail)
             || (u_park.walk_owner_wake && (u_park.walk_owner == ParkIdxWidth'(i))))) begin
           waiting_q[i] <= 1'b0;
           if (wait_kind_q[i] == WaitWalk && walk_hold[wait_id_q[i][WalkIdxWidth-1:0]]) begin
@@ -626,7 +629,9 @@ module tb_tree_hold;
           mshr_mark_q[i] <= 1'b0;
           wait_kind_q[i] <= park_update.wait_kind;
           wait_id_q[i] <= id;
-          want_q[i] <= park_update.want_mshr;
+          want_q[i] <= !park_update.done && (park_update.want_mshr
+              || (want_q[i] && park_update.wait_kind != WaitMshr));
+          need_q[i] <= park_update.want_mshr;
           miss_q[i] <= (!park_update.done && park_update.wait_kind inside {WaitWalk, WaitMshr})
               ? miss_q[i] + 1'b1 : '0;
           if (park_update.done) begin
@@ -654,6 +659,7 @@ module tb_tree_hold;
           mshr_mark_q[i] <= 1'b0;
           miss_q[i] <= '0;
           want_q[i] <= 1'b0;
+          need_q[i] <= 1'b0;
         end
       end
     end
@@ -708,6 +714,10 @@ module tb_tree_hold;
             default: park_update.wait_kind = WaitContext;
           endcase
         end
+        // an owner keeps the reservation over walks, so it comes back asking more often
+        if (owner[pick] && (miss_q[pick] != 2'd3) && ($urandom_range(1, 0) != 0)) begin
+          park_update.wait_kind = WaitAny;
+        end
         park_update.wait_id = MshrIdxWidth
             '(park_update.wait_kind == WaitWalk ? $urandom_range(NumWalkSlots - 1, 0) : $urandom);
         park_update.keep_hold = !park_update.done && (park_update.wait_kind == WaitAny)
@@ -751,7 +761,7 @@ module tb_tree_hold;
     park_reserve_kept_to_update :
     assert property (@(posedge clk) disable iff (!rst_n)
       owner[i] && !(park_update.valid && park_update.park == i
-                    && (park_update.done || !park_update.want_mshr)) |=> owner[i]);
+                    && (park_update.done || park_update.wait_kind == WaitMshr)) |=> owner[i]);
 
     park_mshr_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -759,7 +769,7 @@ module tb_tree_hold;
 
     park_owner_woken :
     assert property (@(posedge clk) disable iff (!rst_n)
-      owner[i] && u_park.wait_q[i] == WaitAny && park_mshr_avail
+      owner[i] && u_park.wait_q[i] == WaitAny && need_q[i] && park_mshr_avail
       && !(park_update.valid && park_update.park == i)
       |=> u_park.wait_q[i] == WaitNone && u_park.ready_q[i]);
   end
