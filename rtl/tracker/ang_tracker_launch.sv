@@ -49,6 +49,10 @@ module ang_tracker_launch
 
   localparam int unsigned Num = NumTrackers;
 
+  function automatic logic [ShortWaitWidth-1:0] wait_step(logic [ShortWaitWidth-1:0] count);
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
   logic act_grant_valid, act_go, act_lane, act_plain, act_ctr_start, park_read;
   logic [TrackerIdxWidth-1:0] act_idx;
   action_e act;
@@ -57,7 +61,11 @@ module ang_tracker_launch
   logic short_grant_valid, short_owner_valid_q, short_turn_q, short_release, short_pick;
   logic short_commit_q, short_turn, commit_held, commit_reserved;
   logic [TrackerIdxWidth-1:0] next_short_owner, short_owner_q;
-  logic [ ShortWaitWidth-1:0] short_wait_q;
+  logic [ShortWaitWidth-1:0] short_wait_q;
+  logic claim_valid_q, claim_turn_q, claim_release, claim_return, claim_take;
+  logic [TrackerIdxWidth-1:0] claim_idx_q;
+  logic [ ShortWaitWidth-1:0] claim_wait_q;
+  logic [Num-1:0] short_commit_lane, short_request;
 
   // the step is chosen a cycle ahead and launched from registers, after its
   // lane, slot or queue room is checked again. a launch owns its lane or slot,
@@ -128,15 +136,30 @@ module ang_tracker_launch
   // aes-128 lane steps take turns, because an aes-256 keystream or read issued
   // in every cycle would otherwise take every result cycle they could use.
   // the turn passes on when its step launches or is no longer due. a commit
-  // keeps its turn while the commit queue is full, and its wait is counted
-  // only in cycles with queue room
+  // holds the turn only while the commit queue has room. on a full queue it
+  // leaves the turn for a queue claim, the turn passes to the next aes-128
+  // step, and no other commit takes the turn until the claim ends. the claim
+  // takes the turn back, ahead of the round robin, once the turn is free and
+  // the queue has room. a commit's wait is counted only in cycles with room
+  always_comb begin
+    for (int unsigned i = 0; i < Num; i++) begin
+      short_commit_lane[i] = short_lane_i[i] && (act_kind_i[i] == ActCommitLane);
+    end
+  end
+
+  assign commit_held = short_owner_valid_q && short_commit_q && !commit_room_i;
+  assign claim_take = commit_held && !short_release;
+  assign claim_release = (act_go && act_idx == claim_idx_q) || !short_lane_i[claim_idx_q];
+  assign claim_return = claim_valid_q && !claim_release && !short_owner_valid_q && commit_room_i;
+  assign short_request = claim_valid_q ? (short_lane_i & ~short_commit_lane) : short_lane_i;
+
   ang_tracker_arb #(
       .Num(Num)
   ) u_short_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(short_lane_i),
-      .accept_i(!short_owner_valid_q),
+      .request_i(short_request),
+      .accept_i(!short_owner_valid_q && !claim_return),
       .grant_idx_o(next_short_owner),
       .grant_valid_o(short_grant_valid)
   );
@@ -150,26 +173,53 @@ module ang_tracker_launch
       short_commit_q <= 1'b0;
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
-    end else if (!short_owner_valid_q || short_release) begin
+    end else if (claim_return) begin
+      short_owner_valid_q <= 1'b1;
+      short_owner_q <= claim_idx_q;
+      short_commit_q <= 1'b1;
+      short_wait_q <= wait_step(claim_wait_q);
+      short_turn_q <= claim_turn_q || (claim_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1));
+    end else if (!short_owner_valid_q || short_release || claim_take) begin
       short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
       if (!short_owner_valid_q) short_owner_q <= next_short_owner;
       short_commit_q <= !short_owner_valid_q && short_grant_valid
                         && (act_kind_i[next_short_owner] == ActCommitLane);
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
-    end else if (!commit_held) begin
-      if (short_wait_q != '1) short_wait_q <= short_wait_q + 1'b1;
+    end else begin
+      short_wait_q <= wait_step(short_wait_q);
       if (short_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) short_turn_q <= 1'b1;
     end
   end
 
-  // while the turn's commit waits for queue room the turn holds nothing back,
-  // so aes-256 traffic that needs no room keeps flowing. once the turn is at
-  // its limit, other commits leave the last place in the queue to it
-  assign commit_held = short_commit_q && !commit_room_i;
+  // queue claim
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_valid_q <= 1'b0;
+      claim_idx_q   <= '0;
+      claim_wait_q  <= '0;
+      claim_turn_q  <= 1'b0;
+    end else if (claim_take) begin
+      claim_valid_q <= 1'b1;
+      claim_idx_q   <= short_owner_q;
+      claim_wait_q  <= short_wait_q;
+      claim_turn_q  <= short_turn_q;
+    end else if (claim_release || claim_return) begin
+      claim_valid_q <= 1'b0;
+      claim_wait_q  <= '0;
+      claim_turn_q  <= 1'b0;
+    end else if (claim_valid_q && commit_room_i) begin
+      claim_wait_q <= wait_step(claim_wait_q);
+      if (claim_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1)) claim_turn_q <= 1'b1;
+    end
+  end
+
+  // once the turn's or the claim's commit is at its limit, other commits leave
+  // the last place in the queue to it
   assign short_turn = short_turn_q && !commit_held;
-  assign commit_reserved = short_turn_q && short_commit_q && !commit_spare_i
-                           && (act_idx != short_owner_q);
+  assign commit_reserved = !commit_spare_i
+                           && ((short_turn_q && short_commit_q && (act_idx != short_owner_q))
+                               || (claim_valid_q && claim_turn_q && (act_idx != claim_idx_q)));
 
   // the turn's step is chosen whenever it could launch, and the round robin
   // choice fills the other cycles
@@ -293,7 +343,15 @@ module ang_tracker_launch
   `ANG_ASSERT(ops_completion_wait_bound,
               completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
   `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
-  `ANG_ASSERT(ops_short_wait_bound, short_wait_q <= ShortWaitWidth'(ShortWaitMax))
+  `ANG_ASSERT(
+      ops_short_wait_bound,
+      short_owner_valid_q && !short_commit_q |-> short_wait_q <= ShortWaitWidth'(ShortWaitMax))
+  `ANG_ASSERT(ops_commit_wait_bound, short_wait_q <= ShortWaitWidth'(CommitWaitMax))
+  `ANG_ASSERT(ops_claim_wait_bound, claim_wait_q <= ShortWaitWidth'(CommitWaitMax))
+  `ANG_ASSERT(
+      ops_claim_kind,
+      claim_valid_q && short_lane_i[claim_idx_q] |-> act_kind_i[claim_idx_q] == ActCommitLane)
+  `ANG_ASSERT(ops_claim_apart, claim_valid_q && short_owner_valid_q |-> !short_commit_q)
   `ANG_ASSERT(
       ops_short_turn,
       short_turn |-> !(act_lane && !pick_short_q) && !(port_lane_i && !port_short_i) && !(keystream_go && !keystream_short_q && !keystream_first_q))
@@ -307,5 +365,11 @@ module ang_tracker_launch
   `ANG_ASSERT(
       ops_commit_turn_room,
       short_turn_q && short_commit_q && commit_room_i && !(commit_launch_o && act_idx == short_owner_q) |=> commit_room_i)
+  `ANG_ASSERT(
+      ops_claim_reserved,
+      claim_valid_q && claim_turn_q && commit_launch_o && (act_idx != claim_idx_q) |-> commit_spare_i)
+  `ANG_ASSERT(
+      ops_claim_room,
+      claim_valid_q && claim_turn_q && commit_room_i && !(commit_launch_o && act_idx == claim_idx_q) |=> commit_room_i)
 
 endmodule

@@ -40,7 +40,13 @@ package ang_tracker_pkg;
   // within ShortWaitMax cycles of taking its turn
   localparam int unsigned ShortWaitLimit = 4;
   localparam int unsigned ShortWaitMax = ShortWaitLimit + Aes256Rounds - Aes128Rounds + 4;
-  localparam int unsigned ShortWaitWidth = $clog2(ShortWaitMax + 2);
+
+  // a commit's wait counts only cycles with queue room. once it is at the
+  // limit every other commit launches only with two places free, so the queue
+  // keeps room. it may then wait out the turn of the step that took over while
+  // the queue was full and one free cycle, and then its own turn from the limit
+  localparam int unsigned CommitWaitMax = ShortWaitMax + ShortWaitMax + 2;
+  localparam int unsigned ShortWaitWidth = $clog2(CommitWaitMax + 2);
 
   // a counter-mode line that has waited this many cycles for its completion
   // slot leaves one lane issue cycle empty, and then waits only for that gap
