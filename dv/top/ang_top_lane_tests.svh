@@ -222,6 +222,73 @@ task commit_round_run(int round, ref longint worst_read, ref int reads_seen);
   end
 endtask
 
+// An AES-256 XTS read stream returns about one beat a cycle while m_axi holds
+// back its write addresses and data. AES-256 lines fill the commit queue and
+// an AES-128 XTS commit waits behind them. AES-128 XTS reads sent among the
+// stream must still take the AES-128 turn, so their first beat keeps the
+// lane-turn bound although the writes do not move.
+localparam int StreamBursts = 56;
+localparam int StreamLines = 8;
+localparam int StreamHoldCycles = 700;
+
+task commit_stream_run(int round, ref longint worst_read, ref int reads_seen);
+  ang_axi_txn txns[$];
+  ang_axi_txn reads[$];
+  ang_axi_txn txn;
+  addr_t line;
+  longint extra;
+  string what;
+  what = $sformatf("commit turn under an AES-256 read stream, round %0d", round);
+
+  // writes held, AES-256 lines ahead of AES-128 ones
+  ddr.aw_ready_percent = 0;
+  ddr.w_ready_percent = 0;
+  ddr.b_valid_percent = 0;
+  for (int n = 0; n < 3; n++) begin
+    txn = full_write(n % 2, page_addr(PageXts256 + (round + n) % 4), StreamLines);
+    port.push(txn);
+    txns.push_back(txn);
+  end
+  txn = full_write(2, page_addr(PageXts128 + round % 4), StreamLines);
+  port.push(txn);
+  txns.push_back(txn);
+  cycles(100);
+
+  // read stream over lines the writes leave alone
+  for (int n = 0; n < StreamBursts; n++) begin
+    line = page_addr(PageXts256 + n % 4) + addr_t'(StreamLines * (1 + (n / 4) % 7)) * 64;
+    txn = make_txn(4 + n % 2, 1'b0, line, StreamLines - 1, 6, BurstIncr);
+    port.push(txn);
+    txns.push_back(txn);
+    if (n % 8 == 5) begin
+      line = page_addr(PageXts128 + n % 4) + addr_t'(StreamLines + (round * 8 + n / 8) % 56) * 64;
+      commit_read_ar[line] = -1;
+      txn = make_txn(3, 1'b0, line, 0, 6, BurstIncr);
+      port.push(txn);
+      txns.push_back(txn);
+      reads.push_back(txn);
+    end
+  end
+  cycles(StreamHoldCycles);
+  ddr.set_ideal();
+  turn_wait(txns, what);
+
+  foreach (reads[n]) begin
+    if (reads[n].first_data_time < 0 || commit_read_ar[reads[n].addr] < 0) begin
+      report.fail($sformatf("%s: read of %0h not seen on m_axi", what, reads[n].addr));
+      continue;
+    end
+    extra = reads[n].first_data_time - commit_read_ar[reads[n].addr] - ddr.latency;
+    reads_seen++;
+    if (extra > worst_read) worst_read = extra;
+    if (extra > TurnXtsFirstBeat + TurnShortWaitMax) begin
+      report.fail($sformatf("%s: AES-128 read's first beat %0d cycles over memory latency, bound %0d",
+                            what, extra, TurnXtsFirstBeat + TurnShortWaitMax));
+    end
+    commit_read_ar.delete(reads[n].addr);
+  end
+endtask
+
 task test_commit_turn_full();
   longint worst_read;
   int reads_seen;
@@ -248,6 +315,15 @@ task test_commit_turn_full();
   wait_idle();
   $display("measure: commit turn, %0d rounds, %0d AES-128 reads, first beat at most %0d cycles over memory latency",
            CommitRounds, reads_seen, worst_read);
+
+  worst_read = 0;
+  reads_seen = 0;
+  for (int round = 0; round < 2; round++) begin
+    commit_stream_run(round, worst_read, reads_seen);
+  end
+  wait_idle();
+  $display("measure: commit turn under an AES-256 read stream, %0d AES-128 reads, first beat at most %0d cycles over memory latency",
+           reads_seen, worst_read);
   check_log("commit turn");
   check_image("commit turn");
   monitor_summary("commit turn");
