@@ -599,3 +599,22 @@ or says that none does yet.
        no check at the ports tells the lost turn apart; the bound is checked
        by ``ops_short_wait_bound``, ``ops_commit_turn_reserved`` and
        ``ops_commit_turn_room``)
+   * - 49
+     - Found by reviewing the unit contracts after the fix above. The write
+       channels of ``m_axi`` are held back, the commit queue is full, and an
+       AES-128 XTS commit holds the lane turn. An AES-128 XTS read returns
+       while AES-256 XTS read data returns in every cycle. Its lane issue
+       meets the AES-256 issue of 4 cycles before in every cycle, and it
+       cannot take the turn, so it waits for as long as memory holds writes
+       back.
+     - medium, unbounded wait
+     - A commit holds the turn only while the queue has room. On a full
+       queue it keeps a queue claim, and the turn passes to the next AES-128
+       step that is due, commits excluded. The claim takes the turn back,
+       ahead of the round robin, once the turn is free and the queue has
+       room. A claim at ``ShortWaitLimit`` keeps the last queue place.
+     - ``test-top-commit-turn-full`` (its AES-256 read stream phase failed
+       before the fix, with a first beat 175 cycles over memory latency
+       against a bound of 26; the bounds are checked by
+       ``ops_short_wait_bound``, ``ops_commit_wait_bound`` and
+       ``ops_claim_wait_bound``)

@@ -171,21 +171,50 @@ the case in which they meet: an AES-128 XTS read returns while full-line
 AES-256 XTS writes commit in every cycle, beside bursts of counter-mode reads
 that finish one a cycle.
 
-An AES-128 commit takes and keeps the turn whether or not the commit queue
-has room. The cycles in which it holds the turn while the queue is full are
-not counted, and in them the turn holds nothing back, so AES-256 steps and
-returning data that need no queue room still issue. Once the turn has
-reached ``ShortWaitLimit``, other commits launch only while the queue has two
-places free, so a place that has come free stays free for the turn's commit
-(assertions ``ops_commit_turn_reserved`` and ``ops_commit_turn_room``). An
-AES-128 commit therefore launches within 12 cycles (``ShortWaitMax``) of
-taking the turn, not counting the cycles in which the commit queue is full.
-The queue drains at the rate at which the memory port takes writes, which the
-unit does not bound. The 14k bound above likewise leaves out the cycles in
-which a commit holding the turn waits for queue room.
+An AES-128 commit holds the turn only while the commit queue has room. In
+the first cycle in which it holds the turn and the queue is full, it leaves
+the turn and keeps a queue claim instead. The turn then passes round robin to
+the next AES-128 lane step that is due, commits excluded while the claim
+lasts, so an AES-128 delivery or merge is never held back by write
+backpressure. In the first cycle in which the turn is free and the queue has
+room, the claim takes the turn back ahead of the round robin, and it can leave
+it again if the queue fills. The claim ends when its commit launches, which
+it may also do from the round robin choice, or is no longer due. A commit's
+wait counts only the cycles in which the queue has room, across the turn and
+the claim. Once that count reaches ``ShortWaitLimit``, every other commit
+(AES-128, AES-256, counter-mode, plain, write-once and command zero-fill
+commits all launch through the step choice) launches only while the queue has
+two places free, so a place that has come free stays free for the claimed
+commit (assertions ``ops_commit_turn_reserved``, ``ops_commit_turn_room``,
+``ops_claim_reserved`` and ``ops_claim_room``).
+
+The bounds of the turn are the following.
+
+=====================================  =======================================
+step                                   launches within
+=====================================  =======================================
+AES-128 XTS delivery or merge          12 cycles (``ShortWaitMax``) of taking
+                                       the turn, every cycle counted
+AES-128 XTS commit                     26 cycles (``CommitWaitMax``) of first
+                                       taking the turn, counting only cycles
+                                       in which the commit queue has room
+=====================================  =======================================
+
+The commit's 26 cycles are its 4 cycles to the limit, the 12 cycles of a
+step that took the turn while the queue was full, the free cycle before the
+claim takes the turn back, and its own 8 cycles from the limit on, plus the
+cycle of each pass. The assertions ``ops_short_wait_bound``,
+``ops_commit_wait_bound`` and ``ops_claim_wait_bound`` check both. The queue
+drains at the rate at which the memory port takes writes, which the unit does
+not bound. The 14k bound above leaves out the cycles in which the queue is
+full, and a claim's commit counts once among the k steps.
 ``test-top-commit-turn-full`` fills the queue with AES-128 and AES-256 XTS
 writes while ``m_axi`` holds back its write channels, and runs AES-128 XTS
-reads beside them.
+reads beside them. It then holds the write channels again while an AES-256
+XTS read stream returns about one beat a cycle and an AES-128 commit waits on
+the full queue, and checks that each AES-128 XTS read sent among the stream
+returns its first beat within 26 cycles (14 plus ``ShortWaitMax``) of memory
+latency.
 
 =======================  ================  =================  ==============
 launch                   data lanes        pad lane           ``ang_mac``
