@@ -353,6 +353,14 @@ delays of both ports, but shares the valid's fanout to every tracker. The
 step choice still starts from the entry state and runs through the next step
 of every tracker and the round-robin choice, and it lost 76 ps in synthesis.
 
+A register on either side of that path would take it off the ports, but it
+would add a cycle to the first beat of every XTS read, which ``make
+test-top-perf`` measures at its limits of 14 cycles (AES-128) and 18 cycles
+(AES-256) over memory latency. The path also selects the returning tracker's
+drop and lane flags by the response tag. Those could be registered only if
+the memory port showed the tag of its next read response a cycle ahead,
+which it does not.
+
 ``make pnr-ang_tracker`` has not been run on these changes.
 
 Equivalence
