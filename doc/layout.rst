@@ -330,6 +330,7 @@ tweak request from the flags  +61               ``data_rd_rsp_valid_i`` to ``lan
 launch off the requests       +42               ``data_rd_rsp_valid_i`` to an entry's ``check_busy``
 lock release of a launch      -63               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
 held requests as one bit      +76               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+commit queue claim            +92               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
 ============================  ================  ============================================================
 
 The groups of the placement run compare as follows. Each figure is the worst
