@@ -36,8 +36,8 @@ package ang_tracker_pkg;
   // every cycle it could launch, and no aes-256 lane issue is made but a
   // keystream pick that has waited its own limit. the aes-256 results issued
   // before take 4 more cycles to pass, the choice ahead of the launch one, and
-  // a keystream pick and a completion gap at most 3, so the step launches
-  // within ShortWaitMax cycles of taking its turn
+  // a keystream pick and a completion gap at most 3, so a delivery or merge
+  // launches within ShortWaitMax cycles of taking its turn
   localparam int unsigned ShortWaitLimit = 4;
   localparam int unsigned ShortWaitMax = ShortWaitLimit + Aes256Rounds - Aes128Rounds + 4;
 
