@@ -330,6 +330,7 @@ tweak request from the flags  +61               ``data_rd_rsp_valid_i`` to ``lan
 launch off the requests       +42               ``data_rd_rsp_valid_i`` to an entry's ``check_busy``
 lock release of a launch      -63               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
 held requests as one bit      +76               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+commit queue claim            +92               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
 ============================  ================  ============================================================
 
 The groups of the placement run compare as follows. Each figure is the worst
@@ -352,6 +353,14 @@ The worst path left runs from ``data_rd_rsp_valid_i`` to
 delays of both ports, but shares the valid's fanout to every tracker. The
 step choice still starts from the entry state and runs through the next step
 of every tracker and the round-robin choice, and it lost 76 ps in synthesis.
+
+A register on either side of that path would take it off the ports, but it
+would add a cycle to the first beat of every XTS read, which ``make
+test-top-perf`` measures at its limits of 14 cycles (AES-128) and 18 cycles
+(AES-256) over memory latency. The path also selects the returning tracker's
+drop and lane flags by the response tag. Those could be registered only if
+the memory port showed the tag of its next read response a cycle ahead,
+which it does not.
 
 ``make pnr-ang_tracker`` has not been run on these changes.
 
