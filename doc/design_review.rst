@@ -649,7 +649,7 @@ or says that none does yet.
        no check at the ports tells the lost turn apart; the bound is checked
        by ``ops_short_wait_bound``, ``ops_commit_turn_reserved`` and
        ``ops_commit_turn_room``)
-   * - 49
+   * - 52
      - Found by reviewing the unit contracts after the fix above. The write
        channels of ``m_axi`` are held back, the commit queue is full, and an
        AES-128 XTS commit holds the lane turn. An AES-128 XTS read returns
