@@ -334,18 +334,32 @@ in the earlier one (``counter_smoke`` 27.6 s to 24.7 s, ``errors`` 26.3 s to
 Place in CI
 -----------
 
-``make ci`` runs the coverage of both shipped builds with all their cases
-(``ci-coverage``) beside the tests, elaboration and mutants, which follow one
-another (``ci-checks``). The proofs run after both, because their time-outs
-count wall time. The two coverage builds are made side by side with half of
-``CI_JOBS`` each, and their runs then take ``CI_JOBS`` at a time. A run that
-fails, a build below the target or a cover point that is neither hit nor
-listed fails ``make ci``.
+``make coverage`` runs outside ``make ci``. Coverage of the two shipped
+builds (``make coverage-shipped``) was run inside ``make ci`` for a time,
+beside the tests, elaboration and mutants, but by the figures below it would
+keep CI at about 30 minutes on eight cores and near 90 on two, the limits of
+CI, with no margin for new tests. It is therefore run in full, with the
+small-cache build, on the final RTL of every revision that changes RTL, and
+its figures are stated under Results.
 
-The small-cache build stays in ``make coverage``, outside CI, because by the
-projection below it would add about 11 minutes on eight cores and 36 on two.
-The cover points whose cases run only in that build are listed in the table
-of points not hit in ``make ci``.
+``make ci`` without coverage took 3,076 s (51 minutes) on two cores, as
+``make -j4 lint``, ``make test JOBS=2``, ``make elab``, ``make mutants
+MUTANT_JOBS=2``, ``make formal`` and ``make formal-sim`` one after the other
+on a fresh clone of revision ``315a1e5``, pinned with ``taskset -c 2,3``
+while other jobs ran on the other cores. The run was raised to the highest
+scheduling priority from its tenth minute on, so its lint step (605 s) ran
+slowed by those jobs. The steps took 605 s, 1,985 s, 7 s, 356 s, 108 s and
+15 s. The projection below adds 32 minutes for coverage of both shipped
+builds on two cores, which gives about 83 minutes on that revision, and
+later revisions have more tests.
+
+Two runs of ``.ci/run`` with coverage inside ``make ci``, pinned to two
+cores, did not finish. The first, on revision ``105fb9e``, was stopped after
+47 minutes with 55 of 195 tests done, while other work kept each of its
+processes at 15 % to 20 % of a core. The second, on revision ``315a1e5``,
+ran at normal priority for its first 32 minutes and was stopped after 56
+minutes, with lint passed in 174 s, 103 of 195 tests done, and 49 of 257
+(default) and 139 of 220 (minimal) objects of the coverage builds compiled.
 
 The runs of the full pass (see Results) took these processor times:
 
@@ -383,20 +397,6 @@ Only the runs of the minimal build were measured pinned to two cores
 144 s of wall time and 216 s of processor time, against the 116 s that the
 projection gives them. The builds and the other runs were not measured
 pinned.
-
-CI's time on two cores has not been measured. One run of ``.ci/run`` on a
-fresh clone of revision ``105fb9e`` (coverage already in ``make ci``),
-pinned with ``taskset -c 0,1`` and started with an empty home folder, was
-stopped after 47 minutes. By then lint had passed in 125 s, 55 of the 195
-tests had finished (two unit tests and 53 top-level tests of the default
-build, in 1,908 processor seconds, with the listed failure), and the coverage builds had compiled 14 % (default) and 44 %
-(minimal) of their generated C++. Other work kept the eight cores at a load
-average of 45 to 55 during the run, so each of its processes got 15 % to
-20 % of a core, and the run gives no bound for an idle machine.
-A later run of ``make ci-coverage CI_JOBS=2`` alone on a fresh clone of
-revision ``2fc1f66``, pinned the same way at a load of 35 to 42, had
-compiled 10 % (default) and 11 % (minimal) of the generated C++ after 9.5
-minutes and was stopped as well.
 
 Results
 -------
