@@ -316,6 +316,21 @@ The RTL was then changed on the paths of that run:
 * the pickers hold a waiting request as one bit for each tracker, so no
   tracker compares a held index with its own.
 
+The intake and the crypto stage were changed at the same time:
+
+* write lines enter through a two-entry acceptance register ahead of the
+  intake arbiter, so ``wr_line_ready_o`` comes from a register, and reads
+  that the arbiter does not take wait in a two-entry pass-through buffer,
+  so ``rd_line_ready_o`` does too, without adding read latency;
+* the page compare against a held initialization uses a registered copy of
+  the held page, and the claim's index, line and epoch are one-hot selects;
+* the free lists prepare their next head for both outcomes, so an
+  allocation only selects between them;
+* tweaks and pads pass through a register slice ahead of the pad register,
+  now ``u_crypto.u_tag.pad_q``, and a pad request leaves a cycle later.
+
+The last row of the table below is the merged RTL with both sets of changes.
+
 Each change was timed by ``make synth-unit UNIT=ang_tracker
 FILES=rtl/tracker/tracker.f``. The worst path of these runs moves between
 changes that do not touch it, because the buffering of the widest fanouts
