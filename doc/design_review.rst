@@ -649,3 +649,21 @@ or says that none does yet.
        no check at the ports tells the lost turn apart; the bound is checked
        by ``ops_short_wait_bound``, ``ops_commit_turn_reserved`` and
        ``ops_commit_turn_room``)
+   * - 52
+     - Found by reading the design. A walk installs a fetched line whose
+       victim is a dirty leaf while all 4 tree-line write-back slots are busy.
+       Each slot that frees at a memory answer is taken by another install or
+       eviction that reaches the execute stage first, and the walk's retry 8
+       cycles later again finds none, so the wait has no bound. A MAC-line
+       allocation with a dirty victim can lose every freed MAC-line slot in
+       the same way.
+     - medium, unbounded wait
+     - A write-back slot turn, granted in round robin over the walk slots to
+       a walk whose install found no slot. While it is held, others take a
+       tree-line slot only while two are free, and the turn ends at the
+       owner's next install that needs no slot or when its walk ends. The
+       MAC-line wait is not fixed, because with 2 slots the same turn leaves
+       others a slot only while both are free.
+     - ``wb_turn_bound`` and ``wb_turn_owner_needs`` in ``ang_tree_wb_turn``
+       and ``exec_wb_owner_unheld`` in ``ang_tree_exec``, asserted in every
+       tree unit test (``make tree-tests``). Nothing covers the MAC-line wait

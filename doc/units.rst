@@ -797,9 +797,30 @@ that asks sees at most 3 other walks granted the claim before it. The
 assertions ``walk_claim_bound``, ``walk_claim_room`` and
 ``walk_claim_admitting`` in ``ang_tree_walk`` check this.
 
-An install or MAC-line allocation that waits for a write-back slot has no
-turn and no stated bound. Every write-back slot frees when memory answers,
-but another install can take each freed slot first.
+An install whose victim is a dirty leaf needs a tree-line write-back slot.
+A walk whose install finds no slot it may take, while a slot is all that
+keeps it from evicting the victim, asks for the write-back slot turn. The ask
+lasts until the walk's next install that needs no slot (it took one, its
+victim became clean or changed, or the victim is held or waits for an
+advance) or until the walk ends. The turn has one owner at a time and is
+granted in round robin over the 4 walk slots, so a walk that keeps asking
+sees at most 3 others granted the turn before it. While it is held, every
+other operation (installs and leaf evictions) takes a tree-line slot only
+while two are free. The slot that frees next at a memory answer is
+therefore left to the owner, which takes it at its next try, because a walk
+retries its install 8 cycles after a failed one. The turn also ends at
+reset. It never blocks other operations for good, because they still
+take slots while two are free. The assertions ``wb_turn_bound`` (at most 3
+grants to others) and ``wb_turn_owner_needs`` (the owner still needs a
+slot) in ``ang_tree_wb_turn``, and ``exec_wb_owner_unheld`` in
+``ang_tree_exec``, check this in every tree and top-level test.
+
+A MAC-line allocation (a fill or a block MAC write) that waits for a
+MAC-line write-back slot has no turn and no stated bound. Each of the 2 slots
+frees when memory answers, but another allocation can take it first. A turn
+of the same kind is not used, because with 2 slots it would let others
+allocate only while both are free, which holds back MAC-line fills and the
+walks and MSHRs behind them.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An

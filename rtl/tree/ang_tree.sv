@@ -396,6 +396,10 @@ module ang_tree
   logic [NumWb-1:0] wb_active;
   meta_id_t [NumWb-1:0] wb_line;
   logic tree_wb_free, mac_wb_free, wb_busy;
+  logic tree_wb_free_two, wb_turn_valid;
+  logic [WalkIdxWidth-1:0] wb_turn_owner;
+  wb_room_t wb_room;
+  wb_try_t wb_try;
   logic fill_done;
   logic [MshrIdxWidth-1:0] fill_done_idx;
   err_type_e fill_fault;
@@ -517,6 +521,8 @@ module ang_tree
     .wb_line_i(wb_line),
     .tree_wb_free_i(tree_wb_free),
     .mac_wb_free_i(mac_wb_free),
+    .wb_room_i(wb_room),
+    .wb_try_o(wb_try),
     .ctx_i(ctx),
     .source_i(source),
     .root_i(root),
@@ -708,6 +714,23 @@ module ang_tree
 
   assign job_level[1] = '0;
 
+  // write-back slot turn
+  ang_tree_wb_turn u_wb_turn (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .try_i(wb_try),
+    .active_i(walk_active),
+    .valid_o(wb_turn_valid),
+    .owner_o(wb_turn_owner)
+  );
+
+  always_comb begin
+    wb_room = '0;
+    wb_room.valid = wb_turn_valid;
+    wb_room.owner = wb_turn_owner;
+    wb_room.tree_two = tree_wb_free_two;
+  end
+
   ang_tree_wb #(
     .Sets(Sets)
   ) u_wb (
@@ -719,6 +742,7 @@ module ang_tree
     .alloc_data_i(wb_data),
     .tree_free_o(tree_wb_free),
     .mac_free_o(mac_wb_free),
+    .tree_free_two_o(tree_wb_free_two),
     .active_o(wb_active),
     .line_o(wb_line),
     .op_valid_o(wb_op_valid),

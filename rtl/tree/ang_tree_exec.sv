@@ -76,6 +76,8 @@ module ang_tree_exec
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
   input  logic                    tree_wb_free_i,
   input  logic                    mac_wb_free_i,
+  input  wb_room_t                wb_room_i,
+  output wb_try_t                 wb_try_o,
   input  logic                    advance_pending_i,
 
   // pending stores, sweep contexts, counters
@@ -164,6 +166,28 @@ module ang_tree_exec
   assign unused_victim_fields = ^mac_victim_state.fields;
   assign tree_hit = tree_hit_i && hit_state.valid;
   assign mac_hit = mac_hit_i && mac_hit_state.valid;
+
+  // write-back slot turn
+  // While a walk holds the turn, other operations take a tree-line slot only
+  // while two are free, so that the slot freed next is left to its install.
+  logic wb_turn_mine, tree_wb_room, victim_dirty_leaf;
+  assign wb_turn_mine = wb_room_i.valid && (op_i.kind == PipeInstall)
+      && (op_i.owner == OwnerWidth'(wb_room_i.owner));
+  assign tree_wb_room = tree_wb_free_i && (!wb_room_i.valid || wb_room_i.tree_two || wb_turn_mine);
+  assign victim_dirty_leaf = tree_state_i[tree_set][tree_victim_i].valid
+      && tree_state_i[tree_set][tree_victim_i].dirty
+      && (tree_state_i[tree_set][tree_victim_i].children == '0);
+
+  // an install needs a slot when a slot is all that keeps it from evicting
+  // its dirty victim
+  always_comb begin
+    wb_try_o = '0;
+    wb_try_o.walk = op_i.owner[WalkIdxWidth-1:0];
+    wb_try_o.valid = valid_i && (op_i.kind == PipeInstall)
+        && (op_i.owner < OwnerWidth'(NumWalkSlots));
+    wb_try_o.need = !result_o.ok && victim_dirty_leaf && !advance_pending_i && !victim_held_i
+        && !tree_held_i[tree_victim_i];
+  end
 
   // mac-line victim, checked again against the present state
   logic mac_victim_free, mac_victim_clean, mac_victim_dirty;
@@ -274,7 +298,7 @@ module ang_tree_exec
     .fwb_hit_i(fwb_hit_i),
     .fwb_data_i(fwb_data_i),
     .fwb_fields_i(fwb_fields_i),
-    .tree_wb_free_i(tree_wb_free_i),
+    .tree_wb_free_i(tree_wb_room),
     .advance_pending_i(advance_pending_i),
     .fresh_counter_i(source_i[NodeCounterWidth-1:0]),
     .root_i(root_i),
@@ -441,6 +465,7 @@ module ang_tree_exec
   end
 
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
+  `ANG_ASSERT(exec_wb_owner_unheld, wb_turn_mine |-> (tree_wb_room == tree_wb_free_i))
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,
               valid_i && (op_i.kind == PipeStore) && !mac_write_o |-> store_push_o && !store_full_i)

@@ -82,6 +82,8 @@ module ang_tree_pipe
   input meta_id_t [       NumWb-1:0]                   wb_line_i,
   input logic                                          tree_wb_free_i,
   input logic                                          mac_wb_free_i,
+  input wb_room_t wb_room_i,
+  output wb_try_t wb_try_o,
 
   // counters and contexts
   input  sweep_ctx_t [      NumSweepCtx-1:0]                       ctx_i,
@@ -449,6 +451,8 @@ module ang_tree_pipe
     .wb_line_i(wb_line_i),
     .tree_wb_free_i(tree_wb_free_i),
     .mac_wb_free_i(mac_wb_free_i),
+    .wb_room_i(wb_room_i),
+    .wb_try_o(wb_try_o),
     .ctx_i(ctx_i),
     .source_i(source_i),
     .root_i(root_i),

@@ -106,6 +106,8 @@ module ang_tree_pipe_update
   input meta_id_t [       NumWb-1:0]                   wb_line_i,
   input logic                                          tree_wb_free_i,
   input logic                                          mac_wb_free_i,
+  input wb_room_t wb_room_i,
+  output wb_try_t wb_try_o,
 
   // counters and contexts
   input  sweep_ctx_t [      NumSweepCtx-1:0]                       ctx_i,
@@ -341,6 +343,8 @@ module ang_tree_pipe_update
     .walk_free_idx_i(walk_free_idx_i),
     .tree_wb_free_i(tree_wb_free_i),
     .mac_wb_free_i(mac_wb_free_i),
+    .wb_room_i(wb_room_i),
+    .wb_try_o(wb_try_o),
     .advance_pending_i(advance_valid_o),
     .store_line_hit_i(store_line_hit),
     .store_field_hit_i(store_field_hit),

@@ -163,6 +163,20 @@ package ang_tree_pkg;
     logic [ParkIdxWidth-1:0] ctx_owner;
   } turns_t;
 
+  // the tree-line write-back slot turn, and whether two slots are free
+  typedef struct packed {
+    logic valid;
+    logic [WalkIdxWidth-1:0] owner;
+    logic tree_two;
+  } wb_room_t;
+
+  // a walk's install at the execute stage
+  typedef struct packed {
+    logic valid;
+    logic need;
+    logic [WalkIdxWidth-1:0] walk;
+  } wb_try_t;
+
   // results of the last pipeline stage for the walk and write-back engines
   typedef struct packed {
     logic valid;

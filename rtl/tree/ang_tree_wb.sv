@@ -18,6 +18,7 @@ module ang_tree_wb
   input  logic      [DataWidth-1:0] alloc_data_i,
   output logic                      tree_free_o,
   output logic                      mac_free_o,
+  output logic                      tree_free_two_o,
   output logic      [    NumWb-1:0] active_o,
   output meta_id_t  [    NumWb-1:0] line_o,
 
@@ -121,12 +122,13 @@ module ang_tree_wb
   // free slots, tree lines in the low slots. a retry from the buffer takes
   // the highest free mac slot and an eviction the lowest
   logic [WbIdxWidth-1:0] tree_idx, mac_idx, retry_idx;
-  logic [WbIdxWidth-1:0] mac_free_count;
+  logic [WbIdxWidth-1:0] mac_free_count, tree_free_count;
   logic any_mac_free;
   always_comb begin
     tree_free_o = 1'b0;
     any_mac_free = 1'b0;
     mac_free_count = '0;
+    tree_free_count = '0;
     tree_idx = '0;
     mac_idx = WbIdxWidth'(NumTreeWb);
     retry_idx = WbIdxWidth'(NumTreeWb);
@@ -136,6 +138,7 @@ module ang_tree_wb
       if (slot_q[s].state == SlotFree) begin
         if (s < NumTreeWb) begin
           tree_free_o = 1'b1;
+          tree_free_count = tree_free_count + 1'b1;
           tree_idx = WbIdxWidth'(s);
         end else begin
           any_mac_free = 1'b1;
@@ -205,6 +208,7 @@ module ang_tree_wb
   end
   assign fwb_retry_take_o = fwb_retry_i.valid && any_mac_free && !retry_held && (pause_q == '0);
   assign mac_free_o = (mac_free_count > WbIdxWidth'(fwb_retry_take_o));
+  assign tree_free_two_o = (tree_free_count > WbIdxWidth'(1));
 
   // one operation, one hash and one write at a time, each held until taken
   logic op_valid_q, job_valid_q, write_valid_q;
