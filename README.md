@@ -337,7 +337,9 @@ Other known weaknesses and checks not yet run:
   but what they hold beyond about 100 and 350 lines of logic is ports,
   declarations and instance wiring.
 - Coverage is outside CI (see Building and testing), and its full run on
-  this revision's final RTL had not finished when this revision landed.
+  this revision's final RTL (`make coverage`, three builds) was stopped
+  unfinished before this revision landed: 87 of its 97 runs had passed and
+  none had failed, and no report was made.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`).
