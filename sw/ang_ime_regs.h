@@ -4,55 +4,105 @@
 #include <stdint.h>
 
 /* register offsets */
-#define ANG_IME_ID_OFFSET             0x000u
-#define ANG_IME_BUILD_OFFSET          0x004u
-#define ANG_IME_CTRL_OFFSET           0x008u
-#define ANG_IME_STATUS_OFFSET         0x00Cu
-#define ANG_IME_PBASE_LO_OFFSET       0x010u
-#define ANG_IME_PBASE_HI_OFFSET       0x014u
-#define ANG_IME_RANGE_OFFSET          0x018u
-#define ANG_IME_MBASE_LO_OFFSET       0x020u
-#define ANG_IME_MBASE_HI_OFFSET       0x024u
-#define ANG_IME_TBASE_LO_OFFSET       0x028u
-#define ANG_IME_TBASE_HI_OFFSET       0x02Cu
-#define ANG_IME_MDCAP_OFFSET          0x030u
-#define ANG_IME_CTRSRC_LO_OFFSET      0x034u
-#define ANG_IME_CTRSRC_HI_OFFSET      0x038u
-#define ANG_IME_KEY_K1_OFFSET(word)   (0x040u + 4u * (uint32_t)(word))
-#define ANG_IME_KEY_K2_OFFSET(word)   (0x060u + 4u * (uint32_t)(word))
-#define ANG_IME_KEY_CTRL_OFFSET       0x080u
-#define ANG_IME_KEY_STATUS_OFFSET     0x084u
-#define ANG_IME_IKEY_CTRL_OFFSET      0x088u
-#define ANG_IME_IKEY_OFFSET(word)     (0x090u + 4u * (uint32_t)(word))
-#define ANG_IME_KEY_VALID_LO_OFFSET   0x0A0u
-#define ANG_IME_KEY_VALID_HI_OFFSET   0x0A4u
-#define ANG_IME_KEY_SIZE_LO_OFFSET    0x0A8u
-#define ANG_IME_KEY_SIZE_HI_OFFSET    0x0ACu
-#define ANG_IME_CONTAINED_LO_OFFSET   0x0B0u
-#define ANG_IME_CONTAINED_HI_OFFSET   0x0B4u
-#define ANG_IME_RETIRED_LO_OFFSET     0x0B8u
-#define ANG_IME_RETIRED_HI_OFFSET     0x0BCu
-#define ANG_IME_FAILFAST_COUNT_OFFSET 0x0C0u
-#define ANG_IME_RETRY_COUNT_OFFSET    0x0C4u
-#define ANG_IME_CMD_ADDR_LO_OFFSET    0x100u
-#define ANG_IME_CMD_ADDR_HI_OFFSET    0x104u
-#define ANG_IME_CMD_DATA_LO_OFFSET    0x108u
-#define ANG_IME_CMD_DATA_HI_OFFSET    0x10Cu
-#define ANG_IME_CMD_ARG_OFFSET        0x110u
-#define ANG_IME_CMD_PUSH_OFFSET       0x114u
-#define ANG_IME_CMD_STATUS_OFFSET     0x118u
-#define ANG_IME_CMD_RESULT_OFFSET     0x11Cu
-#define ANG_IME_CMD_RDATA_LO_OFFSET   0x120u
-#define ANG_IME_CMD_RDATA_HI_OFFSET   0x124u
-#define ANG_IME_CMD_POP_OFFSET        0x128u
-#define ANG_IME_ERR_STATUS_OFFSET     0x180u
-#define ANG_IME_ERR_OVERFLOW_OFFSET   0x184u
-#define ANG_IME_ERR_INFO_OFFSET       0x188u
-#define ANG_IME_ERR_ADDR_LO_OFFSET    0x18Cu
-#define ANG_IME_ERR_ADDR_HI_OFFSET    0x190u
-#define ANG_IME_ERR_POP_OFFSET        0x194u
-#define ANG_IME_IRQ_STATUS_OFFSET     0x1A0u
-#define ANG_IME_IRQ_ENABLE_OFFSET     0x1A4u
+#define ANG_IME_ID_OFFSET             0x000u /* RO */
+#define ANG_IME_BUILD_OFFSET          0x004u /* RO */
+#define ANG_IME_CTRL_OFFSET           0x008u /* RW */
+#define ANG_IME_STATUS_OFFSET         0x00Cu /* RO */
+#define ANG_IME_PBASE_LO_OFFSET       0x010u /* RWL */
+#define ANG_IME_PBASE_HI_OFFSET       0x014u /* RWL */
+#define ANG_IME_RANGE_OFFSET          0x018u /* RWL */
+#define ANG_IME_MBASE_LO_OFFSET       0x020u /* RWL */
+#define ANG_IME_MBASE_HI_OFFSET       0x024u /* RWL */
+#define ANG_IME_TBASE_LO_OFFSET       0x028u /* RWL */
+#define ANG_IME_TBASE_HI_OFFSET       0x02Cu /* RWL */
+#define ANG_IME_MDCAP_OFFSET          0x030u /* RW */
+#define ANG_IME_CTRSRC_LO_OFFSET      0x034u /* RO */
+#define ANG_IME_CTRSRC_HI_OFFSET      0x038u /* RO */
+#define ANG_IME_KEY_K1_OFFSET(word)   (0x040u + 4u * (uint32_t)(word)) /* WO */
+#define ANG_IME_KEY_K2_OFFSET(word)   (0x060u + 4u * (uint32_t)(word)) /* WO */
+#define ANG_IME_KEY_CTRL_OFFSET       0x080u /* WO */
+#define ANG_IME_KEY_STATUS_OFFSET     0x084u /* RO */
+#define ANG_IME_IKEY_CTRL_OFFSET      0x088u /* WO */
+#define ANG_IME_IKEY_OFFSET(word)     (0x090u + 4u * (uint32_t)(word)) /* WO */
+#define ANG_IME_KEY_VALID_LO_OFFSET   0x0A0u /* RO */
+#define ANG_IME_KEY_VALID_HI_OFFSET   0x0A4u /* RO */
+#define ANG_IME_KEY_SIZE_LO_OFFSET    0x0A8u /* RO */
+#define ANG_IME_KEY_SIZE_HI_OFFSET    0x0ACu /* RO */
+#define ANG_IME_CONTAINED_LO_OFFSET   0x0B0u /* RO */
+#define ANG_IME_CONTAINED_HI_OFFSET   0x0B4u /* RO */
+#define ANG_IME_RETIRED_LO_OFFSET     0x0B8u /* RO */
+#define ANG_IME_RETIRED_HI_OFFSET     0x0BCu /* RO */
+#define ANG_IME_FAILFAST_COUNT_OFFSET 0x0C0u /* WC */
+#define ANG_IME_RETRY_COUNT_OFFSET    0x0C4u /* WC */
+#define ANG_IME_CMD_ADDR_LO_OFFSET    0x100u /* RW */
+#define ANG_IME_CMD_ADDR_HI_OFFSET    0x104u /* RW */
+#define ANG_IME_CMD_DATA_LO_OFFSET    0x108u /* RW */
+#define ANG_IME_CMD_DATA_HI_OFFSET    0x10Cu /* RW */
+#define ANG_IME_CMD_ARG_OFFSET        0x110u /* RW */
+#define ANG_IME_CMD_PUSH_OFFSET       0x114u /* WO */
+#define ANG_IME_CMD_STATUS_OFFSET     0x118u /* RO */
+#define ANG_IME_CMD_RESULT_OFFSET     0x11Cu /* RO */
+#define ANG_IME_CMD_RDATA_LO_OFFSET   0x120u /* RO */
+#define ANG_IME_CMD_RDATA_HI_OFFSET   0x124u /* RO */
+#define ANG_IME_CMD_POP_OFFSET        0x128u /* WO */
+#define ANG_IME_ERR_STATUS_OFFSET     0x180u /* RO */
+#define ANG_IME_ERR_OVERFLOW_OFFSET   0x184u /* WC */
+#define ANG_IME_ERR_INFO_OFFSET       0x188u /* RO */
+#define ANG_IME_ERR_ADDR_LO_OFFSET    0x18Cu /* RO */
+#define ANG_IME_ERR_ADDR_HI_OFFSET    0x190u /* RO */
+#define ANG_IME_ERR_POP_OFFSET        0x194u /* WO */
+#define ANG_IME_IRQ_STATUS_OFFSET     0x1A0u /* RO */
+#define ANG_IME_IRQ_ENABLE_OFFSET     0x1A4u /* RW */
+
+/* reset values; BUILD reads the build's parameters */
+#define ANG_IME_ID_RESET             0x414E4701u
+#define ANG_IME_CTRL_RESET           0x00000000u
+#define ANG_IME_STATUS_RESET         0x00000005u
+#define ANG_IME_PBASE_LO_RESET       0x00000000u
+#define ANG_IME_PBASE_HI_RESET       0x00000000u
+#define ANG_IME_RANGE_RESET          0x00000000u
+#define ANG_IME_MBASE_LO_RESET       0x00000000u
+#define ANG_IME_MBASE_HI_RESET       0x00000000u
+#define ANG_IME_TBASE_LO_RESET       0x00000000u
+#define ANG_IME_TBASE_HI_RESET       0x00000000u
+#define ANG_IME_MDCAP_RESET          0x00000008u
+#define ANG_IME_CTRSRC_LO_RESET      0x00000001u
+#define ANG_IME_CTRSRC_HI_RESET      0x00000000u
+#define ANG_IME_KEY_K1_RESET         0x00000000u
+#define ANG_IME_KEY_K2_RESET         0x00000000u
+#define ANG_IME_KEY_CTRL_RESET       0x00000000u
+#define ANG_IME_KEY_STATUS_RESET     0x00000000u
+#define ANG_IME_IKEY_CTRL_RESET      0x00000000u
+#define ANG_IME_IKEY_RESET           0x00000000u
+#define ANG_IME_KEY_VALID_LO_RESET   0x00000000u
+#define ANG_IME_KEY_VALID_HI_RESET   0x00000000u
+#define ANG_IME_KEY_SIZE_LO_RESET    0x00000000u
+#define ANG_IME_KEY_SIZE_HI_RESET    0x00000000u
+#define ANG_IME_CONTAINED_LO_RESET   0x00000000u
+#define ANG_IME_CONTAINED_HI_RESET   0x00000000u
+#define ANG_IME_RETIRED_LO_RESET     0x00000000u
+#define ANG_IME_RETIRED_HI_RESET     0x00000000u
+#define ANG_IME_FAILFAST_COUNT_RESET 0x00000000u
+#define ANG_IME_RETRY_COUNT_RESET    0x00000000u
+#define ANG_IME_CMD_ADDR_LO_RESET    0x00000000u
+#define ANG_IME_CMD_ADDR_HI_RESET    0x00000000u
+#define ANG_IME_CMD_DATA_LO_RESET    0x00000000u
+#define ANG_IME_CMD_DATA_HI_RESET    0x00000000u
+#define ANG_IME_CMD_ARG_RESET        0x00000000u
+#define ANG_IME_CMD_PUSH_RESET       0x00000000u
+#define ANG_IME_CMD_STATUS_RESET     0x00000000u
+#define ANG_IME_CMD_RESULT_RESET     0x00000000u
+#define ANG_IME_CMD_RDATA_LO_RESET   0x00000000u
+#define ANG_IME_CMD_RDATA_HI_RESET   0x00000000u
+#define ANG_IME_CMD_POP_RESET        0x00000000u
+#define ANG_IME_ERR_STATUS_RESET     0x00000000u
+#define ANG_IME_ERR_OVERFLOW_RESET   0x00000000u
+#define ANG_IME_ERR_INFO_RESET       0x00000000u
+#define ANG_IME_ERR_ADDR_LO_RESET    0x00000000u
+#define ANG_IME_ERR_ADDR_HI_RESET    0x00000000u
+#define ANG_IME_ERR_POP_RESET        0x00000000u
+#define ANG_IME_IRQ_STATUS_RESET     0x00000000u
+#define ANG_IME_IRQ_ENABLE_RESET     0x00000000u
 
 #define ANG_IME_KEY_WORDS  8u
 #define ANG_IME_IKEY_WORDS 4u

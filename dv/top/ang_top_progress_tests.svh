@@ -1247,32 +1247,35 @@ typedef struct {
   string name;
   bit [11:0] offset;
   bit [31:0] reset;
+  bit [31:0] writable;
 } reg_spec_t;
 
 function void add_reg(ref reg_spec_t specs[$], input string name, input bit [11:0] offset,
-                      input bit [31:0] reset);
+                      input bit [31:0] reset, input bit [31:0] writable = 32'h0);
   reg_spec_t spec;
   spec.name = name;
   spec.offset = offset;
   spec.reset = reset;
+  spec.writable = writable;
   specs.push_back(spec);
 endfunction
 
-// the map as the specification gives it; write-only registers read zero
+// the map as the specification gives it; write-only registers read zero, and
+// writable gives the fields of the RW and RWL registers that the test writes
 function void reg_map(ref reg_spec_t specs[$]);
   add_reg(specs, "STATUS", 12'h00C, 32'h5);
   add_reg(specs, "ID", 12'h000, 32'h414E_4701);
   add_reg(specs, "BUILD", 12'h004, {8'h0, 8'(tree_build ? mcache_kib : 0), 3'h0, 5'(sid_width),
                                     6'h0, aes256_build, tree_build});
   add_reg(specs, "CTRL", 12'h008, 32'h0);
-  add_reg(specs, "PBASE_LO", 12'h010, 32'h0);
-  add_reg(specs, "PBASE_HI", 12'h014, 32'h0);
-  add_reg(specs, "RANGE", 12'h018, 32'h0);
-  add_reg(specs, "MBASE_LO", 12'h020, 32'h0);
-  add_reg(specs, "MBASE_HI", 12'h024, 32'h0);
-  add_reg(specs, "TBASE_LO", 12'h028, 32'h0);
-  add_reg(specs, "TBASE_HI", 12'h02C, 32'h0);
-  add_reg(specs, "MDCAP", 12'h030, 32'h8);
+  add_reg(specs, "PBASE_LO", 12'h010, 32'h0, 32'hFF00_0000);
+  add_reg(specs, "PBASE_HI", 12'h014, 32'h0, 32'h0000_FFFF);
+  add_reg(specs, "RANGE", 12'h018, 32'h0, 32'h0000_003F);
+  add_reg(specs, "MBASE_LO", 12'h020, 32'h0, 32'hFF00_0000);
+  add_reg(specs, "MBASE_HI", 12'h024, 32'h0, 32'h0000_FFFF);
+  add_reg(specs, "TBASE_LO", 12'h028, 32'h0, 32'hFFFF_F000);
+  add_reg(specs, "TBASE_HI", 12'h02C, 32'h0, 32'h0000_FFFF);
+  add_reg(specs, "MDCAP", 12'h030, 32'h8, 32'h0000_000F);
   add_reg(specs, "CTRSRC_LO", 12'h034, 32'h1);
   add_reg(specs, "CTRSRC_HI", 12'h038, 32'h0);
   for (int w = 0; w < 8; w++) begin
@@ -1295,11 +1298,11 @@ function void reg_map(ref reg_spec_t specs[$]);
   add_reg(specs, "RETIRED_HI", 12'h0BC, 32'h0);
   add_reg(specs, "FAILFAST_COUNT", 12'h0C0, 32'h0);
   add_reg(specs, "RETRY_COUNT", 12'h0C4, 32'h0);
-  add_reg(specs, "CMD_ADDR_LO", 12'h100, 32'h0);
-  add_reg(specs, "CMD_ADDR_HI", 12'h104, 32'h0);
-  add_reg(specs, "CMD_DATA_LO", 12'h108, 32'h0);
-  add_reg(specs, "CMD_DATA_HI", 12'h10C, 32'h0);
-  add_reg(specs, "CMD_ARG", 12'h110, 32'h0);
+  add_reg(specs, "CMD_ADDR_LO", 12'h100, 32'h0, 32'hFFFF_FFFF);
+  add_reg(specs, "CMD_ADDR_HI", 12'h104, 32'h0, 32'h0000_FFFF);
+  add_reg(specs, "CMD_DATA_LO", 12'h108, 32'h0, 32'hFFFF_FFFF);
+  add_reg(specs, "CMD_DATA_HI", 12'h10C, 32'h0, 32'hFFFF_FFFF);
+  add_reg(specs, "CMD_ARG", 12'h110, 32'h0, 32'h0001_3FFF);
   add_reg(specs, "CMD_PUSH", 12'h114, 32'h0);
   add_reg(specs, "CMD_STATUS", 12'h118, 32'h0);
   add_reg(specs, "CMD_RESULT", 12'h11C, 32'h0);
@@ -1313,22 +1316,21 @@ function void reg_map(ref reg_spec_t specs[$]);
   add_reg(specs, "ERR_ADDR_HI", 12'h190, 32'h0);
   add_reg(specs, "ERR_POP", 12'h194, 32'h0);
   add_reg(specs, "IRQ_STATUS", 12'h1A0, 32'h0);
-  add_reg(specs, "IRQ_ENABLE", 12'h1A4, 32'h0);
+  add_reg(specs, "IRQ_ENABLE", 12'h1A4, 32'h0, 32'h0000_0003);
 endfunction
-
-// offsets between and after the registers, which the map leaves out
-localparam bit [11:0] UnlistedOffsets[8] = '{12'h01C, 12'h03C, 12'h08C, 12'h0C8, 12'h12C,
-                                             12'h198, 12'h1A8, 12'hFFC};
 
 task test_register_map();
   reg_spec_t specs[$];
+  bit listed[bit [11:0]];
   longint header;
   bit [31:0] value;
   bit slverr;
   int mismatches;
+  int unlisted;
   longint started;
   started = ctl.cycle;
   reg_map(specs);
+  foreach (specs[n]) listed[specs[n].offset] = 1'b1;
 
   // STATUS first, because KEY_SWEEP reads 1 only in the first 64 cycles
   mismatches = 0;
@@ -1350,6 +1352,20 @@ task test_register_map();
       report.fail("register map: STATUS was read too late to see KEY_SWEEP");
     end
   end
+
+  // reset values and writable fields of the header
+  foreach (specs[n]) begin
+    header = ang_reg_reset(specs[n].name);
+    if (specs[n].name == "BUILD" ? header != -1 : header != longint'(specs[n].reset)) begin
+      report.fail($sformatf("register map: the header's reset value of %s is %0h, the specification's %08h",
+                            specs[n].name, header, specs[n].reset));
+    end
+    header = ang_reg_writable(specs[n].name);
+    if (header != longint'(specs[n].writable)) begin
+      report.fail($sformatf("register map: the header's fields of %s are %08h, the specification's %08h",
+                            specs[n].name, header, specs[n].writable));
+    end
+  end
   if (ang_reg_constant("ID_VALUE") != 64'h414E_4701) begin
     report.fail($sformatf("register map: the header's ID value is %0h, the specification's 414e4701",
                           ang_reg_constant("ID_VALUE")));
@@ -1363,15 +1379,44 @@ task test_register_map();
                           ang_reg_constant("CMD_QUEUE_DEPTH")));
   end
 
-  foreach (UnlistedOffsets[n]) begin
-    apb.access(1'b0, UnlistedOffsets[n], 32'h0, 4'h0, value, slverr);
-    if (!slverr || value != 0) begin
-      report.fail($sformatf("register map: unlisted offset %03h reads %08h with PSLVERR %0d, expected zero with PSLVERR",
-                            UnlistedOffsets[n], value, slverr));
+  // every header offset is one the specification lists
+  if (ang_reg_count() != specs.size()) begin
+    report.fail($sformatf("register map: the header has %0d registers, the specification %0d",
+                          ang_reg_count(), specs.size()));
+  end
+  for (int n = 0; n < ang_reg_count(); n++) begin
+    header = ang_reg_offset_at(n);
+    if (header < 0 || header > 12'hFFC || !listed.exists(12'(header))) begin
+      report.fail($sformatf("register map: header offset %0h is not in the specification's map",
+                            header));
     end
   end
-  $display("measure: register map, %0d registers read at reset, %0d header offsets differ from the specification",
-           specs.size(), mismatches);
+
+  // the RW and RWL fields take all ones and read back only their own bits
+  foreach (specs[n]) begin
+    if (specs[n].writable == '0) continue;
+    apb.access(1'b1, specs[n].offset, 32'hFFFF_FFFF, 4'hF, value, slverr);
+    apb.access(1'b0, specs[n].offset, 32'h0, 4'h0, value, slverr);
+    if (slverr || value != specs[n].writable) begin
+      report.fail($sformatf("register map: %s reads %08h after a write of all ones, expected %08h",
+                            specs[n].name, value, specs[n].writable));
+    end
+    apb.access(1'b1, specs[n].offset, specs[n].reset, 4'hF, value, slverr);
+  end
+
+  // every other word offset of the port
+  unlisted = 0;
+  for (int word = 0; word < 1024; word++) begin
+    if (listed.exists(12'(4 * word))) continue;
+    unlisted++;
+    apb.access(1'b0, 12'(4 * word), 32'h0, 4'h0, value, slverr);
+    if (!slverr || value != 0) begin
+      report.fail($sformatf("register map: unlisted offset %03h reads %08h with PSLVERR %0d, expected zero with PSLVERR",
+                            4 * word, value, slverr));
+    end
+  end
+  $display("measure: register map, %0d registers read at reset, %0d unlisted offsets read, %0d header offsets differ from the specification",
+           specs.size(), unlisted, mismatches);
 endtask
 
 task run_progress_case(string name, output bit found);

@@ -905,6 +905,10 @@ package ang_top_tb_pkg;
   // offsets and constants of the register header, by name
   import "DPI-C" function longint ang_reg_offset(input string name);
   import "DPI-C" function longint ang_reg_constant(input string name);
+  import "DPI-C" function longint ang_reg_reset(input string name);
+  import "DPI-C" function longint ang_reg_writable(input string name);
+  import "DPI-C" function int ang_reg_count();
+  import "DPI-C" function longint ang_reg_offset_at(input int index);
 
   localparam int CodeOk = 0;
   localparam int CodeBadArg = 2;
