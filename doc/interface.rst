@@ -972,8 +972,10 @@ read. If the read inside a read-modify-write fails, the write is dropped (see
 A write-once line takes exactly one write, full or partial, after each page
 initialization. Bytes that the write does not cover keep the zeros of
 initialization. A second write is refused with type 9 and leaves the line
-unchanged. A WRAP burst that touches the same line twice on a write-once page
-therefore has its second part refused.
+unchanged. Of two writes to one line, the second is the one whose AW was
+accepted later, even while the first is still in flight. A WRAP burst that
+touches the same line twice on a write-once page therefore has its second part
+refused.
 
 The B of a protected burst is sent only after every line of the burst has
 received its ``m_axi`` B or has been refused or dropped. It is OKAY if every
@@ -1044,6 +1046,10 @@ beat or its B has been sent.
      - Requests accepted before ``KEY_RETIRE`` completed either complete
        normally or fail with type 8. Requests accepted after it completed
        fail with type 8 until a new key is loaded into the slot
+   * - A key slot being loaded
+     - Requests accepted after ``KEY_STATUS.BUSY`` has returned to 0 use the
+       new key. Requests under the key ID accepted while the load runs either
+       fail with type 8 or use the new key
    * - A key ID being contained
      - Requests whose policy check follows the containment fail fast. Requests
        already past it complete normally
@@ -1055,7 +1061,8 @@ beat or its B has been sent.
      - The walk sees the old or the new line, whole
    * - Commands and user traffic
      - Commands run one at a time in push order. A request accepted after
-       ``TABLE_WRITE`` completed uses the new entry. ``INVALIDATE_PAGES`` and
+       ``TABLE_WRITE`` completed uses the new entry, and one accepted while it
+       runs uses the old or the new entry. ``INVALIDATE_PAGES`` and
        ``INVALIDATE_POLICIES`` complete only when every protected request
        accepted before they were pushed has completed, so they serve as
        barriers
@@ -2126,7 +2133,17 @@ After reset the engine is disabled and unlocked, every register holds its
 reset value, keys and root counters are zero, the counter source is 1, and
 every cache, tracker, queue and the error log are empty. Transactions
 outstanding on either AXI port when reset is asserted are lost, so the fabric
-and the memory controller must be reset with the engine. AXI requests are
+and the memory controller must be reset with the engine. A line whose write
+was outstanding then holds unknown data.
+
+Memory keeps its contents across reset, but the keys, the root counters and
+any dirty metadata in the metadata cache are lost. In the default build every
+counter-mode and write-once page then reads as uninitialized (type 12) and
+every table walk fails (type 13) until the pages are initialized
+again, so software repeats the whole bring-up. XTS and bypass-mode pages keep
+their data, which XTS pages decrypt correctly once the same keys are loaded
+again. In the minimal build the MAC lines and written flags stay valid under
+the same Ki. AXI requests are
 accepted from the first cycle after reset. Because ``RANGE.LOG2`` resets to 0,
 no protected range, table region or metadata region is decoded then, and
 every request is forwarded as bypass until software has written a legal
