@@ -121,6 +121,9 @@ point that is hit is reported so that the table can be corrected.
      - A data MAC check fails once and passes on its retry
    * - ``read_trackers_full``, ``write_trackers_full``
      - Every user read tracker (64) or write tracker (32) is busy
+   * - ``metadata_share_capped``
+     - The metadata share holds back the metadata and re-encryption reads
+       while a bypass or data read waits on ``m_axi`` AR
    * - ``minor_overflow``
      - A minor counter overflows and a sweep starts
    * - ``sweep_contexts_busy``
@@ -131,6 +134,8 @@ point that is hit is reported so that the table can be corrected.
      - A metadata fetch gets an error response
    * - ``metadata_retry_passed``
      - A metadata check or fetch passes on its retry
+   * - ``mshrs_full``
+     - All 16 MSHRs of the metadata cache are busy
    * - ``write_back_failed_twice``
      - A write-back fails on its retry and its line moves to the failed
        write-back buffer
@@ -140,12 +145,13 @@ point that is hit is reported so that the table can be corrected.
      - A line is dropped because the failed write-back buffer is full
 
 The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
-which run in the small-cache build only, so ``make ci`` need not hit them.
+which run in the small-cache build only, so the two shipped builds need not
+hit them.
 The table holds the points that the two builds of revision ``105fb9e`` did
 not hit (see Results). A listed point that a later run hits is reported as
 listed but hit, so that its row can be removed.
 
-.. list-table:: Cover points not hit in make ci
+.. list-table:: Cover points not hit in the shipped builds
    :header-rows: 1
    :widths: 34 66
 
@@ -338,9 +344,9 @@ Place in CI
 builds (``make coverage-shipped``) was run inside ``make ci`` for a time,
 beside the tests, elaboration and mutants, but by the figures below it would
 keep CI at about 30 minutes on eight cores and near 90 on two, the limits of
-CI, with no margin for new tests. It is therefore run in full, with the
-small-cache build, on the final RTL of every revision that changes RTL, and
-its figures are stated under Results.
+CI, with no margin for new tests. It is therefore to be run in full, with
+the small-cache build, on the final RTL of every revision that changes RTL,
+with its figures under Results.
 
 ``make ci`` without coverage took 3,076 s (51 minutes) on two cores, as
 ``make -j4 lint``, ``make test JOBS=2``, ``make elab``, ``make mutants
@@ -401,9 +407,9 @@ pinned.
 Results
 -------
 
-The two builds of ``make ci`` were measured on revision ``105fb9e``. Their
-generated C++ was made by ``make ci`` in the two-core run described under
-Place in CI. After that run was stopped, the same objects were compiled to
+The two shipped builds were measured on revision ``105fb9e``, while their
+coverage still ran inside ``make ci``. Their generated C++ was made by
+``make ci`` in the two-core run described under Place in CI. After that run was stopped, the same objects were compiled to
 the end with the same options, and the runs and the report were made with
 ``make coverage COV_BUILDS=<build> COV_NO_BUILD=1 COV_RUN_JOBS=2``. Every
 run passed: 40 in the default build (1,072 s of wall time with two jobs)
@@ -569,6 +575,10 @@ random initial state before it, and stay counted: the ``if`` arm of
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
 because they are few and no build falls below the target with them counted.
+
+The full pass of ``make coverage`` on the final RTL of this revision was
+stopped unfinished. 87 of its 97 runs had passed and none had failed, and
+no report was made, so no figure of this revision is given.
 
 An earlier full pass of ``make coverage`` with the small-cache build, on
 the RTL of commit ``c68c86f``, ran 92 cases (37 default, 30 minimal, 25

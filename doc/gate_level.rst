@@ -100,10 +100,10 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the RTL of this revision before its last
-changes to the tree's issue stage, its held lines and the failed-write-back
-buffer, on a machine that was running other simulations, so the run times
-are an upper bound.
+The figures below were measured on the RTL of the previous revision and have
+not been taken again since the later changes to the tracker and the metadata
+cache. The machine was running other simulations, so the run times are an
+upper bound.
 
 ======================  ================  ================
 ``make synth``          default           minimal
