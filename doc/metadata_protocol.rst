@@ -98,7 +98,10 @@ Line locks and the metadata pipeline
     block and the sweep context in its first stage and writes them in its
     second, and the first stage takes the second stage's result when both
     touch the block in the same cycle. Without that bypass two increments in
-    consecutive cycles repeat a counter value.
+    consecutive cycles repeat a counter value. The RTL pipeline is deeper. It
+    reads its lines in stage 1, writes them in stages 3 and 4, and forwards
+    each write to the reads of its line that it overtakes, which keeps the
+    rule at that depth. The pipeline model checks only the two-stage form.
 17. Misses to one counter block merge in its one MSHR, and the merged
     operations re-enter arbitration when the fill returns.
 18. An overflow installs the new major, the cleared minors and the sweep
@@ -306,7 +309,10 @@ The times are from three runs on a machine shared with other jobs, each with
 the same state counts. Generating and compiling the two verifiers adds about
 a minute, so the whole target took 3 to 4 min (3 min 50 s in the last run). At
 these sizes the protocol model covers the design review's rows 1, 2, 8, 16 and
-17, and the pipeline model its rows 4 and 14.
+17, and the pipeline model its rows 4 and 14. ``make model`` was not run again
+on this revision, and neither model contains the turns, reservations and
+claims of the metadata cache or the retried write-backs of buffered MAC
+lines.
 
 Four counterexamples were found, each against a rule in its first form. The
 rules above are the fixed ones.
