@@ -272,7 +272,9 @@ AXI4 subordinate
      - Poison. Set on a beat whose data failed a check, see `Errors`_
 
 The subordinate port has no region or other user signals. A W beat is accepted
-only after the AW of its burst has been accepted.
+only after the AW of its burst has been accepted, at the earliest in the cycle
+after that AW handshake. W beats offered before their AW wait with
+``s_axi_wready_o`` low.
 
 AXI4 manager
 ~~~~~~~~~~~~
