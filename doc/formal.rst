@@ -150,11 +150,14 @@ The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
 from reset.
 
-Limited to two cores, ``make formal`` took 2 minutes 17 seconds for all 28
-proofs and cover tasks, and ``make formal-sim`` 19 seconds for its 20 runs.
-The MSHR proof was the longest, at 107 seconds, then the lock proof at 30
-seconds and the walk admission proof and its cover task at 23 and 24
-seconds. The held-line proof of the last stage took 5 seconds.
+On the RTL of revision ``e174dc3``, run one proof at a time (``make formal
+FORMAL_JOBS=1``) on a machine shared with other jobs, ``make formal`` took
+3 minutes 34 seconds for all 28 proofs and cover tasks, and ``make
+formal-sim`` 34 seconds for its 20 runs, every one of which passed. The MSHR
+proof was the longest, at 76 seconds, then the lock proof at 23 seconds, the
+walk admission cover task at 22 seconds and the park and reorder-buffer
+proofs at 19 and 18 seconds. The held-line proof of the last stage took
+4 seconds.
 
 Assumptions
 -----------
