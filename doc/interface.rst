@@ -1033,8 +1033,10 @@ beat or its B has been sent.
    * - B responses
      - In AW order per ID, across both paths
    * - A page under initialization
-     - Accesses that completed before the ``PAGE_INIT`` command was pushed
-       are overwritten by the clearing. Accesses accepted after the command
+     - Accesses accepted before the ``PAGE_INIT`` command was pushed are
+       overwritten by the clearing, because the command first waits until
+       every protected request accepted before it started has completed, as
+       an invalidation does. Accesses accepted after the command
        completed see the cleared page. Every other access to the page takes
        effect either before or after the clearing, each line as a whole. An
        access that comes after it waits while the command runs. In the
@@ -1863,7 +1865,7 @@ An ``INTEGRITY`` or ``MEMORY`` result is also logged, with the type a user
 access would get (13 for a table line, 2 or 4 for tree metadata, 5 for a line
 write), the command's line, and the cause write for ``PAGE_INIT`` and
 ``TABLE_WRITE`` and read for ``TABLE_READ``. Other results are not logged. A
-command never changes containment.
+failed command never contains a key ID.
 
 Bring-up
 ~~~~~~~~
@@ -2134,8 +2136,9 @@ valid output and ``irq_o`` are low.
 After reset the engine is disabled and unlocked, every register holds its
 reset value, keys and root counters are zero, the counter source is 1, and
 every cache, tracker, queue and the error log are empty. Transactions
-outstanding on either AXI port when reset is asserted are lost, so the fabric
-and the memory controller must be reset with the engine. A line whose write
+outstanding on either AXI port when reset is asserted are lost, and so is an
+APB access in progress, so the fabric, the memory controller and the APB
+bridge must be reset with the engine. A line whose write
 was outstanding then holds unknown data.
 
 Memory keeps its contents across reset, but the keys, the root counters and
