@@ -1415,7 +1415,25 @@ task test_register_map();
                             4 * word, value, slverr));
     end
   end
-  $display("measure: register map, %0d registers read at reset, %0d unlisted offsets read, %0d header offsets differ from the specification",
+
+  // writes there are refused and change nothing; KEY_SWEEP has ended by now
+  for (int word = 0; word < 1024; word++) begin
+    if (listed.exists(12'(4 * word))) continue;
+    apb.access(1'b1, 12'(4 * word), 32'hFFFF_FFFF, 4'hF, value, slverr);
+    if (!slverr) begin
+      report.fail($sformatf("register map: a write to unlisted offset %03h completed without PSLVERR",
+                            4 * word));
+    end
+  end
+  foreach (specs[n]) begin
+    apb.access(1'b0, specs[n].offset, 32'h0, 4'h0, value, slverr);
+    if (specs[n].name == "STATUS") value[0] = 1'b1;
+    if (slverr || value != specs[n].reset) begin
+      report.fail($sformatf("register map: %s reads %08h after writes to unlisted offsets, expected %08h",
+                            specs[n].name, value, specs[n].reset));
+    end
+  end
+  $display("measure: register map, %0d registers read at reset, %0d unlisted offsets read and written, %0d header offsets differ from the specification",
            specs.size(), unlisted, mismatches);
 endtask
 
