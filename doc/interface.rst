@@ -2138,23 +2138,22 @@ reset value, keys and root counters are zero, the counter source is 1, and
 every cache, tracker, queue and the error log are empty. Transactions
 outstanding on either AXI port when reset is asserted are lost, and so is an
 APB access in progress, so the fabric, the memory controller and the APB
-bridge must be reset with the engine. A line whose write
-was outstanding then holds unknown data.
+bridge must be reset with the engine. A line whose write was outstanding then
+holds unknown data. AXI requests are accepted from the first cycle after
+reset. Because ``RANGE.LOG2`` resets to 0, no protected range, table region or
+metadata region is decoded then, and every request is forwarded as bypass
+until software has written a legal range. An APB access phase in that cycle
+completes normally. The key slots become usable after the 64-cycle sweep
+described under `Key slots`_.
 
-Memory keeps its contents across reset, but the keys, the root counters and
+Reset clears nothing in memory, but the keys, the root counters and
 any dirty metadata in the metadata cache are lost. In the default build every
 counter-mode and write-once page then reads as uninitialized (type 12) and
-every table walk fails (type 13) until the pages are initialized
-again, so software repeats the whole bring-up. XTS and bypass-mode pages keep
-their data, which XTS pages decrypt correctly once the same keys are loaded
-again. In the minimal build the MAC lines and written flags stay valid under
-the same Ki. AXI requests are
-accepted from the first cycle after reset. Because ``RANGE.LOG2`` resets to 0,
-no protected range, table region or metadata region is decoded then, and
-every request is forwarded as bypass until software has written a legal
-range. An APB access phase in that cycle completes normally.
-The key slots become usable after the 64-cycle sweep described under
-`Key slots`_.
+every table walk fails (type 13) until the pages are initialized again, so
+software repeats the whole bring-up. XTS and bypass-mode pages keep their
+data, which XTS pages decrypt correctly once the same keys are loaded again.
+In the minimal build the MAC lines and written flags stay valid under the same
+Ki.
 
 Performance targets
 -------------------
