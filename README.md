@@ -113,7 +113,8 @@ Built and exercised by the top-level tests:
 - bypass of every address outside the protected range and the metadata
   region, with per-ID order kept across the bypass and protected paths;
 - the full AXI4 subordinate: INCR, WRAP and FIXED bursts, narrow sizes,
-  strobes, W before AW, refusal of illegal bursts and of the table and
+  strobes, W beats offered before their AW (held with WREADY low until
+  the AW is taken), refusal of illegal bursts and of the table and
   metadata regions;
 - XTS pages (AES-128 and AES-256, 64 key slots), and write-once pages with
   address-bound MACs;
