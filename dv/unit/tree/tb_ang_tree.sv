@@ -2682,6 +2682,256 @@ module tb_ang_tree #(
     if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
   endtask
 
+  // Metadata reads and sweep starts seen at the ports, kept for the owner and
+  // turn-order tests. Each read records how many reads were in flight before
+  // it. Every metadata read belongs to one MSHR, so while the test holds the
+  // responses back that count is a lower bound on the MSHRs in use.
+  typedef struct {
+    longint cycle;
+    line_idx_t line;
+    int in_flight;
+  } port_read_t;
+
+  port_read_t port_reads[$];
+  longint port_sweeps[$];
+  int port_reads_in_flight;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_reads_in_flight = 0;
+    end else begin
+      if (meta_rd_req_valid && meta_rd_req_ready) begin
+        port_reads.push_back('{cycle, meta_rd_req.line, port_reads_in_flight});
+        port_reads_in_flight++;
+      end
+      if (meta_rd_rsp_valid) port_reads_in_flight--;
+      if (sweep_start_valid && sweep_start_ready) begin
+        port_sweeps.push_back(longint'(sweep_start.page) - longint'(RangeBase >> PageOffsetWidth));
+      end
+    end
+  end
+
+  localparam int unsigned Mshrs = 16;
+  localparam int unsigned ParkEntries = 64;
+
+  function automatic bit line_in(line_idx_t line, line_idx_t lines[$]);
+    foreach (lines[k]) if (lines[k] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // index of the first read of a line at or after a point in port_reads, or -1
+  function automatic int port_read_of(line_idx_t line, int from = 0);
+    for (int k = from; k < port_reads.size(); k++) if (port_reads[k].line == line) return k;
+    return -1;
+  endfunction
+
+  // Reads issued from now on are answered only when the test releases them.
+  // Writes share the latency knobs, so they are given a normal latency again.
+  bit reads_held;
+
+  always @(negedge clk_i) begin
+    if (reads_held) begin
+      foreach (wr_pending[k]) if (wr_pending[k].due > cycle + 100) wr_pending[k].due = cycle + longint'($urandom_range(80, 4));
+    end
+  end
+
+  task automatic hold_reads();
+    latency_min = 1_000_000;
+    latency_max = 1_000_000;
+    reads_held = 1'b1;
+  endtask
+
+  task automatic normal_reads();
+    latency_min = 4;
+    latency_max = 80;
+    reads_held = 1'b0;
+  endtask
+
+  task automatic release_reads(input line_idx_t lines[$]);
+    @(negedge clk_i);
+    foreach (rd_pending[k]) begin
+      foreach (lines[n]) if (rd_pending[k].line == lines[n]) rd_pending[k].due = cycle;
+    end
+  endtask
+
+  task automatic release_all_reads();
+    @(negedge clk_i);
+    foreach (rd_pending[k]) if (rd_pending[k].due > cycle + 100) rd_pending[k].due = cycle + longint'($urandom_range(80, 4));
+  endtask
+
+  // waits for a read of the line at or after a point in port_reads
+  task automatic wait_port_read(input line_idx_t line, input int from, input longint limit, output int found);
+    longint waited = 0;
+    found = port_read_of(line, from);
+    while (found < 0 && waited < limit) begin
+      tick();
+      waited++;
+      found = port_read_of(line, from);
+    end
+  endtask
+
+  // Pages 64 to 127 whose counter blocks share tree set 0 of a 4 KiB cache,
+  // while their level-1 to level-3 nodes sit in the other sets.
+  longint set0_pages[$] = '{64, 68, 80, 84, 88, 92, 96, 100, 112, 116, 120, 124};
+
+  // Leaves tree set 0 holding the clean counter block of one page and the
+  // dirty blocks of seven others, so that the next install into the set
+  // evicts the clean block. Each round installs a clean block and evicts the
+  // dirty way after the set's last install, and it ends once the dirty pages
+  // all hit and the clean page was fetched again.
+  task automatic compose_set0(input longint clean_page, input longint dirty_pages[$], input longint spare_page);
+    for (int round = 0; round < 16; round++) begin
+      int mark;
+      bit dirty_fetched;
+      read_line(layout.data_line(spare_page, 0));
+      mark = port_reads.size();
+      foreach (dirty_pages[k]) write_line(layout.data_line(dirty_pages[k], 1 + round % 7));
+      dirty_fetched = 1'b0;
+      foreach (dirty_pages[k]) if (port_read_of(layout.block_line(dirty_pages[k]), mark) >= 0) dirty_fetched = 1'b1;
+      mark = port_reads.size();
+      read_line(layout.data_line(clean_page, 0));
+      if (!dirty_fetched && port_read_of(layout.block_line(clean_page), mark) >= 0) return;
+    end
+    fail($sformatf("setup: the counter block of page %0d was never fetched clean beside seven dirty blocks",
+                   clean_page));
+  endtask
+
+  // A read takes the MSHR reservation while every MSHR is taken, and a walk
+  // admitted before it evicts its counter block. The owner's next replay
+  // misses the block and parks on its own walk. It must keep the
+  // reservation, so while the test holds every metadata read back, no other
+  // read may take the last available MSHR for its fill.
+  task automatic test_owner_evict_mshr();
+    longint owner_page, evict_page;
+    longint dirty_pages[$];
+    longint filler_pages[$] = '{65, 66, 67};
+    int filler_macs[$] = '{1, 2, 3, 5, 6, 7};
+    line_idx_t spare_lines[$];
+    line_idx_t owner_line, owner_block, owner_mac;
+    line_idx_t evict_lines[$];
+    line_idx_t asker_macs[$];
+    int owner_issue, owner_fill, found, others_before, fills_in_window;
+    bit owner_done;
+    ctr_rsp_t owner_rsp;
+
+    owner_page = set0_pages[0];
+    evict_page = set0_pages[8];
+    for (int k = 1; k <= 7; k++) dirty_pages.push_back(set0_pages[k]);
+    pages_list = filler_pages;
+    pages_list.push_back(evict_page);
+    pages_list.push_back(owner_page);
+    foreach (dirty_pages[k]) pages_list.push_back(dirty_pages[k]);
+    setup_pages(pages_list);
+    wait_quiet("owner evict setup");
+    compose_set0(owner_page, dirty_pages, evict_page);
+    wait_quiet("owner evict set 0");
+
+    // every metadata read from here on waits for the test
+    req_rate = 100;
+    owner_line = layout.data_line(owner_page, 8);
+    owner_block = layout.block_line(owner_page);
+    owner_mac = layout.mac_line_of(owner_line);
+    foreach (filler_pages[p]) begin
+      foreach (filler_macs[m]) spare_lines.push_back(layout.data_line(filler_pages[p], 8 * filler_macs[m]));
+    end
+    hold_reads();
+
+    // the walk that will evict the block, then fills of other reads until all 16 MSHRs are taken
+    fork
+      read_line(layout.data_line(evict_page, 0));
+    join_none
+    wait_port_read(layout.block_line(evict_page), 0, 500, found);
+    if (found < 0) fail($sformatf("the counter block of page %0d was not fetched", evict_page));
+    tick(20);
+    for (int k = port_read_of(layout.block_line(evict_page)); k < port_reads.size(); k++) begin
+      evict_lines.push_back(port_reads[k].line);
+    end
+    while (port_reads_in_flight < Mshrs && spare_lines.size() > 3) begin
+      automatic line_idx_t line = spare_lines.pop_front();
+      fork
+        read_line(line);
+      join_none
+      wait_port_read(layout.mac_line_of(line), 0, 200, found);
+      if (found < 0) fail($sformatf("cycle %0d: no fill for line %0h", cycle, line_addr(line)));
+      tick(4);
+    end
+    if (port_reads_in_flight != Mshrs) begin
+      fail($sformatf("cover: %0d metadata reads in flight, expected every one of the %0d MSHRs", port_reads_in_flight,
+                     Mshrs));
+    end
+
+    // the owner, which finds no MSHR, then three reads that ask after it
+    owner_issue = port_reads.size();
+    owner_done = 1'b0;
+    fork
+      begin
+        user_read(owner_line, 1'b0, owner_rsp);
+        owner_done = 1'b1;
+      end
+    join_none
+    tick(60);
+    foreach (spare_lines[k]) begin
+      automatic line_idx_t line = spare_lines[k];
+      fork
+        read_line(line);
+      join_none
+      tick(30);
+    end
+    tick(60);
+    if (port_reads.size() != owner_issue) begin
+      fail($sformatf("cycle %0d: %0d metadata reads went out while every MSHR was taken", cycle,
+                     port_reads.size() - owner_issue));
+    end
+
+    // The eviction walk installs its block over the owner's and frees its
+    // MSHRs. No read is answered for the next 1,500 cycles, so another read
+    // fills only while two MSHRs are available, at most 14 reads in flight.
+    release_reads(evict_lines);
+    tick(1500);
+    fills_in_window = 0;
+    asker_macs.delete();
+    foreach (spare_lines[n]) asker_macs.push_back(layout.mac_line_of(spare_lines[n]));
+    owner_fill = port_read_of(owner_mac, owner_issue);
+    for (int k = owner_issue; k < port_reads.size(); k++) begin
+      if (!line_in(port_reads[k].line, asker_macs)) continue;
+      fills_in_window++;
+      if (owner_fill >= 0 && owner_fill < k) continue;
+      if (port_reads[k].in_flight >= Mshrs - 1) begin
+        fail($sformatf({"cycle %0d: the fill of %s took the last MSHR while the read of line %0h, which ",
+                        "held the MSHR reservation, waited for its walk (%0d reads in flight)"},
+                       port_reads[k].cycle, layout.describe(port_reads[k].line), line_addr(owner_line),
+                       port_reads[k].in_flight));
+      end
+    end
+    $display("fills of the asking reads while memory held every read: %0d", fills_in_window);
+
+    // memory answers again, and the owner must finish
+    normal_reads();
+    release_all_reads();
+    while (!owner_done && cycle < watchdog_cycles) tick();
+    found = port_read_of(owner_block, owner_issue);
+    if (found < 0) fail($sformatf("cover: the counter block of page %0d never left the cache", owner_page));
+    others_before = 0;
+    for (int k = owner_issue; k < port_reads.size(); k++) begin
+      if (port_reads[k].line == owner_mac) break;
+      if (line_in(port_reads[k].line, asker_macs)) others_before++;
+    end
+    if (verbose) begin
+      for (int k = owner_issue; k < port_reads.size(); k++) begin
+        $display("read %0d at cycle %0d: %s, %0d in flight", k - owner_issue, port_reads[k].cycle,
+                 layout.describe(port_reads[k].line), port_reads[k].in_flight);
+      end
+    end
+    if (port_read_of(owner_mac, owner_issue) < 0) fail("the owner's MAC line was never filled");
+    if (others_before > ParkEntries - 1) begin
+      fail($sformatf("%0d other asking reads took an MSHR before the reservation owner", others_before));
+    end
+    if (owner_rsp.fault != ErrNone) fail($sformatf("the owner read failed with fault %0d", owner_rsp.fault));
+    $display("owner: block refetched at read %0d, %0d asking reads filled before it", found - owner_issue,
+             others_before);
+    req_rate = 80;
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2736,6 +2986,7 @@ module tb_ang_tree #(
       "fwb-retry-busy": test_fwb_retry_busy();
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
+      "owner-evict-mshr": test_owner_evict_mshr();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
