@@ -2932,6 +2932,109 @@ module tb_ang_tree #(
     req_rate = 80;
   endtask
 
+  // Both sweep contexts are busy when an overflow takes the context turn.
+  // Every counter write wakes a parked overflow, so its counter block is
+  // evicted by a read, once both sweeps wait at their last line on a lock
+  // that the test holds. The last line of one sweep then fails its check, so
+  // that context frees without another counter write. The owner's replay
+  // misses its block and parks on a walk. It must keep the turn and take that
+  // context, ahead of the two overflows that asked after it.
+  task automatic test_owner_evict_context();
+    longint owner_page, free_page, held_page, spare_page;
+    longint waiting[$];
+    longint dirty_pages[$];
+    line_idx_t free_line, held_line, owner_block;
+    int mark, sweeps_before, found;
+    bit owner_done;
+    longint released;
+
+    owner_page = set0_pages[0];
+    spare_page = set0_pages[8];
+    for (int k = 1; k <= 7; k++) dirty_pages.push_back(set0_pages[k]);
+    free_page = 65;
+    held_page = 66;
+    waiting = '{67, 69};
+    owner_block = layout.block_line(owner_page);
+    pages_list = '{65, 66, 67, 69};
+    pages_list.push_back(owner_page);
+    pages_list.push_back(spare_page);
+    foreach (dirty_pages[k]) pages_list.push_back(dirty_pages[k]);
+    setup_pages(pages_list);
+    for (int k = 0; k < 5; k++) begin
+      fork
+        automatic longint page = pages_list[k];
+        for (int n = 0; n < 127; n++) write_line(layout.data_line(page, 3));
+      join_none
+    end
+    wait fork;
+    wait_quiet("context owner setup");
+    compose_set0(owner_page, dirty_pages, spare_page);
+    wait_quiet("context owner set 0");
+
+    // both contexts taken, then the owner and two more overflows ask in that order
+    free_line = layout.data_line(free_page, 63);
+    held_line = layout.data_line(held_page, 63);
+    lock_line(free_line, generation);
+    lock_line(held_line, generation);
+    sweep_hold = 1;
+    sweeps_before = port_sweeps.size();
+    write_line(layout.data_line(free_page, 3));
+    write_line(layout.data_line(held_page, 3));
+    if (model.overflows != 2) fail($sformatf("cover: %0d overflows took the two contexts", model.overflows));
+    owner_done = 1'b0;
+    fork
+      begin
+        write_line(layout.data_line(owner_page, 3));
+        owner_done = 1'b1;
+      end
+    join_none
+    tick(100);
+    foreach (waiting[k]) begin
+      fork
+        automatic longint page = waiting[k];
+        write_line(layout.data_line(page, 3));
+      join_none
+      tick(50);
+    end
+
+    // both sweeps run up to their last line
+    sweep_hold = 0;
+    tick(4000);
+    if (outstanding.num() != 3) fail($sformatf("%0d operations in flight, expected the 3 waiting overflows", outstanding.num()));
+
+    // a read installs its block over the owner's, which is the only clean way of the set
+    mark = port_reads.size();
+    read_line(layout.data_line(spare_page, 0));
+    tick(100);
+    if (port_read_of(layout.block_line(spare_page), mark) < 0) fail("cover: the evicting read hit its counter block");
+    if (port_read_of(owner_block, mark) >= 0) fail("the owner replayed before its context freed");
+    if (model.overflows != 2) fail("an overflow went ahead while both sweep contexts were busy");
+
+    // one context frees
+    sweep_fail_rate = 100;
+    unlock_line(free_line, generation);
+    released = cycle;
+    while (!owner_done && cycle < released + 20000) tick();
+    sweep_fail_rate = 5;
+    found = port_read_of(owner_block, mark);
+    if (found < 0) fail($sformatf("cover: the counter block of page %0d never left the cache", owner_page));
+    if (!owner_done) fail("the context turn owner did not take the context that freed");
+    for (int k = sweeps_before; k < port_sweeps.size(); k++) begin
+      if (port_sweeps[k] == owner_page) break;
+      if (port_sweeps[k] == free_page || port_sweeps[k] == held_page) continue;
+      fail($sformatf("page %0d took a sweep context ahead of page %0d, which held the context turn", port_sweeps[k],
+                     owner_page));
+    end
+    $display("context owner: overflow served %0d cycles after the first context could free, block fetched at read %0d",
+             cycle - released, found - mark);
+
+    // the held sweep ends and the other two overflows follow
+    unlock_line(held_line, generation);
+    wait fork;
+    wait_quiet("context owner");
+    if (model.overflows != 5) fail($sformatf("cover: %0d overflows, expected 5", model.overflows));
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2987,6 +3090,7 @@ module tb_ang_tree #(
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
       "owner-evict-mshr": test_owner_evict_mshr();
+      "owner-evict-context": test_owner_evict_context();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
