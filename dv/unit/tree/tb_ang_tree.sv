@@ -2727,11 +2727,18 @@ module tb_ang_tree #(
 
   // Reads issued from now on are answered only when the test releases them.
   // Writes share the latency knobs, so they are given a normal latency again.
+  // Reads of the lines in unheld_lines keep a short latency.
   bit reads_held;
+  bit unheld_lines[line_idx_t];
 
   always @(negedge clk_i) begin
     if (reads_held) begin
       foreach (wr_pending[k]) if (wr_pending[k].due > cycle + 100) wr_pending[k].due = cycle + longint'($urandom_range(80, 4));
+      foreach (rd_pending[k]) begin
+        if (rd_pending[k].due > cycle + 100 && unheld_lines.exists(rd_pending[k].line)) begin
+          rd_pending[k].due = cycle + longint'($urandom_range(12, 2));
+        end
+      end
     end
   end
 
@@ -3035,6 +3042,144 @@ module tb_ang_tree #(
     if (model.overflows != 5) fail($sformatf("cover: %0d overflows, expected 5", model.overflows));
   endtask
 
+  // Four walks that the test holds take every walk slot, and six reads that
+  // miss their counter blocks ask for the walk-slot turn. Reads that join the
+  // first walk leave holes in the park, which the later askers fill, so the
+  // round robin over park entries differs from the order of arrival. A new
+  // operation takes the lowest free park entry (ang_tree_park), which gives
+  // the entries below. The test frees one walk slot at a time and records
+  // the order in which the askers start their walks.
+  task automatic test_turn_order();
+    longint walkers[$] = '{129, 130, 131, 132};
+    longint askers[$] = '{137, 138, 139, 140, 141, 142};
+    // askers a, b, c arrive with joiners between them, d, e, f later
+    // entries 0-3 walkers, 4 a, 5 joiner, 6 b, 7 joiner, 8 c, then d 0, e 5, f 7
+    int expected[$] = '{0, 1, 5, 2, 3, 4};
+    int started[$];
+    int mark, found;
+    bit joiners_done[3];
+    bit busy;
+
+    spread_pages(16, 1, 128);
+    setup_pages(pages_list);
+    thrash(300);
+    wait_quiet("turn order setup");
+    // the block of page 128 is left dirty, so that the walks evict clean lines and never it
+    write_line(layout.data_line(128, 0));
+    read_line(layout.data_line(136, 0));
+    wait_quiet("turn order nodes");
+
+    req_rate = 100;
+    hold_reads();
+    mark = port_reads.size();
+    foreach (walkers[k]) begin
+      automatic line_idx_t line = layout.data_line(walkers[k], 0);
+      fork
+        read_line(line);
+      join_none
+      wait_port_read(layout.block_line(walkers[k]), mark, 500, found);
+      if (found < 0) fail($sformatf("cover: page %0d started no walk", walkers[k]));
+      tick(10);
+    end
+    for (int k = 0; k < 5; k++) begin
+      automatic int slot = k;
+      fork
+        if (slot % 2 == 0) read_line(layout.data_line(askers[slot / 2], 0));
+        else begin
+          read_line(layout.data_line(walkers[0], slot));
+          joiners_done[slot / 2] = 1'b1;
+        end
+      join_none
+      tick(40);
+    end
+    foreach (askers[k]) begin
+      if (port_read_of(layout.block_line(askers[k]), mark) >= 0) begin
+        fail($sformatf("page %0d started a walk while every walk slot was taken", askers[k]));
+      end
+    end
+
+    // the first slot frees, its walk's joiners leave the park, and d, e, f ask
+    release_walk(walkers[0]);
+    wait_next_walk(askers, started, mark);
+    while (!(joiners_done[0] && joiners_done[1])) tick();
+    tick(20);
+    for (int k = 3; k < 6; k++) begin
+      automatic longint page = askers[k];
+      fork
+        read_line(layout.data_line(page, 0));
+      join_none
+      tick(40);
+    end
+
+    // Reads with retry of page 128 take a fill each, and every fill that ends
+    // wakes the askers, so they keep replaying while the turn passes.
+    busy = 1'b1;
+    for (int m = 1; m < 8; m++) unheld_lines[layout.mac_line_of(layout.data_line(128, 8 * m))] = 1'b1;
+    for (int client = 0; client < 4; client++) begin
+      fork
+        automatic int first = client;
+        for (int n = 0; busy; n++) read_line(layout.data_line(128, 8 + (first * 13 + n * 5) % 56), 1'b1);
+      join_none
+    end
+    tick(100);
+
+    // each slot that frees goes to the next asker in round robin
+    for (int k = 1; k < 4; k++) begin
+      release_walk(walkers[k]);
+      wait_next_walk(askers, started, mark);
+    end
+    for (int k = 0; k < 2 && k < started.size(); k++) begin
+      release_walk(askers[started[k]]);
+      wait_next_walk(askers, started, mark);
+    end
+    busy = 1'b0;
+    unheld_lines.delete();
+    normal_reads();
+    release_all_reads();
+    wait fork;
+    req_rate = 80;
+
+    $display("walk-slot turn order %s, expected %s", asker_names(started), asker_names(expected));
+    if (started != expected) begin
+      fail($sformatf("askers started their walks in the order %s, expected %s", asker_names(started),
+                     asker_names(expected)));
+    end
+  endtask
+
+  function automatic string asker_names(int order[$]);
+    string names = "";
+    foreach (order[k]) names = {names, (k == 0) ? "" : " ", string'(8'("a") + 8'(order[k]))};
+    return names;
+  endfunction
+
+  task automatic release_walk(input longint page);
+    line_idx_t lines[$];
+    lines.push_back(layout.block_line(page));
+    lines.push_back(layout.first_mac_line(page));
+    for (int level = 1; level <= layout.node_levels; level++) lines.push_back(layout.node_line(level, page >> (3 * level)));
+    release_reads(lines);
+  endtask
+
+  // waits for the next asker, by index, to fetch its counter block
+  task automatic wait_next_walk(input longint askers[$], ref int started[$], input int from);
+    longint waited = 0;
+    forever begin
+      foreach (askers[k]) begin
+        bit seen = 1'b0;
+        foreach (started[n]) if (started[n] == k) seen = 1'b1;
+        if (!seen && port_read_of(layout.block_line(askers[k]), from) >= 0) begin
+          started.push_back(k);
+          return;
+        end
+      end
+      if (++waited > 3000) begin
+        fail($sformatf("cycle %0d: no asker started a walk within 3000 cycles of a slot freeing", cycle));
+        return;
+      end
+      tick();
+    end
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -3091,6 +3236,7 @@ module tb_ang_tree #(
       "context-turn": test_context_turn();
       "owner-evict-mshr": test_owner_evict_mshr();
       "owner-evict-context": test_owner_evict_context();
+      "turn-order": test_turn_order();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -9,7 +9,7 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-mac-write-fail
 TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wait tree-mshr-turn tree-replay-turn tree-fwb-retry \
   tree-walk-turn tree-context-turn tree-fwb-retry-busy
-TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context
+TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -26,7 +26,7 @@ TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
 TREE_4K += tree-hold-mshr-wait tree-mshr-turn tree-walk-turn
-TREE_4K += tree-owner-evict-mshr tree-owner-evict-context
+TREE_4K += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 
 TREE_SEED = 1
 test-tree-random test-tree-overflow test-tree-tamper: TREE_SEED = 2
