@@ -2733,7 +2733,9 @@ module tb_ang_tree #(
 
   always @(negedge clk_i) begin
     if (reads_held) begin
-      foreach (wr_pending[k]) if (wr_pending[k].due > cycle + 100) wr_pending[k].due = cycle + longint'($urandom_range(80, 4));
+      foreach (wr_pending[k]) begin
+        if (wr_pending[k].due > cycle + 100) wr_pending[k].due = cycle + longint'($urandom_range(80, 4));
+      end
       foreach (rd_pending[k]) begin
         if (rd_pending[k].due > cycle + 100 && unheld_lines.exists(rd_pending[k].line)) begin
           rd_pending[k].due = cycle + longint'($urandom_range(12, 2));
@@ -2763,7 +2765,9 @@ module tb_ang_tree #(
 
   task automatic release_all_reads();
     @(negedge clk_i);
-    foreach (rd_pending[k]) if (rd_pending[k].due > cycle + 100) rd_pending[k].due = cycle + longint'($urandom_range(80, 4));
+    foreach (rd_pending[k]) begin
+      if (rd_pending[k].due > cycle + 100) rd_pending[k].due = cycle + longint'($urandom_range(80, 4));
+    end
   endtask
 
   // waits for a read of the line at or after a point in port_reads
@@ -2817,7 +2821,7 @@ module tb_ang_tree #(
     line_idx_t owner_line, owner_block, owner_mac;
     line_idx_t evict_lines[$];
     line_idx_t asker_macs[$];
-    int owner_issue, owner_fill, found, others_before, fills_in_window;
+    int mark, owner_issue, owner_fill, found, others_before, fills_in_window;
     bit owner_done;
     ctr_rsp_t owner_rsp;
 
@@ -2844,21 +2848,21 @@ module tb_ang_tree #(
     hold_reads();
 
     // the walk that will evict the block, then fills of other reads until all 16 MSHRs are taken
+    mark = port_reads.size();
     fork
       read_line(layout.data_line(evict_page, 0));
     join_none
-    wait_port_read(layout.block_line(evict_page), 0, 500, found);
+    wait_port_read(layout.block_line(evict_page), mark, 500, found);
     if (found < 0) fail($sformatf("the counter block of page %0d was not fetched", evict_page));
     tick(20);
-    for (int k = port_read_of(layout.block_line(evict_page)); k < port_reads.size(); k++) begin
-      evict_lines.push_back(port_reads[k].line);
-    end
+    for (int k = mark; k < port_reads.size(); k++) evict_lines.push_back(port_reads[k].line);
     while (port_reads_in_flight < Mshrs && spare_lines.size() > 3) begin
       automatic line_idx_t line = spare_lines.pop_front();
+      mark = port_reads.size();
       fork
         read_line(line);
       join_none
-      wait_port_read(layout.mac_line_of(line), 0, 200, found);
+      wait_port_read(layout.mac_line_of(line), mark, 200, found);
       if (found < 0) fail($sformatf("cycle %0d: no fill for line %0h", cycle, line_addr(line)));
       tick(4);
     end
@@ -2867,7 +2871,7 @@ module tb_ang_tree #(
                      Mshrs));
     end
 
-    // the owner, which finds no MSHR, then three reads that ask after it
+    // the owner, which finds no MSHR, then the reads left over, which ask after it
     owner_issue = port_reads.size();
     owner_done = 1'b0;
     fork
@@ -2917,7 +2921,10 @@ module tb_ang_tree #(
     release_all_reads();
     while (!owner_done && cycle < watchdog_cycles) tick();
     found = port_read_of(owner_block, owner_issue);
+    owner_fill = port_read_of(owner_mac, owner_issue);
     if (found < 0) fail($sformatf("cover: the counter block of page %0d never left the cache", owner_page));
+    if (owner_fill < 0) fail("the owner's MAC line was never filled");
+    if (owner_fill >= 0 && owner_fill < found) fail("cover: the owner took its MSHR before its counter block left");
     others_before = 0;
     for (int k = owner_issue; k < port_reads.size(); k++) begin
       if (port_reads[k].line == owner_mac) break;
@@ -2929,7 +2936,6 @@ module tb_ang_tree #(
                  layout.describe(port_reads[k].line), port_reads[k].in_flight);
       end
     end
-    if (port_read_of(owner_mac, owner_issue) < 0) fail("the owner's MAC line was never filled");
     if (others_before > ParkEntries - 1) begin
       fail($sformatf("%0d other asking reads took an MSHR before the reservation owner", others_before));
     end
@@ -3007,7 +3013,9 @@ module tb_ang_tree #(
     // both sweeps run up to their last line
     sweep_hold = 0;
     tick(4000);
-    if (outstanding.num() != 3) fail($sformatf("%0d operations in flight, expected the 3 waiting overflows", outstanding.num()));
+    if (outstanding.num() != 3) begin
+      fail($sformatf("%0d operations in flight, expected the 3 waiting overflows", outstanding.num()));
+    end
 
     // a read installs its block over the owner's, which is the only clean way of the set
     mark = port_reads.size();
@@ -3156,7 +3164,9 @@ module tb_ang_tree #(
     line_idx_t lines[$];
     lines.push_back(layout.block_line(page));
     lines.push_back(layout.first_mac_line(page));
-    for (int level = 1; level <= layout.node_levels; level++) lines.push_back(layout.node_line(level, page >> (3 * level)));
+    for (int level = 1; level <= layout.node_levels; level++) begin
+      lines.push_back(layout.node_line(level, page >> (3 * level)));
+    end
     release_reads(lines);
   endtask
 
