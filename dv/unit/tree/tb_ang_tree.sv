@@ -3155,8 +3155,9 @@ module tb_ang_tree #(
   endtask
 
   function automatic string asker_names(int order[$]);
+    string letters = "abcdef";
     string names = "";
-    foreach (order[k]) names = {names, (k == 0) ? "" : " ", string'(8'("a") + 8'(order[k]))};
+    foreach (order[k]) names = {names, (k == 0) ? "" : " ", letters.substr(order[k], order[k])};
     return names;
   endfunction
 
