@@ -2682,6 +2682,515 @@ module tb_ang_tree #(
     if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
   endtask
 
+  // Metadata reads and sweep starts seen at the ports, kept for the owner and
+  // turn-order tests. Each read records how many reads were in flight before
+  // it. Every metadata read belongs to one MSHR, so while the test holds the
+  // responses back that count is a lower bound on the MSHRs in use.
+  typedef struct {
+    longint cycle;
+    line_idx_t line;
+    int in_flight;
+  } port_read_t;
+
+  port_read_t port_reads[$];
+  longint port_sweeps[$];
+  int port_reads_in_flight;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_reads_in_flight = 0;
+    end else begin
+      if (meta_rd_req_valid && meta_rd_req_ready) begin
+        port_reads.push_back('{cycle, meta_rd_req.line, port_reads_in_flight});
+        port_reads_in_flight++;
+      end
+      if (meta_rd_rsp_valid) port_reads_in_flight--;
+      if (sweep_start_valid && sweep_start_ready) begin
+        port_sweeps.push_back(longint'(sweep_start.page) - longint'(RangeBase >> PageOffsetWidth));
+      end
+    end
+  end
+
+  localparam int unsigned Mshrs = 16;
+  localparam int unsigned ParkEntries = 64;
+
+  function automatic bit line_in(line_idx_t line, line_idx_t lines[$]);
+    foreach (lines[k]) if (lines[k] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // index of the first read of a line at or after a point in port_reads, or -1
+  function automatic int port_read_of(line_idx_t line, int from = 0);
+    for (int k = from; k < port_reads.size(); k++) if (port_reads[k].line == line) return k;
+    return -1;
+  endfunction
+
+  // Reads issued from now on are answered only when the test releases them.
+  // Writes share the latency knobs, so they are given a normal latency again.
+  // Reads of the lines in unheld_lines keep a short latency.
+  bit reads_held;
+  bit unheld_lines[line_idx_t];
+
+  always @(negedge clk_i) begin
+    if (reads_held) begin
+      foreach (wr_pending[k]) begin
+        if (wr_pending[k].due > cycle + 100) wr_pending[k].due = cycle + longint'($urandom_range(80, 4));
+      end
+      foreach (rd_pending[k]) begin
+        if (rd_pending[k].due > cycle + 100 && unheld_lines.exists(rd_pending[k].line)) begin
+          rd_pending[k].due = cycle + longint'($urandom_range(12, 2));
+        end
+      end
+    end
+  end
+
+  task automatic hold_reads();
+    latency_min = 1_000_000;
+    latency_max = 1_000_000;
+    reads_held = 1'b1;
+  endtask
+
+  task automatic normal_reads();
+    latency_min = 4;
+    latency_max = 80;
+    reads_held = 1'b0;
+  endtask
+
+  task automatic release_reads(input line_idx_t lines[$]);
+    @(negedge clk_i);
+    foreach (rd_pending[k]) begin
+      foreach (lines[n]) if (rd_pending[k].line == lines[n]) rd_pending[k].due = cycle;
+    end
+  endtask
+
+  task automatic release_all_reads();
+    @(negedge clk_i);
+    foreach (rd_pending[k]) begin
+      if (rd_pending[k].due > cycle + 100) rd_pending[k].due = cycle + longint'($urandom_range(80, 4));
+    end
+  endtask
+
+  // waits for a read of the line at or after a point in port_reads
+  task automatic wait_port_read(input line_idx_t line, input int from, input longint limit, output int found);
+    longint waited = 0;
+    found = port_read_of(line, from);
+    while (found < 0 && waited < limit) begin
+      tick();
+      waited++;
+      found = port_read_of(line, from);
+    end
+  endtask
+
+  // Pages 64 to 127 whose counter blocks share tree set 0 of a 4 KiB cache,
+  // while their level-1 to level-3 nodes sit in the other sets.
+  longint set0_pages[$] = '{64, 68, 80, 84, 88, 92, 96, 100, 112, 116, 120, 124};
+
+  // Leaves tree set 0 holding the clean counter block of one page and the
+  // dirty blocks of seven others, so that the next install into the set
+  // evicts the clean block. Each round installs a clean block and evicts the
+  // dirty way after the set's last install, and it ends once the dirty pages
+  // all hit and the clean page was fetched again.
+  task automatic compose_set0(input longint clean_page, input longint dirty_pages[$], input longint spare_page);
+    for (int round = 0; round < 16; round++) begin
+      int mark;
+      bit dirty_fetched;
+      read_line(layout.data_line(spare_page, 0));
+      mark = port_reads.size();
+      foreach (dirty_pages[k]) write_line(layout.data_line(dirty_pages[k], 1 + round % 7));
+      dirty_fetched = 1'b0;
+      foreach (dirty_pages[k]) if (port_read_of(layout.block_line(dirty_pages[k]), mark) >= 0) dirty_fetched = 1'b1;
+      mark = port_reads.size();
+      read_line(layout.data_line(clean_page, 0));
+      if (!dirty_fetched && port_read_of(layout.block_line(clean_page), mark) >= 0) return;
+    end
+    fail($sformatf("setup: the counter block of page %0d was never fetched clean beside seven dirty blocks",
+                   clean_page));
+  endtask
+
+  // A read takes the MSHR reservation while every MSHR is taken, and a walk
+  // admitted before it evicts its counter block. The owner's next replay
+  // misses the block and parks on its own walk. It must keep the
+  // reservation, so while the test holds every metadata read back, no other
+  // read may take the last available MSHR for its fill.
+  task automatic test_owner_evict_mshr();
+    longint owner_page, evict_page;
+    longint dirty_pages[$];
+    longint filler_pages[$] = '{65, 66, 67};
+    int filler_macs[$] = '{1, 2, 3, 5, 6, 7};
+    line_idx_t spare_lines[$];
+    line_idx_t owner_line, owner_block, owner_mac;
+    line_idx_t evict_lines[$];
+    line_idx_t asker_macs[$];
+    int mark, owner_issue, owner_fill, found, others_before, fills_in_window;
+    bit owner_done;
+    ctr_rsp_t owner_rsp;
+
+    owner_page = set0_pages[0];
+    evict_page = set0_pages[8];
+    for (int k = 1; k <= 7; k++) dirty_pages.push_back(set0_pages[k]);
+    pages_list = filler_pages;
+    pages_list.push_back(evict_page);
+    pages_list.push_back(owner_page);
+    foreach (dirty_pages[k]) pages_list.push_back(dirty_pages[k]);
+    setup_pages(pages_list);
+    wait_quiet("owner evict setup");
+    compose_set0(owner_page, dirty_pages, evict_page);
+    wait_quiet("owner evict set 0");
+
+    // every metadata read from here on waits for the test
+    req_rate = 100;
+    owner_line = layout.data_line(owner_page, 8);
+    owner_block = layout.block_line(owner_page);
+    owner_mac = layout.mac_line_of(owner_line);
+    foreach (filler_pages[p]) begin
+      foreach (filler_macs[m]) spare_lines.push_back(layout.data_line(filler_pages[p], 8 * filler_macs[m]));
+    end
+    hold_reads();
+
+    // the walk that will evict the block, then fills of other reads until all 16 MSHRs are taken
+    mark = port_reads.size();
+    fork
+      read_line(layout.data_line(evict_page, 0));
+    join_none
+    wait_port_read(layout.block_line(evict_page), mark, 500, found);
+    if (found < 0) fail($sformatf("the counter block of page %0d was not fetched", evict_page));
+    tick(20);
+    for (int k = mark; k < port_reads.size(); k++) evict_lines.push_back(port_reads[k].line);
+    while (port_reads_in_flight < Mshrs && spare_lines.size() > 3) begin
+      automatic line_idx_t line = spare_lines.pop_front();
+      mark = port_reads.size();
+      fork
+        read_line(line);
+      join_none
+      wait_port_read(layout.mac_line_of(line), mark, 200, found);
+      if (found < 0) fail($sformatf("cycle %0d: no fill for line %0h", cycle, line_addr(line)));
+      tick(4);
+    end
+    if (port_reads_in_flight != Mshrs) begin
+      fail($sformatf("cover: %0d metadata reads in flight, expected every one of the %0d MSHRs", port_reads_in_flight,
+                     Mshrs));
+    end
+
+    // the owner, which finds no MSHR, then the reads left over, which ask after it
+    owner_issue = port_reads.size();
+    owner_done = 1'b0;
+    fork
+      begin
+        user_read(owner_line, 1'b0, owner_rsp);
+        owner_done = 1'b1;
+      end
+    join_none
+    tick(60);
+    foreach (spare_lines[k]) begin
+      automatic line_idx_t line = spare_lines[k];
+      fork
+        read_line(line);
+      join_none
+      tick(30);
+    end
+    tick(60);
+    if (port_reads.size() != owner_issue) begin
+      fail($sformatf("cycle %0d: %0d metadata reads went out while every MSHR was taken", cycle,
+                     port_reads.size() - owner_issue));
+    end
+
+    // The eviction walk installs its block over the owner's and frees its
+    // MSHRs. No read is answered for the next 1,500 cycles, so another read
+    // fills only while two MSHRs are available, at most 14 reads in flight.
+    release_reads(evict_lines);
+    tick(1500);
+    fills_in_window = 0;
+    asker_macs.delete();
+    foreach (spare_lines[n]) asker_macs.push_back(layout.mac_line_of(spare_lines[n]));
+    owner_fill = port_read_of(owner_mac, owner_issue);
+    for (int k = owner_issue; k < port_reads.size(); k++) begin
+      if (!line_in(port_reads[k].line, asker_macs)) continue;
+      fills_in_window++;
+      if (owner_fill >= 0 && owner_fill < k) continue;
+      if (port_reads[k].in_flight >= Mshrs - 1) begin
+        fail($sformatf({"cycle %0d: the fill of %s took the last MSHR while the read of line %0h, which ",
+                        "held the MSHR reservation, waited for its walk (%0d reads in flight)"},
+                       port_reads[k].cycle, layout.describe(port_reads[k].line), line_addr(owner_line),
+                       port_reads[k].in_flight));
+      end
+    end
+    $display("fills of the asking reads while memory held every read: %0d", fills_in_window);
+
+    // memory answers again, and the owner must finish
+    normal_reads();
+    release_all_reads();
+    while (!owner_done && cycle < watchdog_cycles) tick();
+    found = port_read_of(owner_block, owner_issue);
+    owner_fill = port_read_of(owner_mac, owner_issue);
+    if (found < 0) fail($sformatf("cover: the counter block of page %0d never left the cache", owner_page));
+    if (owner_fill < 0) fail("the owner's MAC line was never filled");
+    if (owner_fill >= 0 && owner_fill < found) fail("cover: the owner took its MSHR before its counter block left");
+    others_before = 0;
+    for (int k = owner_issue; k < port_reads.size(); k++) begin
+      if (port_reads[k].line == owner_mac) break;
+      if (line_in(port_reads[k].line, asker_macs)) others_before++;
+    end
+    if (verbose) begin
+      for (int k = owner_issue; k < port_reads.size(); k++) begin
+        $display("read %0d at cycle %0d: %s, %0d in flight", k - owner_issue, port_reads[k].cycle,
+                 layout.describe(port_reads[k].line), port_reads[k].in_flight);
+      end
+    end
+    if (others_before > ParkEntries - 1) begin
+      fail($sformatf("%0d other asking reads took an MSHR before the reservation owner", others_before));
+    end
+    if (owner_rsp.fault != ErrNone) fail($sformatf("the owner read failed with fault %0d", owner_rsp.fault));
+    $display("owner: block refetched at read %0d, %0d asking reads filled before it", found - owner_issue,
+             others_before);
+    req_rate = 80;
+  endtask
+
+  // Both sweep contexts are busy when an overflow takes the context turn.
+  // Every counter write wakes a parked overflow, so its counter block is
+  // evicted by a read, once both sweeps wait at their last line on a lock
+  // that the test holds. The last line of one sweep then fails its check, so
+  // that context frees without another counter write. The owner's replay
+  // misses its block and parks on a walk. It must keep the turn and take that
+  // context, ahead of the two overflows that asked after it.
+  task automatic test_owner_evict_context();
+    longint owner_page, free_page, held_page, spare_page;
+    longint waiting[$];
+    longint dirty_pages[$];
+    line_idx_t free_line, held_line, owner_block;
+    int mark, sweeps_before, found;
+    bit owner_done;
+    longint released;
+
+    owner_page = set0_pages[0];
+    spare_page = set0_pages[8];
+    for (int k = 1; k <= 7; k++) dirty_pages.push_back(set0_pages[k]);
+    free_page = 65;
+    held_page = 66;
+    waiting = '{67, 69};
+    owner_block = layout.block_line(owner_page);
+    pages_list = '{65, 66, 67, 69};
+    pages_list.push_back(owner_page);
+    pages_list.push_back(spare_page);
+    foreach (dirty_pages[k]) pages_list.push_back(dirty_pages[k]);
+    setup_pages(pages_list);
+    for (int k = 0; k < 5; k++) begin
+      fork
+        automatic longint page = pages_list[k];
+        for (int n = 0; n < 127; n++) write_line(layout.data_line(page, 3));
+      join_none
+    end
+    wait fork;
+    wait_quiet("context owner setup");
+    compose_set0(owner_page, dirty_pages, spare_page);
+    wait_quiet("context owner set 0");
+
+    // both contexts taken, then the owner and two more overflows ask in that order
+    free_line = layout.data_line(free_page, 63);
+    held_line = layout.data_line(held_page, 63);
+    lock_line(free_line, generation);
+    lock_line(held_line, generation);
+    sweep_hold = 1;
+    sweeps_before = port_sweeps.size();
+    write_line(layout.data_line(free_page, 3));
+    write_line(layout.data_line(held_page, 3));
+    if (model.overflows != 2) fail($sformatf("cover: %0d overflows took the two contexts", model.overflows));
+    owner_done = 1'b0;
+    fork
+      begin
+        write_line(layout.data_line(owner_page, 3));
+        owner_done = 1'b1;
+      end
+    join_none
+    tick(100);
+    foreach (waiting[k]) begin
+      fork
+        automatic longint page = waiting[k];
+        write_line(layout.data_line(page, 3));
+      join_none
+      tick(50);
+    end
+
+    // both sweeps run up to their last line
+    sweep_hold = 0;
+    tick(4000);
+    if (outstanding.num() != 3) begin
+      fail($sformatf("%0d operations in flight, expected the 3 waiting overflows", outstanding.num()));
+    end
+
+    // a read installs its block over the owner's, which is the only clean way of the set
+    mark = port_reads.size();
+    read_line(layout.data_line(spare_page, 0));
+    tick(100);
+    if (port_read_of(layout.block_line(spare_page), mark) < 0) fail("cover: the evicting read hit its counter block");
+    if (port_read_of(owner_block, mark) >= 0) fail("the owner replayed before its context freed");
+    if (model.overflows != 2) fail("an overflow went ahead while both sweep contexts were busy");
+
+    // one context frees
+    sweep_fail_rate = 100;
+    unlock_line(free_line, generation);
+    released = cycle;
+    while (!owner_done && cycle < released + 20000) tick();
+    sweep_fail_rate = 5;
+    found = port_read_of(owner_block, mark);
+    if (found < 0) fail($sformatf("cover: the counter block of page %0d never left the cache", owner_page));
+    if (!owner_done) fail("the context turn owner did not take the context that freed");
+    for (int k = sweeps_before; k < port_sweeps.size(); k++) begin
+      if (port_sweeps[k] == owner_page) break;
+      if (port_sweeps[k] == free_page || port_sweeps[k] == held_page) continue;
+      fail($sformatf("page %0d took a sweep context ahead of page %0d, which held the context turn", port_sweeps[k],
+                     owner_page));
+    end
+    $display("context owner: overflow served %0d cycles after the first context could free, block fetched at read %0d",
+             cycle - released, found - mark);
+
+    // the held sweep ends and the other two overflows follow
+    unlock_line(held_line, generation);
+    wait fork;
+    wait_quiet("context owner");
+    if (model.overflows != 5) fail($sformatf("cover: %0d overflows, expected 5", model.overflows));
+  endtask
+
+  // Four walks that the test holds take every walk slot, and six reads that
+  // miss their counter blocks ask for the walk-slot turn. Reads that join the
+  // first walk leave holes in the park, which the later askers fill, so the
+  // round robin over park entries differs from the order of arrival. A new
+  // operation takes the lowest free park entry (ang_tree_park), which gives
+  // the entries below. The test frees one walk slot at a time and records
+  // the order in which the askers start their walks.
+  task automatic test_turn_order();
+    longint walkers[$] = '{129, 130, 131, 132};
+    longint askers[$] = '{137, 138, 139, 140, 141, 142};
+    // askers a, b, c arrive with joiners between them, d, e, f later
+    // entries 0-3 walkers, 4 a, 5 joiner, 6 b, 7 joiner, 8 c, then d 0, e 5, f 7
+    int expected[$] = '{0, 1, 5, 2, 3, 4};
+    int started[$];
+    int mark, found;
+    bit joiners_done[3];
+    bit busy;
+
+    spread_pages(16, 1, 128);
+    setup_pages(pages_list);
+    thrash(300);
+    wait_quiet("turn order setup");
+    // the block of page 128 is left dirty, so that the walks evict clean lines and never it
+    write_line(layout.data_line(128, 0));
+    read_line(layout.data_line(136, 0));
+    wait_quiet("turn order nodes");
+
+    req_rate = 100;
+    hold_reads();
+    mark = port_reads.size();
+    foreach (walkers[k]) begin
+      automatic line_idx_t line = layout.data_line(walkers[k], 0);
+      fork
+        read_line(line);
+      join_none
+      wait_port_read(layout.block_line(walkers[k]), mark, 500, found);
+      if (found < 0) fail($sformatf("cover: page %0d started no walk", walkers[k]));
+      tick(10);
+    end
+    for (int k = 0; k < 5; k++) begin
+      automatic int slot = k;
+      fork
+        if (slot % 2 == 0) read_line(layout.data_line(askers[slot / 2], 0));
+        else begin
+          read_line(layout.data_line(walkers[0], slot));
+          joiners_done[slot / 2] = 1'b1;
+        end
+      join_none
+      tick(40);
+    end
+    foreach (askers[k]) begin
+      if (port_read_of(layout.block_line(askers[k]), mark) >= 0) begin
+        fail($sformatf("page %0d started a walk while every walk slot was taken", askers[k]));
+      end
+    end
+
+    // the first slot frees, its walk's joiners leave the park, and d, e, f ask
+    release_walk(walkers[0]);
+    wait_next_walk(askers, started, mark);
+    while (!(joiners_done[0] && joiners_done[1])) tick();
+    tick(20);
+    for (int k = 3; k < 6; k++) begin
+      automatic longint page = askers[k];
+      fork
+        read_line(layout.data_line(page, 0));
+      join_none
+      tick(40);
+    end
+
+    // Reads with retry of page 128 take a fill each, and every fill that ends
+    // wakes the askers, so they keep replaying while the turn passes.
+    busy = 1'b1;
+    for (int m = 1; m < 8; m++) unheld_lines[layout.mac_line_of(layout.data_line(128, 8 * m))] = 1'b1;
+    for (int client = 0; client < 4; client++) begin
+      fork
+        automatic int first = client;
+        for (int n = 0; busy; n++) read_line(layout.data_line(128, 8 + (first * 13 + n * 5) % 56), 1'b1);
+      join_none
+    end
+    tick(100);
+
+    // each slot that frees goes to the next asker in round robin
+    for (int k = 1; k < 4; k++) begin
+      release_walk(walkers[k]);
+      wait_next_walk(askers, started, mark);
+    end
+    for (int k = 0; k < 2 && k < started.size(); k++) begin
+      release_walk(askers[started[k]]);
+      wait_next_walk(askers, started, mark);
+    end
+    busy = 1'b0;
+    unheld_lines.delete();
+    normal_reads();
+    release_all_reads();
+    wait fork;
+    req_rate = 80;
+
+    $display("walk-slot turn order %s, expected %s", asker_names(started), asker_names(expected));
+    if (started != expected) begin
+      fail($sformatf("askers started their walks in the order %s, expected %s", asker_names(started),
+                     asker_names(expected)));
+    end
+  endtask
+
+  function automatic string asker_names(int order[$]);
+    string letters = "abcdef";
+    string names = "";
+    foreach (order[k]) names = {names, (k == 0) ? "" : " ", letters.substr(order[k], order[k])};
+    return names;
+  endfunction
+
+  task automatic release_walk(input longint page);
+    line_idx_t lines[$];
+    lines.push_back(layout.block_line(page));
+    lines.push_back(layout.first_mac_line(page));
+    for (int level = 1; level <= layout.node_levels; level++) begin
+      lines.push_back(layout.node_line(level, page >> (3 * level)));
+    end
+    release_reads(lines);
+  endtask
+
+  // waits for the next asker, by index, to fetch its counter block
+  task automatic wait_next_walk(input longint askers[$], ref int started[$], input int from);
+    longint waited = 0;
+    forever begin
+      foreach (askers[k]) begin
+        bit seen = 1'b0;
+        foreach (started[n]) if (started[n] == k) seen = 1'b1;
+        if (!seen && port_read_of(layout.block_line(askers[k]), from) >= 0) begin
+          started.push_back(k);
+          return;
+        end
+      end
+      if (++waited > 3000) begin
+        fail($sformatf("cycle %0d: no asker started a walk within 3000 cycles of a slot freeing", cycle));
+        return;
+      end
+      tick();
+    end
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2736,6 +3245,9 @@ module tb_ang_tree #(
       "fwb-retry-busy": test_fwb_retry_busy();
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
+      "owner-evict-mshr": test_owner_evict_mshr();
+      "owner-evict-context": test_owner_evict_context();
+      "turn-order": test_turn_order();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
