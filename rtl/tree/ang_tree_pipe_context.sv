@@ -143,11 +143,12 @@ module ang_tree_pipe_context
     end
   end
 
-  // while a first initialization drops its blocks and node, none of them is
-  // evicted, so that a node is never written back with a counter for a
-  // dropped block. the level-2 node stays for the whole walk, because it is
-  // not pinned between the drop of the level-1 node and its new install and
-  // must not go out with a counter for the dropped image
+  // from its first drop to its end a first initialization holds the install
+  // token, and none of its blocks, its level-1 node or the level-2 node above
+  // is evicted meanwhile. a node is then never written back with a counter
+  // for a dropped block, and the level-2 node, not pinned between the drop of
+  // the level-1 node and its new install, never goes out with a counter for
+  // the dropped image
   always_comb begin
     tree_id_t victim;
     victim = victim3_i;
@@ -158,7 +159,7 @@ module ang_tree_pipe_context
               || ((victim.level == 3'd0) && ((victim.index >> 3) == (walk_page_i[w] >> 3))))) begin
         victim_held_o = 1'b1;
       end
-      if (walk_init_first_i[w] && (victim.level == 3'd2) && (victim.index == (walk_page_i[w] >> 6))) begin
+      if (walk_init_drop_i[w] && (victim.level == 3'd2) && (victim.index == (walk_page_i[w] >> 6))) begin
         victim_held_o = 1'b1;
       end
     end

@@ -104,6 +104,9 @@ module ang_tree_walk
   logic [NumWalkSlots-1:0] slot_finish;
   logic [NumWalkSlots-1:0] slot_restart;
   logic [NumWalkSlots-1:0] slot_restarted;
+  logic [NumWalkSlots-1:0] slot_owns;
+  logic [NumWalkSlots-1:0] init_token, init_pending, init_block;
+  logic [NumWalkSlots-1:0] group_clear;
   // wide enough for a whole path plus the kept mshr at any mshr count
   localparam int unsigned AdmitWidth = (LevelWidth + 3 > MshrIdxWidth + 2) ?
       LevelWidth + 3 : MshrIdxWidth + 2;
@@ -194,9 +197,10 @@ module ang_tree_walk
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       logic claimant;
       claimant = claim_valid_q && (claim_slot_q == WalkIdxWidth'(w));
-      admit_ok[w] = slot_admit[w] && !slot_conflict[w] && (!slot_restarted[w] || !token_valid_q)
-          && (slot_need[w] + AdmitWidth'(hold_waits_i) + (claimant ? '0 : claim_keep)
-              <= AdmitWidth'(mshr_free_count_i));
+      admit_ok[w] = slot_admit[w] && !slot_conflict[w]
+          && (!slot_restarted[w] || !token_valid_q || init_token[w]) && !init_block[w]
+          && (slot_need[w] + AdmitWidth'(hold_waits_i)
+              + ((claimant || init_token[w]) ? '0 : claim_keep) <= AdmitWidth'(mshr_free_count_i));
       if (admit_ok[w]) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
@@ -210,9 +214,13 @@ module ang_tree_walk
   // admission asks for the claim, held by one walk at a time until it is
   // admitted or leaves admission. Meanwhile other walks, and fills of reads
   // that neither own the mshr reservation nor keep a walk's hold, leave its
-  // need free, so the MSHRs that free are kept for it.
+  // need free, so the MSHRs that free are kept for it. A walk held back for a
+  // first initialization counts as out of admission, so that its claim never
+  // keeps mshrs from the walks of that group.
   localparam int unsigned AdmitClaimWait = 64;
   logic [NumWalkSlots-1:0][6:0] admit_wait_q;
+  logic [NumWalkSlots-1:0] claim_admit;
+  assign claim_admit = slot_admit & ~init_block;
   logic claim_take, claim_end;
   logic [WalkIdxWidth-1:0] claim_take_slot;
   // the claim goes round robin, after the slot that held it last
@@ -222,13 +230,13 @@ module ang_tree_walk
     for (int step = NumWalkSlots; step >= 1; step--) begin
       logic [WalkIdxWidth-1:0] w;
       w = claim_slot_q + WalkIdxWidth'(step);
-      if (slot_admit[w] && (admit_wait_q[w] >= 7'(AdmitClaimWait))) begin
+      if (claim_admit[w] && (admit_wait_q[w] >= 7'(AdmitClaimWait))) begin
         claim_take = !claim_valid_q;
         claim_take_slot = w;
       end
     end
   end
-  assign claim_end = claim_valid_q && (!slot_admit[claim_slot_q]
+  assign claim_end = claim_valid_q && (!claim_admit[claim_slot_q]
       || (mshr_alloc_o && (admit_idx == claim_slot_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,7 +246,7 @@ module ang_tree_walk
       claim_slot_q  <= '0;
     end else begin
       for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-        if (!slot_admit[w] || (mshr_alloc_o && (admit_idx == WalkIdxWidth'(w)))) begin
+        if (!claim_admit[w] || (mshr_alloc_o && (admit_idx == WalkIdxWidth'(w)))) begin
           admit_wait_q[w] <= '0;
         end else if (admit_wait_q[w] != '1) begin
           admit_wait_q[w] <= admit_wait_q[w] + 1'b1;
@@ -260,15 +268,44 @@ module ang_tree_walk
   assign mshr_alloc_zero_o = want_zero[admit_idx];
   assign mshr_alloc_line_o = want_line[admit_idx];
 
-  // one walk installs at a time, so that reservations never hold every way
+  // One walk installs at a time, so that reservations never hold every way.
+  // A first initialization holds lines of its group and its level-2 node
+  // against eviction, so it takes the token before its first drop and keeps
+  // it to the end, restarts included. It takes it only when no other walk
+  // holds mshrs and no line of its group is in flight, and from its first
+  // drop request on only walks of its group are admitted (none while it holds
+  // the token). The token holder therefore never waits for a line that a
+  // walk waiting for the token holds.
   logic token_take;
   logic [WalkIdxWidth-1:0] token_take_slot;
   logic token_drop;
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      init_token[w] = token_valid_q && (token_slot_q == WalkIdxWidth'(w)) && init_first_o[w];
+      init_pending[w] = slot_drop[w] && !init_token[w];
+    end
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      init_block[w] = 1'b0;
+      for (int unsigned v = 0; v < NumWalkSlots; v++) begin
+        if ((v != w) && (init_token[v]
+                         || (init_pending[v] && ((page_o[v] >> 3) != (page_o[w] >> 3))))) begin
+          init_block[w] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     token_take = 1'b0;
     token_take_slot = '0;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       if (slot_pin[w]) begin
+        token_take = !token_valid_q;
+        token_take_slot = WalkIdxWidth'(w);
+      end
+    end
+    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
+      if (init_pending[w] && group_clear[w] && ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)) begin
         token_take = !token_valid_q;
         token_take_slot = WalkIdxWidth'(w);
       end
@@ -281,7 +318,8 @@ module ang_tree_walk
     end
   end
 
-  assign token_drop = token_valid_q && (slot_idle[token_slot_q] || slot_restart[token_slot_q]);
+  assign token_drop = token_valid_q && (slot_idle[token_slot_q]
+      || (slot_restart[token_slot_q] && !init_token[token_slot_q]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,7 +336,6 @@ module ang_tree_walk
   // a first initialization starts only when nothing else holds a line of its
   // level-1 node's group: no other walk of the group and no write-back of its
   // node or blocks
-  logic [NumWalkSlots-1:0] group_clear;
   always_comb begin
     for (int unsigned w = 0; w < NumWalkSlots; w++) begin
       logic [PageRelWidth-1:0] group;
@@ -319,7 +356,7 @@ module ang_tree_walk
     end
   end
 
-  assign init_drop_o = slot_drop & group_clear;
+  assign init_drop_o = init_token;
 
   // one slot a cycle returns its mshrs
   logic free_port;
@@ -508,6 +545,7 @@ module ang_tree_walk
       .restart_o(slot_restart[w]),
       .init_first_o(init_first_o[w]),
       .restarted_o(slot_restarted[w]),
+      .owns_o(slot_owns[w]),
       .page_o(page_o[w]),
       .first_o(slot_first[w]),
       .top_o(slot_top[w]),
@@ -552,7 +590,7 @@ module ang_tree_walk
   `ANG_ASSERT_HANDSHAKE(walk_op, op_valid_o, op_ready_i, op_o)
   `ANG_ASSERT_HANDSHAKE(walk_job, job_valid_o, job_ready_i, job_block_o)
   `ANG_ASSERT(walk_start_free, start_i |-> free_o)
-  `ANG_ASSERT(walk_claim_admitting, claim_valid_q |-> slot_admit[claim_slot_q] || claim_end)
+  `ANG_ASSERT(walk_claim_admitting, claim_valid_q |-> claim_admit[claim_slot_q] || claim_end)
   // a walk that asks for the claim sees at most NumWalkSlots - 1 claims to others
 `ifndef ANG_SYNTHESIS
   logic [NumWalkSlots-1:0][WalkIdxWidth:0] claims_passed_q;
@@ -561,7 +599,7 @@ module ang_tree_walk
       claims_passed_q <= '0;
     end else begin
       for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-        if (!slot_admit[w] || (admit_wait_q[w] < 7'(AdmitClaimWait))
+        if (!claim_admit[w] || (admit_wait_q[w] < 7'(AdmitClaimWait))
             || (claim_valid_q && (claim_slot_q == WalkIdxWidth'(w)))) begin
           claims_passed_q[w] <= '0;
         end else if (claim_take && (claim_take_slot != WalkIdxWidth'(w))) begin
@@ -575,9 +613,17 @@ module ang_tree_walk
   end
 `endif
   `ANG_ASSERT(walk_claim_room,
-              mshr_alloc_o && claim_valid_q && (admit_idx != claim_slot_q)
+              mshr_alloc_o && claim_valid_q && (admit_idx != claim_slot_q) && !init_token[admit_idx]
               |-> slot_need[admit_idx] + AdmitWidth'(hold_waits_i) + claim_keep
                   <= AdmitWidth'(mshr_free_count_i))
   `ANG_ASSERT(walk_mshr_read_free, mshr_read_o |-> !mshr_read_busy_i)
+  // a first initialization with the token is the only walk that holds mshrs
+  // or can be admitted, and it never gives the token up before it ends
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_init
+    `ANG_ASSERT(walk_init_token_alone,
+                init_token[w] |-> ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)
+                    && !(mshr_alloc_o && (admit_idx != WalkIdxWidth'(w))))
+    `ANG_ASSERT(walk_init_token_kept, init_token[w] && !slot_idle[w] |=> init_token[w] || slot_idle[w])
+  end
 
 endmodule

@@ -28,6 +28,7 @@ module ang_tree_walk_slot
   output logic                                              restart_o,
   output logic                                              init_first_o,
   output logic                                              restarted_o,
+  output logic                                              owns_o,
   output logic [    PageRelWidth-1:0]                       page_o,
   output logic [      LevelWidth-1:0]                       first_o,
   output logic [      LevelWidth-1:0]                       top_o,
@@ -145,6 +146,7 @@ module ang_tree_walk_slot
   assign restart_o = (slot_q.phase == PhaseRestart);
   assign init_first_o = (slot_q.phase != PhaseIdle) && (slot_q.kind == WalkInitFirst);
   assign restarted_o = slot_q.restarted;
+  assign owns_o = !(slot_q.phase inside {PhaseIdle, PhaseDrop, PhaseProbe, PhaseAdmit});
   assign page_o = slot_q.page;
   assign first_o = slot_q.first;
   assign top_o = slot_q.top;
@@ -220,7 +222,7 @@ module ang_tree_walk_slot
     unique case (slot_q.phase)
       PhaseDrop: begin
         op_o.kind  = PipeDrop;
-        op_valid_o = op_valid_o && group_clear_i;
+        op_valid_o = op_valid_o && group_clear_i && token_i;
         if (slot_q.level < (LevelWidth + 1)'(NumLevels)) begin
           op_o.tree_id = '{level: '0, index: {slot_q.page[PageRelWidth-1:3], level}};
         end else begin
@@ -253,8 +255,13 @@ module ang_tree_walk_slot
       end
       PhaseUnpin: begin
         op_o.kind = PipeUnpin;
-        op_o.tree_id = path(slot_q.page, slot_q.top + 1'b1);
-        op_o.way = slot_q.parent_way;
+        if (level == slot_q.top) begin
+          op_o.tree_id = path(slot_q.page, slot_q.top + 1'b1);
+          op_o.way = slot_q.parent_way;
+        end else begin
+          op_o.tree_id = path(slot_q.page, slot_q.level + 1'b1);
+          op_o.way = slot_q.child_way;
+        end
       end
       default: op_valid_o = 1'b0;
     endcase
@@ -388,8 +395,9 @@ module ang_tree_walk_slot
       end
 
       PhaseInstall: begin
+        // the line installed last keeps a count for this level, given back here
         if (slot_q.stale && !slot_q.waiting && !op_taken_i) begin
-          slot_d.phase = ((LevelWidth'(slot_q.level) == slot_q.top) && slot_q.reserved)
+          slot_d.phase = ((LevelWidth'(slot_q.level) != slot_q.top) || slot_q.reserved)
               ? PhaseUnpin : PhaseRestart;
         end
         if (mine) begin
