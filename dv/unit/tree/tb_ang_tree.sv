@@ -2682,6 +2682,70 @@ module tb_ang_tree #(
     if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
   endtask
 
+  // Pages A and W have every line of their paths in tree-bank set 0 at 1 and
+  // 4 KiB and a 64 GiB range, eight lines in eight ways. W shares A's nodes
+  // down to level 3, and page V has A's level-2 node as its own. The walk of W
+  // evicts A's dirty lines while their write-backs are answered late, and a
+  // first tree of V starts in the meantime. W must still find a way for its
+  // counter block, and V must finish after it.
+  task automatic test_deep_set();
+    longint shared_page;
+    longint walk_page;
+    longint init_page_number;
+    longint started;
+    bit walk_done;
+    bit init_done;
+    shared_page = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
+        | (longint'(2) << 6) | (longint'(1) << 3);
+    walk_page = shared_page | 256;
+    init_page_number = shared_page - 8;
+    if (layout.node_levels != 7) fail($sformatf("deep set needs a 64 GiB range, got %0d node levels", layout.node_levels));
+    pages_list.delete();
+    pages_list.push_back(shared_page);
+    pages_list.push_back(walk_page);
+    setup_pages(pages_list);
+    read_line(layout.data_line(shared_page, 0));
+    write_line(layout.data_line(shared_page, 0));
+    wait_quiet("deep set setup");
+
+    walk_done = 1'b0;
+    init_done = 1'b0;
+    wr_rsp_rate = 0;
+    started = cycle;
+    fork
+      begin
+        read_line(layout.data_line(walk_page, 0));
+        walk_done = 1'b1;
+      end
+      begin
+        ctr_rsp_t rsp;
+        while (wr_pending.size() == 0 && cycle < started + 5000) tick();
+        if (wr_pending.size() == 0) fail("cover: the walk of the deep set evicted no dirty line");
+        tick(20);
+        init_page(init_page_number, 1'b1, rsp, 1'b0);
+        if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", init_page_number,
+                                                 rsp.fault));
+        init_done = 1'b1;
+      end
+      begin
+        while (wr_pending.size() == 0 && cycle < started + 5000) tick();
+        tick(300);
+        wr_rsp_rate = 70;
+      end
+      begin
+        while (!(walk_done && init_done) && cycle < started + 30000) tick();
+        if (!(walk_done && init_done)) begin
+          fail($sformatf("deep set: read of page %0d %s and first tree of page %0d %s after %0d cycles", walk_page,
+                         walk_done ? "done" : "not done", init_page_number, init_done ? "done" : "not done",
+                         cycle - started));
+          finish_test("");
+        end
+      end
+    join
+    $display("deep set: read of page %0d and first tree of page %0d done in %0d cycles", walk_page, init_page_number,
+             cycle - started);
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2736,6 +2800,7 @@ module tb_ang_tree #(
       "fwb-retry-busy": test_fwb_retry_busy();
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
+      "deep-set", "deep-set-small": test_deep_set();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

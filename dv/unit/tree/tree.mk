@@ -9,6 +9,7 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-mac-write-fail
 TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wait tree-mshr-turn tree-replay-turn tree-fwb-retry \
   tree-walk-turn tree-context-turn tree-fwb-retry-busy
+TREE_TESTS += tree-deep-set tree-deep-set-small
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -34,6 +35,8 @@ test-tree-evict-parent-seed6: TREE_SEED = 6
 $(addprefix test-,$(TREE_SMALL)): TREE_PARAMS = -GMcacheKiB=1
 $(addprefix test-,$(TREE_4K)): TREE_PARAMS = -GMcacheKiB=4
 test-tree-range36 test-tree-range36-seed5: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
+test-tree-deep-set: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
+test-tree-deep-set-small: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=1
 test-tree-range25: TREE_PARAMS = -GRangeLog2=25 -GMcacheKiB=4
 test-tree-random-state: TREE_EXTRA = $(call sim_random_state,3,ang_tree)
 
