@@ -686,3 +686,26 @@ or says that none does yet.
      - ``wb_turn_bound`` and ``wb_turn_owner_needs`` in ``ang_tree_wb_turn``
        and ``exec_wb_owner_unheld`` in ``ang_tree_exec``, asserted in every
        tree unit test (``make tree-tests``). Nothing covers the MAC-line wait
+   * - 54
+     - Found by reading the design after a trial change hung a walk in a
+       full set. At a 64 GiB range pages can have all eight lines of their
+       paths in one tree-bank set, and at 1 KiB every path is in the one set.
+       A walk holds the install token and installs its path into such a set
+       while a first initialization of a page under one of its level-3
+       nodes starts. That walk holds its level-2 node against eviction from
+       its start and waits for the token. Once the installing walk has
+       evicted the lines below it, that level-2 node is the only way left
+       that is not pinned, so each walk waits for the other.
+     - high, deadlock
+     - A first initialization takes the install token before its first drop,
+       only while no other walk holds MSHRs and no line of its group is in
+       flight, and keeps it until it ends. Its holds start only then. No
+       walk outside its group is admitted from its first drop request, and
+       none while it holds the token. The token holder's own lines in a set
+       are at most 8, and every other line leaves without an install
+       (ang_tree, Tree lines). A walk that starts over during its installs
+       now also gives back the count that its last installed line holds for
+       the next level, which it kept before. No test reaches that restart.
+     - ``test-tree-deep-set`` (4 KiB) and ``test-tree-deep-set-small``
+       (1 KiB), both hung before the fix, and ``walk_init_token_alone`` and
+       ``walk_init_token_kept`` in ``ang_tree_walk``

@@ -853,12 +853,35 @@ walks and MSHRs behind them.
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
-install into it takes no way and its walk tries again 8 cycles later. This
-cannot deadlock: holds end at replays, which need only the pipeline's issue
-port or, for a read that keeps its walk's hold, an MSHR that no walk owns,
-write-back slots free when memory answers or, for a MAC line that failed
-twice, after one restore operation, and children counts fall as the unit
-evicts leaves elsewhere.
+install into it takes no way and its walk tries again 8 cycles later. Only
+one walk installs at a time, the one that holds the install token, and only
+that walk reserves children counts. Its own lines in one set are its pinned
+parent and the lines of its path below it, at most 8, which is the number of
+ways. With a 1 KiB cache and a 64 GiB range one path takes every way of the
+tree bank. No other tree line comes in meanwhile, and every other line of
+the set leaves or unpins without an install. Holds end at replays, which need only the pipeline's issue port or, for a
+read that keeps its walk's hold, an MSHR that no walk owns. Write-back slots
+free when memory answers or, for a MAC line that failed twice, after one
+restore operation. A line pinned by children unpins when its descendants
+leave, and the unit evicts leaves of every set in turn. A new hold can
+start on a cached block while the walk waits, so the wait has no bound in
+cycles.
+
+The one hold that lasts until an install is that of a first initialization
+on the blocks of its group, its level-1 node and the level-2 node above. That
+walk therefore takes the token before its first drop and keeps it until it
+ends, restarts included, and its holds start only then. It takes the token
+only while no other walk holds MSHRs and no line of its group is in flight.
+From its first drop request until it takes the token only walks of its group
+are admitted, and while it holds the token no other walk is, so it never
+waits for MSHRs held by walks that wait for the token. A walk held back in
+this way neither takes nor keeps the admission claim. A walk that starts over
+during its installs gives back the count that its last installed line holds
+for the next level. Without these rules a walk that needed the way of the
+level-2 node waited for the first initialization, which waited for the token
+(``test-tree-deep-set``, ``test-tree-deep-set-small``). The assertions
+``walk_init_token_alone`` and ``walk_init_token_kept`` in ``ang_tree_walk``
+check the token rule.
 
 The issue stage takes advances, walk operations and write-back operations
 ahead of the rest, in that order, with two exceptions. A write-back
