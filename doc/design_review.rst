@@ -628,7 +628,11 @@ or says that none does yet.
        waits on a fill of its MAC line, and the ask for the context turn
        until the overflow finishes. The owner keeps its turn through the
        walk, which holds the block for the replay after it.
-     - No test reproduces the eviction during the wait. The park proof
+     - ``test-tree-owner-evict-mshr`` and ``test-tree-owner-evict-context``
+       evict the owner's block during its wait (by a read, because a counter
+       write anywhere wakes every parked overflow), and ``test-tree-turn-order``
+       checks the round robin of the walk-slot turn. Each failed on a copy of
+       the RTL with the kept ask or the kept turn taken out. The park proof
        (``formal-tree-park-hold``, at 4 entries) checks under the new asks
        that the reservation stays with its owner until the owner finishes or
        waits on a fill and that an asking entry sees at most 3 grants to
