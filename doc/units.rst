@@ -501,7 +501,7 @@ waits only for holds that existed when the walk started
 (``test-tree-init-held``).
 
 A write parked for an overflow is offered again whenever a context frees or
-its page's counter block changes. A write that would overflow a page under
+any counter block is written, which covers a change of its own page's block. A write that would overflow a page under
 sweep waits in the unit while the
 tracker holds its line lock. Such a line has been swept already, so the sweep
 must never wait for its lock. The unit shows the swept bits of both contexts
