@@ -844,12 +844,37 @@ grants to others) and ``wb_turn_owner_needs`` (the owner still needs a
 slot) in ``ang_tree_wb_turn``, and ``exec_wb_owner_unheld`` in
 ``ang_tree_exec``, check this in every tree and top-level test.
 
-A MAC-line allocation (a fill or a block MAC write) that waits for a
-MAC-line write-back slot has no turn and no stated bound. Each of the 2 slots
-frees when memory answers, but another allocation can take it first. A turn
-of the same kind is not used, because with 2 slots it would let others
-allocate only while both are free, which holds back MAC-line fills and the
-walks and MSHRs behind them.
+A MAC-line allocation (a fill, a block MAC write or a buffered store) whose
+victim is dirty needs one of the 2 MAC-line write-back slots. Each slot
+frees when memory answers, and normally the allocation that tries first
+takes it. Ten allocators can wait for a slot: the 4 walk slots, the fill
+unit, the block MAC writes of the 4 tree-line write-back slots and the store
+buffer. An allocator needs a slot from a try that found none, while a slot
+was all that kept it from evicting its victim, until its next try that
+needs none (it took one, or its victim became clean, changed or is held) or
+until it leaves (its walk or write-back slot ends, or the fill unit has no
+fetched line left). One that has needed a slot for 256 cycles
+(``MacClaimWait``) asks for the MAC-line slot claim. The claim has one owner
+at a time and is granted in round robin over the 10 allocators, so one that
+keeps asking sees at most 9 others granted the claim before it. While the
+claim is held, every other allocation takes a MAC-line slot only while two
+are free. A retry from the failed-write-back buffer keeps its place ahead of
+every allocation, but it takes a slot only while no other retry holds one.
+The owner therefore takes a slot at its first try after the second slot
+that no retry held has freed since the grant, or earlier. A slot frees at
+the memory answer to its write, or after the restore operation of a line
+whose write failed twice. The claim ends at the owner's next try that needs
+no slot, when the owner leaves, and at reset. The wait of 256 cycles keeps
+the claim out of normal traffic, where a wait ends at the next memory
+answer. The assertions
+``mac_claim_bound`` (at most 9 grants to others), ``mac_claim_owner_needs``
+(the owner still needs a slot) and ``mac_claim_owner_waited`` in
+``ang_tree_mac_claim``, and ``exec_mac_owner_unheld`` and
+``exec_mac_others_two`` in ``ang_tree_exec``, check this in every tree and
+top-level test. ``test-tree-mac-claim`` counts the slots that free after an
+allocator has needed one for 260 cycles and fails past 22, which is 2 for
+each of the 11 claims that can end before the allocator takes a slot (the
+test injects no write errors, so no retry takes a slot).
 
 A set can have every way held or pinned (children, a fill in flight, the
 lines of a first initialization) or dirty with no write-back slot free. An
@@ -861,13 +886,17 @@ twice, after one restore operation, and children counts fall as the unit
 evicts leaves elsewhere.
 
 The issue stage takes advances, walk operations and write-back operations
-ahead of the rest, in that order, with two exceptions. A write-back
+ahead of the rest, in that order, with three exceptions. A write-back
 operation that was passed over for a walk operation goes ahead of the walks
 at its next chance. Without it, a walk fill that retries into a full MAC set
 takes every free cycle of the MAC bank, and the write-back operation, with
 the restore that would free a MAC write-back slot for that fill behind it,
 never issues. Among the write-back slots a restore goes first, because it
-always completes.
+always completes. The buffered store at the head of the store buffer goes
+ahead of the walks and write-backs while the store buffer holds the
+MAC-line slot claim and a MAC-line slot is free. Otherwise a fill that the
+claim holds back, retrying each time the MAC bank frees, would keep the
+claim owner from issuing.
 
 Likewise, a replay that waits at the issue stage while another operation
 takes a bank's tags (a MAC-line fill, a block MAC write, a buffered store or

@@ -400,6 +400,11 @@ module ang_tree
   logic [WalkIdxWidth-1:0] wb_turn_owner;
   wb_room_t wb_room;
   wb_try_t wb_try;
+  logic mac_wb_free_two, mac_claim_valid;
+  logic [MacClaimerWidth-1:0] mac_claim_owner;
+  logic [NumMacClaimers-1:0] mac_claim_active;
+  mac_room_t mac_room;
+  mac_try_t mac_try;
   logic fill_done;
   logic [MshrIdxWidth-1:0] fill_done_idx;
   err_type_e fill_fault;
@@ -523,6 +528,8 @@ module ang_tree
     .mac_wb_free_i(mac_wb_free),
     .wb_room_i(wb_room),
     .wb_try_o(wb_try),
+    .mac_room_i(mac_room),
+    .mac_try_o(mac_try),
     .ctx_i(ctx),
     .source_i(source),
     .root_i(root),
@@ -731,6 +738,32 @@ module ang_tree
     wb_room.tree_two = tree_wb_free_two;
   end
 
+  // mac-line write-back slot claim
+  // The store buffer retries its head until the head is written, so it never
+  // leaves. The fill unit leaves when no fetched line waits for it.
+  always_comb begin
+    mac_claim_active = '1;
+    mac_claim_active[NumWalkSlots-1:0] = walk_active;
+    mac_claim_active[MacClaimFill] = (mshr_valid & mshr_done & ~mshr_walk_owned) != '0;
+    mac_claim_active[MacClaimWb+:NumTreeWb] = wb_active[NumTreeWb-1:0];
+  end
+
+  ang_tree_mac_claim u_mac_claim (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .try_i(mac_try),
+    .active_i(mac_claim_active),
+    .valid_o(mac_claim_valid),
+    .owner_o(mac_claim_owner)
+  );
+
+  always_comb begin
+    mac_room = '0;
+    mac_room.valid = mac_claim_valid;
+    mac_room.owner = mac_claim_owner;
+    mac_room.mac_two = mac_wb_free_two;
+  end
+
   ang_tree_wb #(
     .Sets(Sets)
   ) u_wb (
@@ -742,6 +775,7 @@ module ang_tree
     .alloc_data_i(wb_data),
     .tree_free_o(tree_wb_free),
     .mac_free_o(mac_wb_free),
+    .mac_free_two_o(mac_wb_free_two),
     .tree_free_two_o(tree_wb_free_two),
     .active_o(wb_active),
     .line_o(wb_line),

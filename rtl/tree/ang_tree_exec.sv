@@ -78,6 +78,8 @@ module ang_tree_exec
   input  logic                    mac_wb_free_i,
   input  wb_room_t                wb_room_i,
   output wb_try_t                 wb_try_o,
+  input  mac_room_t               mac_room_i,
+  output mac_try_t                mac_try_o,
   input  logic                    advance_pending_i,
 
   // pending stores, sweep contexts, counters
@@ -189,13 +191,33 @@ module ang_tree_exec
         && !tree_held_i[tree_victim_i];
   end
 
+  // mac-line write-back slot claim
+  // While an allocator holds the claim, the others take a MAC-line slot only
+  // while two are free, so that the slot freed next is left to it.
+  logic mac_alloc, mac_claim_mine, mac_wb_room;
+  logic [MacClaimerWidth-1:0] mac_claimer;
+  always_comb begin
+    mac_claimer = MacClaimerWidth'(MacClaimStore);
+    if (op_i.kind == PipeMacFill) begin
+      mac_claimer = (op_i.owner < OwnerWidth'(NumWalkSlots)) ? MacClaimerWidth'(op_i.owner)
+          : MacClaimerWidth'(MacClaimFill);
+    end else if (op_i.reserve) begin
+      mac_claimer = MacClaimerWidth'(MacClaimWb) + MacClaimerWidth'(op_i.owner);
+    end
+  end
+  assign mac_alloc = valid_i && (((op_i.kind == PipeMacFill) && !op_i.reserve)
+      || (op_i.kind == PipeMacWrite));
+  assign mac_claim_mine = mac_room_i.valid && (mac_room_i.owner == mac_claimer);
+  assign mac_wb_room = mac_wb_free_i && (!mac_room_i.valid || mac_room_i.mac_two || mac_claim_mine);
+
   // mac-line victim, checked again against the present state
-  logic mac_victim_free, mac_victim_clean, mac_victim_dirty;
+  logic mac_victim_free, mac_victim_clean, mac_victim_dirty, mac_victim_waits;
   assign mac_victim_free = !mac_victim_state.valid;
   assign mac_victim_clean = mac_victim_state.valid && !mac_victim_state.filling
       && (mac_victim_state.dirty == '0) && !mac_held_i[mac_victim_i];
-  assign mac_victim_dirty = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty != '0) && mac_wb_free_i && !mac_held_i[mac_victim_i];
+  assign mac_victim_waits = mac_victim_state.valid && !mac_victim_state.filling
+      && (mac_victim_state.dirty != '0) && !mac_held_i[mac_victim_i];
+  assign mac_victim_dirty = mac_victim_waits && mac_wb_room;
 
   // counter operations of user requests
   logic ctr_tree_write, ctr_tree_line_write, ctr_mac_line_write, ctr_advance_push, ctr_source_take;
@@ -383,6 +405,15 @@ module ang_tree_exec
     .fill_way_o(mac_fill_way)
   );
 
+  // an allocation needs a slot when a slot is all that keeps it from
+  // evicting its dirty victim
+  always_comb begin
+    mac_try_o = '0;
+    mac_try_o.valid = mac_alloc;
+    mac_try_o.claimer = mac_claimer;
+    mac_try_o.need = !mac_ok && mac_victim_waits && !mac_wb_room;
+  end
+
   // each output follows the kind of the operation
   always_comb begin
     result_o = node_result;
@@ -466,6 +497,9 @@ module ang_tree_exec
 
   `ANG_ASSERT(exec_tree_write_one_port, !(tree_write_o && !valid_i))
   `ANG_ASSERT(exec_wb_owner_unheld, wb_turn_mine |-> (tree_wb_room == tree_wb_free_i))
+  `ANG_ASSERT(exec_mac_owner_unheld, mac_claim_mine |-> (mac_wb_room == mac_wb_free_i))
+  `ANG_ASSERT(exec_mac_others_two, mac_alloc && mac_room_i.valid && !mac_claim_mine
+              && (wb_alloc_o.valid && wb_alloc_o.is_mac) |-> mac_room_i.mac_two)
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,
               valid_i && (op_i.kind == PipeStore) && !mac_write_o |-> store_push_o && !store_full_i)

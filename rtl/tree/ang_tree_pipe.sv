@@ -84,6 +84,8 @@ module ang_tree_pipe
   input logic                                          mac_wb_free_i,
   input wb_room_t wb_room_i,
   output wb_try_t wb_try_o,
+  input mac_room_t mac_room_i,
+  output mac_try_t mac_try_o,
 
   // counters and contexts
   input  sweep_ctx_t [      NumSweepCtx-1:0]                       ctx_i,
@@ -219,6 +221,10 @@ module ang_tree_pipe
 
   logic tree_buffer_busy, mac_buffer_busy;
 
+  logic store_claim;
+  assign store_claim = mac_room_i.valid && (mac_room_i.owner == MacClaimerWidth'(MacClaimStore))
+      && mac_wb_free_i;
+
   ang_tree_pipe_issue u_issue (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -258,6 +264,7 @@ module ang_tree_pipe
     .stage_valid_i(valid_q[3:1]),
     .tree_buffer_busy_i(tree_buffer_busy),
     .mac_buffer_busy_i(mac_buffer_busy),
+    .store_claim_i(store_claim),
     .issue_o(issue),
     .op_o(op0),
     .tree_tag_read_o(tree_tag_read_o),
@@ -453,6 +460,8 @@ module ang_tree_pipe
     .mac_wb_free_i(mac_wb_free_i),
     .wb_room_i(wb_room_i),
     .wb_try_o(wb_try_o),
+    .mac_room_i(mac_room_i),
+    .mac_try_o(mac_try_o),
     .ctx_i(ctx_i),
     .source_i(source_i),
     .root_i(root_i),

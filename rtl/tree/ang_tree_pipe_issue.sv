@@ -56,6 +56,7 @@ module ang_tree_pipe_issue
   input logic     [3:1] stage_valid_i,
   input logic           tree_buffer_busy_i,
   input logic           mac_buffer_busy_i,
+  input logic           store_claim_i,
 
   // operation entering stage 1
   output logic     issue_o,
@@ -303,6 +304,10 @@ module ang_tree_pipe_issue
   // its MAC set full retries each time the bank frees, and the restore that
   // would free a MAC write-back slot for it waits behind the write-back
   // operation, so strict priority can lock both out.
+  // The store buffer, while it holds the MAC-line slot claim and a slot is
+  // free, goes ahead of the walks and write-backs, because a fill that the
+  // claim holds back retries each time the MAC bank frees and would keep the
+  // buffered store from ever issuing.
   // A replay that waits while an operation takes a bank's tags (a MAC-line
   // fill or write, a buffered store or an install) gets the turn: until it
   // issues only advances and the replay itself go. The replays that end the
@@ -314,6 +319,7 @@ module ang_tree_pipe_issue
   always_comb begin
     contend = source_eligible;
     if (wb_turn_q && source_eligible[2]) contend[1] = 1'b0;
+    if (store_claim_i && source_eligible[3]) contend[2:1] = '0;
     if (user_turn_q) contend[NumSources-2:1] = '0;
     pick = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin

@@ -108,6 +108,8 @@ module ang_tree_pipe_update
   input logic                                          mac_wb_free_i,
   input wb_room_t wb_room_i,
   output wb_try_t wb_try_o,
+  input mac_room_t mac_room_i,
+  output mac_try_t mac_try_o,
 
   // counters and contexts
   input  sweep_ctx_t [      NumSweepCtx-1:0]                       ctx_i,
@@ -345,6 +347,8 @@ module ang_tree_pipe_update
     .mac_wb_free_i(mac_wb_free_i),
     .wb_room_i(wb_room_i),
     .wb_try_o(wb_try_o),
+    .mac_room_i(mac_room_i),
+    .mac_try_o(mac_try_o),
     .advance_pending_i(advance_valid_o),
     .store_line_hit_i(store_line_hit),
     .store_field_hit_i(store_field_hit),

@@ -177,6 +177,30 @@ package ang_tree_pkg;
     logic [WalkIdxWidth-1:0] walk;
   } wb_try_t;
 
+  // Allocators that can claim a MAC-line write-back slot: the walk slots, the
+  // fill unit, the block MAC writes of the tree-line slots and the store buffer.
+  // One asks once it has waited MacClaimWait cycles for a slot.
+  localparam int unsigned MacClaimFill = NumWalkSlots;
+  localparam int unsigned MacClaimWb = NumWalkSlots + 1;
+  localparam int unsigned MacClaimStore = MacClaimWb + NumTreeWb;
+  localparam int unsigned NumMacClaimers = MacClaimStore + 1;
+  localparam int unsigned MacClaimerWidth = 4;
+  localparam int unsigned MacClaimWait = 256;
+
+  // the MAC-line write-back slot claim, and whether two slots are free
+  typedef struct packed {
+    logic valid;
+    logic [MacClaimerWidth-1:0] owner;
+    logic mac_two;
+  } mac_room_t;
+
+  // a MAC-line allocation at the execute stage
+  typedef struct packed {
+    logic valid;
+    logic need;
+    logic [MacClaimerWidth-1:0] claimer;
+  } mac_try_t;
+
   // results of the last pipeline stage for the walk and write-back engines
   typedef struct packed {
     logic valid;

@@ -18,6 +18,7 @@ module ang_tree_wb
   input  logic      [DataWidth-1:0] alloc_data_i,
   output logic                      tree_free_o,
   output logic                      mac_free_o,
+  output logic                      mac_free_two_o,
   output logic                      tree_free_two_o,
   output logic      [    NumWb-1:0] active_o,
   output meta_id_t  [    NumWb-1:0] line_o,
@@ -208,6 +209,7 @@ module ang_tree_wb
   end
   assign fwb_retry_take_o = fwb_retry_i.valid && any_mac_free && !retry_held && (pause_q == '0);
   assign mac_free_o = (mac_free_count > WbIdxWidth'(fwb_retry_take_o));
+  assign mac_free_two_o = (mac_free_count > WbIdxWidth'(fwb_retry_take_o) + WbIdxWidth'(1));
   assign tree_free_two_o = (tree_free_count > WbIdxWidth'(1));
 
   // one operation, one hash and one write at a time, each held until taken

@@ -181,6 +181,8 @@ module fv_tree_exec_hold
       .walk_free_idx_i     (walk_free_idx_i),
       .tree_wb_free_i      (tree_wb_free_i),
       .mac_wb_free_i       (mac_wb_free_i),
+      .mac_room_i          ('0),
+      .mac_try_o           (),
       .advance_pending_i   (advance_pending_i),
       .store_line_hit_i    (store_line_hit_i),
       .store_field_hit_i   (store_field_hit_i),

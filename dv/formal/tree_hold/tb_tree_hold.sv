@@ -192,6 +192,8 @@ module tb_tree_hold;
       .walk_free_idx_i     (exec_walk_free_idx),
       .tree_wb_free_i      (exec_tree_wb_free),
       .mac_wb_free_i       (exec_mac_wb_free),
+      .mac_room_i          ('0),
+      .mac_try_o           (),
       .advance_pending_i   (exec_advance_pending),
       .store_line_hit_i    (exec_store_line_hit),
       .store_field_hit_i   (exec_store_field_hit),
