@@ -686,3 +686,33 @@ or says that none does yet.
      - ``wb_turn_bound`` and ``wb_turn_owner_needs`` in ``ang_tree_wb_turn``
        and ``exec_wb_owner_unheld`` in ``ang_tree_exec``, asserted in every
        tree unit test (``make tree-tests``). Nothing covers the MAC-line wait
+   * - 54
+     - Found by reading the design. Reads keep MAC-line fills coming while
+       writes keep every MAC line of a set dirty and memory answers
+       metadata writes late, so both MAC-line write-back slots are nearly
+       always taken. A walk's MAC-line fill retries 8 cycles after each
+       failed try, while the fill unit and the block MAC writes retry as
+       soon as their results return, so the walk can lose every freed slot,
+       and the reads parked on its walk wait with it.
+     - medium, unbounded wait
+     - A MAC-line slot claim, asked for by an allocator that has needed a
+       slot for 256 cycles and granted in round robin over the 10 allocators
+       (walk slots, fill unit, tree-line slots, store buffer). While it is
+       held, others take a MAC-line slot only while two are free, and it
+       ends at the owner's next try that needs no slot or when the owner
+       leaves. The store buffer, while it owns the claim and a slot is free,
+       issues ahead of the walks and write-backs. The wait of 256 cycles
+       keeps the claim out of normal traffic, where the turn of row 53
+       applied to 2 slots held back fills.
+     - ``mac_claim_bound``, ``mac_claim_owner_needs`` and
+       ``mac_claim_owner_waited`` in ``ang_tree_mac_claim`` and
+       ``exec_mac_owner_unheld`` and ``exec_mac_others_two`` in
+       ``ang_tree_exec``, asserted in every tree unit test (``make
+       tree-tests``). ``test-tree-mac-claim`` checks at most 22 slots freed
+       after an allocator's first 260 cycles of need. It passes before the
+       fix as well: the longest wait was 1,637 cycles with 11 slots freed
+       before the fix and 502 cycles with 2 after it, so the test does not
+       show an unbounded wait. ``test-tree-mac-claim-heavy`` runs the case
+       longer (18 slots freed before the fix, 2 after it). It is listed as a
+       known failure, because a MAC-line write-back reaches memory while a
+       fill of the same line is in flight, before and after the fix.

@@ -176,6 +176,7 @@ module tb_ang_tree #(
   int sweep_ready_rate = 60;
   int latency_min = 4;
   int latency_max = 80;
+  int wr_latency_extra = 0;
   bit reorder = 1'b1;
   int sweep_hold;
   int sweep_fail_rate = 5;
@@ -754,7 +755,7 @@ module tb_ang_tree #(
         txn.line = meta_wr_req.line;
         txn.data = meta_wr_req.data;
         txn.strb = meta_wr_req.strb;
-        txn.due = cycle + latency_pick();
+        txn.due = cycle + latency_pick() + wr_latency_extra;
         foreach (wr_pending[k]) begin
           if (wr_pending[k].tag == txn.tag) begin
             fail($sformatf("cycle %0d: metadata write tag %0d reused while in flight", cycle, txn.tag));
@@ -2682,6 +2683,136 @@ module tb_ang_tree #(
     if (model.overflows != 6) fail($sformatf("cover: %0d overflows, expected 6", model.overflows));
   endtask
 
+  // Waits of MAC-line allocations for a write-back slot, seen at the execute
+  // stage inside the unit. An allocator asks for the slot claim after 256
+  // cycles of need. From then on at most 11 claims end before it takes a slot
+  // (one held when it asks, 9 granted before it and its own), and a claim
+  // ends by the second MAC-line slot that frees, with no retries from the
+  // failed-write-back buffer in the test. Frees are counted from a few cycles
+  // after the ask.
+  localparam longint MacSlotAsk = 260;
+  localparam int MacSlotFrees = 22;
+  localparam int NumMacAllocators = ang_tree_pkg::NumWalkSlots + ang_tree_pkg::NumTreeWb + 2;
+  bit mac_wait_check;
+  bit mac_waiting[NumMacAllocators];
+  longint mac_wait_start[NumMacAllocators];
+  int mac_frees_seen[NumMacAllocators];
+  int mac_frees_worst;
+  longint mac_wait_worst;
+  logic [ang_tree_pkg::NumWb-1:0] wb_active_before;
+
+  function automatic void mac_wait_end(int allocator);
+    if (!mac_waiting[allocator]) return;
+    mac_waiting[allocator] = 1'b0;
+    if (cycle - mac_wait_start[allocator] > mac_wait_worst) mac_wait_worst = cycle - mac_wait_start[allocator];
+    if (mac_frees_seen[allocator] > mac_frees_worst) mac_frees_worst = mac_frees_seen[allocator];
+    if (mac_frees_seen[allocator] > MacSlotFrees) begin
+      fail($sformatf("cycle %0d: MAC-line allocator %0d waited %0d cycles for a write-back slot, and %0d slots freed after its first %0d",
+                     cycle, allocator, cycle - mac_wait_start[allocator], mac_frees_seen[allocator], MacSlotAsk));
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !mac_wait_check) begin
+      foreach (mac_waiting[c]) mac_waiting[c] = 1'b0;
+    end else begin
+      int frees;
+      ang_tree_pkg::pipe_op_t op;
+      ang_tree_pkg::mac_state_t victim;
+      int allocator;
+      frees = 0;
+      for (int s = ang_tree_pkg::NumTreeWb; s < ang_tree_pkg::NumWb; s++) begin
+        if (wb_active_before[s] && !dut.wb_active[s]) frees++;
+      end
+      foreach (mac_waiting[c]) begin
+        if (mac_waiting[c] && cycle - mac_wait_start[c] >= MacSlotAsk) mac_frees_seen[c] += frees;
+      end
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) if (!dut.walk_active[w]) mac_wait_end(w);
+      for (int s = 0; s < ang_tree_pkg::NumTreeWb; s++) begin
+        if (!dut.wb_active[s]) mac_wait_end(ang_tree_pkg::NumWalkSlots + 1 + s);
+      end
+
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      victim = dut.u_pipe.u_update.u_exec.mac_victim_state;
+      if (dut.u_pipe.u_update.u_exec.valid_i
+          && (((op.kind == ang_tree_pkg::PipeMacFill) && !op.reserve) || (op.kind == ang_tree_pkg::PipeMacWrite))) begin
+        if (op.kind == ang_tree_pkg::PipeMacFill) begin
+          allocator = (op.owner < ang_tree_pkg::NumWalkSlots) ? int'(op.owner) : ang_tree_pkg::NumWalkSlots;
+        end else if (op.reserve) begin
+          allocator = ang_tree_pkg::NumWalkSlots + 1 + int'(op.owner);
+        end else begin
+          allocator = NumMacAllocators - 1;
+        end
+        if (!dut.u_pipe.u_update.u_exec.mac_ok && victim.valid && !victim.filling && (victim.dirty != '0)
+            && !dut.u_pipe.u_update.u_exec.mac_held_i[dut.u_pipe.u_update.u_exec.mac_victim_i]) begin
+          if (!mac_waiting[allocator]) begin
+            mac_waiting[allocator] = 1'b1;
+            mac_wait_start[allocator] = cycle;
+            mac_frees_seen[allocator] = 0;
+          end
+        end else begin
+          mac_wait_end(allocator);
+        end
+      end
+    end
+    wb_active_before = dut.wb_active;
+  end
+
+  // A one-set cache, where writes to 48 pages keep most MAC lines dirty and
+  // memory answers metadata writes late, so MAC-line write-back slots are
+  // scarce. Readers of pages whose counter blocks are evicted
+  // need walks, whose MAC-line fills retry 8 cycles after a failed try while
+  // the fill unit and the block MAC writes retry at once, so the walks can
+  // lose freed slots to them. One operation in write_share is a read.
+  task automatic test_mac_claim(input int clients, input int rounds, input int write_share,
+                                input int write_delay);
+    longint read_sum, read_count, read_worst, write_sum, write_count, write_worst;
+    spread_pages(48, 11, 2);
+    setup_pages(pages_list);
+    wait_quiet("MAC claim setup");
+    wr_latency_extra = write_delay;
+    wr_rsp_rate = 40;
+    mac_wait_check = 1'b1;
+    read_sum = 0;
+    read_count = 0;
+    read_worst = 0;
+    write_sum = 0;
+    write_count = 0;
+    write_worst = 0;
+    for (int round = 0; round < rounds; round++) begin
+      for (int client = 0; client < clients; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 16; n++) begin
+            automatic longint page = pages_list[(first * 5 + n * 7 + round) % 48];
+            longint begun, took;
+            begun = cycle;
+            if ((first + n) % write_share != 0) begin
+              write_line(layout.data_line(page, (first * 9 + n * 8) % 64));
+              took = cycle - begun;
+              write_sum += took;
+              write_count++;
+              if (took > write_worst) write_worst = took;
+            end else begin
+              read_line(layout.data_line(page, (first + n * 8) % 64));
+              took = cycle - begun;
+              read_sum += took;
+              read_count++;
+              if (took > read_worst) read_worst = took;
+            end
+          end
+        join_none
+      end
+      wait fork;
+    end
+    foreach (mac_waiting[c]) mac_wait_end(c);
+    mac_wait_check = 1'b0;
+    $display("reads: mean %0d, longest %0d cycles; writes: mean %0d, longest %0d cycles",
+             read_sum / read_count, read_worst, write_sum / write_count, write_worst);
+    $display("longest wait of a MAC-line allocation for a write-back slot %0d cycles, with at most %0d slots freed after its first %0d",
+             mac_wait_worst, mac_frees_worst, MacSlotAsk);
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -2736,6 +2867,8 @@ module tb_ang_tree #(
       "fwb-retry-busy": test_fwb_retry_busy();
       "walk-turn": test_walk_turn();
       "context-turn": test_context_turn();
+      "mac-claim": test_mac_claim(32, 3, 3, 200);
+      "mac-claim-heavy": test_mac_claim(64, 12, 6, 100);
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

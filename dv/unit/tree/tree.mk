@@ -9,6 +9,7 @@ TREE_TESTS := tree-smoke tree-random tree-random-small tree-random-state tree-ra
   tree-mac-write-fail
 TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wait tree-mshr-turn tree-replay-turn tree-fwb-retry \
   tree-walk-turn tree-context-turn tree-fwb-retry-busy
+TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -21,6 +22,7 @@ tree-tests: $(addprefix test-,$(TREE_TESTS))
 TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6 tree-livelock \
   tree-mac-write-fail
 TREE_SMALL += tree-init-held tree-fwb-tree-room tree-fwb-store tree-replay-turn tree-fwb-retry tree-fwb-retry-busy
+TREE_SMALL += tree-mac-claim tree-mac-claim-heavy
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
