@@ -3190,6 +3190,8 @@ module tb_ang_tree #(
       end
       tick();
     end
+  endtask
+
   // Pages A and W have every line of their paths in tree-bank set 0 at 1 and
   // 4 KiB and a 64 GiB range, eight lines in eight ways. W shares A's nodes
   // down to level 3, and page V has A's level-2 node as its own. The walk of W
@@ -3252,6 +3254,8 @@ module tb_ang_tree #(
     join
     $display("deep set: read of page %0d and first tree of page %0d done in %0d cycles", walk_page, init_page_number,
              cycle - started);
+  endtask
+
   // Waits of MAC-line allocations for a write-back slot, seen at the execute
   // stage inside the unit. An allocator asks for the slot claim after 256
   // cycles of need. From then on at most 11 claims end before it takes a slot
