@@ -88,6 +88,12 @@ TOP_TREE_SMALL += mshr-starve:mshr_starve:1 tree-set-full:tree_set_full:1 \
   fwb-mac-only:fwb_mac_only:1
 TOP_TREE += mshr-starve-default:mshr_starve:1
 
+# progress under MAC-line write-back pressure and in a deep set, reset in
+# mid-traffic, and requests that meet on one line
+TOP_TREE_SMALL += mac-wb-pressure:mac_wb_pressure:1 mac-wb-fail-pressure:mac_wb_fail_pressure:1 \
+  deep-set-collide:deep_set_collide:1
+TOP_BASE += reset-mid-traffic:reset_mid_traffic:1 same-line-race:same_line_race:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
