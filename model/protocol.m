@@ -101,6 +101,13 @@ type
     honest: boolean;
     data: part_t;
     retried: boolean;
+    retry: boolean;
+  end;
+
+  mac_buffer_t: record
+    valid: boolean;
+    mac: mac_t;
+    honest: boolean;
   end;
 
   memory_line_t: record
@@ -122,6 +129,15 @@ var
   request: array [page_t] of request_t;
   write_back: array [line_t] of write_back_t;
   mac_write_back: array [page_t] of mac_write_back_t;
+  mac_buffer: array [page_t] of mac_buffer_t;
+  retry_pause: boolean;
+
+  -- mshr reservation and admission claim
+  asking: array [page_t] of boolean;
+  reserved: boolean;
+  reserve_owner: page_t;
+  claimed: boolean;
+  claimant: page_t;
 
   -- memory channels, one slot per line and kind
   tree_read: array [line_t] of channel_t;
@@ -149,6 +165,8 @@ var
   pad_used: array [line_t] of boolean;
   pad_counter: array [line_t] of counter_t;
   pad_content: array [line_t] of content_t;
+  mac_truth: array [page_t] of mac_t;
+  reserve_kept: boolean;
 
 -- tree shape
 
@@ -288,7 +306,7 @@ begin
     endif;
   endfor;
   for page: page_t do
-    if mac_cache[page].state = TFailed then
+    if mac_buffer[page].valid then
       used := used + 1;
     endif;
   endfor;
@@ -298,6 +316,17 @@ end;
 function MacWriteInFlight(page: page_t): boolean;
 begin
   return mac_write_back[page].busy | mac_write[page] != CIdle | mac_mask[page] != CIdle;
+end;
+
+function RetryBusy(): boolean;
+begin
+  return exists page: page_t do mac_write_back[page].busy & mac_write_back[page].retry endexists;
+end;
+
+procedure FreeBuffered(page: page_t);
+begin
+  undefine mac_buffer[page];
+  mac_buffer[page].valid := false;
 end;
 
 -- a line in the failed write-back buffer has been tagged under its parent's
@@ -379,7 +408,7 @@ end;
 
 function NeedMac(page: page_t; low: level_t; high: level_t): boolean;
 begin
-  return low = 0 & TopCounter(page, high) != 0 & !MacPresent(page);
+  return low = 0 & TopCounter(page, high) != 0 & !MacPresent(page) & !mac_buffer[page].valid;
 end;
 
 function MshrsNeeded(page: page_t; low: level_t; high: level_t): count_t;
@@ -407,6 +436,58 @@ begin
     endif;
   endif;
   return true;
+end;
+
+-- the claimant's need, with one more while a read holds the reservation
+function ClaimNeed(): count_t;
+var
+  low: 0..3;
+  need: count_t;
+begin
+  low := WalkLow(claimant);
+  if low = 3 then
+    return 0;
+  endif;
+  need := MshrsNeeded(claimant, low, WalkHigh(claimant, low));
+  if reserved then
+    need := need + 1;
+  endif;
+  return need;
+end;
+
+function WalkRoom(page: page_t): boolean;
+var
+  low: level_t;
+  need: count_t;
+begin
+  low := WalkLow(page);
+  need := MshrsNeeded(page, low, WalkHigh(page, low));
+  if reserved & MshrsUsed() + need + 1 > MshrCount then
+    return false;
+  endif;
+  if claimed & claimant != page & MshrsUsed() + need + ClaimNeed() > MshrCount then
+    return false;
+  endif;
+  return MshrsUsed() + need <= MshrCount;
+end;
+
+-- the reservation owner's fill is exempt from the claim
+function FillRoom(page: page_t): boolean;
+var owner: boolean;
+begin
+  owner := reserved & reserve_owner = page;
+  if reserved & !owner & MshrsUsed() + 2 > MshrCount then
+    return false;
+  endif;
+  if claimed & !owner & MshrsUsed() + 1 + ClaimNeed() + 1 > MshrCount then
+    return false;
+  endif;
+  return MshrsUsed() < MshrCount;
+end;
+
+function WalkWaiting(page: page_t): boolean;
+begin
+  return request[page] != RNone & !walk[page].active & WalkLow(page) < 3;
 end;
 
 function WalkDataIn(page: page_t): boolean;
@@ -590,6 +671,17 @@ end;
 -- as a masked write
 procedure PlaceBlockTag(page: page_t);
 begin
+  if MacWriteInFlight(page) & !MacPresent(page) & mac_fill[page].state = FIdle then
+    write_back[page].tag := PWait;
+    return;
+  endif;
+
+  -- the tag takes the buffered fields dirty, so the entry is freed
+  if mac_buffer[page].valid then
+    cover true "block tag takes the buffered mac line";
+    FreeBuffered(page);
+  endif;
+  mac_truth[page] := write_back[page].mac;
   if MacPresent(page) then
     mac_cache[page].mac := write_back[page].mac;
     mac_cache[page].honest := true;
@@ -601,8 +693,6 @@ begin
     mac_fill[page].hold := true;
     mac_fill[page].held := write_back[page].mac;
     write_back[page].tag := POk;
-  elsif MacWriteInFlight(page) then
-    write_back[page].tag := PWait;
   else
     IssueMacMask(page);
   endif;
@@ -647,23 +737,82 @@ end;
 procedure ResolveMacWriteBack(page: page_t);
 begin
   if mac_write_back[page].data = POk then
-    undefine mac_write_back[page];
-    mac_write_back[page].busy := false;
+    if mac_write_back[page].retry & mac_buffer[page].valid then
+      cover true "buffered mac line leaves at a retried write";
+      FreeBuffered(page);
+    endif;
+  elsif mac_write_back[page].retry & !mac_buffer[page].valid then
+    -- a store took the buffered fields, so the slot writes nothing more
+    cover true "retry ends after a store took the buffered mac line";
   elsif !mac_write_back[page].retried then
     mac_write_back[page].retried := true;
     mac_write_back[page].data := PPend;
     assert mac_write[page] = CIdle "second write to a mac line in flight";
     mac_write[page] := CReq;
+    return;
+  elsif mac_write_back[page].retry then
+    cover true "retry fails twice and pauses";
+    retry_pause := true;
   else
+    assert !MacPresent(page) "mac line cached while its write-back is in flight";
     if FailedUsed() < FailedSlots then
-      mac_cache[page].state := TFailed;
-      mac_cache[page].mac := mac_write_back[page].mac;
-      mac_cache[page].honest := mac_write_back[page].honest;
+      mac_buffer[page].valid := true;
+      mac_buffer[page].mac := mac_write_back[page].mac;
+      mac_buffer[page].honest := mac_write_back[page].honest;
     else
+      cover true "mac line dropped with the failed buffer full";
       lost_mac[page] := true;
     endif;
-    undefine mac_write_back[page];
-    mac_write_back[page].busy := false;
+  endif;
+  undefine mac_write_back[page];
+  mac_write_back[page].busy := false;
+end;
+
+procedure NoteFree();
+begin
+  if reserved & MshrsUsed() < MshrCount then
+    reserve_kept := true;
+  endif;
+end;
+
+-- with two pages the round robin passes the reservation to the other page
+procedure EndReservation();
+var owner: page_t;
+begin
+  owner := reserve_owner;
+  reserved := false;
+  undefine reserve_owner;
+  reserve_kept := false;
+  for page: page_t do
+    if page != owner & asking[page] then
+      reserved := true;
+      reserve_owner := page;
+      NoteFree();
+    endif;
+  endfor;
+end;
+
+-- a read that finds its mac line cached or filling stops asking
+procedure MacLineFound(page: page_t);
+begin
+  if asking[page] then
+    asking[page] := false;
+    if reserved & reserve_owner = page then
+      EndReservation();
+    endif;
+  endif;
+end;
+
+procedure EndClaim();
+begin
+  claimed := false;
+  undefine claimant;
+end;
+
+procedure CheckClaim();
+begin
+  if claimed & !WalkWaiting(claimant) then
+    EndClaim();
   endif;
 end;
 
@@ -685,6 +834,7 @@ begin
   endif;
   undefine walk[page];
   walk[page].active := false;
+  NoteFree();
 end;
 
 procedure AnswerTreeRead(line: line_t);
@@ -763,7 +913,17 @@ begin
     mac_mask[page] := CIdle;
     lost_mac[page] := false;
     used_minor[page] := 0;
+    undefine mac_buffer[page];
+    mac_buffer[page].valid := false;
+    asking[page] := false;
+    mac_truth[page] := memory[page].mac;
   endfor;
+  retry_pause := false;
+  reserved := false;
+  undefine reserve_owner;
+  reserve_kept := false;
+  claimed := false;
+  undefine claimant;
 end;
 
 ruleset start_mode: mode_t do
@@ -800,6 +960,7 @@ ruleset page: page_t do
   ==>
   begin
     request[page] := RNone;
+    CheckClaim();
   end;
 
   rule "write served"
@@ -810,6 +971,7 @@ ruleset page: page_t do
   begin
     Increment(page);
     request[page] := RNone;
+    CheckClaim();
   end;
 
   -- the counter source is bounded only to keep the state space finite
@@ -819,6 +981,7 @@ ruleset page: page_t do
   ==>
   begin
     request[page] := RNone;
+    CheckClaim();
   end;
 
 end;
@@ -832,7 +995,7 @@ ruleset page: page_t do
     !walk[page].active &
     WalkLow(page) < 3 &
     PathFree(page, WalkLow(page), WalkHigh(page, WalkLow(page))) &
-    MshrsUsed() + MshrsNeeded(page, WalkLow(page), WalkHigh(page, WalkLow(page))) <= MshrCount
+    WalkRoom(page)
   ==>
   var
     low: level_t;
@@ -847,8 +1010,20 @@ ruleset page: page_t do
     walk[page].top_counter := TopCounter(page, high);
     walk[page].need_mac := NeedMac(page, low, high);
     if low = 0 & walk[page].top_counter != 0 & !walk[page].need_mac then
-      walk[page].captured_mac := mac_cache[page].mac;
-      walk[page].captured_honest := mac_cache[page].honest;
+      if MacPresent(page) then
+        walk[page].captured_mac := mac_cache[page].mac;
+        walk[page].captured_honest := mac_cache[page].honest;
+      else
+        cover true "walk takes the block tag from the failed buffer";
+        walk[page].captured_mac := mac_buffer[page].mac;
+        walk[page].captured_honest := mac_buffer[page].honest;
+      endif;
+    endif;
+    if claimed & claimant = page then
+      cover true "claimant admitted";
+      EndClaim();
+    elsif claimed then
+      cover true "walk admitted beside the claim";
     endif;
 
     -- a zero counter means the path was never written back, so nothing is
@@ -868,10 +1043,14 @@ ruleset page: page_t do
     endfor;
     if walk[page].top_counter != 0 then
       if walk[page].need_mac then
+        if reserved & reserve_owner = page then
+          cover true "reservation owner joins a walk's fill of its mac line";
+        endif;
         mac_fill[page].state := FWait;
         mac_fill[page].owner := OwnWalk;
         mac_fill[page].hold := false;
         mac_read[page] := CReq;
+        MacLineFound(page);
       endif;
     endif;
   end;
@@ -958,12 +1137,14 @@ ruleset page: page_t do
         request[page] := RNone;
       endif;
       if walk[page].need_mac & MacWaysUsed() < MacWays then
+        assert !mac_buffer[page].valid "walk fetched a buffered mac line";
         mac_cache[page].state := TClean;
         mac_cache[page].mac := mac_fill[page].mac;
         mac_cache[page].honest := mac_fill[page].honest;
       endif;
     endif;
     ClearWalk(page);
+    CheckClaim();
   end;
 
 end;
@@ -972,18 +1153,43 @@ end;
 
 ruleset page: page_t do
 
+  -- in the fault mode only buffered mac lines are read, to keep the state
+  -- space small
   rule "data mac fill"
-    mode = ModeTraffic &
+    (mode = ModeTraffic | mode = ModeFaults & mac_buffer[page].valid) &
     !MacPresent(page) &
     mac_fill[page].state = FIdle &
     !MacWriteInFlight(page) &
-    MshrsUsed() < MshrCount
+    FillRoom(page)
   ==>
   begin
+    if reserved & reserve_owner = page then
+      cover true "reservation owner takes a freed mshr";
+    endif;
     mac_fill[page].state := FWait;
     mac_fill[page].owner := OwnData;
     mac_fill[page].hold := false;
     mac_read[page] := CReq;
+    MacLineFound(page);
+  end;
+
+  -- a read whose fill finds no mshr asks for the reservation, and keeps
+  -- asking until it allocates or finds its mac line cached or filling
+  rule "read finds no mshr for its mac line"
+    mode = ModeTraffic &
+    !asking[page] &
+    !MacPresent(page) &
+    mac_fill[page].state = FIdle &
+    !MacWriteInFlight(page) &
+    !FillRoom(page)
+  ==>
+  begin
+    asking[page] := true;
+    if !reserved then
+      reserved := true;
+      reserve_owner := page;
+      NoteFree();
+    endif;
   end;
 
   rule "data mac fill installed"
@@ -993,9 +1199,15 @@ ruleset page: page_t do
   ==>
   begin
     if mac_fill[page].hold then
+      assert !mac_buffer[page].valid "held tag beside a buffered mac line";
       mac_cache[page].state := TDirty;
       mac_cache[page].mac := mac_fill[page].held;
       mac_cache[page].honest := true;
+    elsif mac_buffer[page].valid then
+      cover true "fill takes the buffered mac line";
+      mac_cache[page].state := TClean;
+      mac_cache[page].mac := mac_buffer[page].mac;
+      mac_cache[page].honest := mac_buffer[page].honest;
     else
       mac_cache[page].state := TClean;
       mac_cache[page].mac := mac_fill[page].mac;
@@ -1003,12 +1215,17 @@ ruleset page: page_t do
     endif;
     undefine mac_fill[page];
     mac_fill[page].state := FIdle;
+    NoteFree();
   end;
 
   rule "data mac write"
     mac_cache[page].state = TClean
   ==>
   begin
+    if mac_buffer[page].valid then
+      cover true "store takes the buffered mac line";
+      FreeBuffered(page);
+    endif;
     mac_cache[page].state := TDirty;
   end;
 
@@ -1020,8 +1237,9 @@ ruleset page: page_t do
     mac_cache[page].state := TInvalid;
   end;
 
+  -- a dirty line waits for a retried write of it that is still in flight
   rule "mac line written back"
-    mac_cache[page].state = TDirty
+    mac_cache[page].state = TDirty & !MacWriteInFlight(page)
   ==>
   begin
     assert mac_write[page] = CIdle "second write to a mac line in flight";
@@ -1030,12 +1248,52 @@ ruleset page: page_t do
     mac_write_back[page].honest := mac_cache[page].honest;
     mac_write_back[page].data := PPend;
     mac_write_back[page].retried := false;
+    mac_write_back[page].retry := false;
     mac_write[page] := CReq;
     undefine mac_cache[page];
     mac_cache[page].state := TInvalid;
   end;
 
+  -- one retry at a time, and none during the pause after a retry that
+  -- failed twice, which is not timed here and can end at any point
+  rule "buffered mac line retried"
+    mac_buffer[page].valid &
+    !retry_pause &
+    !RetryBusy() &
+    !MacWriteInFlight(page) &
+    mac_fill[page].state = FIdle
+  ==>
+  begin
+    mac_write_back[page].busy := true;
+    mac_write_back[page].mac := mac_buffer[page].mac;
+    mac_write_back[page].honest := mac_buffer[page].honest;
+    mac_write_back[page].data := PPend;
+    mac_write_back[page].retried := false;
+    mac_write_back[page].retry := true;
+    mac_write[page] := CReq;
+  end;
 
+  -- the claim is taken only in the traffic mode, where fills compete with
+  -- walks for the mshrs
+  rule "walk takes the admission claim"
+    mode = ModeTraffic &
+    !claimed &
+    WalkWaiting(page) &
+    !(PathFree(page, WalkLow(page), WalkHigh(page, WalkLow(page))) & WalkRoom(page))
+  ==>
+  begin
+    claimed := true;
+    claimant := page;
+  end;
+
+
+end;
+
+rule "retry pause ends"
+  retry_pause
+==>
+begin
+  retry_pause := false;
 end;
 
 -- tree line eviction and write-back
@@ -1324,6 +1582,53 @@ invariant "mshrs"
 invariant "failed write-back slots"
   FailedUsed() <= FailedSlots;
 
+function OnPath(page: page_t; line: line_t): boolean;
+begin
+  return walk[page].active &
+         exists level: level_t do
+           level >= walk[page].low & level <= walk[page].high & LineAt(page, level) = line
+         endexists;
+end;
+
+invariant "no fill lost or duplicated"
+  forall line: line_t do
+    (tree_read[line] = CReq) = (fill[line].state = FWait) &
+    (fill[line].state = FIdle |
+     exists page: page_t do
+       OnPath(page, line) & forall other: page_t do other = page | !OnPath(other, line) endforall
+     endexists)
+  endforall &
+  forall page: page_t do
+    (mac_read[page] = CReq) = (mac_fill[page].state = FWait) &
+    (mac_fill[page].state = FIdle | mac_fill[page].owner = OwnData | walk[page].active & walk[page].need_mac) &
+    (!walk[page].active | !walk[page].need_mac | mac_fill[page].owner = OwnWalk)
+  endforall;
+
+-- the attacker's lines and dropped lines are exempt
+invariant "mac lines hold the true content"
+  forall page: page_t do
+    lost_mac[page] |
+    (!mac_buffer[page].valid | !mac_buffer[page].honest | mac_buffer[page].mac = mac_truth[page]) &
+    (mac_cache[page].state = TInvalid | !mac_cache[page].honest | mac_cache[page].mac = mac_truth[page])
+  endforall;
+
+invariant "reservation owner's mshr is not taken"
+  !reserve_kept | reserved & MshrsUsed() < MshrCount;
+
+invariant "one retry at a time"
+  forall page: page_t do
+    forall other: page_t do
+      other = page | !(mac_write_back[page].busy & mac_write_back[page].retry &
+                       mac_write_back[other].busy & mac_write_back[other].retry)
+    endforall
+  endforall;
+
+invariant "reservation owner asks"
+  !reserved | asking[reserve_owner];
+
+invariant "claimant waits in admission"
+  !claimed | WalkWaiting(claimant);
+
 liveness "quiescent"
   forall page: page_t do
     request[page] = RNone & !walk[page].active & mac_fill[page].state = FIdle &
@@ -1333,7 +1638,9 @@ liveness "quiescent"
   forall line: line_t do
     fill[line].state = FIdle & !write_back[line].busy &
     tree_read[line] = CIdle & tree_write[line] = CIdle
-  endforall;
+  endforall &
+  !reserved & !claimed &
+  forall page: page_t do !mac_buffer[page].valid endforall;
 
 cover "walk waits for mshrs for its whole path"
   exists page: page_t do
@@ -1367,6 +1674,35 @@ cover "line in the failed write-back buffer"
 
 cover "failed line outlives its parent in the cache"
   exists line: line_t do tree[line].state = TFailed & !ParentPresent(line) endexists;
+
+cover "read asks while another read holds the reservation"
+  exists page: page_t do asking[page] & reserved & reserve_owner != page endexists;
+
+cover "reservation held while an mshr is kept free"
+  reserve_kept;
+
+cover "reservation owner waits behind a walk"
+  reserved & exists page: page_t do walk[page].active endexists & MshrsUsed() = MshrCount;
+
+cover "admission claim held"
+  claimed;
+
+cover "admission claim and reservation held together"
+  claimed & reserved;
+
+cover "buffered mac line written again"
+  exists page: page_t do mac_write_back[page].busy & mac_write_back[page].retry endexists;
+
+cover "retried write sent again after an error"
+  exists page: page_t do
+    mac_write_back[page].busy & mac_write_back[page].retry & mac_write_back[page].retried
+  endexists;
+
+cover "buffered mac line cached clean"
+  exists page: page_t do mac_buffer[page].valid & mac_cache[page].state = TClean endexists;
+
+cover "retry pause with a line buffered"
+  retry_pause & exists page: page_t do mac_buffer[page].valid endexists;
 
 cover "block and its tag replayed together"
   exists page: page_t do tampered_content[page] & tampered_mac[page] endexists;
