@@ -5,7 +5,10 @@ The counter tree, the metadata cache and the tracker's line locks keep data
 fresh only if a small set of ordering rules holds between verify walks,
 write-backs, counter increments and re-encryption sweeps. Those rules were
 checked in two Murphi models before ``ang_tree`` and ``ang_mcache`` were
-written. The protocol model (``model/protocol.m``) exchanges messages between
+written. The protocol model was later extended with the MSHR reservation,
+the admission claim and the retried write-backs of buffered MAC lines, as
+Unit interfaces states them (ang_tree and ang_mcache). The protocol model
+(``model/protocol.m``) exchanges messages between
 the metadata cache and memory, with an attacker on the memory side. The
 pipeline model (``model/pipeline.m``) steps the line-lock table and the
 metadata pipeline cycle by cycle. ``make model`` generates both verifiers with
@@ -139,7 +142,11 @@ checked against the engine state that should be waiting for it.
    * - MSHRs
      - 4, shared by walks and MAC line fills
    * - Failed-write-back buffer
-     - 1 entry
+     - 1 entry, shared by tree lines and MAC lines
+   * - Walk slots and MAC-line write-back slots
+     - 1 per page
+   * - Tree-line write-back slots
+     - 1 per line
    * - Counter source
      - values 1 to 6
    * - Writes
@@ -153,15 +160,40 @@ The model has three start states, which are explored in the same run.
    * - Mode
      - Behaviour
    * - traffic
-     - Data accesses also fill and dirty the MAC lines.
+     - Data accesses also fill and dirty the MAC lines. Reads that find no
+       MSHR for a MAC-line fill take the MSHR reservation, and walks that
+       wait in admission take the admission claim.
    * - replay
      - The attacker acts once.
    * - fault
-     - Memory answers up to four writes with an error B.
+     - Memory answers up to four writes with an error B. Data accesses fill
+       only MAC lines that are held in the failed-write-back buffer.
 
 The attacker keeps, for every line, the content and MAC that memory held
 before the engine's last write to it. It can put back the old content, the old
 MAC, both, or a whole old subtree under either node.
+
+A MAC line whose write-back fails twice goes to the failed-write-back buffer
+and takes no way. A walk takes the block MAC from the buffer. A data read
+still fetches the line, and its fill installs the buffered MAC clean and
+leaves the entry in place. A store to the cached line, or a block MAC that
+reaches the line, takes the buffered MAC and frees the entry. A buffered line
+is also written back again from the buffer, one line at a time, once no fill
+or write of it is in flight. On OKAY the entry is freed, an error B is
+answered by one more write, and a second error leaves the entry and starts a
+pause of all retries. The pause has no length in the model and can end at any
+step. A dirty MAC line is written back only after a retried write of it has
+been answered. When the buffer is full the line is dropped.
+
+While a read holds the MSHR reservation, the fills of other reads are
+allocated only when two MSHRs are available, and walks only when one stays
+available after them. The reservation passes to the other page's read when
+its owner allocates or finds its MAC line cached or being filled. A walk that
+waits in admission can take the admission claim at any step. While it is
+held, other walks are admitted only while the claimant's need stays
+available after them, and fills other than the reservation owner's only
+while that need plus one stays available. The need counts one more MSHR
+while the reservation is held.
 
 .. list-table:: Protocol model checks
    :header-rows: 1
@@ -181,9 +213,25 @@ MAC, both, or a whole old subtree under either node.
      - A write-back always finds its parent's counter on chip.
    * - unexpected read, write or masked write response
      - No answer arrives for which the engine has no waiting entry.
+   * - no fill lost or duplicated
+     - Every read in flight has exactly one waiting fill, every tree-line
+       fill belongs to exactly one walk, and a walk that fetches its MAC line
+       owns that fill.
+   * - mac lines hold the true content
+     - A cached or buffered MAC line read from memory that the attacker has
+       not changed holds the last block MAC placed for its page, unless a
+       write-back of the line was dropped.
+   * - reservation owner's mshr is not taken, reservation owner asks
+     - Once an MSHR is available while the reservation is held, it stays
+       available until the owner allocates or finds its MAC line, and the
+       owner is a read that still asks.
+   * - one retry at a time, claimant waits in admission
+     - At most one buffered MAC line is being written again, and the claim
+       is held only by a walk that waits in admission.
    * - quiescent (liveness)
-     - From every reachable state, a state with no request, walk, fill or
-       write outstanding can be reached.
+     - From every reachable state, a state can be reached with no request,
+       walk, fill or write outstanding, no reservation or claim held, and no
+       MAC line in the failed-write-back buffer.
 
 Pipeline model
 --------------
@@ -238,7 +286,7 @@ What the models leave out
 -------------------------
 
 Both models are cut to the smallest sizes at which the cases above collide,
-so that each run ends well inside 300 s on two threads. The liveness check is
+so that each run ends inside 300 s on two threads. The liveness check is
 existential. It shows that no state is stuck, but not that every schedule
 makes progress, so starvation under an adversarial arbiter is not covered.
 
@@ -251,9 +299,35 @@ The protocol model leaves out the following.
   initialization and key retirement.
 * The attacker and write errors in one run, since each mode has only one of
   them, and more than one attack a run.
-* MAC line data traffic outside the traffic mode.
-* A MAC line in the failed-write-back buffer moving back into the cache. The
-  model merges a counter block's MAC into the buffered line in place.
+* Data fills of MAC lines in the replay mode, and in the fault mode of lines
+  that are not in the failed-write-back buffer. Stores to cached MAC lines
+  are taken in every mode.
+* The fields of a MAC line. The model's MAC line holds only the block MAC,
+  so a store that takes the buffered fields changes no value, and the rule
+  that a store's field wins over the buffered one is not checked.
+* The split of the failed-write-back buffer. Its one entry is taken by a
+  tree line or a MAC line, so the entries kept for tree lines and the round
+  robin over buffered MAC lines are not modelled.
+* The retry's timing. The 4-cycle wait, the wait for MSHRs that hold the
+  line (the model starts no retry while a fill of the line is in flight) and
+  the 1,023-cycle pause are not modelled, nor a dirty MAC line's eviction
+  into the second slot while a retry of it waits for its answer.
+* The walk-slot turn, the context turn and the write-back slot turn. Each
+  page has its own walk slot and MAC-line write-back slot and each line its
+  own tree-line write-back slot, so no walk or write-back waits for a slot,
+  and the model has no sweep contexts.
+* Held lines and replays. A read that asks for the reservation needs only
+  its MAC-line fill and not its counter block, so the reservation kept over
+  a replay that walks its block is not modelled. At 4 MSHRs a walk of the
+  whole path with its MAC line needs every MSHR, and a walk of the owner's
+  block could never be admitted while the reservation keeps one free. In
+  the design the longest walk needs 9 of the 16 (8 levels and its MAC
+  line).
+* The grant order and the 64-cycle wait. The reservation passes to the other
+  page, which is the round robin at two pages, and the claim can be taken at
+  any step of a wait in admission, and only in the traffic mode. The claim
+  has no check of its own beyond the claimant waiting in admission, and the
+  bounds in grants (63 for the reservation, 3 for the claim) are not checked.
 * The attacker acting on a line while a read or write of it is outstanding,
   since acting just before or just after the answer reaches the same states.
 * The victim rule of the metadata cache. Any line that is not pinned can be
@@ -268,7 +342,8 @@ answered together.
 The pipeline model leaves out the following.
 
 * Partial writes and their read-modify-write, errors and the attacker.
-* The second sweep context, more pages and more lock sets.
+* The second sweep context, more pages and more lock sets. With one
+  context, the context turn of the metadata cache is not modelled.
 * The write tracker's release at commit. The model keeps the tracker until
   the line's B, which only the line lock does in the design.
 * The tree behind the counter block, whose fill comes back after any delay.
@@ -291,22 +366,33 @@ Results
      - Rules fired
      - Time on two threads
      - Result
-   * - protocol
+   * - protocol, before the retried write-backs, reservation and claim
      - 3,198,518
      - 11,831,574
-     - 124 to 167 s
+     - 118 s
      - pass, every cover point hit
+   * - protocol
+     - 4,689,333
+     - 18,531,852
+     - 155 s and 256 s
+     - pass, all 36 cover points hit
    * - pipeline
      - 668,382
      - 2,724,164
-     - 26 to 28 s
-     - pass, every cover point hit
+     - 22 s and 25 s
+     - pass, all 10 cover points hit
 
-The times are from three runs on a machine shared with other jobs, each with
-the same state counts. Generating and compiling the two verifiers adds about
-a minute, so the whole target took 3 to 4 min (3 min 50 s in the last run). At
-these sizes the protocol model covers the design review's rows 1, 2, 8, 16 and
-17, and the pipeline model its rows 4 and 14.
+The runs were made with ``make model`` (and ``make model-protocol`` for the
+155 s run) on a machine shared with other jobs, with load averages of 10 to
+38 on its 8 cores, so the times vary by more than half between runs of the
+same state space. Generating and compiling the two verifiers adds about a
+minute, so the whole target took 2 min 54 s before the extension and
+5 min 20 s after it. The protocol model's 256 s is close to the 300 s limit,
+and a run on a machine that is still more heavily loaded can be cut off.
+At these sizes the protocol model covers the design review's rows 1, 2, 8,
+16 and 17, row 44 for the MSHR kept for the reservation owner and row 46 for
+buffered MAC lines that leave at a retried write, and the pipeline model its
+rows 4 and 14.
 
 Four counterexamples were found, each against a rule in its first form. The
 rules above are the fixed ones.
