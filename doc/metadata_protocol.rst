@@ -320,9 +320,10 @@ The protocol model leaves out the following.
   its MAC-line fill and not its counter block, so the reservation kept over
   a replay that walks its block is not modelled. At 4 MSHRs a walk of the
   whole path with its MAC line needs every MSHR, and a walk of the owner's
-  block could never be admitted while the reservation keeps one free. In
-  the design the longest walk needs 9 of the 16 (8 levels and its MAC
-  line).
+  block could never be admitted while the reservation keeps one free. A
+  copy whose fills wait for their counter block fails quiescent in
+  that way. In the design the longest walk needs 9 of the 16 (8 levels and
+  its MAC line).
 * The grant order and the 64-cycle wait. The reservation passes to the other
   page, which is the round robin at two pages, and the claim can be taken at
   any step of a wait in admission, and only in the traffic mode. The claim
@@ -469,3 +470,18 @@ from a copy of its model, and the copy was run. The copies are not kept.
    * - refused overflow leaves the pipeline (rule 21)
      - pipeline
      - quiescent (liveness)
+   * - other fills leave an MSHR free while the reservation is held
+     - protocol
+     - reservation owner's mshr is not taken
+   * - walks leave an MSHR free while the reservation is held
+     - protocol
+     - reservation owner's mshr is not taken
+   * - a fill of a buffered MAC line takes the buffered MAC
+     - protocol
+     - mac lines hold the true content
+   * - a block MAC that reaches a buffered MAC line frees the entry
+     - protocol
+     - mac lines hold the true content
+   * - a dirty MAC line waits for a retried write of it
+     - protocol
+     - second write to a mac line in flight
