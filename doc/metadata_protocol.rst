@@ -375,21 +375,22 @@ Results
    * - protocol
      - 4,689,333
      - 18,531,852
-     - 155 s and 256 s
+     - 155, 249 and 256 s
      - pass, all 36 cover points hit
    * - pipeline
      - 668,382
      - 2,724,164
-     - 22 s and 25 s
+     - 22 and 25 s
      - pass, all 10 cover points hit
 
 The runs were made with ``make model`` (and ``make model-protocol`` for the
 155 s run) on a machine shared with other jobs, with load averages of 10 to
-38 on its 8 cores, so the times vary by more than half between runs of the
-same state space. Generating and compiling the two verifiers adds about a
-minute, so the whole target took 2 min 54 s before the extension and
-5 min 20 s after it. The protocol model's 256 s is close to the 300 s limit,
-and a run on a machine that is still more heavily loaded can be cut off.
+38 on its 8 cores, so the times of one state space vary by more than half
+between runs. Generating and compiling the two verifiers adds about a minute.
+The whole target took 2 min 54 s before the extension, and after it 5 min 20 s
+with the verifiers generated and 4 min 33 s with them already built. The
+protocol model's 256 s is close to the 300 s limit, so a run on a machine
+that is still more heavily loaded can be cut off.
 At these sizes the protocol model covers the design review's rows 1, 2, 8,
 16 and 17, row 44 for the MSHR kept for the reservation owner and row 46 for
 buffered MAC lines that leave at a retried write, and the pipeline model its
