@@ -3,7 +3,7 @@ BUILD_DIR ?= build
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_THREADS ?= 2
-MODEL_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 900
 
 model_source_dir := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 model_build_dir := $(BUILD_DIR)/model
