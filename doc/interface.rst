@@ -2146,6 +2146,13 @@ until software has written a legal range. An APB access phase in that cycle
 completes normally. The key slots become usable after the 64-cycle sweep
 described under `Key slots`_.
 
+The memory controller must never return an R beat or a B after reset for a
+request that was issued before it. The engine does not filter such
+responses. It takes R beats and B responses from the first cycle after reset,
+and a late one is taken as the response of whatever request holds its ID at
+that time, or of none. After a late response the responses on ``s_axi``,
+the data and the state of the engine are undefined until the next reset.
+
 Reset clears nothing in memory, but the keys, the root counters and
 any dirty metadata in the metadata cache are lost. In the default build every
 counter-mode and write-once page then reads as uninitialized (type 12) and
