@@ -1466,10 +1466,19 @@ that is not refused clears it.
      - ``IDLE``
      - RO
      - 1
-     - No protected request, line operation, walk, sweep, metadata
-       write-back or command is in progress. ``IDLE`` can read 1 while
-       bypass requests or refused bursts await their responses, and dirty
-       metadata may still be cached
+     - No request waits in the engine's request stage, and no protected
+       request, line operation, walk, sweep, metadata write-back or command
+       is in progress
+
+Every request accepted on ``s_axi`` first enters the request stage of its
+address channel, which feeds the bypass, protected and refused paths. It is
+held there for at least the cycle after its address handshake, and longer
+while it waits under the per-ID rule of `Ordering`_, behind an earlier
+request of its channel or for room on its path, and ``IDLE`` reads 0
+meanwhile. A bypass request or refused burst
+that has left the stage no longer counts, so ``IDLE`` can read 1 while it
+waits for its W beats, for memory or for its responses to be taken. Dirty
+metadata may still be cached while ``IDLE`` reads 1.
 
 .. list-table:: ``MDCAP``
    :header-rows: 1
