@@ -1051,9 +1051,13 @@ beat or its B has been sent.
        normally or fail with type 8. Requests accepted after it completed
        fail with type 8 until a new key is loaded into the slot
    * - A key slot being loaded
-     - Requests accepted after ``KEY_STATUS.BUSY`` has returned to 0 use the
-       new key. Requests under the key ID accepted while the load runs either
-       fail with type 8 or use the new key
+     - ``KEY_VALID`` is set in the cycle in which ``KEY_STATUS.BUSY`` returns
+       to 0. Each line operation tests its key ID at its policy check, which
+       comes after its acceptance and after any walk of its page entry. It
+       fails with type 8 if the check comes before ``KEY_VALID`` is set, and
+       uses the new key otherwise. Requests accepted once ``BUSY`` has
+       returned to 0 therefore use the new key, and the lines of a burst
+       accepted before or while the load runs can differ
    * - A key ID being contained
      - Requests whose policy check follows the containment fail fast. Requests
        already past it complete normally
