@@ -1121,7 +1121,9 @@ to a full command queue.
      - Writing 1 sets the bit, writing 0 has no effect, and only reset clears
        it
    * - WC
-     - Read only, and any write clears the value to zero
+     - Read only, and any write clears the value to zero. Events that the
+       counter takes in the access phase of the write are kept and counted
+       from zero, so a clear that meets an increment loses no event
 
 Register map
 ~~~~~~~~~~~~
