@@ -2134,9 +2134,14 @@ verify it.
 Error log
 ~~~~~~~~~
 
-The log holds 16 entries in the order the engine detects the events. Each
-logged failure of a line operation takes one entry. When the log is full, new
-events are dropped and counted in ``ERR_OVERFLOW``. The engine never waits
+The log holds 16 entries in the order the engine detects the events, and it
+takes at most one event a cycle. Each logged failure of a line operation
+takes one entry. The order of events detected in the same cycle is free, and
+so is that of events detected by different units a few cycles apart, because
+they meet on their way to the log. When the log is full, new events are
+dropped and counted in ``ERR_OVERFLOW``. An event that reaches a full log in
+the access phase of an ``ERR_POP`` is dropped as well, because the entry
+that the pop frees takes events from the next cycle. The engine never waits
 for the log.
 
 Reset
