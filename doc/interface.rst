@@ -971,6 +971,13 @@ except on a bypass-mode page, where it is written with its strobes and no
 read. If the read inside a read-modify-write fails, the write is dropped (see
 `Errors`_).
 
+A line of a bypass-mode page is a line operation like any other. Its write,
+full or strobed, holds the engine's lock on the line until its ``m_axi`` B
+has returned, as every protected write does, so it keeps every rule of
+`Ordering`_ for one protected line, AW order and whole-line writes included.
+Only bypass traffic, outside the protected range, is ordered by the memory
+controller alone.
+
 A write-once line takes exactly one write, full or partial, after each page
 initialization. Bytes that the write does not cover keep the zeros of
 initialization. A second write is refused with type 9 and leaves the line
