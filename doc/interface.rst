@@ -1091,6 +1091,27 @@ beat or its B has been sent.
 Bypass traffic to one address from different IDs is ordered as the memory
 controller orders it.
 
+Progress
+~~~~~~~~
+
+Every request accepted on ``s_axi`` and every command completes, as long as
+memory answers every ``m_axi`` request, with any response, and the initiators
+take their R beats and B responses. The engine has no time-out on ``m_axi``.
+A request that memory never answers holds up every request that depends on
+it. An R beat or B that an initiator does not take holds up the responses
+behind it, and an ``s_axi`` R channel that stays stalled stops, once the
+engine's response queues are full, every read on ``m_axi`` as well.
+
+No bound in cycles is given for a protected request outside the conditions of
+`Performance targets`_. A line operation can wait behind other operations for
+a walk slot, a metadata fetch, a way of its set in the metadata cache, a
+metadata write-back slot or a sweep context. Each of these waits ends, and
+the unit contracts bound most of them by the number of turns granted to
+other operations (Unit interfaces, section ang_mcache, Held lines). Each turn
+lasts until memory has answered work already in flight, so the time depends
+on the memory latency and on the traffic, mainly on how many lines share a
+set of the metadata cache and on how fast memory takes metadata write-backs.
+
 Registers
 ---------
 
