@@ -971,6 +971,13 @@ except on a bypass-mode page, where it is written with its strobes and no
 read. If the read inside a read-modify-write fails, the write is dropped (see
 `Errors`_).
 
+A line of a bypass-mode page is a line operation like any other. Its write,
+full or strobed, holds the engine's lock on the line until its ``m_axi`` B
+has returned, as every protected write does, so it keeps every rule of
+`Ordering`_ for one protected line, AW order and whole-line writes included.
+Only bypass traffic, outside the protected range, is ordered by the memory
+controller alone.
+
 A write-once line takes exactly one write, full or partial, after each page
 initialization. Bytes that the write does not cover keep the zeros of
 initialization. A second write is refused with type 9 and leaves the line
@@ -1051,9 +1058,13 @@ beat or its B has been sent.
        normally or fail with type 8. Requests accepted after it completed
        fail with type 8 until a new key is loaded into the slot
    * - A key slot being loaded
-     - Requests accepted after ``KEY_STATUS.BUSY`` has returned to 0 use the
-       new key. Requests under the key ID accepted while the load runs either
-       fail with type 8 or use the new key
+     - ``KEY_VALID`` is set in the cycle in which ``KEY_STATUS.BUSY`` returns
+       to 0. Each line operation tests its key ID at its policy check, which
+       comes after its acceptance and after any walk of its page entry. It
+       fails with type 8 if the check comes before ``KEY_VALID`` is set, and
+       uses the new key otherwise. Requests accepted once ``BUSY`` has
+       returned to 0 therefore use the new key, and the lines of a burst
+       accepted before or while the load runs can differ
    * - A key ID being contained
      - Requests whose policy check follows the containment fail fast. Requests
        already past it complete normally
@@ -1079,6 +1090,27 @@ beat or its B has been sent.
 
 Bypass traffic to one address from different IDs is ordered as the memory
 controller orders it.
+
+Progress
+~~~~~~~~
+
+Every request accepted on ``s_axi`` and every command completes, as long as
+memory answers every ``m_axi`` request, with any response, and the initiators
+take their R beats and B responses. The engine has no time-out on ``m_axi``.
+A request that memory never answers holds up every request that depends on
+it. An R beat or B that an initiator does not take holds up the responses
+behind it, and an ``s_axi`` R channel that stays stalled stops, once the
+engine's response queues are full, every read on ``m_axi`` as well.
+
+No bound in cycles is given for a protected request outside the conditions of
+`Performance targets`_. A line operation can wait behind other operations for
+a walk slot, a metadata fetch, a way of its set in the metadata cache, a
+metadata write-back slot or a sweep context. Each of these waits ends, and
+the unit contracts bound most of them by the number of turns granted to
+other operations (Unit interfaces, section ang_mcache, Held lines). Each turn
+lasts until memory has answered work already in flight, so the time depends
+on the memory latency and on the traffic, mainly on how many lines share a
+set of the metadata cache and on how fast memory takes metadata write-backs.
 
 Registers
 ---------
@@ -1117,7 +1149,9 @@ to a full command queue.
      - Writing 1 sets the bit, writing 0 has no effect, and only reset clears
        it
    * - WC
-     - Read only, and any write clears the value to zero
+     - Read only, and any write clears the value to zero. Events that the
+       counter takes in the access phase of the write are kept and counted
+       from zero, so a clear that meets an increment loses no event
 
 Register map
 ~~~~~~~~~~~~
@@ -1466,10 +1500,19 @@ that is not refused clears it.
      - ``IDLE``
      - RO
      - 1
-     - No protected request, line operation, walk, sweep, metadata
-       write-back or command is in progress. ``IDLE`` can read 1 while
-       bypass requests or refused bursts await their responses, and dirty
-       metadata may still be cached
+     - No request waits in the engine's request stage, and no protected
+       request, line operation, walk, sweep, metadata write-back or command
+       is in progress
+
+Every request accepted on ``s_axi`` first enters the request stage of its
+address channel, which feeds the bypass, protected and refused paths. It is
+held there for at least the cycle after its address handshake, and longer
+while it waits under the per-ID rule of `Ordering`_, behind an earlier
+request of its channel or for room on its path, and ``IDLE`` reads 0
+meanwhile. A bypass request or refused burst
+that has left the stage no longer counts, so ``IDLE`` can read 1 while it
+waits for its W beats, for memory or for its responses to be taken. Dirty
+metadata may still be cached while ``IDLE`` reads 1.
 
 .. list-table:: ``MDCAP``
    :header-rows: 1
@@ -2119,9 +2162,14 @@ verify it.
 Error log
 ~~~~~~~~~
 
-The log holds 16 entries in the order the engine detects the events. Each
-logged failure of a line operation takes one entry. When the log is full, new
-events are dropped and counted in ``ERR_OVERFLOW``. The engine never waits
+The log holds 16 entries in the order the engine detects the events, and it
+takes at most one event a cycle. Each logged failure of a line operation
+takes one entry. The order of events detected in the same cycle is free, and
+so is that of events detected by different units a few cycles apart, because
+they meet on their way to the log. When the log is full, new events are
+dropped and counted in ``ERR_OVERFLOW``. An event that reaches a full log in
+the access phase of an ``ERR_POP`` is dropped as well, because the entry
+that the pop frees takes events from the next cycle. The engine never waits
 for the log.
 
 Reset
@@ -2145,6 +2193,13 @@ metadata region is decoded then, and every request is forwarded as bypass
 until software has written a legal range. An APB access phase in that cycle
 completes normally. The key slots become usable after the 64-cycle sweep
 described under `Key slots`_.
+
+The memory controller must never return an R beat or a B after reset for a
+request that was issued before it. The engine does not filter such
+responses. It takes R beats and B responses from the first cycle after reset,
+and a late one is taken as the response of whatever request holds its ID at
+that time, or of none. After a late response the responses on ``s_axi``,
+the data and the state of the engine are undefined until the next reset.
 
 Reset clears nothing in memory, but the keys, the root counters and
 any dirty metadata in the metadata cache are lost. In the default build every
