@@ -135,6 +135,7 @@ module ang_tree
   meta_id_t mshr_issue_line;
   logic [MshrIdxWidth-1:0] mshr_issue_idx;
   logic [NumMshrs-1:0] mshr_valid, mshr_done, mshr_failed, mshr_walk_owned;
+  logic [NumMshrs-1:0] mshr_reading;
   logic [NumMshrs-1:0][WalkIdxWidth-1:0] mshr_walk;
   meta_id_t [NumMshrs-1:0] mshr_line;
   logic mshr_free_walk, mshr_free_one;
@@ -390,6 +391,7 @@ module ang_tree
   logic [PageRelWidth-1:0] walk_page;
   logic [NumWalkSlots-1:0] walk_active, walk_done, walk_init_first, walk_init_drop;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_pages;
+  logic [NumWalkSlots-1:0] walk_mac_fetch;
   err_type_e [NumWalkSlots-1:0] walk_fault;
   logic walk_free, walk_busy;
   logic [WalkIdxWidth-1:0] walk_free_idx;
@@ -418,6 +420,8 @@ module ang_tree
   logic [MacWidth-1:0] job_result_tag;
   logic crypto_busy, any_event, block_changed, walk_stale, init_release;
   logic [WalkIdxWidth-1:0] walk_stale_idx;
+  logic [1:0] mac_alloc_victim_valid;
+  meta_id_t [1:0] mac_alloc_victim_line;
   logic [OwnerWidth-1:0] restore_owner;
   logic [DataWidth-1:0] restore_data;
   pipe_op_t pipe_take_op;
@@ -514,12 +518,15 @@ module ang_tree
     .fwb_free_o(fwb_free),
     .fwb_free_idx_o(fwb_free_idx),
     .stale_walk_o(walk_stale_idx),
+    .mac_alloc_victim_valid_o(mac_alloc_victim_valid),
+    .mac_alloc_victim_line_o(mac_alloc_victim_line),
     .mshr_read_busy_o(pipe_mshr_busy),
     .busy_o(pipe_busy),
     .walk_active_i(walk_active),
     .walk_init_first_i(walk_init_first),
     .walk_init_drop_i(walk_init_drop),
     .walk_page_i(walk_pages),
+    .walk_mac_fetch_i(walk_mac_fetch),
     .walk_free_i(walk_free),
     .walk_free_idx_i(walk_free_idx),
     .wb_active_i(wb_active),
@@ -661,6 +668,7 @@ module ang_tree
     .init_first_o(walk_init_first),
     .init_drop_o(walk_init_drop),
     .page_o(walk_pages),
+    .mac_fetch_o(walk_mac_fetch),
     .free_o(walk_free),
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),
@@ -705,6 +713,8 @@ module ang_tree
     .fill_fault_o(fill_fault),
     .wb_active_i(wb_active),
     .wb_line_i(wb_line),
+    .mac_victim_valid_i(mac_alloc_victim_valid),
+    .mac_victim_line_i(mac_alloc_victim_line),
     .job_valid_o(job_valid[0]),
     .job_ready_i(job_ready[0]),
     .job_data_o(job_data[0]),
@@ -764,6 +774,8 @@ module ang_tree
     mac_room.mac_two = mac_wb_free_two;
   end
 
+  assign mshr_reading = mshr_valid & ~mshr_done & ~mshr_failed;
+
   ang_tree_wb #(
     .Sets(Sets)
   ) u_wb (
@@ -812,6 +824,7 @@ module ang_tree
     .fwb_retry_done_o(fwb_retry_done),
     .mshr_valid_i(mshr_valid),
     .mshr_line_i(mshr_line),
+    .mshr_reading_i(mshr_reading),
     .err_event_valid_o(err_event_valid_o),
     .err_event_ready_i(err_event_ready_i),
     .err_event_o(err_event_o),

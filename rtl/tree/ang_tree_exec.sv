@@ -52,6 +52,7 @@ module ang_tree_exec
   input  logic [MshrIdxWidth-1:0] mac_mshr_idx_i,
   input  logic                    tree_in_wb_i,
   input  logic                    victim_mshr_hit_i,
+  input  logic                    mac_victim_fetch_i,
   input  logic                    victim_held_i,
   input  logic                    fwb_hit_i,
   input  logic [ FwbIdxWidth-1:0] fwb_idx_i,
@@ -216,7 +217,7 @@ module ang_tree_exec
   assign mac_victim_clean = mac_victim_state.valid && !mac_victim_state.filling
       && (mac_victim_state.dirty == '0) && !mac_held_i[mac_victim_i];
   assign mac_victim_waits = mac_victim_state.valid && !mac_victim_state.filling
-      && (mac_victim_state.dirty != '0) && !mac_held_i[mac_victim_i];
+      && (mac_victim_state.dirty != '0) && !mac_held_i[mac_victim_i] && !mac_victim_fetch_i;
   assign mac_victim_dirty = mac_victim_waits && mac_wb_room;
 
   // counter operations of user requests
@@ -500,6 +501,8 @@ module ang_tree_exec
   `ANG_ASSERT(exec_mac_owner_unheld, mac_claim_mine |-> (mac_wb_room == mac_wb_free_i))
   `ANG_ASSERT(exec_mac_others_two, mac_alloc && mac_room_i.valid && !mac_claim_mine
               && (wb_alloc_o.valid && wb_alloc_o.is_mac) |-> mac_room_i.mac_two)
+  `ANG_ASSERT(exec_mac_victim_unfetched,
+              valid_i && wb_alloc_o.valid && wb_alloc_o.is_mac |-> !mac_victim_fetch_i)
   `ANG_ASSERT(exec_source_single_use, source_take_o |-> valid_i)
   `ANG_ASSERT(exec_store_not_lost,
               valid_i && (op_i.kind == PipeStore) && !mac_write_o |-> store_push_o && !store_full_i)

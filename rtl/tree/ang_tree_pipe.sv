@@ -68,6 +68,8 @@ module ang_tree_pipe
   output logic                            fwb_free_o,
   output logic         [ FwbIdxWidth-1:0] fwb_free_idx_o,
   output logic         [WalkIdxWidth-1:0] stale_walk_o,
+  output logic         [             1:0] mac_alloc_victim_valid_o,
+  output meta_id_t     [             1:0] mac_alloc_victim_line_o,
   output logic                            mshr_read_busy_o,
   output logic                            busy_o,
 
@@ -76,6 +78,7 @@ module ang_tree_pipe
   input logic     [NumWalkSlots-1:0]                   walk_init_first_i,
   input logic     [NumWalkSlots-1:0]                   walk_init_drop_i,
   input logic     [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
+  input logic     [NumWalkSlots-1:0]                   walk_mac_fetch_i,
   input logic                                          walk_free_i,
   input logic     [WalkIdxWidth-1:0]                   walk_free_idx_i,
   input logic     [       NumWb-1:0]                   wb_active_i,
@@ -289,6 +292,19 @@ module ang_tree_pipe
   assign tree_set1 = tree_set(op_q[1].tree_id);
   assign mac_set1  = mac_set(op_q[1].mac_id);
 
+  // mac lines that a walk fetches are no victims until the walk installs them
+  logic [Ways-1:0] mac_fetched1;
+  always_comb begin
+    mac_fetched1 = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if (walk_mac_fetch_i[w] && (mac_tags_i[way] == MetaIdWidth'({walk_page_i[w], 3'b000}))) begin
+          mac_fetched1[way] = 1'b1;
+        end
+      end
+    end
+  end
+
   ang_tree_pipe_lookup #(
     .Sets(Sets)
   ) u_lookup (
@@ -307,7 +323,7 @@ module ang_tree_pipe
     .mac_state_i(mac_state_i),
     .mac_victim_ptr_i(mac_victim_ptr_i),
     .tree_held_i(tree_held1_i),
-    .mac_held_i(mac_held1_i),
+    .mac_held_i(mac_held1_i | mac_fetched1),
     .tree_skip_i(tree_skip1),
     .mac_skip_i(mac_skip1),
     .tree_match_o(tree_match),
@@ -405,6 +421,7 @@ module ang_tree_pipe
     .mac_read_way_i(mac_read_way_q),
     .mac_way3_i(mac_way_q[3]),
     .mac_victim3_i(mac_victim_q[3]),
+    .mac_victim2_i(mac_tags_q[2][mac_victim_q[2]]),
     .mac_tags3_i(mac_tags_q[3]),
     .mac_data_i(mac_data_i),
     .mac_state_i(mac_state_i),
@@ -448,10 +465,13 @@ module ang_tree_pipe
     .fwb_free_o(fwb_free_o),
     .fwb_free_idx_o(fwb_free_idx_o),
     .stale_walk_o(stale_walk_o),
+    .mac_alloc_victim_valid_o(mac_alloc_victim_valid_o),
+    .mac_alloc_victim_line_o(mac_alloc_victim_line_o),
     .walk_active_i(walk_active_i),
     .walk_init_first_i(walk_init_first_i),
     .walk_init_drop_i(walk_init_drop_i),
     .walk_page_i(walk_page_i),
+    .walk_mac_fetch_i(walk_mac_fetch_i),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .wb_active_i(wb_active_i),

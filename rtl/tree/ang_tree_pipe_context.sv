@@ -7,8 +7,9 @@ module ang_tree_pipe_context
   input logic clk_i,
   input logic rst_ni,
 
-  // the operations of stages 2 and 3 and the tree victims they see
+  // the operations of stages 2 and 3 and the victims they see
   input logic                       valid2_i,
+  input logic                       valid3_i,
   // the lines, pages and kinds of the operations are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input pipe_op_t                   op2_i,
@@ -16,6 +17,8 @@ module ang_tree_pipe_context
   /* verilator lint_on UNUSEDSIGNAL */
   input logic     [MetaIdWidth-1:0] victim2_i,
   input logic     [MetaIdWidth-1:0] victim3_i,
+  input logic     [MetaIdWidth-1:0] mac_victim2_i,
+  input logic     [MetaIdWidth-1:0] mac_victim3_i,
 
   // write-backs, mshrs and the failed-write-back buffer, looked up in stage 2
   input  logic     [       NumWb-1:0]                   wb_active_i,
@@ -44,6 +47,7 @@ module ang_tree_pipe_context
   output logic                    tree_in_wb_o,
   output logic                    mac_in_wb_o,
   output logic                    victim_mshr_hit_o,
+  output logic                    mac_victim_fetch_o,
   output logic [WalkIdxWidth-1:0] stale_walk_o,
   output logic                    fwb_hit_o,
   output logic [ FwbIdxWidth-1:0] fwb_idx_o,
@@ -53,11 +57,16 @@ module ang_tree_pipe_context
   input  logic [NumWalkSlots-1:0]                   walk_init_first_i,
   input  logic [NumWalkSlots-1:0]                   walk_init_drop_i,
   input  logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
+  input  logic [NumWalkSlots-1:0]                   walk_mac_fetch_i,
   output logic                                      walk_page_hit_o,
   output logic [WalkIdxWidth-1:0]                   walk_page_idx_o,
   output logic                                      walk_group_hit_o,
   output logic [WalkIdxWidth-1:0]                   walk_group_idx_o,
   output logic                                      victim_held_o,
+
+  // mac-line victims of the allocations in stages 2 and 3
+  output logic     [1:0] mac_alloc_victim_valid_o,
+  output meta_id_t [1:0] mac_alloc_victim_line_o,
 
   // first initialization waiting for a sweep of its group
   input  logic                              init_first_i,
@@ -76,6 +85,7 @@ module ang_tree_pipe_context
     '{is_mac: 1'b1, id: MetaIdWidth'(op2_i.mac_id)} :
     '{is_mac: 1'b0, id: op2_i.tree_id};
   assign mshr_find_line_o[2] = '{is_mac: 1'b0, id: victim2_i};
+  assign mshr_find_line_o[3] = '{is_mac: 1'b1, id: mac_victim2_i};
 
   always_comb begin
     tree_in_wb2 = 1'b0;
@@ -99,6 +109,7 @@ module ang_tree_pipe_context
     if (!rst_ni) begin
       tree_mshr_hit_o <= 1'b0;
       victim_mshr_hit_o <= 1'b0;
+      mac_victim_fetch_o <= 1'b0;
       fwb_hit_o <= 1'b0;
       fwb_idx_o <= '0;
       stale_walk_o <= '0;
@@ -114,6 +125,8 @@ module ang_tree_pipe_context
       fwb_idx_o <= fwb_find_idx_i;
       victim_mshr_hit_o <= mshr_find_hit_i[2] && mshr_walk_owned_i[mshr_find_idx_i[2]];
       stale_walk_o <= mshr_walk_i[mshr_find_idx_i[2]];
+      mac_victim_fetch_o <= mshr_find_hit_i[3] && mshr_walk_owned_i[mshr_find_idx_i[3]]
+          && walk_mac_fetch_i[mshr_walk_i[mshr_find_idx_i[3]]];
       tree_mshr_walk_o <= mshr_walk_owned_i[mshr_find_idx_i[0]];
       tree_mshr_owner_o <= mshr_walk_i[mshr_find_idx_i[0]];
       mac_mshr_hit_o <= mshr_find_hit_i[1] || mac_fill_follows;
@@ -122,6 +135,19 @@ module ang_tree_pipe_context
       mac_in_wb_o <= mac_in_wb2;
     end
   end
+
+  // a dirty mac-line victim that a walk is fetching is never evicted, because
+  // the walk's fill would install older fields. the stage-2 lookup misses a
+  // walk admitted in its own cycle or the next, so such a walk waits instead
+  function automatic logic mac_allocates(input logic valid, input pipe_kind_e kind,
+                                         input logic reserve);
+    return valid && (((kind == PipeMacFill) && !reserve) || (kind == PipeMacWrite));
+  endfunction
+
+  assign mac_alloc_victim_valid_o[0] = mac_allocates(valid2_i, op2_i.kind, op2_i.reserve);
+  assign mac_alloc_victim_line_o[0]  = '{is_mac: 1'b1, id: mac_victim2_i};
+  assign mac_alloc_victim_valid_o[1] = mac_allocates(valid3_i, op3_i.kind, op3_i.reserve);
+  assign mac_alloc_victim_line_o[1]  = '{is_mac: 1'b1, id: mac_victim3_i};
 
   // walks on the page of stage 3
   always_comb begin

@@ -47,6 +47,7 @@ module ang_tree_pipe_update
   input logic        [            3:2][   WayWidth-1:0] mac_read_way_i,
   input logic        [   WayWidth-1:0]                  mac_way3_i,
   input logic        [   WayWidth-1:0]                  mac_victim3_i,
+  input logic        [MetaIdWidth-1:0]                  mac_victim2_i,
   input logic        [       Ways-1:0][MetaIdWidth-1:0] mac_tags3_i,
   input logic        [  DataWidth-1:0]                  mac_data_i,
   input mac_state_t  [       Sets-1:0][       Ways-1:0] mac_state_i,
@@ -94,12 +95,15 @@ module ang_tree_pipe_update
   output logic                            fwb_free_o,
   output logic         [ FwbIdxWidth-1:0] fwb_free_idx_o,
   output logic         [WalkIdxWidth-1:0] stale_walk_o,
+  output logic         [             1:0] mac_alloc_victim_valid_o,
+  output meta_id_t     [             1:0] mac_alloc_victim_line_o,
 
   // lines in flight elsewhere
   input logic     [NumWalkSlots-1:0]                   walk_active_i,
   input logic     [NumWalkSlots-1:0]                   walk_init_first_i,
   input logic     [NumWalkSlots-1:0]                   walk_init_drop_i,
   input logic     [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
+  input logic     [NumWalkSlots-1:0]                   walk_mac_fetch_i,
   input logic                                          walk_free_i,
   input logic     [WalkIdxWidth-1:0]                   walk_free_idx_i,
   input logic     [       NumWb-1:0]                   wb_active_i,
@@ -215,7 +219,7 @@ module ang_tree_pipe_update
   // lines in flight, walks and the waiting first initialization
   logic tree_mshr_hit, tree_mshr_walk, mac_mshr_hit, tree_in_wb, mac_in_wb;
   logic [WalkIdxWidth-1:0] tree_mshr_owner;
-  logic victim_mshr_hit, victim_held;
+  logic victim_mshr_hit, victim_held, mac_victim_fetch;
   logic fwb_hit;
   logic [FwbIdxWidth-1:0] fwb_idx;
   logic [MshrIdxWidth-1:0] mac_mshr_idx;
@@ -228,10 +232,13 @@ module ang_tree_pipe_update
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .valid2_i(valid2_i),
+    .valid3_i(valid3_i),
     .op2_i(op_i[2]),
     .op3_i(op_i[3]),
     .victim2_i(tree_victim2_i),
     .victim3_i(tree_tags3_i[tree_victim3_i]),
+    .mac_victim2_i(mac_victim2_i),
+    .mac_victim3_i(mac_tags3_i[mac_victim3_i]),
     .wb_active_i(wb_active_i),
     .wb_line_i(wb_line_i),
     .mshr_find_line_o(mshr_find_line_o),
@@ -256,6 +263,7 @@ module ang_tree_pipe_update
     .tree_in_wb_o(tree_in_wb),
     .mac_in_wb_o(mac_in_wb),
     .victim_mshr_hit_o(victim_mshr_hit),
+    .mac_victim_fetch_o(mac_victim_fetch),
     .stale_walk_o(stale_walk_o),
     .fwb_hit_o(fwb_hit),
     .fwb_idx_o(fwb_idx),
@@ -263,11 +271,14 @@ module ang_tree_pipe_update
     .walk_init_first_i(walk_init_first_i),
     .walk_init_drop_i(walk_init_drop_i),
     .walk_page_i(walk_page_i),
+    .walk_mac_fetch_i(walk_mac_fetch_i),
     .walk_page_hit_o(walk_page_hit),
     .walk_page_idx_o(walk_page_idx),
     .walk_group_hit_o(walk_group_hit),
     .walk_group_idx_o(walk_group_idx),
     .victim_held_o(victim_held),
+    .mac_alloc_victim_valid_o(mac_alloc_victim_valid_o),
+    .mac_alloc_victim_line_o(mac_alloc_victim_line_o),
     .init_first_i(init_first),
     .init_park_i(init_park),
     .init_wait_o(init_wait),
@@ -321,6 +332,7 @@ module ang_tree_pipe_update
     .mac_mshr_idx_i(mac_mshr_idx),
     .tree_in_wb_i(tree_in_wb),
     .victim_mshr_hit_i(victim_mshr_hit),
+    .mac_victim_fetch_i(mac_victim_fetch),
     .victim_held_i(victim_held),
     .stale_o(stale_o),
     .fwb_hit_i(fwb_hit),

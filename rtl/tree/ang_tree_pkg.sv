@@ -23,7 +23,7 @@ package ang_tree_pkg;
   localparam int unsigned WayWidth = 3;
   localparam int unsigned ChildWidth = 4;
   localparam int unsigned NumMshrs = 16;
-  localparam int unsigned NumFindPorts = 3;
+  localparam int unsigned NumFindPorts = 4;
   localparam int unsigned MshrIdxWidth = 4;
   localparam int unsigned WalkLines = NumLevels + 1;
   localparam int unsigned NumWalkSlots = 4;

@@ -21,6 +21,7 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0]                   init_first_o,
   output logic       [NumWalkSlots-1:0]                   init_drop_o,
   output logic       [NumWalkSlots-1:0][PageRelWidth-1:0] page_o,
+  output logic       [NumWalkSlots-1:0]                   mac_fetch_o,
   output logic                                            free_o,
   output logic       [WalkIdxWidth-1:0]                   free_idx_o,
   output logic       [NumWalkSlots-1:0]                   done_o,
@@ -78,6 +79,10 @@ module ang_tree_walk
   // lines being written back
   input logic     [NumWb-1:0] wb_active_i,
   input meta_id_t [NumWb-1:0] wb_line_i,
+
+  // mac-line victims of the pipeline's allocations
+  input logic     [1:0] mac_victim_valid_i,
+  input meta_id_t [1:0] mac_victim_line_i,
 
   // verify tags
   output logic                  job_valid_o,
@@ -181,6 +186,12 @@ module ang_tree_walk
           if (want[w][l] && mshr_valid_i[m] && (mshr_line_i[m] == want_line[w][l])) begin
             slot_conflict[w] = 1'b1;
           end
+        end
+      end
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (want[w][NumLevels] && mac_victim_valid_i[s]
+            && (mac_victim_line_i[s] == want_line[w][NumLevels])) begin
+          slot_conflict[w] = 1'b1;
         end
       end
       slot_need[w] = AdmitWidth'(need);
@@ -551,6 +562,7 @@ module ang_tree_walk
       .top_o(slot_top[w]),
       .parent_counter_o(slot_parent_counter[w]),
       .mac_need_o(slot_mac_need[w]),
+      .mac_fetch_o(mac_fetch_o[w]),
       .live_o(level_live[w]),
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),

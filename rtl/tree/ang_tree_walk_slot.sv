@@ -34,6 +34,7 @@ module ang_tree_walk_slot
   output logic [      LevelWidth-1:0]                       top_o,
   output logic [NodeCounterWidth-1:0]                       parent_counter_o,
   output logic                                              mac_need_o,
+  output logic                                              mac_fetch_o,
   output logic [       NumLevels-1:0]                       live_o,
   output logic [       NumLevels-1:0]                       issued_o,
   output logic [       NumLevels-1:0][NodeCounterWidth-1:0] level_counter_o,
@@ -152,6 +153,9 @@ module ang_tree_walk_slot
   assign top_o = slot_q.top;
   assign parent_counter_o = slot_q.parent_counter;
   assign mac_need_o = slot_q.mac_need;
+  // the mac-line fetch, from admission until the fill installs the line
+  assign mac_fetch_o = slot_q.mac_need && (slot_q.phase inside {PhaseFetch, PhaseVerify,
+      PhaseCheck, PhasePin, PhaseInstall, PhaseMacFill});
   assign issued_o = slot_q.issued;
   assign mshr_o = mshr_q;
   assign fault_o = slot_q.fault;

@@ -68,6 +68,8 @@ module ang_tree_wb
   output fwb_retry_done_t                 fwb_retry_done_o,
   input  logic            [ NumMshrs-1:0] mshr_valid_i,
   input  meta_id_t        [ NumMshrs-1:0] mshr_line_i,
+  // mshrs whose memory read is not yet answered, for the checks
+  input  logic            [ NumMshrs-1:0] mshr_reading_i,
   output logic                        err_event_valid_o,
   input  logic                        err_event_ready_i,
   output err_event_t                  err_event_o,
@@ -530,5 +532,22 @@ module ang_tree_wb
                 write_load && (write_slot == WbIdxWidth'(s)) && slot_q[s].from_fwb
                 |-> retry_clear[s])
   end
+
+`ifndef ANG_SYNTHESIS
+  // no mac line is written while a read of it is in flight
+  logic [NumWb-1:NumTreeWb] line_fetched;
+  always_comb begin
+    line_fetched = '0;
+    for (int unsigned s = NumTreeWb; s < NumWb; s++) begin
+      for (int unsigned m = 0; m < NumMshrs; m++) begin
+        if (mshr_reading_i[m] && (mshr_line_i[m] == slot_q[s].line)) line_fetched[s] = 1'b1;
+      end
+    end
+  end
+  for (genvar s = NumTreeWb; s < NumWb; s++) begin : gen_check_unfetched
+    `ANG_ASSERT(wb_mac_write_unfetched,
+                write_load && (write_slot == WbIdxWidth'(s)) |-> !line_fetched[s])
+  end
+`endif
 
 endmodule

@@ -159,6 +159,7 @@ module fv_tree_exec_hold
       .mac_mshr_idx_i      (mac_mshr_idx_i),
       .tree_in_wb_i        (tree_in_wb_i),
       .victim_mshr_hit_i   (victim_mshr_hit_i),
+      .mac_victim_fetch_i  (1'b0),
       .victim_held_i       (victim_held_i),
       .fwb_hit_i           (fwb_hit_i),
       .fwb_idx_i           (fwb_idx_i),

@@ -170,6 +170,7 @@ module tb_tree_hold;
       .mac_mshr_idx_i      (exec_mac_mshr_idx),
       .tree_in_wb_i        (exec_tree_in_wb),
       .victim_mshr_hit_i   (exec_victim_mshr_hit),
+      .mac_victim_fetch_i  (1'b0),
       .victim_held_i       (exec_victim_held),
       .fwb_hit_i           (exec_fwb_hit),
       .fwb_idx_i           (exec_fwb_idx),

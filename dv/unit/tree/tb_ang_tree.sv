@@ -3272,6 +3272,7 @@ module tb_ang_tree #(
   int mac_frees_seen[NumMacAllocators];
   int mac_frees_worst;
   longint mac_wait_worst;
+  longint mac_fetched_dirty, mac_fetched_refused;
   logic [ang_tree_pkg::NumWb-1:0] wb_active_before;
 
   function automatic void mac_wait_end(int allocator);
@@ -3316,8 +3317,24 @@ module tb_ang_tree #(
         end else begin
           allocator = NumMacAllocators - 1;
         end
+        // dirty lines of the set that a walk is fetching, which no allocation may evict
+        for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+          ang_tree_pkg::mac_state_t line_state;
+          line_state = dut.u_pipe.u_update.u_exec.mac_state_i[dut.u_pipe.u_update.u_exec.mac_set][way];
+          for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+            if (line_state.valid && (line_state.dirty != '0) && dut.walk_mac_fetch[w]
+                && (dut.u_pipe.u_update.u_exec.mac_tags_i[way]
+                    == ang_tree_pkg::MetaIdWidth'({dut.walk_pages[w], 3'b000}))) begin
+              mac_fetched_dirty++;
+            end
+          end
+        end
+        if (dut.u_pipe.u_update.u_exec.mac_victim_fetch_i && victim.valid && (victim.dirty != '0)) begin
+          mac_fetched_refused++;
+        end
         if (!dut.u_pipe.u_update.u_exec.mac_ok && victim.valid && !victim.filling && (victim.dirty != '0)
-            && !dut.u_pipe.u_update.u_exec.mac_held_i[dut.u_pipe.u_update.u_exec.mac_victim_i]) begin
+            && !dut.u_pipe.u_update.u_exec.mac_held_i[dut.u_pipe.u_update.u_exec.mac_victim_i]
+            && !dut.u_pipe.u_update.u_exec.mac_victim_fetch_i) begin
           if (!mac_waiting[allocator]) begin
             mac_waiting[allocator] = 1'b1;
             mac_wait_start[allocator] = cycle;
@@ -3384,6 +3401,8 @@ module tb_ang_tree #(
              read_sum / read_count, read_worst, write_sum / write_count, write_worst);
     $display("longest wait of a MAC-line allocation for a write-back slot %0d cycles, with at most %0d slots freed after its first %0d",
              mac_wait_worst, mac_frees_worst, MacSlotAsk);
+    $display("MAC-line allocations beside a dirty line that a walk fetches %0d, refused their fetched victim %0d",
+             mac_fetched_dirty, mac_fetched_refused);
   endtask
 
   initial begin
