@@ -743,3 +743,30 @@ or says that none does yet.
        longer (18 slots freed before the fix, 2 after it). It is listed as a
        known failure, because a MAC-line write-back reaches memory while a
        fill of the same line is in flight, before and after the fix.
+   * - 56
+     - Found by ``test-tree-mac-claim-heavy``. A walk's level-0 probe finds
+       the page's first MAC line cached and dirty but without its block
+       field, so the walk takes an MSHR for the line and reads it. Before
+       the read returns, a MAC-line allocation in the same set evicts the
+       line, because it is not marked as filling, and its write-back goes
+       to memory beside the read. The walk's fill then finds the line gone
+       and installs the fetched image clean, which may hold fields older
+       than the write-back. A walk admitted in the cycle of the eviction
+       can also send its read while the write is in flight.
+     - medium, a stale MAC installed clean. By reading, its data line
+       fails one check and passes the retried fetch, because memory holds
+       the newer fields
+     - From a walk's admission until its fill installs the line, the
+       cached line is no victim: the stage-1 victim choice passes over it
+       and stage 3 refuses it when stage 2 finds the walk's MSHR. A walk is
+       not admitted while an allocation in stage 2 or 3 has its MAC line as
+       the victim (ang_mcache, MAC lines).
+     - ``exec_mac_victim_unfetched`` in ``ang_tree_exec`` and
+       ``wb_mac_write_unfetched`` in ``ang_tree_wb``, asserted in every tree
+       unit test (``make tree-tests``). ``test-tree-mac-claim-heavy`` itself
+       passed on the RTL just before the fix, where other changes had moved
+       its timing, but seeds 2 to 8 of it failed there and pass after it.
+       ``test-tree-mac-claim-heavy-seed7`` keeps seed 7, which failed at
+       cycle 57,852 (MAC line 1952) with ``wb_mac_write_unfetched`` firing
+       in the same cycle, and after the fix sees 7,892 allocations beside a
+       dirty line that a walk fetches and one refused victim.

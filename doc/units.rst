@@ -611,7 +611,7 @@ group                   use
                         the block MAC)
 ``fill_alloc_*``        one MSHR for a MAC-line fill
 ``walk_alloc_*``        the MSHRs of a whole walk, taken in one cycle
-``mshr_find_*``         lookup of a line among the MSHRs (three ports)
+``mshr_find_*``         lookup of a line among the MSHRs (four ports)
 ``mshr_issue_*``        the next MSHR read for memory
 ``mshr_fill_*``         fetched line, written into the MSHR line store
 ``mshr_read_*``         read of a fetched line, result one cycle later
@@ -650,6 +650,21 @@ reaches memory when its line is written back, not at the store. A counter block'
 with a fill outstanding is never evicted, a fill is never started while a
 write of its line is in flight, and two writes of one MAC line are never in
 flight together.
+
+A walk that needs its block MAC fetches the page's first MAC line even when
+the line is cached without that field. From the walk's admission until its
+fill installs the line, or until the walk leaves without installing it, the
+cached line is not evicted, so no write of it can race the fetch and the fill
+merges into the line under its dirty fields. Stage 1 passes over that way in
+its victim choice, and stage 3 refuses a dirty victim for which stage 2 found
+the walk's MSHR. Because neither stage sees MSHRs taken in the same or the
+previous cycle, a walk is not admitted while an allocation in stage 2 or 3
+has its MAC line as the victim. A refused allocation is tried again and
+waits at most until the walk installs the line or leaves. No MAC line is therefore
+written to memory while a read of it is in flight, which the assertions
+``exec_mac_victim_unfetched`` in ``ang_tree_exec`` and
+``wb_mac_write_unfetched`` in ``ang_tree_wb`` check
+(``test-tree-mac-claim-heavy-seed7``).
 
 A MAC line whose write-back fails twice is logged once, like a tree line.
 When the cache holds the line again, because a store has allocated it since

@@ -3464,7 +3464,7 @@ module tb_ang_tree #(
       "turn-order": test_turn_order();
       "deep-set", "deep-set-small": test_deep_set();
       "mac-claim": test_mac_claim(32, 3, 3, 200);
-      "mac-claim-heavy": test_mac_claim(64, 12, 6, 100);
+      "mac-claim-heavy", "mac-claim-heavy-seed7": test_mac_claim(64, 12, 6, 100);
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -12,6 +12,7 @@ TREE_TESTS += tree-init-held tree-fwb-tree-room tree-fwb-store tree-hold-mshr-wa
 TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 TREE_TESTS += tree-deep-set tree-deep-set-small
 TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
+TREE_TESTS += tree-mac-claim-heavy-seed7
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -24,7 +25,7 @@ tree-tests: $(addprefix test-,$(TREE_TESTS))
 TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6 tree-livelock \
   tree-mac-write-fail
 TREE_SMALL += tree-init-held tree-fwb-tree-room tree-fwb-store tree-replay-turn tree-fwb-retry tree-fwb-retry-busy
-TREE_SMALL += tree-mac-claim tree-mac-claim-heavy
+TREE_SMALL += tree-mac-claim tree-mac-claim-heavy tree-mac-claim-heavy-seed7
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
@@ -36,6 +37,7 @@ test-tree-random test-tree-overflow test-tree-tamper: TREE_SEED = 2
 test-tree-random-state: TREE_SEED = 3
 test-tree-range36-seed5: TREE_SEED = 5
 test-tree-evict-parent-seed6: TREE_SEED = 6
+test-tree-mac-claim-heavy-seed7: TREE_SEED = 7
 $(addprefix test-,$(TREE_SMALL)): TREE_PARAMS = -GMcacheKiB=1
 $(addprefix test-,$(TREE_4K)): TREE_PARAMS = -GMcacheKiB=4
 test-tree-range36 test-tree-range36-seed5: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
