@@ -740,9 +740,9 @@ or says that none does yet.
        fix as well: the longest wait was 1,637 cycles with 11 slots freed
        before the fix and 502 cycles with 2 after it, so the test does not
        show an unbounded wait. ``test-tree-mac-claim-heavy`` runs the case
-       longer (18 slots freed before the fix, 2 after it). It is listed as a
-       known failure, because a MAC-line write-back reaches memory while a
-       fill of the same line is in flight, before and after the fix.
+       longer (18 slots freed before the fix, 2 after it). It found the fault
+       of row 56, a MAC-line write-back while a fill of the same line is in
+       flight, which failed it before and after this fix.
    * - 56
      - Found by ``test-tree-mac-claim-heavy``. A walk's level-0 probe finds
        the page's first MAC line cached and dirty but without its block
