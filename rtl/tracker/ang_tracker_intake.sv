@@ -19,7 +19,9 @@ module ang_tracker_intake
     // internal line operations
     input  logic                        walk_req_valid_i,
     output logic                        walk_req_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  int_req_t                    walk_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        cmd_req_valid_i,
     output logic                        cmd_req_ready_o,
     input  int_req_t                    cmd_req_i,
@@ -143,10 +145,20 @@ module ang_tracker_intake
   logic [NumIntClients-1:0] int_valid, int_is_write, int_avail;
   logic [NumIntClients-1:0][IntLocalWidth-1:0] int_local;
 
-  assign int_req[0] = walk_req_i;
+  // the walker sends table line reads only, so its operation, data and
+  // strobes are fixed here and its port stays off the write buffer's inputs
+  assign int_req[0] = '{
+          op: IntRead,
+          table_line: walk_req_i.table_line,
+          line: walk_req_i.line,
+          data: '0,
+          strb: '0,
+          key: walk_req_i.key,
+          tag: walk_req_i.tag
+      };
   assign int_req[1] = cmd_req_i;
   assign int_req[2] = sweep_req_i;
-  assign int_valid  = {sweep_req_valid_i, cmd_req_valid_i, walk_req_valid_i};
+  assign int_valid = {sweep_req_valid_i, cmd_req_valid_i, walk_req_valid_i};
 
   always_comb begin
     for (int unsigned client = 0; client < NumIntClients; client++) begin
@@ -486,6 +498,7 @@ module ang_tracker_intake
                 && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
                 |-> (hold_q[h].epoch != epoch_i))
   end
+  `ANG_ASSERT(intake_walk_reads_only, walk_req_valid_i |-> walk_req_i.op == IntRead)
   `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, walk_req_valid_i,
                                            cmd_req_valid_i, sweep_req_valid_i})
 

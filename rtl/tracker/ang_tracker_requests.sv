@@ -124,30 +124,71 @@ module ang_tracker_requests
           tag: PolicyTagWidth'(pol_idx)
       };
 
-  ang_tracker_pick #(
+  // line reads leave from a register loaded by the pick. the read of a newly
+  // started tracker goes out straight from the holding register while the
+  // register is empty, so only retried and deferred reads take the extra
+  // cycle. a loaded read is shown only while its tracker still asks for it,
+  // because the tracker may fail or end in the cycle it is loaded
+  logic rd_out_valid_q, rd_out_shown_q;
+  logic [TrackerIdxWidth-1:0] rd_out_idx_q;
+  logic [Num-1:0] rd_out_onehot_q;
+  logic [LineIdxWidth-1:0] rd_out_line_q;
+  logic rd_grant_valid, rd_hold_valid, rd_hold_stuck, rd_out_keep, rd_out_wanted, rd_out_free;
+  logic [TrackerIdxWidth-1:0] rd_grant_idx;
+
+  ang_tracker_arb #(
       .Num(Num)
-  ) u_rd_pick (
+  ) u_rd_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(rd_request_i & ~sweep_i & ~{Num{sweep_rd_turn}}),
-      .hold_valid_i(init_valid_i && (init_i.idx < TrackerIdxWidth'(FirstWrite)) && !sweep_rd_turn),
-      .hold_idx_i(init_i.idx),
-      .ready_i(data_rd_req_ready_i),
-      .valid_o(rd_valid),
-      .idx_o(rd_idx),
-      .from_hold_o(rd_from_hold),
-      .fire_o(rd_fire),
-      .stuck_valid_o(rd_stuck),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .stuck_idx_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .stuck_onehot_o(rd_stuck_onehot)
+      .request_i(rd_request_i & ~sweep_i & ~rd_out_onehot_q),
+      .accept_i(rd_out_free && rd_grant_valid && !rd_hold_stuck),
+      .grant_idx_o(rd_grant_idx),
+      .grant_valid_o(rd_grant_valid)
   );
+
+  assign rd_out_wanted = (rd_out_onehot_q & rd_request_i & ~sweep_i) != '0;
+  assign rd_out_keep = rd_out_valid_q && (rd_out_shown_q || rd_out_wanted);
+  assign rd_hold_valid = !rd_out_valid_q && init_valid_i
+                         && (init_i.idx < TrackerIdxWidth'(FirstWrite)) && !sweep_rd_turn;
+  assign rd_hold_stuck = rd_hold_valid && !data_rd_req_ready_i;
+  assign rd_valid = rd_out_valid_q ? (rd_out_keep && (rd_out_shown_q || !sweep_rd_turn))
+                                   : rd_hold_valid;
+  assign rd_from_hold = !rd_out_valid_q;
+  assign rd_idx = rd_out_valid_q ? rd_out_idx_q : init_i.idx;
+  assign rd_fire = rd_valid && data_rd_req_ready_i;
+  assign rd_stuck = rd_out_shown_q;
+  assign rd_stuck_onehot = rd_out_shown_q ? rd_out_onehot_q : '0;
+  assign rd_out_free = !rd_out_keep || rd_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_valid_q <= 1'b0;
+      rd_out_shown_q <= 1'b0;
+      rd_out_idx_q <= '0;
+      rd_out_onehot_q <= '0;
+      rd_out_line_q <= '0;
+    end else if (rd_hold_stuck) begin
+      rd_out_valid_q <= 1'b1;
+      rd_out_shown_q <= 1'b1;
+      rd_out_idx_q <= init_i.idx;
+      rd_out_onehot_q <= Num'(1) << init_i.idx;
+      rd_out_line_q <= init_i.line;
+    end else if (rd_out_free) begin
+      rd_out_valid_q <= rd_grant_valid;
+      rd_out_shown_q <= 1'b0;
+      rd_out_idx_q <= rd_grant_idx;
+      rd_out_onehot_q <= rd_grant_valid ? (Num'(1) << rd_grant_idx) : '0;
+      rd_out_line_q <= line_i[rd_grant_idx];
+    end else if (rd_valid) begin
+      rd_out_shown_q <= 1'b1;
+    end
+  end
 
   assign data_rd_req_valid_o = rd_valid;
   assign data_rd_req_o = '{
           tag: EngineTagWidth'(rd_idx),
-          line: rd_from_hold ? init_i.line : line_i[rd_idx]
+          line: rd_out_valid_q ? rd_out_line_q : init_i.line
       };
 
   // sweep_i reads leave on the re-encryption class from a register of their
@@ -365,6 +406,9 @@ module ang_tracker_requests
   `ANG_ASSERT_HANDSHAKE(ops_data_rd_req, data_rd_req_valid_o, data_rd_req_ready_i, data_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_reenc_rd_req, reenc_rd_req_valid_o, reenc_rd_req_ready_i,
                         reenc_rd_req_o)
+  `ANG_ASSERT(ops_rd_shown_holds, rd_out_shown_q |-> rd_valid && rd_out_valid_q)
+  `ANG_ASSERT(ops_rd_out_onehot,
+              rd_out_onehot_q == (rd_out_valid_q ? (Num'(1) << rd_out_idx_q) : '0))
   `ANG_ASSERT(ops_sweep_reads_apart, data_rd_req_valid_o |-> !sweep_i[rd_idx])
   `ANG_ASSERT(ops_sweep_read_alone, sweep_rd_load |-> !rd_fire)
   `ANG_ASSERT(ops_minimal_no_sweep, EnableTree || !reenc_rd_req_valid_o)
