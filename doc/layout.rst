@@ -377,6 +377,55 @@ drop and lane flags by the response tag. Those could be registered only if
 the memory port showed the tag of its next read response a cycle ahead,
 which it does not.
 
+``make pnr-ang_tracker`` was run on these changes. After the clock tree, its
+worst setup slack at the slow corner was -90 ps over 68 endpoints, from the
+entry state (``flags_q``) through the read request pick to
+``data_rd_req_o``. A second group, at -27 ps, ran from ``walk_req_i`` into
+the write buffer macro (``u_ops.u_lanes.u_buffer``). After global routing and
+its repair the worst slack was -109 ps over 73 endpoints, at
+``lane_issue_valid_o``. Routing had not finished when these figures were
+taken.
+
+Two changes were made for that run:
+
+* line reads leave ``data_rd_req_o`` from a register, loaded from the pick
+  over the registered request vectors. A loaded read is shown only while its
+  tracker still asks for it, because the tracker may fail or end in the cycle
+  of the load. A new read still leaves from the holding register in the
+  cycle its tracker starts, while the register is empty. A deferred or
+  retried read leaves one cycle later than before;
+* the walk port carries table line reads only, so the intake fixes the
+  operation, data and strobes of ``walk_req_i``. The walk's operation and
+  data no longer reach the source arbiter and the write buffer, but its page
+  compare against the held initialization still reaches both.
+
+No latency or throughput figure of the tests changed: the first read beat is
+14 and 18 cycles over memory latency (``make test-top-perf``) and 7 cycles in
+counter mode with hits (``make test-top-counter-perf``).
+
+Both were timed by ``make synth-unit UNIT=ang_tracker
+FILES=rtl/tracker/tracker.f``.
+
+=========================================  =========  ================  ==========================================================
+revision                                   cells      setup worst (ps)  worst path
+=========================================  =========  ================  ==========================================================
+before these changes                       437,142    +92               ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+read request register                      not noted  +164              ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+read request register and the walk port    437,404    +171              ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+=========================================  =========  ================  ==========================================================
+
+Hold slack was +7 ps and the total negative setup slack 0 ps in all three runs.
+
+The path from ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o`` has not been
+changed. Its decision needs the returning tracker's drop, lane and key
+fields, which are selected by the response tag, and the memory port shows
+the tag only with the data. A register on that path adds a cycle to the first
+beat of every XTS read, which is at its limit. The cycle could be taken back
+only by sending a new read's memory request at its ``rd_line`` handshake,
+before the tracker starts, which has not been done. With about 200 ps lost in
+layout on this unit, that path is expected to fail the slow corner after
+routing.
+
 ``make pnr-ang_tracker`` has not been run on these changes.
 
 Equivalence

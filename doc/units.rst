@@ -46,6 +46,14 @@ so a tracker is not freed while its read is outstanding (assertion
 finds the line already swept rewrites nothing. It sends no read from then on,
 waits for a read that has already left, and leaves as a drop without a fault.
 
+Line reads leave on ``data_rd_req`` from a register that the read pick loads
+from the trackers' registered requests. A loaded read is shown only
+while its tracker still asks for it, and once shown it stays until its
+handshake. The read of a tracker that starts while that register is empty
+goes out from its holding register in the cycle it starts, so a new read
+takes no extra cycle. A read that was deferred or is sent again leaves one
+cycle after its request at the earliest.
+
 Intake
 ~~~~~~
 
@@ -53,7 +61,9 @@ The intake takes one line operation a cycle, round robin over five sources:
 user reads, user writes, walks, commands and sweep lines. An operation is
 taken only when a tracker of its kind is free and its holding register is
 free or leaving. Internal operations have one tracker reserved for each
-client and share the rest. A taken operation waits in its holding register
+client and share the rest. A walk is always taken as a table line read, and
+the operation, data and strobes of ``walk_req`` are ignored (assertion
+``intake_walk_reads_only``). A taken operation waits in its holding register
 until its line lock is granted. User and internal operations have a holding
 register each, and the internal one goes first into the lock table, so a user
 operation stalled on a full lock set never holds back a walk or a command.
