@@ -260,28 +260,34 @@ Other known weaknesses and checks not yet run:
   `data_rd_rsp_valid_i` to `lane_issue_valid_o`, from input to output. A
   register on it would add a cycle to the first XTS read beat (15 and 19
   cycles, over the limits), `doc/layout.rst`.
-- Every wait of a parked operation in the metadata cache now has a turn, a
+- Every wait of a parked operation in the metadata cache has a turn, a
   reservation or a claim with a bound in grants (reads that find no MSHR,
   operations that find no walk slot, overflows that find no sweep context,
-  walks that wait long in admission) or in cycles (a replay waiting at the
-  issue stage, 116 cycles), review rows 44 to 50, and an install of a walk that finds no tree-line
-  write-back slot takes a write-back slot turn (row 53, at most 3 grants to
-  others). A MAC-line allocation that waits for one of the two MAC-line
-  write-back slots still has no bound: the same turn there held back fills
-  enough that `test-tree-mshr-full` no longer reached 16 metadata reads in
-  flight, so it was not built. The bounds in
-  grants do not fix a number of cycles, because each grant lasts until
-  memory answers work already in flight. The tests of the turns pass on the
-  RTL before these changes as well, so the rules rest on their assertions
-  and on the park proof (at 4 park entries); no test evicts an owner's
-  counter block during its wait (row 50).
-- A trial version of the write-back slot turn, not kept, hung
-  `test-tree-range36-seed5`. A walk retried its install into set 0 every 13
-  cycles while seven ways of that set held interior nodes of levels 1 to 7
-  with one child each and the only leaf was held, with nothing in flight at
-  memory. The turn was not held at that moment, so the same capacity
-  deadlock of deep trees that share one set may be reachable on this RTL
-  with other timing. It has not been reproduced on this RTL or traced.
+  walks that wait long in admission, installs that find no tree-line
+  write-back slot, and MAC-line allocations that have waited 256 cycles for
+  one of the two MAC-line write-back slots, at most 9 grants to others) or
+  in cycles (a replay waiting at the issue stage, 116 cycles), review rows
+  44 to 50, 53 and 55. The bounds in grants do not fix a number of cycles,
+  because each grant lasts until memory answers work already in flight. The
+  tests of the turns and of the MAC-line claim pass on the RTL before these
+  changes as well (`test-tree-mac-claim` measured a longest wait of 1,637
+  cycles before the claim and 502 after it), so the rules rest on their
+  assertions and on the park proof (at 4 park entries).
+- A MAC-line allocation whose dirty victim a walk is fetching is refused
+  until the walk installs that line (review row 56). No check or proof
+  bounds that wait. While a MAC-line allocation in the pipeline has a line
+  as its victim, walks are not admitted, even when the victim is clean.
+- A first initialization now takes the install token before its first drop
+  and keeps it until it ends (review row 54, the deadlock of deep trees that
+  share one set, `test-tree-deep-set`), and no walk outside its group is
+  admitted meanwhile. Its effect on traffic near a page initialization was
+  not measured beyond the existing tests. A new hold on a cached block can
+  start while the token holder waits, so that wait has no bound in cycles.
+  A walk that starts over during its installs now gives back the child
+  count of its last installed line, which no test reaches. A trial version
+  of the write-back slot turn, not kept, once hung `test-tree-range36-seed5`
+  on another held line in a traffic without first initializations. That
+  hang was not traced, and no path to it was found on this RTL.
 - An AES-128 XTS commit waiting on a full commit queue launches within 26
   cycles with queue room (review row 52), and the queue drains only as fast
   as memory takes writes, which the engine does not bound. The bound is
@@ -296,6 +302,13 @@ Other known weaknesses and checks not yet run:
   possible with tampering). A walk whose probe of a block MAC is in flight
   when that MAC line enters the buffer can fetch the stale block MAC, which
   fails once and passes on the retry.
+- An `m_axi` R or B that arrives after reset for a request issued before it
+  is taken as the response of whatever request holds that ID. The
+  specification makes it the integrator's rule that the memory controller
+  is reset with the engine; the engine has no guard.
+- No directed test sends two writes to one write-once line from different
+  IDs at the same time, so the rule of which one counts as the second rests
+  on the line-lock order.
 - The counter-mode stream is limited by the tree's pipeline, which takes one
   operation a cycle, so most reads still wait for their counter after their
   data has returned.
@@ -334,9 +347,10 @@ Other known weaknesses and checks not yet run:
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
-- `ang_tree` (833 lines) and `ang_tracker_ops` (793) are over 600 lines,
+- `ang_tree` (904 lines) and `ang_tracker_ops` (793) are over 600 lines,
   but what they hold beyond about 100 and 350 lines of logic is ports,
-  declarations and instance wiring.
+  declarations and instance wiring. `ang_tree_walk` has 641 lines with its
+  ports and assertions.
 - Coverage is outside CI (see Building and testing), and its full run on
   this revision's final RTL (`make coverage`, three builds) was stopped
   unfinished before this revision landed: 87 of its 97 runs had passed and
