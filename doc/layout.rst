@@ -383,8 +383,15 @@ entry state (``flags_q``) through the read request pick to
 ``data_rd_req_o``. A second group, at -27 ps, ran from ``walk_req_i`` into
 the write buffer macro (``u_ops.u_lanes.u_buffer``). After global routing and
 its repair the worst slack was -109 ps over 73 endpoints, at
-``lane_issue_valid_o``. Routing had not finished when these figures were
-taken.
+``lane_issue_valid_o``. The detailed route then ended after its fourth round
+with 5,203 violations left and nets unrouted, so the run failed
+(1,837 s). Most violations were spacing faults on M4 along the die edges
+and beside macros that the automatic placement had put against the core
+edge, which lay 1 um inside the port pins. A second run of the same RTL at
+35 % utilization (a die of 480 um) left 2,966 violations, again on M4 along
+the edges, and its slack after global routing was -94 ps over 69 endpoints,
+at ``data_rd_req_o``. The unit's layout settings now keep a ring of 15 um
+between the core and the pins, at the utilization of the first run.
 
 Two changes were made for that run:
 
