@@ -100,32 +100,33 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the RTL of the previous revision and have
-not been taken again since the later changes to the tracker and the metadata
-cache. The machine was running other simulations, so the run times are an
-upper bound.
+The figures below were measured on the final RTL of this revision
+(``edadf5e``) by ``make synth`` and ``make gls``, on a machine that was
+running a coverage run, a layout run and continuous integration beside
+them, so the run times are an upper bound.
 
 ======================  ================  ================
 ``make synth``          default           minimal
 ======================  ================  ================
-cells                   1,144,354         726,872
-registers               157,755           92,645
-area (um2)              195,353.0         110,282.7
-setup worst slack       +111 ps           +134 ps
-hold worst slack        -0 ps (rounded)   +8 ps
-synthesis run time      619 s             317 s
+cells                   1,166,329         730,371
+registers               161,825           93,877
+area (um2)              198,516.1         111,308.8
+setup worst slack       +206 ps           +322 ps
+hold worst slack        -0 ps (rounded)   +5 ps
+synthesis run time      2,006 s           204 s
 ======================  ================  ================
 
-The worst setup path of both builds runs from the tracker's launch index
-(``act_idx``) into the discard flag of a read entry. The only hold violation
-of the default build, which rounds to 0 ps, runs from the pipeline register
-of the MAC-bank tag row of the 32 KiB metadata cache straight into the
-write-data pin of its macro, and is left to the hold repair of layout.
-Synthesis also estimates the slack with wires, the clock tree and port
-buffers. By that estimate the default build meets the clock with 31 ps to
-spare, on a path from a read entry's operation into ``m_axi_araddr_o``, and
-the minimal build with 87 ps. 2,466 register bits of the default build became
-constants.
+The worst setup path of the default build runs from ``m_axi_rid_i`` into
+the lane start flags of ``ang_aes``, and that of the minimal build from the
+reorder buffer's free list into its next head. The only hold violation of
+the default build, -0.23 ps, runs from the pipeline register of the MAC-bank
+tag row of the 32 KiB metadata cache straight into the write-data pin of its
+macro, and is left to the hold repair of layout. Synthesis also estimates
+the slack with wires, the clock tree and port buffers. By that estimate the
+default build meets the clock with 59 ps to spare, on a path from the
+counter lane's start source into the GHASH product register of ``ang_mac``,
+and the minimal build with 88 ps. 1,481 register bits of the default build
+became constants.
 
 Every test of ``make gls`` passed. Run times are wall-clock times of one
 test, with up to three tests running side by side on the loaded machine.
@@ -133,9 +134,9 @@ test, with up to three tests running side by side on the loaded machine.
 ==============================  ===========  ===========
 ``make gls``                    default      minimal
 ==============================  ===========  ===========
-``gls-reset-<build>``           pass, 5 s    pass, 3 s
-``gls-bypass-smoke-<build>``    pass, 6 s    pass, 3 s
-``gls-xts-random-<build>``      pass, 519 s  pass, 39 s
+``gls-reset-<build>``           pass, 14 s   pass, 8 s
+``gls-bypass-smoke-<build>``    pass, 17 s   pass, 9 s
+``gls-xts-random-<build>``      pass, 762 s  pass, 96 s
 ==============================  ===========  ===========
 
 Each netlist completed the 480 bursts of ``xts_random`` with the same counts
