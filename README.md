@@ -214,18 +214,17 @@ FILES=rtl/tracker/tracker.f`). Its placement has not been run again.
 runs, and `make pnr` and `make eq` have not been run over every unit on this
 revision.
 
-Synthesized against the slow corner and timed before layout (`make synth`),
-the default build has 1,144,354 cells with +111 ps setup slack and a hold
-slack that rounds to 0 ps (it was -0.23 ps before), and the minimal build
-726,872 cells with +134 ps setup and +8 ps hold slack. The worst setup path
-of the default build runs from the tracker's step launch register into the
-entries' `discard_q`. The hold path runs from the MAC-bank tag row register
-of the 32 KiB cache into its macro's write-data pin and is left to the hold
-repair of layout, where the 8 KiB build of the same unit met hold.
-Both netlists pass `make gls` (reset from unknown state, `bypass_smoke` and
-`xts_random`).
-These figures were taken on the RTL of the previous revision and have not
-been taken again.
+Synthesized against the slow corner and timed before layout (`make synth`)
+on the final RTL of this revision, the default build has 1,166,329 cells
+with +206 ps setup slack and a hold slack that rounds to 0 ps (-0.23 ps),
+and the minimal build 730,371 cells with +322 ps setup and +5 ps hold
+slack. The worst setup path of the default build runs from `m_axi_rid_i`
+into the lane start flags of `ang_aes`. The hold path runs from the MAC-bank
+tag row register of the 32 KiB cache into its macro's write-data pin and is
+left to the hold repair of layout, where the 8 KiB build of the same unit
+met hold. Both netlists pass `make gls` (reset from unknown state,
+`bypass_smoke` and `xts_random`, whose counts of `m_axi` requests by class
+equal those of the RTL at the same seed), `doc/gate_level.rst`.
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
 measured in full on revision `105fb9e`, before this revision's RTL changes,
@@ -343,10 +342,13 @@ Other known weaknesses and checks not yet run:
   start of this revision: 402 runs passed and none failed (sweep-random in
   the default build was stopped after seed 62). It has not been run on this
   revision's final RTL.
-- `make synth` and `make gls` were run on the RTL of the previous revision,
-  not on this one. `make model` was not run again, and the two Murphi models
-  were not changed for the turns, the claims or the retried write-backs. `make gls` runs the 32 KiB cache only and without cell or
-  wire delays. Register bits that synthesis turned into constants are not
+- `make model` passes on this revision (the protocol model in 155 to
+  256 s, the pipeline model in 22 to 25 s, every cover hit). The protocol
+  model now holds the retried write-backs of buffered MAC lines, the MSHR
+  reservation and the admission claim; it does not hold the walk-slot,
+  context and write-back slot turns, the MAC-line slot claim or the
+  first-initialization token (`doc/metadata_protocol.rst`). `make gls`
+  runs the 32 KiB cache only and without cell or wire delays. Register bits that synthesis turned into constants are not
   checked from unknown state.
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
