@@ -433,7 +433,21 @@ before the tracker starts, which has not been done. With about 200 ps lost in
 layout on this unit, that path is expected to fail the slow corner after
 routing.
 
-``make pnr-ang_tracker`` has not been run on these changes.
+``make pnr-ang_tracker`` was run on these changes (revision ``edadf5e``,
+as the first unit of one ``make pnr`` run), with the core 15 um inside the
+pins. Synthesis gave 437,404 cells. After the clock tree the worst setup
+slack at the slow corner was -174 ps over 176 endpoints, and after global
+routing and its repair -148 ps over 103 endpoints, both at
+``lane_issue_valid_o``. Hold was met after that repair. The detailed route
+left 2,465 violations after its fourth round (1,985 of them on M4, now in
+clusters inside the core beside the macros, no longer along the die
+edges), and extraction stopped on 375 shorts, so no timing after extraction
+was reported and the run failed after about 65 minutes on four threads. The
+tracker therefore fails two sign-off checks of this flow: the router's DRC
+and the setup slack of the path from ``data_rd_rsp_valid_i`` to
+``lane_issue_valid_o``, which three rounds of RTL changes have not taken
+below the budget of its two ports. Its equivalence was not checked, because
+there is no routed netlist without faults.
 
 Equivalence
 -----------
