@@ -445,8 +445,8 @@ edges), and extraction stopped on 375 shorts, so no timing after extraction
 was reported and the run failed after about 65 minutes on four threads. The
 tracker therefore fails two sign-off checks of this flow: the router's DRC
 and the setup slack of the path from ``data_rd_rsp_valid_i`` to
-``lane_issue_valid_o``, which three rounds of RTL changes have not taken
-below the budget of its two ports. Its equivalence was not checked, because
+``lane_issue_valid_o``, which the RTL changes of three rounds have not
+brought within the budget of its two ports. Its equivalence was not checked, because
 there is no routed netlist without faults.
 
 Equivalence

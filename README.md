@@ -200,19 +200,20 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` has been placed but
-not routed: on the RTL of the previous revision its setup repair after the
-clock tree ended at -216 ps at the slow corner, with 301 failing endpoints
-(`make pnr-ang_tracker`, `doc/layout.rst`). Since then its request flags
-leave from registers loaded from each tracker's next state, the pickers hold
-one bit per tracker, write and read lines enter through acceptance
-registers, and tweaks and pads reach the pad register through a register
-slice. Synthesis of the tracker alone on this RTL meets the clock with
-+92 ps and +7 ps hold (`make synth-unit UNIT=ang_tracker
-FILES=rtl/tracker/tracker.f`). Its placement has not been run again.
-`ang_tree`, `ang_mcache` and `ang_tracker` have changed since their layout
-runs, and `make pnr` and `make eq` have not been run over every unit on this
-revision.
+an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
+On this revision's RTL (`make pnr-ang_tracker`, run as the first unit of one
+`make pnr` run) its slack after global routing and its repair is -148 ps
+over 103 endpoints at the slow corner, at `lane_issue_valid_o`, and the
+detailed route leaves 2,465 violations beside its macros, so extraction
+stops on shorts and no timing after extraction or equivalence check
+exists. This revision drives `data_rd_req_o` from a register and keeps the
+tracker's core 15 um inside its pins, which took the read request pick and
+the violations along the die edges off the list. Synthesis of the tracker
+alone meets the clock with +171 ps (`make synth-unit UNIT=ang_tracker
+FILES=rtl/tracker/tracker.f`). The rows above come from runs of earlier
+revisions. `ang_aes`, `ang_front`, `ang_err`, `ang_tree` and `ang_mcache`
+have changed since their rows were measured, and `make pnr` and `make eq`
+over every unit have not finished on this revision (`doc/layout.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the final RTL of this revision, the default build has 1,166,329 cells
@@ -257,12 +258,15 @@ One test is listed as failing in `dv/known_failures.txt`:
 
 Other known weaknesses and checks not yet run:
 
-- `ang_tracker` has not been laid out on this RTL; its last placement, on
-  the previous revision, failed setup by 216 ps (see Measured results). Its
-  synthesis on this RTL passes with +92 ps. The worst path left runs from
-  `data_rd_rsp_valid_i` to `lane_issue_valid_o`, from input to output. A
-  register on it would add a cycle to the first XTS read beat (15 and 19
-  cycles, over the limits), `doc/layout.rst`.
+- `ang_tracker` fails layout (see Measured results): -148 ps setup after
+  global routing at `lane_issue_valid_o`, and 2,465 router violations beside
+  its macros. The path runs from `data_rd_rsp_valid_i` to
+  `lane_issue_valid_o`, from input to output, and needs the returning
+  tracker's fields selected by the response tag. A register on it would add
+  a cycle to the first XTS read beat (15 and 19 cycles, over the limits),
+  unless a new read's memory request left at its `rd_line` handshake, which
+  has not been built. The macro placement of the tracker is automatic; the
+  other units with many macros have placements of their own.
 - Every wait of a parked operation in the metadata cache has a turn, a
   reservation or a claim with a bound in grants (reads that find no MSHR,
   operations that find no walk slot, overflows that find no sweep context,
