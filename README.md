@@ -342,10 +342,12 @@ Other known weaknesses and checks not yet run:
   the replay issue turn, the admission claim, the retried write-backs and
   the commit queue claim are not proved (`doc/formal.rst`). The walk
   admission proof did not finish at full size.
-- The seeded regression (`make regress`, 440 runs) ran on the RTL at the
-  start of this revision: 402 runs passed and none failed (sweep-random in
-  the default build was stopped after seed 62). It has not been run on this
-  revision's final RTL.
+- The seeded regression (`make regress`, 440 runs) was not run on this
+  revision's final RTL. On the RTL at the start of this revision it was
+  stopped after 65 runs, all passed (xts-random and bypass-random at seeds
+  1 to 20 and counter-random at seeds 1 to 25, default build), when the
+  metadata cache's RTL changed; on the RTL of the previous revision's start
+  402 of 440 runs had passed and none failed.
 - `make model` passes on this revision (the protocol model in 155 to
   256 s, the pipeline model in 22 to 25 s, every cover hit). The protocol
   model now holds the retried write-backs of buffered MAC lines, the MSHR
