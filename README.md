@@ -131,8 +131,11 @@ Built and exercised by the top-level tests:
   16 MSHRs, per-field dirty bits on MAC lines, lines held for the operations
   parked on them until those replay, turns for parked operations at the
   MSHRs, walk slots, sweep contexts, tree-line write-back slots and the
-  issue stage, and a failed-write-back buffer for counter blocks, nodes and
-  MAC lines, whose MAC lines are written back again from it;
+  issue stage, a claim on the MAC-line write-back slots after a long wait,
+  MAC lines kept from eviction while a walk fetches them, an install token
+  that a first initialization holds to its end, and a failed-write-back
+  buffer for counter blocks, nodes and MAC lines, whose MAC lines are
+  written back again from it;
 - re-encryption sweeps of overflowed pages in two contexts, served against
   the sweep's progress, run under the key ID and key size kept in their
   context, with their memory traffic on the re-encryption class under the
