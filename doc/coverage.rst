@@ -407,18 +407,15 @@ pinned.
 Results
 -------
 
-The two shipped builds were measured on revision ``105fb9e``, while their
-coverage still ran inside ``make ci``. Their generated C++ was made by
-``make ci`` in the two-core run described under Place in CI. After that run was stopped, the same objects were compiled to
-the end with the same options, and the runs and the report were made with
-``make coverage COV_BUILDS=<build> COV_NO_BUILD=1 COV_RUN_JOBS=2``. Every
-run passed: 40 in the default build (1,072 s of wall time with two jobs)
-and 32 in the minimal build (158 s), on the shared machine at a load of 30
-to 35. No run was left out as a known failure. The figures were counted
-with the exclusions of this revision. The row for the failed-write-back
-buffer's ``push_held`` had stayed at lines that an earlier change of the RTL
-had moved, where it left out the reset arm of the buffer's registers. It now
-names the text of its first line.
+The full pass of ``make coverage`` ran on the final RTL of this revision
+(``edadf5e``) with ``COV_PARALLEL_BUILDS=3 COV_JOBS=3 COV_RUN_JOBS=6``, on a
+machine that ran continuous integration, a layout run and synthesis beside
+it at a load average of 14 to 54. The three builds took 2,041 s (minimal),
+2,198 s (small cache) and 2,200 s (default) side by side, of which
+Verilator's own passes took 85 to 158 s and the C++ compile the rest. The
+112 runs took 2,302 s with six jobs and all passed. The one listed test,
+``top-block-mac-fill`` of the small-cache build, was left out as a known
+failure. The whole target took 4,542 s.
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -428,17 +425,23 @@ names the text of its first line.
      - Lines
      - Branches
    * - ``default``
-     - 96.7 % (2588/2676)
-     - 93.6 % (2205/2356)
-   * - ``minimal``
-     - 96.7 % (1418/1466)
-     - 90.8 % (1348/1484)
+     - 98.6 % (2926/2967)
+     - 95.9 % (2442/2546)
+   * - ``minimal``, with its own exclusions
+     - 99.7 % (1509/1513)
+     - 98.1 % (1410/1437)
+   * - ``minimal``, ``exclusions.txt`` only
+     - 97.2 % (1509/1552)
+     - 91.6 % (1410/1540)
 
-Both builds meet the target. Of the 40 cover points, 32 were hit, and the 8
-not hit are those listed above, each reached by a case of the small-cache
-build.
+Every build meets the target. All 40 cover points were hit. Eight of them
+(``failed_write_back_dropped``, ``failed_write_back_hit``,
+``logged_meta_write``, ``logged_tree``, ``metadata_read_error``,
+``metadata_refetch``, ``metadata_retry_passed`` and
+``write_back_failed_twice``) are hit only by cases of the small-cache build,
+as the table of cover points above lists.
 
-.. list-table:: Lines and branches hit in both builds together, after exclusions
+.. list-table:: Lines and branches hit in the three builds together, after exclusions
    :header-rows: 1
    :widths: 30 35 35
 
@@ -461,8 +464,8 @@ build.
      - 100.0 % (42/42)
      - 100.0 % (27/27)
    * - ``rtl/mcache``
-     - 97.6 % (80/82)
-     - 85.7 % (66/77)
+     - 100.0 % (89/89)
+     - 100.0 % (81/81)
    * - ``rtl/mem``
      - 100.0 % (87/87)
      - 98.9 % (87/88)
@@ -473,50 +476,26 @@ build.
      - 100.0 % (31/31)
      - 100.0 % (26/26)
    * - ``rtl/regs``
-     - 96.9 % (282/291)
-     - 95.8 % (300/313)
+     - 99.0 % (288/291)
+     - 98.4 % (308/313)
    * - ``rtl/top``
      - 100.0 % (8/8)
-     - 95.8 % (23/24)
+     - 100.0 % (24/24)
    * - ``rtl/tracker``
-     - 100.0 % (651/651)
-     - 98.1 % (664/677)
+     - 100.0 % (737/737)
+     - 98.4 % (721/733)
    * - ``rtl/tree``
-     - 94.5 % (1000/1058)
-     - 89.0 % (605/680)
+     - 99.0 % (1243/1256)
+     - 95.2 % (771/810)
    * - total
-     - 97.4 % (2607/2676)
-     - 94.9 % (2236/2356)
+     - 99.5 % (2951/2967)
+     - 97.5 % (2483/2546)
 
-The minimal build misses 136 branches. The default build hits 103 of them.
-They lie on the counter-mode, sweep and keystream paths of the tracker (86
-of its 99 misses), the counter initialization and sweep waits of the command
-engine, and the AES-256 key schedule, which the minimal build keeps in its
-procedural code but never runs. These are now left out of the minimal
-build's figure by its own exclusions (see below). The 33 branches that
-neither build hits are these:
-
-* ``rtl/regs``: the refusals of ``PAGE_INIT`` and ``TABLE_*`` before
-  ``CTRL.LOCK`` or a valid Ki (``NOT_READY``) and of ``PAGE_INIT`` and
-  ``INVALIDATE_PAGES`` outside the protected range (``BAD_ARG``), page
-  initializations that end in a fault (a failed counter install, or an
-  error response to one of the page's line writes), the wait of key
-  retirement for a key load and for the zeroization, the Ki hash request
-  held back, and three ``default`` arms of state machines.
-* ``rtl/tracker``: an entry that fails before its policy request is sent, a
-  write to a write-once line found written when its policy answers, an
-  internal read delivered from the data lanes, the ``else`` arms of five
-  checks that an entry has not failed yet, the saturated states of three
-  wait counters, and single ``else`` arms of the MAC-line and keystream
-  picks.
-* ``rtl/policy``: a page-cache install after an abort, a policy-cache install
-  with every way full, and a walk slot whose request is covered by another.
-* ``rtl/common`` and ``rtl/mem``: a FIFO clear and a write ID out of range.
-
-In the default build the misses lie mostly in ``rtl/tree`` (the walk slot,
-the execution stage and its MAC-line module, and write-backs) and in the
-failed-write-back buffer of ``rtl/mcache``, whose cases run in the
-small-cache build.
+The list of points that no build hits was not read point by point for this
+revision. The earlier passes found such misses in the command engine's
+refusals and fault endings, the tracker's early failures and saturated wait
+counters, the policy unit's aborted installs and ``default`` arms of state
+machines.
 
 Exclusions of the minimal build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,9 +525,9 @@ default build was not run on this revision.
      - 98.2 % (1389/1415)
 
 The rows leave out 39 lines and 103 branches, none of them hit. The 26
-branches still missed are not excluded. Four of them are missing from the list above of
-what neither build hit on revision ``105fb9e``, so the default build hit
-them then. No row could be shown to hold for them in the minimal build:
+branches still missed are not excluded. The default build of revision
+``105fb9e`` hit four of them, and no row could be shown to hold for them in
+the minimal build:
 
 * the arm of ``ang_tracker_entry_step`` in which a read-modify-write of an
   XTS line waits for its tweak before the merge,
@@ -557,7 +536,7 @@ them then. No row could be shown to hold for them in the minimal build:
   lane is busy.
 
 The other 22 lie on paths that do not depend on the tree or on AES-256:
-the same eight in ``rtl/common``, ``rtl/mem`` and ``rtl/policy`` as above,
+eight in ``rtl/common``, ``rtl/mem`` and ``rtl/policy``,
 in ``rtl/regs`` the wait of a table command's request, the wait of key
 retirement for the zeroization, the Ki hash request held back and three
 ``default`` arms, and in ``rtl/tracker`` a write-once line found written
@@ -575,10 +554,6 @@ random initial state before it, and stay counted: the ``if`` arm of
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
 because they are few and no build falls below the target with them counted.
-
-The full pass of ``make coverage`` on the final RTL of this revision was
-stopped unfinished. 87 of its 97 runs had passed and none had failed, and
-no report was made, so no figure of this revision is given.
 
 An earlier full pass of ``make coverage`` with the small-cache build, on
 the RTL of commit ``c68c86f``, ran 92 cases (37 default, 30 minimal, 25
