@@ -230,22 +230,23 @@ met hold. Both netlists pass `make gls` (reset from unknown state,
 `bypass_smoke` and `xts_random`, whose counts of `m_axi` requests by class
 equal those of the RTL at the same seed), `doc/gate_level.rst`.
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
-measured in full on revision `105fb9e`, before this revision's RTL changes,
-for the two shipped builds, and the minimal build again with its own
-exclusions on the split tracker (`make coverage COV_BUILDS=minimal`).
+Line and branch coverage (`make coverage`, `doc/coverage.rst`) was measured
+in full on the final RTL of this revision (`edadf5e`): three Verilator
+builds side by side (2,041 to 2,200 s each on a loaded machine) and 112
+runs, all passed, with `top-block-mac-fill` left out as a known failure.
 
 | build | lines | branches | target |
 |---|---|---|---|
-| default (`105fb9e`) | 96.7 % | 93.6 % | 90 % each |
-| minimal (`105fb9e`, without its own exclusions) | 96.7 % | 90.8 % | 90 % each |
-| minimal (split tracker, with its own exclusions) | 99.7 % | 98.2 % | 90 % each |
+| default | 98.6 % | 95.9 % | 90 % each |
+| minimal, with its own exclusions | 99.7 % | 98.1 % | 90 % each |
+| minimal, without them | 97.2 % | 91.6 % | 90 % each |
+| all three builds together | 99.5 % | 97.5 % | none stated |
 
-32 of the 40 cover points were hit in the two shipped builds. The 8 not hit
-are reached by cases of the 8 KiB cache build and are listed in
-`doc/coverage.rst`. The minimal build's own exclusions leave out 39 lines
-and 103 branches of counter-mode, sweep, keystream and AES-256 paths that it
-elaborates but can never enter, each with its reason.
+All 40 cover points were hit; 8 of them only by cases of the 8 KiB cache
+build, which are listed in `doc/coverage.rst`. The minimal build's own
+exclusions leave out 39 lines and 103 branches of counter-mode, sweep,
+keystream and AES-256 paths that it elaborates but can never enter, each
+with its reason.
 
 ## Known issues
 
@@ -366,10 +367,6 @@ Other known weaknesses and checks not yet run:
   but what they hold beyond about 100 and 350 lines of logic is ports,
   declarations and instance wiring. `ang_tree_walk` has 641 lines with its
   ports and assertions.
-- Coverage is outside CI (see Building and testing), and its full run on
-  this revision's final RTL (`make coverage`, three builds) was stopped
-  unfinished before this revision landed: 87 of its 97 runs had passed and
-  none had failed, and no report was made.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`).
