@@ -96,8 +96,10 @@ runs of CI on two cores with coverage inside did not finish
 (`doc/coverage.rst`, Place in CI). `make coverage` is run in full on the
 final RTL of each revision that changes RTL, and its figures are below.
 
-Outside CI, `make coverage` adds a third Verilator build, the default build
-with the 8 KiB metadata cache, to the two that CI runs (`doc/coverage.rst`).
+Outside CI, `make coverage` builds the two shipped builds and the default
+build with the 8 KiB metadata cache in Verilator, runs the cases of each and
+reports lines, branches and cover points (`doc/coverage.rst`);
+`make coverage-shipped` runs the two shipped builds only.
 `make regress` runs the random top-level tests: xts-random and bypass-random
 at seeds 1 to 20 in the default build, and counter-random and sweep-random
 at seeds 1 to 100 in the default build and in the default build with the
