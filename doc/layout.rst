@@ -160,12 +160,15 @@ test of the synthesized netlist is not part of ``make pnr``.
 Results
 -------
 
-Every figure in the table below was measured by ``make pnr-<unit>`` for the
-unit of its row, on the default build at 425 MHz. Cells after synthesis are
-those of the synthesized netlist. Cells after layout are the standard cells
-of the finished layout without taps and fillers, so they include clock,
-repair and hold buffers. Area is that of the cells and macros, and slack is the worst at
-each corner after extraction.
+Every figure in the table below was measured by one run of ``make pnr``
+on the final RTL of this revision (``edadf5e``), on the default build at
+425 MHz, with the tracker laid out first (``make -k pnr-ang_tracker pnr
+eq``). Cells after synthesis are those of the synthesized netlist. Cells
+after layout are the standard cells of the finished layout without taps and
+fillers, so they include clock, repair and hold buffers. Area is that of the
+cells and macros, and slack is the worst at each corner after extraction.
+``ang_tracker`` failed in that run and has no row (see Placement of
+ang_tracker).
 
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 unit        cells,   cells,   macros  area    setup  hold  setup    hold  DRC  routed
@@ -177,25 +180,24 @@ ang_mac     123,520  139,161  0       16,020  340.4  14.2  907.0    9.5   0    a
 ang_front   23,086   35,334   0       4,391   400.5  23.0  674.8    9.3   0    all
 ang_mem     25,632   43,774   0       5,272   201.5  20.1  506.4    8.5   0    all
 ang_policy  24,245   31,256   4       5,256   309.1  18.3  1,158.4  9.8   0    all
-ang_regs    14,367   21,431   0       2,831   249.6  23.3  627.3    8.3   0    all
+ang_regs    14,397   21,453   0       2,821   251.3  34.5  597.8    9.4   0    all
 ang_err     4,258    6,143    0       793     938.5  34.2  1,233.3  9.4   0    all
-ang_tree    158,499  226,330  12      37,418  261.3  23.2  496.0    5.3   0    all
-ang_mcache  36,878   73,110   12      16,599  100.2  28.9  444.7    8.7   0    all
+ang_tree    192,237  266,322  12      41,921  164.4  23.1  438.3    7.8   0    all
+ang_mcache  38,935   76,048   12      17,056  43.1   30.5  415.0    9.1   0    all
 ang_reenc   2,009    2,625    0       255     444.8  49.4  774.5    8.7   0    all
 ==========  =======  =======  ======  ======  =====  ====  =======  ====  ===  ======
 
 Every unit in the table passes the sign-off checks, and none has an antenna
-violation. The row of ``ang_tree`` was measured before later changes to its
-RTL, and the unit has not been laid out again. The runs of ``ang_err``,
-``ang_front`` and ``ang_aes`` on their current RTL took 57 s, 125 s and
-1,548 s of wall time on four threads, from synthesis to the summary, on a
-machine shared with other jobs.
+violation. The run took about 35 minutes for the ten units after the
+tracker, on four threads, on a machine shared with other jobs. Units whose
+RTL did not change since their earlier runs gave the same figures again.
 
 The dies are square, of 104,980 um² (``ang_aes``), 33,925 um² (``ang_mac``),
 7,861 um² (``ang_front``), 8,837 um² (``ang_mem``), 10,688 um²
-(``ang_policy``), 5,249 um² (``ang_regs``), 1,536 um² (``ang_err``),
-79,989 um² (``ang_tree``), 34,406 um² (``ang_mcache``) and 578 um²
-(``ang_reenc``).
+(``ang_policy``), 5,265 um² (``ang_regs``), 1,536 um² (``ang_err``),
+89,933 um² (``ang_tree``), 35,368 um² (``ang_mcache``), 578 um²
+(``ang_reenc``) and 204,104 um² (``ang_tracker``).
+
 The key RAMs of ``ang_aes`` map to twelve ``fakeregfile_64x64`` macros. Its
 worst setup paths at the slow corner run from the state and the direction
 flag of stage 3 (``state_q``, ``inverse_q``) through a full round into the
@@ -210,12 +212,13 @@ from the configuration registers into the table offset of the command queue
 (``u_cmd.table_offset_q``).
 
 The worst setup paths of ``ang_mcache`` at the slow corner run from
-``walk_alloc_need_i`` through the MSHR allocation to ``walk_alloc_idx_o``.
-Such a path runs from input to output and has only 40 % of the period left
-after the two port delays. In ``ang_tree`` that path is internal, and the
-worst paths run from the MSHR lines (``u_mcache.u_mshr.line_q``) into the
-walk's copy of them (``u_walk.mshr_q`` in that run, now
-``u_walk.gen_slot[w].u_slot.mshr_q``). Those of ``ang_reenc`` run from
+``mshr_blocked_i``, the MSHRs that parked operations still wait on and
+that are kept from a new allocation, through the allocation into the MSHR
+lines (``u_mshr.line_q``). Such a
+path starts at an input and has only 70 % of the period left after the input
+delay. In ``ang_tree`` the worst paths run from the park's MAC-line marks
+(``u_park.mac_mark_id_q``) into a walk slot's copy of the MSHR lines
+(``u_walk.gen_slot[w].u_slot.mshr_q``). Those of ``ang_reenc`` run from
 ``sweep_swept_i`` into the next-line pointer (``next_q``). Hold buffers make
 up a third of the cells of ``ang_mcache`` after layout (24,285), because
 nearly every port bit of the cache ends at a register or a macro pin.
