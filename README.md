@@ -74,6 +74,7 @@ reported and do not fail the run.
 |---|---|---|---|
 | `.ci/run` on a fresh clone | `edadf5e` | 8, beside `make coverage` of three builds, `make pnr` and `make synth` | 39 minutes (2,328 s) |
 | `.ci/run` on a fresh clone | `5f2ab46` | 8, beside `make coverage` of three builds at lower priority | 25 minutes (1,473 s) |
+| `.ci/run` on a fresh clone | `edadf5e` | 2 (`taskset -c 0,1`), other jobs kept on the other six cores | 66 minutes (3,952 s) |
 | `make ci` steps one after the other on a fresh clone | `315a1e5` | 2 (`taskset -c 2,3`), other jobs on the other cores | 51 minutes |
 
 The eight-core run on the final RTL and tests of this revision passed 222
@@ -83,11 +84,12 @@ properties. Its steps took 128 s (lint), 1,654 s (tests), 23 s (elab),
 325 s (mutants) and 198 s (proofs). It ran beside a full `make coverage`, the
 layout of the tracker and synthesis of the top, which kept the machine's load
 average between 14 and 54, so it took longer than the run of the previous
-revision, which had 208 tests and lighter company. The two-core run passed
-194 tests with the one listed test failing, elab, 29 killed mutants with one
-waived, and all proofs and simulator runs; it ran at normal priority beside
-other jobs for its first 10 minutes (its lint step), and at the highest
-priority after that. That revision had 195 tests.
+revision, which had 208 tests and lighter company. The two-core run of the
+same revision, pinned to two cores from its start while every other job of
+the machine was kept on the other six, passed the same checks in 3,952 s:
+126 s (lint), 3,331 s (tests), 8 s (elab), 378 s (mutants) and 109 s
+(proofs). The two-core run of revision `315a1e5`, with 195 tests, took 51
+minutes.
 
 Coverage is not part of `make ci`. By its measured build and run times it
 would add about 11 minutes on 8 cores and 32 on 2 for the two shipped builds,
