@@ -93,8 +93,9 @@ minutes.
 
 Coverage is not part of `make ci`. By its measured build and run times it
 would add about 11 minutes on 8 cores and 32 on 2 for the two shipped builds,
-which puts CI at the limits of 30 and 90 minutes without margin, and two
-runs of CI on two cores with coverage inside did not finish
+which would take the two-core run of this revision from 66 to about 98
+minutes, over the limit of 90, and two runs of CI on two cores with coverage
+inside did not finish
 (`doc/coverage.rst`, Place in CI). `make coverage` is run in full on the
 final RTL of each revision that changes RTL, and its figures are below.
 
