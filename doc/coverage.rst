@@ -357,7 +357,10 @@ scheduling priority from its tenth minute on, so its lint step (605 s) ran
 slowed by those jobs. The steps took 605 s, 1,985 s, 7 s, 356 s, 108 s and
 15 s. The projection below adds 32 minutes for coverage of both shipped
 builds on two cores, which gives about 83 minutes on that revision, and
-later revisions have more tests.
+later revisions have more tests. On revision ``edadf5e``, with 223 tests,
+``.ci/run`` pinned to two cores with ``taskset -c 0,1`` from its start, while
+every other job was kept on the other six cores, took 3,952 s (66 minutes),
+so coverage of both shipped builds would take it to about 98 minutes.
 
 Two runs of ``.ci/run`` with coverage inside ``make ci``, pinned to two
 cores, did not finish. The first, on revision ``105fb9e``, was stopped after
