@@ -467,38 +467,39 @@ value in the RTL must be matched for every value it can take. With one clock
 in every unit, no clock crossing is involved. The checker rechecks each
 certificate before it reports a pass, and only exit status 0 counts as one.
 
-Every figure in the table below was measured by ``make eq-<unit>`` for the
-unit of its row, on the routed netlist of the run above. ``ang_tree`` and
-``ang_mcache`` were laid out and proved on three threads, and ``ang_mem``,
-``ang_policy``, ``ang_regs`` and ``ang_reenc`` were laid out on three threads
-and proved on two. Run times depend on the load of the machine, which was
-high for the last four and for ``ang_aes``.
+Every figure in the table below was measured by ``make eq-<unit>`` on the
+routed netlist of the run above, in the same command (``make -k
+pnr-ang_tracker pnr eq``, ``EQ_THREADS=4``), on a machine shared with other
+jobs. The proof of ``ang_tree``, started by ``make eq-ang_tree`` beside
+that command while its proof of the tracker ran, had run 1,620 s of its
+3,600 s budget without an answer when this revision landed, so the unit has
+no result on this RTL. The command's proof of the tracker's routed netlist,
+which the router left with violations, had not finished either, and a
+tracker layout that fails the router's checks would not count as proved in
+any case.
 
 ==========  ===========  ==========
 unit        exit status  run time
                          (s)
 ==========  ===========  ==========
-ang_aes     0            286
-ang_mac     0            41
-ang_front   0            10
-ang_mem     0            27
-ang_policy  0            27
-ang_regs    0            217
-ang_err     0            2
-ang_tree    0            324
-ang_mcache  0            33
-ang_reenc   0            5
+ang_aes     0            69
+ang_mac     0            15
+ang_front   0            6
+ang_mem     0            6
+ang_policy  0            6
+ang_regs    0            4
+ang_err     0            1
+ang_mcache  0            9
+ang_reenc   0            1
 ==========  ===========  ==========
 
 Not run
 -------
 
-``ang_tracker`` has been placed but not routed, and its equivalence has not
-been checked. ``make pnr`` and ``make eq`` over every unit have not been run
-as one command. ``ang_tree`` and ``ang_mcache`` have been laid out at a cache size
-of 8 KiB only, not at the default of 32 KiB, where the tag rows map to
-macros as well. The gate-level test of the synthesized netlist, and its
-start from unknown values, have not been run.
+``ang_tracker`` has not been laid out without faults, so it has no
+equivalence result. ``ang_tree`` and ``ang_mcache`` have been laid out at a
+cache size of 8 KiB only, not at the default of 32 KiB, where the tag rows
+map to macros as well.
 
 Macro models
 ------------

@@ -191,8 +191,10 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 
 Layout at 425 MHz on ASAP7, unit by unit, every net routed, no router DRC
 violation, worst slack after extraction at the slow (WC) and fast (BC)
-corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
-`make eq-<unit>` (details in `doc/layout.rst`):
+corners, from one `make pnr` run on the final RTL of this revision
+(`make -k pnr-ang_tracker pnr eq`), each unit but `ang_tree` proved equal
+to its RTL by `make eq-<unit>` in the same run; the proof of `ang_tree` had
+not finished when this revision landed (details in `doc/layout.rst`):
 
 | unit | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
 |---|---|---|---|
@@ -201,10 +203,10 @@ corners, each measured by `make pnr-<unit>` and proved equal to its RTL by
 | ang_front | 35,334 | 400.5 / 674.8 | 23.0 / 9.3 |
 | ang_mem | 43,774 | 201.5 / 506.4 | 20.1 / 8.5 |
 | ang_policy | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
-| ang_regs | 21,431 | 249.6 / 627.3 | 23.3 / 8.3 |
+| ang_regs | 21,453 | 251.3 / 597.8 | 34.5 / 9.4 |
 | ang_err | 6,143 | 938.5 / 1,233.3 | 34.2 / 9.4 |
-| ang_tree | 226,330 | 261.3 / 496.0 | 23.2 / 5.3 |
-| ang_mcache | 73,110 | 100.2 / 444.7 | 28.9 / 8.7 |
+| ang_tree | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 |
+| ang_mcache | 76,048 | 43.1 / 415.0 | 30.5 / 9.1 |
 | ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
@@ -215,13 +217,10 @@ over 103 endpoints at the slow corner, at `lane_issue_valid_o`, and the
 detailed route leaves 2,465 violations beside its macros, so extraction
 stops on shorts and no timing after extraction or equivalence check
 exists. This revision drives `data_rd_req_o` from a register and keeps the
-tracker's core 15 um inside its pins, which took the read request pick and
-the violations along the die edges off the list. Synthesis of the tracker
+tracker's core 15 um inside its pins, and the router's violations no longer
+lie along the die edges. Synthesis of the tracker
 alone meets the clock with +171 ps (`make synth-unit UNIT=ang_tracker
-FILES=rtl/tracker/tracker.f`). The rows above come from runs of earlier
-revisions. `ang_aes`, `ang_front`, `ang_err`, `ang_tree` and `ang_mcache`
-have changed since their rows were measured, and `make pnr` and `make eq`
-over every unit have not finished on this revision (`doc/layout.rst`).
+FILES=rtl/tracker/tracker.f`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the final RTL of this revision, the default build has 1,166,329 cells
@@ -368,10 +367,17 @@ Other known weaknesses and checks not yet run:
 - `ang_tracker`, `ang_front`, `ang_mem`, `ang_policy` and `ang_regs` have no
   unit testbench of their own; they are tested at the top level and, in
   parts, by the formal proofs.
+- The equivalence proof of `ang_tree`'s routed netlist on this revision's
+  RTL (`make eq-ang_tree`) had run 1,620 s of its 3,600 s budget without an
+  answer when this revision landed, so the unit has no equivalence result
+  on this RTL.
 - `ang_tree` (904 lines) and `ang_tracker_ops` (793) are over 600 lines,
   but what they hold beyond about 100 and 350 lines of logic is ports,
   declarations and instance wiring. `ang_tree_walk` has 641 lines with its
   ports and assertions.
+- `ang_tree_turn`, `ang_tree_wb_turn` and `ang_tree_mac_claim` repeat one
+  core (one owner at a time, granted in round robin, with a grant-count
+  check); one parameterized module could serve all three.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (`SIM_THREADS`).
