@@ -206,8 +206,7 @@ module ang_tree_exec
       mac_claimer = MacClaimerWidth'(MacClaimWb) + MacClaimerWidth'(op_i.owner);
     end
   end
-  assign mac_alloc = valid_i && (((op_i.kind == PipeMacFill) && !op_i.reserve)
-      || (op_i.kind == PipeMacWrite));
+  assign mac_alloc = mac_allocates(valid_i, op_i.kind, op_i.reserve);
   assign mac_claim_mine = mac_room_i.valid && (mac_room_i.owner == mac_claimer);
   assign mac_wb_room = mac_wb_free_i && (!mac_room_i.valid || mac_room_i.mac_two || mac_claim_mine);
 

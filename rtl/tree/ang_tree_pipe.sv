@@ -298,7 +298,7 @@ module ang_tree_pipe
     mac_fetched1 = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
       for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-        if (walk_mac_fetch_i[w] && (mac_tags_i[way] == MetaIdWidth'({walk_page_i[w], 3'b000}))) begin
+        if (walk_mac_fetch_i[w] && (mac_tags_i[way] == page_mac_id(walk_page_i[w]))) begin
           mac_fetched1[way] = 1'b1;
         end
       end

@@ -139,11 +139,6 @@ module ang_tree_pipe_context
   // a dirty mac-line victim that a walk is fetching is never evicted, because
   // the walk's fill would install older fields. the stage-2 lookup misses a
   // walk admitted in its own cycle or the next, so such a walk waits instead
-  function automatic logic mac_allocates(input logic valid, input pipe_kind_e kind,
-                                         input logic reserve);
-    return valid && (((kind == PipeMacFill) && !reserve) || (kind == PipeMacWrite));
-  endfunction
-
   assign mac_alloc_victim_valid_o[0] = mac_allocates(valid2_i, op2_i.kind, op2_i.reserve);
   assign mac_alloc_victim_line_o[0]  = '{is_mac: 1'b1, id: mac_victim2_i};
   assign mac_alloc_victim_valid_o[1] = mac_allocates(valid3_i, op3_i.kind, op3_i.reserve);

@@ -280,6 +280,17 @@ package ang_tree_pkg;
     return id;
   endfunction
 
+  // the MAC line that holds a page's block MACs
+  function automatic logic [MetaIdWidth-1:0] page_mac_id(input logic [PageRelWidth-1:0] page);
+    return MetaIdWidth'({page, 3'b000});
+  endfunction
+
+  // operations that allocate a MAC line at the execute stage
+  function automatic logic mac_allocates(input logic valid, input pipe_kind_e kind,
+                                         input logic reserve);
+    return valid && (((kind == PipeMacFill) && !reserve) || (kind == PipeMacWrite));
+  endfunction
+
   function automatic logic [NodeCounterWidth-1:0] node_counter(input logic [DataWidth-1:0] line,
                                                                input logic [SlotWidth-1:0] slot);
     return line[NodeCounterWidth*slot+:NodeCounterWidth];

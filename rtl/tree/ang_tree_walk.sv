@@ -166,7 +166,7 @@ module ang_tree_walk
       for (int unsigned l = 0; l < WalkLines; l++) begin
         want_line[w][l] = '{is_mac: 1'b0, id: path_id(page_o[w], LevelWidth'(l))};
       end
-      want_line[w][NumLevels] = '{is_mac: 1'b1, id: MetaIdWidth'({page_o[w], 3'b000})};
+      want_line[w][NumLevels] = '{is_mac: 1'b1, id: page_mac_id(page_o[w])};
       for (int unsigned l = 0; l < NumLevels; l++) begin
         if ((LevelWidth'(l) >= slot_first[w]) && (LevelWidth'(l) <= slot_top[w])
             && (slot_top[w] >= slot_first[w])) begin

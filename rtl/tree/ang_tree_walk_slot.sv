@@ -220,7 +220,7 @@ module ang_tree_walk_slot
     op_o.level = level;
     op_o.page = slot_q.page;
     op_o.tree_id = path(slot_q.page, slot_q.level);
-    op_o.mac_id = MacIdWidth'({slot_q.page, 3'b000});
+    op_o.mac_id = MacIdWidth'(page_mac_id(slot_q.page));
     op_o.mshr = mshr_q[level];
     op_valid_o = !slot_q.waiting && (slot_q.delay == '0);
     unique case (slot_q.phase)
