@@ -77,6 +77,12 @@ reported and do not fail the run.
 | `.ci/run` on a fresh clone | `edadf5e` | 2 (`taskset -c 0,1`), other jobs kept on the other six cores | 66 minutes (3,952 s) |
 | `make ci` steps one after the other on a fresh clone | `315a1e5` | 2 (`taskset -c 2,3`), other jobs on the other cores | 51 minutes |
 
+After these runs, a change that names a page's MAC line and the MAC-line
+allocating operations once in the tree package, with no change of
+behaviour, was checked by `make lint`, `make elab`, all 45 tree unit tests,
+six top-level tests of the metadata cache, `make formal` and `make
+formal-sim`, but not by a full CI run.
+
 The eight-core run on the final RTL and tests of this revision passed 222
 tests with the one listed test failing, elab, 29 killed mutants with one
 waived as equivalent, and all 28 proofs and 20 simulator runs of the formal
