@@ -70,7 +70,7 @@ or says that none does yet.
      - Each sweep line is one write-class operation that holds the line lock
        from its read to its commit, and it marks the line swept in the same
        metadata operation as its counter write.
-     - pipeline model (``make model``); ``test-top-sweep-traffic``; ``test-top-sweep-random`` (failing, see the README's known issues)
+     - pipeline model (``make model``); ``test-top-sweep-traffic``; ``test-top-sweep-random``
    * - 5
      - A counter-mode read fails its MAC check after its tracker is released,
        a waiting write to the line commits, and the retry checks the new data
@@ -476,8 +476,8 @@ or says that none does yet.
      - medium, starvation
      - Such a read keeps its walk's hold until its next replay, and while it
        does, a walk is admitted only when one MSHR stays free. Its wait for
-       an MSHR is still not bounded, and when walks own all 16 MSHRs the
-       hold ends as before (README, known issues).
+       an MSHR is bounded by the MSHR reservation of row 44, and when walks
+       own all 16 MSHRs the hold ends as before.
      - ``test-tree-hold-mshr-wait`` (passes on the RTL before the fix too,
        because a second fetch of a block cannot be told from a restart at
        the unit's ports; a probe counted 124 replays that missed their

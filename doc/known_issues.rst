@@ -1,0 +1,152 @@
+Known issues
+============
+
+This is the one list of what remains open in the block: failing tests,
+targets not met, waits whose bound is not a number of cycles, and checks
+that were not run on the final RTL. Each entry gives the reason. Tests that
+fail are also named in ``dv/known_failures.txt``, which keeps them out of the
+pass count of ``make test``.
+
+Open items
+----------
+
+- ``test-top-block-mac-fill`` fails (listed). The case it was written for, a
+  counter block written back while its page's first MAC line has a fill
+  outstanding (review row 16), no longer occurs in its traffic (0 of 343
+  write-backs), because a fill now holds the counter block of its read.
+  Review row 16 gives the argument that no traffic can reach the case any
+  more, and the test's check that the case was reached fails.
+- Every wait of a parked operation in the metadata cache has a turn, a
+  reservation or a claim with a bound in grants (reads that find no MSHR,
+  operations that find no walk slot, overflows that find no sweep context,
+  walks that wait long in admission, installs that find no tree-line
+  write-back slot, and MAC-line allocations that have waited 256 cycles for
+  one of the two MAC-line write-back slots, at most 9 grants to others) or
+  in cycles (a replay waiting at the issue stage, 116 cycles), review rows 44
+  to 50, 53 and 55. A bound in grants is no number of cycles, because each
+  grant lasts until memory answers work already in flight. The tests of the
+  turns and of the MAC-line claim pass on the RTL before these rules as well
+  (``test-tree-mac-claim`` measured a longest wait of 1,637 cycles before the
+  claim and 502 after it), so the rules rest on their assertions and on the
+  park proof (at 4 park entries).
+- A MAC-line allocation whose dirty victim a walk is fetching is refused
+  until the walk installs that line (review row 56). No check or proof
+  bounds that wait. While a MAC-line allocation in the pipeline has a line as
+  its victim, walks are not admitted, even when the victim is clean.
+- A first initialization takes the install token before its first drop and
+  keeps it until it ends (review row 54, ``test-tree-deep-set``), and no walk
+  outside its group is admitted meanwhile. Its effect on traffic near a page
+  initialization was not measured beyond the existing tests. A new hold on a
+  cached block can start while the token holder waits, so that wait has no
+  bound in cycles. A walk that starts over during its installs gives back
+  the child count of its last installed line, which no test reaches. A trial
+  version of the write-back slot turn, not kept, once hung
+  ``test-tree-range36-seed5`` on another held line in traffic without first
+  initializations. That hang was not traced, and no path to it was found on
+  the kept RTL.
+- An AES-128 XTS commit waiting on a full commit queue launches within 26
+  cycles once the queue has room (review row 52). The queue drains only as
+  fast as memory takes writes, which the engine does not bound. The bound is
+  checked by assertions in simulation only.
+- A MAC line in the failed-write-back buffer is written back again from it in
+  round robin, at most one at a time (review rows 46 and 49). While memory
+  keeps failing that write, the line stays, is retried after each pause of
+  1,023 cycles, and reads that need to fill it wait for each retry. The
+  specification gives no time by which a buffered line is retried. A retried
+  read that refetches such a line after a fill takes the buffered fields
+  dirty, so the line can be written back and logged again (seen as possible
+  only with tampering). A walk whose probe of a block MAC is in flight when
+  that MAC line enters the buffer can fetch the stale block MAC, which fails
+  once and passes on the retry.
+- An ``m_axi`` R or B that arrives after reset for a request issued before it
+  is taken as the response of whatever request holds that ID. The
+  specification makes it the integrator's rule that the memory controller is
+  reset with the engine, and the engine has no guard.
+- No directed test sends two writes to one write-once line from different
+  IDs at the same time, so the rule of which one counts as the second rests
+  on the line-lock order.
+- The counter-mode stream is limited by the tree's pipeline, which takes one
+  operation a cycle, so most reads still wait for their counter after their
+  data has returned.
+- The metadata share on ``m_axi`` AW is checked with protected writes in the
+  traffic (``test-top-mdcap-share-writes``) only for waiting bypass writes.
+  The ports do not show when a protected write's data AW is ready, so a
+  waiting data request (tag 1) cannot be counted, and the bypass count starts
+  only after every older protected write's own AW, which leaves the cap
+  lightly exercised (at most three capped AWs in any 16).
+- At the end of a test, a counter block in memory that does not pair with its
+  MAC fails only when its MAC line was written after the block. Otherwise the
+  MAC may still be in a dirty MAC line of the metadata cache, which has no
+  flush command, and the block is counted as held on chip. Most tests with
+  the 32 KiB cache write back no metadata, so the write-back checks of the
+  default build are reached mainly by the tests with the 8 KiB cache.
+- No case writes a counter-mode line under a key after the model has retired
+  it, so the part of the counter-reuse check that keeps a retired key's
+  counter uses until its slot takes a new key is not reached by the tests.
+- No test reaches two retry passes in one cycle, the case in which
+  ``RETRY_COUNT`` once lost a count.
+- The formal proofs run at reduced sizes, and the tracker's use of the lock
+  table is assumed there. The held-line rule and the turns are proved one
+  unit at a time, not through the wiring of ``ang_tree``. ``park_miss_bound``,
+  the replay issue turn, the admission claim, the retried write-backs and the
+  commit queue claim are not proved (``doc/formal.rst``). The walk admission
+  proof did not finish at full size.
+- ``make model`` (the protocol model in 155 to 256 s, the pipeline model in
+  22 to 25 s, every cover hit) holds the retried write-backs of buffered MAC
+  lines, the MSHR reservation and the admission claim. It does not hold the
+  walk-slot, context and write-back slot turns, the MAC-line slot claim or
+  the first-initialization token (``doc/metadata_protocol.rst``).
+- ``make gls`` runs the 32 KiB cache only and without cell or wire delays.
+  Register bits that synthesis turned into constants are not checked from
+  unknown state.
+- ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
+  have no unit testbench of their own. They are tested at the top level and,
+  in parts, by the formal proofs.
+- ``ang_tree`` (904 lines) and ``ang_tracker_ops`` (793) are over 600 lines,
+  but what they hold beyond about 100 and 350 lines of logic is ports,
+  declarations and instance wiring. ``ang_tree_walk`` has 641 lines with its
+  ports and assertions.
+- The simulator's threaded mode at times restarts itself under heavy machine
+  load and then runs far slower or stalls, so every run uses one thread
+  (``SIM_THREADS``).
+
+Run times of CI
+---------------
+
+``.ci/run`` installs what it needs and runs ``make ci`` on a fresh clone.
+The requirement is 30 minutes on 8 cores and 90 minutes on 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - revision
+     - cores
+     - time
+   * - ``.ci/run`` on a fresh clone
+     - ``edadf5e``
+     - 8, beside ``make coverage`` of three builds, ``make pnr`` and
+       ``make synth``
+     - 2,328 s (39 minutes)
+   * - ``.ci/run`` on a fresh clone
+     - ``5f2ab46``
+     - 8, beside ``make coverage`` of three builds at lower priority
+     - 1,473 s (25 minutes)
+   * - ``.ci/run`` on a fresh clone
+     - ``edadf5e``
+     - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
+     - 3,952 s (66 minutes)
+
+The eight-core run of ``edadf5e`` ran beside a full ``make coverage``, the
+layout of the tracker and synthesis of the top, which kept the machine's load
+average between 14 and 54, so it took longer than the run of ``5f2ab46``,
+which had 208 tests and lighter company. Its steps took 128 s (lint), 1,654 s
+(tests), 23 s (elab), 325 s (mutants) and 198 s (proofs). The two-core run of
+the same revision, pinned to two cores from its start while every other job
+of the machine was kept on the other six, took 126 s (lint), 3,331 s
+(tests), 8 s (elab), 378 s (mutants) and 109 s (proofs).
+
+Coverage is not part of ``make ci``. By its measured build and run times it
+would add about 11 minutes on 8 cores and 32 on 2 for the two shipped
+builds, which would take the two-core run from 66 to about 98 minutes, over
+the limit of 90 (``doc/coverage.rst``, Place in CI).
