@@ -1665,6 +1665,7 @@ package ang_top_tb_pkg;
           if (!found) run_lane_case(name, found);
           if (!found) run_wait_case(name, found);
           if (!found) run_progress2_case(name, found);
+          if (!found) run_read_mix_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3799,6 +3800,7 @@ package ang_top_tb_pkg;
     `include "ang_top_lane_tests.svh"
     `include "tests/ang_top_wait_tests.svh"
     `include "tests/ang_top_progress2_tests.svh"
+    `include "tests/ang_top_read_mix_tests.svh"
   endclass
 
 endpackage

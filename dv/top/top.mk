@@ -94,6 +94,10 @@ TOP_TREE_SMALL += mac-wb-pressure:mac_wb_pressure:1 mac-wb-fail-pressure:mac_wb_
   deep-set-collide:deep_set_collide:1
 TOP_BASE += reset-mid-traffic:reset_mid_traffic:1 same-line-race:same_line_race:1
 
+# back-to-back read responses of every mode under reordering and R
+# backpressure, with the first beat of isolated XTS reads between the rounds
+TOP_BASE += read-burst-mix:read_burst_mix:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
