@@ -3,6 +3,7 @@
 localparam int ReadMixRounds = 4;
 localparam int ReadMixInitiators = 4;
 localparam int ReadMixBursts = 40;
+localparam int ReadMixHeld = 16;
 localparam int ReadMixOutstanding = 32;
 localparam longint ReadMixWatchdog = 600000;
 
@@ -19,8 +20,12 @@ int read_mix_m_beats;
 int read_mix_m_adjacent;
 int read_mix_m_id_turns;
 int read_mix_m_tag_turns[4][4];
+int read_mix_m_held;
+int read_mix_m_run;
+int read_mix_m_longest;
 int read_mix_s_held;
 int read_mix_s_adjacent_turns;
+int read_mix_released;
 
 task read_mix_memory_pacing();
   while (read_mix_pacing) begin
@@ -62,14 +67,19 @@ task read_mix_monitor();
       tag = int'((m_vif.rid >> sid_width) & 3);
       read_mix_m_beats++;
       if (last_m == ctl.cycle - 1) begin
+        read_mix_m_run++;
+        if (read_mix_m_run > read_mix_m_longest) read_mix_m_longest = read_mix_m_run;
         read_mix_m_adjacent++;
         if (int'(m_vif.rid) != last_m_id) read_mix_m_id_turns++;
         read_mix_m_tag_turns[last_m_tag][tag]++;
+      end else begin
+        read_mix_m_run = 1;
       end
       last_m = ctl.cycle;
       last_m_id = int'(m_vif.rid);
       last_m_tag = tag;
     end
+    if (m_vif.rvalid && !m_vif.rready) read_mix_m_held++;
     if (s_vif.rvalid && !s_vif.rready) read_mix_s_held++;
     if (s_vif.rvalid && s_vif.rready) begin
       if (last_s == ctl.cycle - 1 && int'(s_vif.rid) != last_s_id) read_mix_s_adjacent_turns++;
@@ -138,18 +148,67 @@ endfunction
 // In the default build a quarter of the bursts go to the pages of the
 // metadata thrash set, whose MAC lines and counter blocks do not all fit in
 // the metadata cache, so that metadata R beats mix with data R beats.
+function addr_t read_mix_page(addr_t pages[$]);
+  if (tree_build && chance(25)) return page_addr(ThrashFirst + $urandom_range(ThrashPages - 1, 0));
+  return pages[$urandom_range(pages.size() - 1, 0)];
+endfunction
+
 task read_mix_generate(int initiator, addr_t pages[$]);
   ang_axi_txn txn;
-  addr_t page;
   for (int n = 0; n < ReadMixBursts; n++) begin
-    if (tree_build && chance(25)) page = page_addr(ThrashFirst + $urandom_range(ThrashPages - 1, 0));
-    else page = pages[$urandom_range(pages.size() - 1, 0)];
-    txn = read_mix_burst(initiator, page);
+    txn = read_mix_burst(initiator, read_mix_page(pages));
     read_mix_txns.push_back(txn);
     send(txn);
     if (chance(10)) cycles($urandom_range(8, 1));
   end
   active_generators--;
+endtask
+
+// Memory holds the data lines of a batch of reads until every one of them
+// has reached it, then answers them together, so that the R beats of many
+// trackers follow each other without a gap. Bypass reads of the batch take
+// an ID of their own, because a read whose ID has responses outstanding on
+// the other path waits and stalls the AR channel behind it.
+task read_mix_release_burst(addr_t pages[$]);
+  ang_axi_txn batch[$];
+  ang_axi_txn txn;
+  int lines;
+  int first;
+  int held;
+  int last_held;
+  int stable;
+  bit accepted;
+  longint start;
+  for (int n = 0; n < ReadMixHeld; n++) begin
+    lines = $urandom_range(4, 1);
+    first = $urandom_range(64 - lines, 0);
+    txn = make_txn(n % ReadMixInitiators, 1'b0, read_mix_page(pages) + addr_t'(first) * 64,
+                   lines - 1, 6, BurstIncr);
+    txn.id[1:0] = model.region_of(txn.addr) == RegionBypass ? 2'd3 : 2'(n % 3);
+    for (int k = 0; k < lines; k++) ddr.held_lines[line_idx_t'((txn.addr >> 6) + k)] = 1'b1;
+    batch.push_back(txn);
+    read_mix_txns.push_back(txn);
+    send(txn);
+  end
+
+  // wait until the count of held reads stays still with every read accepted
+  start = ctl.cycle;
+  stable = 0;
+  last_held = -1;
+  while (stable < 300 && ctl.cycle - start < 4000) begin
+    @(posedge ctl.clk);
+    held = 0;
+    foreach (ddr.reads[i]) if (ddr.reads[i].ready == Never) held++;
+    accepted = 1'b1;
+    foreach (batch[n]) if (batch[n].accept_time < 0) accepted = 1'b0;
+    if (accepted && held == last_held) stable++;
+    else stable = 0;
+    last_held = held;
+  end
+  $display("read mix: %0d reads held in memory, %0s accepted, released at cycle %0d", held,
+           accepted ? "all" : "not all", ctl.cycle);
+  read_mix_released += held;
+  ddr.release_held(ctl.cycle);
 endtask
 
 // latency, spread and address readiness of the memory for one round
@@ -180,6 +239,8 @@ task read_mix_round(int round, addr_t pages[$]);
     join_none
   end
   while (active_generators > 0) @(posedge ctl.clk);
+  wait_idle();
+  read_mix_release_burst(pages);
   wait_idle();
   read_mix_pacing = 1'b0;
   while (read_mix_pacers > 0) @(posedge ctl.clk);
@@ -264,8 +325,9 @@ task test_read_burst_mix();
   foreach (read_mix_m_tag_turns[from, to]) begin
     if (from != to) total_turns += read_mix_m_tag_turns[from][to];
   end
-  $display("measure: read mix, m_axi %0d R beats, %0d in the cycle after another, %0d of them on a new ID, %0d on a new tag",
-           read_mix_m_beats, read_mix_m_adjacent, read_mix_m_id_turns, total_turns);
+  $display("measure: read mix, m_axi %0d R beats, %0d in the cycle after another, %0d of them on a new ID, %0d on a new tag, longest run %0d beats, R held %0d cycles",
+           read_mix_m_beats, read_mix_m_adjacent, read_mix_m_id_turns, total_turns,
+           read_mix_m_longest, read_mix_m_held);
   for (int from = 0; from < 3; from++) begin
     $display("read mix: m_axi adjacent R beats from tag %0d to tags 0/1/2: %0d/%0d/%0d", from,
              read_mix_m_tag_turns[from][0], read_mix_m_tag_turns[from][1],
@@ -277,9 +339,9 @@ task test_read_burst_mix();
   // the stimulus must have produced what this case is about
   if (read_mix_m_id_turns == 0 || read_mix_m_tag_turns[0][1] == 0 ||
       read_mix_m_tag_turns[1][0] == 0 || read_mix_m_tag_turns[1][2] == 0 ||
-      read_mix_m_tag_turns[2][1] == 0 || read_mix_s_held == 0 ||
+      read_mix_m_tag_turns[2][1] == 0 || read_mix_s_held == 0 || read_mix_released == 0 ||
       read_mix_s_adjacent_turns == 0) begin
-    report.fail("read mix: back-to-back m_axi R beats across IDs and tags, or held s_axi R beats, were not all seen");
+    report.fail("read mix: the stimulus missed back-to-back m_axi R beats across IDs or tags, held s_axi R beats or a batch of held reads");
   end
 
   check_image("read burst mix");
