@@ -15,7 +15,8 @@ int read_mix_pacers;
 bit read_mix_monitoring;
 ang_axi_txn read_mix_txns[$];
 
-// m_axi R beats in consecutive cycles, and s_axi R beats held
+// m_axi R beats in consecutive cycles, s_axi R beats held, and s_axi beats
+// that came between two beats of another ID's burst
 int read_mix_m_beats;
 int read_mix_m_adjacent;
 int read_mix_m_id_turns;
@@ -25,6 +26,7 @@ int read_mix_m_run;
 int read_mix_m_longest;
 int read_mix_s_held;
 int read_mix_s_adjacent_turns;
+int read_mix_s_interleaved;
 int read_mix_released;
 
 task read_mix_memory_pacing();
@@ -57,9 +59,11 @@ task read_mix_monitor();
   int last_m_id;
   int last_m_tag;
   int last_s_id;
+  bit last_s_open;
   int tag;
   last_m = -2;
   last_s = -2;
+  last_s_open = 1'b0;
   forever begin
     @(posedge ctl.clk);
     if (!ctl.rst_n) continue;
@@ -83,8 +87,10 @@ task read_mix_monitor();
     if (s_vif.rvalid && !s_vif.rready) read_mix_s_held++;
     if (s_vif.rvalid && s_vif.rready) begin
       if (last_s == ctl.cycle - 1 && int'(s_vif.rid) != last_s_id) read_mix_s_adjacent_turns++;
+      if (last_s_open && int'(s_vif.rid) != last_s_id) read_mix_s_interleaved++;
       last_s = ctl.cycle;
       last_s_id = int'(s_vif.rid);
+      last_s_open = !s_vif.rlast;
     end
   end
 endtask
@@ -333,8 +339,8 @@ task test_read_burst_mix();
              read_mix_m_tag_turns[from][0], read_mix_m_tag_turns[from][1],
              read_mix_m_tag_turns[from][2]);
   end
-  $display("measure: read mix, s_axi R held %0d cycles, %0d adjacent beats on a new ID, traffic ended at cycle %0d",
-           read_mix_s_held, read_mix_s_adjacent_turns, ctl.cycle);
+  $display("measure: read mix, s_axi R held %0d cycles, %0d adjacent beats on a new ID, %0d beats inside another ID's burst, traffic ended at cycle %0d",
+           read_mix_s_held, read_mix_s_adjacent_turns, read_mix_s_interleaved, ctl.cycle);
 
   // the stimulus must have produced what this case is about
   if (read_mix_m_id_turns == 0 || read_mix_m_tag_turns[0][1] == 0 ||
