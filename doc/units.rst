@@ -8,6 +8,50 @@ without ready is a fixed-latency result that the receiver must take in the
 cycle it is valid. Byte ``k`` of a line, block or key is held in bits
 ``8k+7:8k`` everywhere, as on the AXI data bus.
 
+ang_front
+---------
+
+The front is the AXI4 subordinate port. It decodes every burst against the
+protected range, sends bypass bursts to ``ang_mem``, splits protected bursts
+into line operations for ``ang_tracker``, refuses the rest, and merges the
+three kinds of response back onto ``s_axi`` in per-ID order.
+
+=======================================  =========  ==================================================
+group                                    direction  peer and use
+=======================================  =========  ==================================================
+``s_aw``, ``s_w``, ``s_ar``              in         ``s_axi`` requests and write data
+``s_b``, ``s_r``                         out        ``s_axi`` responses, ``s_r_poison_o`` on RUSER
+``byp_ar``, ``byp_aw``, ``byp_w``        out        ``ang_mem``, bypass requests and data
+``byp_r``, ``byp_b``                     in         ``ang_mem``, bypass responses
+``rd_line``, ``wr_line``, ``wr_beat``    out        ``ang_tracker``, protected line operations and data
+``prot_r``, ``prot_b``                   in         ``ang_tracker``, protected responses in ID order
+``cfg_i``                                in         ``ang_regs``, range, bases and epoch
+``epoch_busy_o``                         out        ``ang_regs``, requests of each epoch not yet handed on
+=======================================  =========  ==================================================
+
+AR and AW each pass a decode and a register slice, and the order table
+checks the registered request in the next cycle. A protected burst hands its
+first line operation on in that cycle and one more in each following cycle.
+W beats enter their own register slice once the AW of their burst has been
+accepted, and leave in AW order through the routing queue.
+
+R merges protected lines, bypass beats and refused bursts round robin into a
+two-slot output buffer. A source is taken while the second slot is empty. The
+taken entry goes to the first slot if that slot is empty or sends its last
+beat in the same cycle, so the buffer adds no cycle and carries one beat a
+cycle. Otherwise it waits in the second slot. A protected line that loses
+arbitration waits in a spare register of its own, because ``prot_r_ready_o``
+is a flop that promises room for one line. B takes ``prot_b`` and ``byp_b``
+through register slices and merges them with refused writes into one output
+register.
+
+Every ``s_axi`` input ends in a register of the front before it can reach
+another unit, and no ready or valid toward ``ang_mem`` or ``ang_tracker``
+depends on ``s_axi_rready_i`` or ``s_axi_bready_i``. These readies steer
+entries inside the output registers only. ``byp_r_ready_o`` follows the R
+arbitration of its cycle, so it depends on ``byp_r_valid_i`` and
+``prot_r_valid_i``. Every other ready of the front toward a unit is a flop.
+
 ang_tracker
 -----------
 

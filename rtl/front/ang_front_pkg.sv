@@ -50,6 +50,13 @@ package ang_front_pkg;
     axi_resp_e resp;
   } refused_rd_t;
 
+  // r output slot, the beat on offer and the line it belongs to
+  typedef struct packed {
+    axi_r_t r;
+    logic poison;
+    logic line_last;
+  } r_slot_t;
+
   function automatic logic [BeatCountWidth-1:0] burst_beats(input logic [AxiLenWidth-1:0] len);
     return BeatCountWidth'(len) + 1'b1;
   endfunction

@@ -59,23 +59,26 @@ module ang_front_rmerge
     else if (gen_take) gen_beat_q <= gen_last ? '0 : gen_beat_q + 1'b1;
   end
 
-  // output register and its spare
-  // prot_r_ready_o comes from a flop and promises room for one line, which
-  // goes to the output register when it is free and wins arbitration, and
-  // to the spare otherwise
-  logic out_valid_q, out_poison_q, out_line_last_q;
-  axi_r_t out_q;
-  logic [BeatCountWidth-1:0] out_left_q;
-  logic spare_valid_d, spare_valid_q, prot_ready_q;
+  // output buffer and protected spare
+  // Sources are taken while the second output slot is empty, so neither the
+  // tracker nor the memory port sees s_r_ready_i. It only steers entries
+  // between the two slots. prot_r_ready_o comes from a flop and promises room
+  // for one line, which goes to the buffer when it wins arbitration and to the
+  // spare otherwise.
+  logic out_valid_q, hold_valid_q, spare_valid_d, spare_valid_q, prot_ready_q;
+  r_slot_t out_q, hold_q;
+  logic [BeatCountWidth-1:0] out_left_q, hold_left_q;
   prot_r_t spare_q;
 
-  logic out_final, out_take, out_free, prot_in;
+  logic out_final, out_take, out_open, accept, prot_in;
   logic [NumSources-1:0] request, grant;
+  logic load, load_out, load_hold;
   logic load_prot, load_spare, load_bypass, load_refused, spare_fill;
 
   assign out_final = (out_left_q == BeatCountWidth'(1));
   assign out_take = out_valid_q && s_r_ready_i;
-  assign out_free = !out_valid_q || (s_r_ready_i && out_final);
+  assign out_open = !out_valid_q || (s_r_ready_i && out_final);
+  assign accept = !hold_valid_q;
   assign prot_in = prot_r_valid_i && prot_ready_q;
 
   assign request[SourceProt] = spare_valid_q || prot_in;
@@ -88,7 +91,7 @@ module ang_front_rmerge
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .request_i(request),
-    .accept_i(out_free),
+    .accept_i(accept),
     .grant_o(grant),
     /* verilator lint_off PINCONNECTEMPTY */
     .grant_idx_o(),
@@ -96,10 +99,13 @@ module ang_front_rmerge
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign load_prot = out_free && grant[SourceProt] && !spare_valid_q;
-  assign load_spare = out_free && grant[SourceProt] && spare_valid_q;
-  assign load_bypass = out_free && grant[SourceBypass];
-  assign load_refused = out_free && grant[SourceRefused];
+  assign load = accept && (request != '0);
+  assign load_out = load && out_open;
+  assign load_hold = load && !out_open;
+  assign load_prot = accept && grant[SourceProt] && !spare_valid_q;
+  assign load_spare = accept && grant[SourceProt] && spare_valid_q;
+  assign load_bypass = accept && grant[SourceBypass];
+  assign load_refused = accept && grant[SourceRefused];
   assign spare_fill = prot_in && !load_prot;
 
   assign prot_r_ready_o = prot_ready_q;
@@ -107,59 +113,71 @@ module ang_front_rmerge
   assign gen_take = load_refused;
 
   // payload
-  // the incoming line passes one mux into the output register, because the
-  // tracker may drive it straight from the last cipher round
-  axi_r_t alt_r, out_d;
-  logic [BeatCountWidth-1:0] alt_left, out_left_d;
-  logic alt_poison, alt_line_last, out_poison_d, out_line_last_d;
+  // the incoming line passes one mux into either slot, because the tracker
+  // may drive it straight from the last cipher round
+  r_slot_t prot_slot, source_slot, out_d, hold_d;
+  logic [BeatCountWidth-1:0] source_left, out_left_d, hold_left_d;
 
-  always_comb begin
-    alt_r = out_q;
-    alt_poison = out_poison_q;
-    alt_left = out_left_q;
-    alt_line_last = out_line_last_q;
-    if (load_spare) begin
-      alt_r = '{
-          id: spare_q.id,
-          data: spare_q.data,
-          resp: spare_q.resp,
-          last: spare_q.last && (spare_q.beats == BeatCountWidth'(1))
-      };
-      alt_poison = spare_q.poison;
-      alt_left = spare_q.beats;
-      alt_line_last = spare_q.last;
-    end else if (load_bypass) begin
-      alt_r = byp_r_i;
-      alt_poison = 1'b0;
-      alt_left = BeatCountWidth'(1);
-      alt_line_last = byp_r_i.last;
-    end else if (load_refused) begin
-      alt_r = '{id: gen.id, data: '0, resp: gen.resp, last: gen_last};
-      alt_poison = 1'b0;
-      alt_left = BeatCountWidth'(1);
-      alt_line_last = gen_last;
-    end else if (out_take) begin
-      alt_r.last = out_line_last_q && (out_left_q == BeatCountWidth'(2));
-      alt_left = out_left_q - 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (load_prot) begin
-      out_d = '{
+  assign prot_slot = '{
+      r: '{
           id: prot_r_i.id,
           data: prot_r_i.data,
           resp: prot_r_i.resp,
           last: prot_r_i.last && (prot_r_i.beats == BeatCountWidth'(1))
+      },
+      poison: prot_r_i.poison,
+      line_last: prot_r_i.last
+  };
+
+  always_comb begin
+    source_slot = '{
+        r: '{
+            id: spare_q.id,
+            data: spare_q.data,
+            resp: spare_q.resp,
+            last: spare_q.last && (spare_q.beats == BeatCountWidth'(1))
+        },
+        poison: spare_q.poison,
+        line_last: spare_q.last
+    };
+    source_left = spare_q.beats;
+    if (load_bypass) begin
+      source_slot = '{r: byp_r_i, poison: 1'b0, line_last: byp_r_i.last};
+      source_left = BeatCountWidth'(1);
+    end else if (load_refused) begin
+      source_slot = '{
+          r: '{id: gen.id, data: '0, resp: gen.resp, last: gen_last},
+          poison: 1'b0,
+          line_last: gen_last
       };
-      out_poison_d = prot_r_i.poison;
+      source_left = BeatCountWidth'(1);
+    end
+  end
+
+  // the first slot drains a beat, refills from the second or takes the
+  // arbitration winner
+  always_comb begin
+    out_d = out_q;
+    out_left_d = out_left_q;
+    if (out_open) begin
+      out_d = hold_valid_q ? hold_q : source_slot;
+      out_left_d = hold_valid_q ? hold_left_q : source_left;
+    end else if (out_take) begin
+      out_d.r.last = out_q.line_last && (out_left_q == BeatCountWidth'(2));
+      out_left_d = out_left_q - 1'b1;
+    end
+    if (load_out && load_prot) begin
+      out_d = prot_slot;
       out_left_d = prot_r_i.beats;
-      out_line_last_d = prot_r_i.last;
-    end else begin
-      out_d = alt_r;
-      out_poison_d = alt_poison;
-      out_left_d = alt_left;
-      out_line_last_d = alt_line_last;
+    end
+  end
+
+  always_comb begin
+    hold_d = source_slot;
+    hold_left_d = source_left;
+    if (load_prot) begin
+      hold_d = prot_slot;
+      hold_left_d = prot_r_i.beats;
     end
   end
 
@@ -169,11 +187,15 @@ module ang_front_rmerge
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_left_q <= '0;
+      hold_valid_q <= 1'b0;
+      hold_left_q <= '0;
       spare_valid_q <= 1'b0;
       prot_ready_q <= 1'b0;
     end else begin
-      if (out_free) out_valid_q <= |request;
+      if (out_open) out_valid_q <= hold_valid_q || load;
       out_left_q <= out_left_d;
+      hold_valid_q <= hold_valid_q ? !out_open : load_hold;
+      if (load_hold) hold_left_q <= hold_left_d;
       spare_valid_q <= spare_valid_d;
       prot_ready_q <= !spare_valid_d;
     end
@@ -181,18 +203,17 @@ module ang_front_rmerge
 
   always_ff @(posedge clk_i) begin
     out_q <= out_d;
-    out_poison_q <= out_poison_d;
-    out_line_last_q <= out_line_last_d;
+    if (load_hold) hold_q <= hold_d;
     if (spare_fill) spare_q <= prot_r_i;
   end
 
   assign s_r_valid_o = out_valid_q;
-  assign s_r_o = out_q;
-  assign s_r_poison_o = out_poison_q;
+  assign s_r_o = out_q.r;
+  assign s_r_poison_o = out_q.poison;
 
   // release to the order table
-  assign release_valid_o = out_take && out_q.last;
-  assign release_id_o = out_q.id;
+  assign release_valid_o = out_take && out_q.r.last;
+  assign release_id_o = out_q.r.id;
 
   `ANG_ASSERT_HANDSHAKE(rmerge_s_r, s_r_valid_o, s_r_ready_i, {s_r_o, s_r_poison_o})
   `ANG_ASSERT_HANDSHAKE(rmerge_prot_r, prot_r_valid_i, prot_r_ready_o, prot_r_i)
@@ -200,6 +221,9 @@ module ang_front_rmerge
   `ANG_ASSERT(rmerge_prot_beats_nonzero, prot_r_valid_i |-> prot_r_i.beats != '0)
   `ANG_ASSERT(rmerge_spare_empty_when_ready, prot_ready_q |-> !spare_valid_q)
   `ANG_ASSERT(rmerge_left_nonzero, out_valid_q |-> out_left_q != '0)
-  `ANG_ASSERT(rmerge_last_on_final_beat, out_valid_q && out_q.last |-> out_final)
+  `ANG_ASSERT(rmerge_last_on_final_beat, out_valid_q && out_q.r.last |-> out_final)
+  `ANG_ASSERT(rmerge_hold_behind_out, hold_valid_q |-> out_valid_q)
+  `ANG_ASSERT(rmerge_hold_left_nonzero, hold_valid_q |-> hold_left_q != '0)
+  `ANG_ASSERT_ONEHOT0(rmerge_one_source, {load_prot, load_spare, load_bypass, load_refused})
 
 endmodule
