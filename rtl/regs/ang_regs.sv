@@ -452,10 +452,24 @@ module ang_regs
 
   // error log head, popped in the access phase so that the next read sees the
   // following entry
-  logic log_valid;
+  // The pop is decoded in the setup phase and registered, so that no apb pin
+  // reaches the error log. An apb access phase always follows its setup phase
+  // with the same address and data. A setup phase during reset arms nothing,
+  // and the log is empty then.
+  logic log_valid, pop_armed_q;
 
   assign log_valid = (log_count_i != '0);
-  assign log_pop_o = write && sel_err_pop && action_bit0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_armed_q <= 1'b0;
+    end else begin
+      pop_armed_q <= psel_i && !penable_i && pwrite_i &&
+          (paddr_i[ApbAddrWidth-1:2] == RegErrPop) && pstrb_i[0] && pwdata_i[0];
+    end
+  end
+
+  assign log_pop_o = pop_armed_q;
 
   // interrupt
   logic [1:0] irq_status;
@@ -561,6 +575,8 @@ module ang_regs
   `ANG_ASSERT_INIT(regs_sid_width, SIdWidth <= SIdMaxWidth)
   `ANG_ASSERT_INIT(regs_mcache_size, (McacheKiB == 8) || (McacheKiB == 16) || (McacheKiB == 32))
   `ANG_ASSERT(apb_addr_stable, access |-> (paddr_i[ApbAddrWidth-1:2] == word_q))
+  `ANG_ASSERT(log_pop_in_access, log_pop_o |-> write && sel_err_pop && action_bit0)
+  `ANG_ASSERT(log_pop_armed, write && sel_err_pop && action_bit0 && $past(rst_ni) |-> log_pop_o)
   `ANG_ASSERT(lock_freezes_config, lock_q |=> $stable({range_log2_q, pbase_q, mbase_q, tbase_q}))
   `ANG_ASSERT(lock_consistent, $rose(lock_q) |-> $past(consistent_q))
   `ANG_ASSERT(enable_needs_lock, enable_q |-> lock_q)
