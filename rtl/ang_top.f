@@ -73,9 +73,7 @@ rtl/tree/ang_tree_pipe_context.sv
 rtl/tree/ang_tree_pipe_update.sv
 rtl/tree/ang_tree_pipe.sv
 rtl/tree/ang_tree_ctx.sv
-rtl/tree/ang_tree_turn.sv
-rtl/tree/ang_tree_wb_turn.sv
-rtl/tree/ang_tree_mac_claim.sv
+rtl/tree/ang_tree_owner.sv
 rtl/tree/ang_tree_park.sv
 rtl/tree/ang_tree_hold.sv
 rtl/tree/ang_tree_walk_fill.sv

@@ -732,11 +732,16 @@ module ang_tree
   assign job_level[1] = '0;
 
   // write-back slot turn
-  ang_tree_wb_turn u_wb_turn (
+  ang_tree_owner #(
+    .Num(NumWalkSlots)
+  ) u_wb_turn (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .try_i(wb_try),
+    .request_i('0),
     .active_i(walk_active),
+    .update_valid_i(wb_try.valid),
+    .update_idx_i(wb_try.walk),
+    .update_need_i(wb_try.need),
     .valid_o(wb_turn_valid),
     .owner_o(wb_turn_owner)
   );
@@ -758,11 +763,17 @@ module ang_tree
     mac_claim_active[MacClaimWb+:NumTreeWb] = wb_active[NumTreeWb-1:0];
   end
 
-  ang_tree_mac_claim u_mac_claim (
+  ang_tree_owner #(
+    .Num(NumMacClaimers),
+    .Wait(MacClaimWait)
+  ) u_mac_claim (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .try_i(mac_try),
+    .request_i('0),
     .active_i(mac_claim_active),
+    .update_valid_i(mac_try.valid),
+    .update_idx_i(mac_try.claimer),
+    .update_need_i(mac_try.need),
     .valid_o(mac_claim_valid),
     .owner_o(mac_claim_owner)
   );

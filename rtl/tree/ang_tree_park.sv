@@ -356,24 +356,36 @@ module ang_tree_park
     end
   end
 
-  ang_tree_turn u_walk_turn (
+  // An entry being updated in this cycle is not granted, so that a turn never
+  // goes to an operation that has just finished.
+  ang_tree_owner #(
+    .Num(ParkDepth),
+    .TrackNeed(1'b0),
+    .GrantUpdated(1'b0)
+  ) u_walk_turn (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .request_i(want_walk_q & valid_q),
-    .update_i(update_i.valid),
-    .update_park_i(update_i.park),
-    .update_keeps_i(update_i.want_walk && !update_i.done),
+    .active_i('1),
+    .update_valid_i(update_i.valid),
+    .update_idx_i(update_i.park),
+    .update_need_i(update_i.want_walk && !update_i.done),
     .valid_o(walk_turn),
     .owner_o(walk_owner)
   );
 
-  ang_tree_turn u_ctx_turn (
+  ang_tree_owner #(
+    .Num(ParkDepth),
+    .TrackNeed(1'b0),
+    .GrantUpdated(1'b0)
+  ) u_ctx_turn (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .request_i(want_ctx_q & valid_q),
-    .update_i(update_i.valid),
-    .update_park_i(update_i.park),
-    .update_keeps_i(!update_i.done),
+    .active_i('1),
+    .update_valid_i(update_i.valid),
+    .update_idx_i(update_i.park),
+    .update_need_i(!update_i.done),
     .valid_o(ctx_turn),
     .owner_o(ctx_owner)
   );
