@@ -36,7 +36,13 @@ FORMAL_RUNS := \
   tree-hold-ways:tree_hold/tree_hold_ways.sby:prove \
   tree-hold-ways-cover:tree_hold/tree_hold_ways.sby:cover \
   tree-lookup-hold:tree_hold/tree_lookup_hold.sby:prove \
-  tree-lookup-hold-cover:tree_hold/tree_lookup_hold.sby:cover
+  tree-lookup-hold-cover:tree_hold/tree_lookup_hold.sby:cover \
+  tree-owner-turn:tree_owner/tree_owner.sby:turn \
+  tree-owner-wb:tree_owner/tree_owner.sby:wb \
+  tree-owner-claim:tree_owner/tree_owner.sby:claim \
+  tree-owner-turn-cover:tree_owner/tree_owner.sby:turn_cover \
+  tree-owner-wb-cover:tree_owner/tree_owner.sby:wb_cover \
+  tree-owner-claim-cover:tree_owner/tree_owner.sby:claim_cover
 
 # sizes that a proof reads from a package, as folder, file, name and value.
 # The proof runs on a copy of the sources with these values set
@@ -84,7 +90,8 @@ FORMAL_BENCHES := \
   tracker-rob:tracker_rob/sim.f:tb_tracker_rob \
   mcache-mshr:mcache_mshr/sim.f:tb_mcache_mshr \
   tree-walk-admit:tree_walk_admit/sim.f:tb_tree_walk_admit \
-  tree-hold:tree_hold/sim.f:tb_tree_hold
+  tree-hold:tree_hold/sim.f:tb_tree_hold \
+  tree-owner:tree_owner/sim.f:tb_tree_owner
 
 FORMAL_SIMS := $(foreach bench,$(FORMAL_BENCHES),$(foreach seed,$(FORMAL_SEEDS),\
   $(word 1,$(subst :, ,$(bench)))-seed$(seed)))

@@ -8,7 +8,7 @@ rtl/tree/ang_tree_exec.sv
 rtl/tree/ang_tree_exec_mac.sv
 rtl/tree/ang_tree_exec_ctr.sv
 rtl/tree/ang_tree_exec_node.sv
-rtl/tree/ang_tree_turn.sv
+rtl/tree/ang_tree_owner.sv
 rtl/tree/ang_tree_park.sv
 rtl/tree/ang_tree_hold.sv
 dv/formal/tree_hold/tb_tree_hold.sv
