@@ -80,7 +80,7 @@ module ang_tree_owner #(
     logic unused_request;
     assign unused_request = ^request_i;
   end else begin : gen_request
-    // an ask from outside lasts until an update that ends it
+    // an outside ask ends only at an update that does not keep it
     assign need = '1;
     assign ask = request_i;
   end
@@ -92,8 +92,9 @@ module ang_tree_owner #(
   logic unused_grant;
   assign unused_grant = ^grant;
 
-  // need_d at the grant and at the owner, with a compare in place of the
-  // decoded vector
+  // The need after this cycle's update is taken at the grant and at the owner
+  // by a compare, not from a decoded vector, because the park's turns have 64
+  // requesters.
   assign grant_updated = update_valid_i && (update_idx_i == grant_idx);
   assign grant_needs = grant_updated ? (update_need_i && active_i[grant_idx])
                                      : (need[grant_idx] && active_i[grant_idx]);
