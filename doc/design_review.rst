@@ -587,8 +587,8 @@ or says that none does yet.
        the resource only while two are free, and the owner is woken when
        one is.
      - ``test-tree-walk-turn``, ``test-tree-context-turn`` (both pass on the
-       RTL before the fix too; the turns are checked by ``turn_bound`` and
-       the park proof)
+       RTL before the fix too; the turns are checked by
+       ``owner_grant_bound``, the park proof and ``formal-tree-owner-turn``)
    * - 48
      - A counter-mode write stream over more than the MAC bank's lines
        evicts a dirty MAC line every few writes, and each write-back holds a
@@ -687,8 +687,9 @@ or says that none does yet.
        owner's next install that needs no slot or when its walk ends. The
        MAC-line wait is not fixed, because with 2 slots the same turn leaves
        others a slot only while both are free.
-     - ``wb_turn_bound`` and ``wb_turn_owner_needs`` in ``ang_tree_wb_turn``
-       and ``exec_wb_owner_unheld`` in ``ang_tree_exec``, asserted in every
+     - ``owner_grant_bound`` and ``owner_asked`` in the write-back slot turn
+       (``ang_tree_owner``, ``formal-tree-owner-wb``) and
+       ``exec_wb_owner_unheld`` in ``ang_tree_exec``, asserted in every
        tree unit test (``make tree-tests``). The MAC-line wait is row 55
    * - 54
      - Found by reading the design after a trial change hung a walk in a
@@ -731,8 +732,8 @@ or says that none does yet.
        issues ahead of the walks and write-backs. The wait of 256 cycles
        keeps the claim out of normal traffic, where the turn of row 53
        applied to 2 slots held back fills.
-     - ``mac_claim_bound``, ``mac_claim_owner_needs`` and
-       ``mac_claim_owner_waited`` in ``ang_tree_mac_claim`` and
+     - ``owner_grant_bound``, ``owner_asked`` and ``owner_waited`` in the
+       MAC-line slot claim (``ang_tree_owner``, ``formal-tree-owner-claim``) and
        ``exec_mac_owner_unheld`` and ``exec_mac_others_two`` in
        ``ang_tree_exec``, asserted in every tree unit test (``make
        tree-tests``). ``test-tree-mac-claim`` checks at most 22 slots freed

@@ -558,3 +558,88 @@ entry. The following are not proved:
   (``issue_replay_turn_bound``) and the retried write-backs of buffered MAC
   lines have no proof. They are checked by their assertions in the tree unit
   tests and the top-level tests.
+
+Round-robin owners
+------------------
+
+The walk-slot and context turns, the write-back slot turn and the MAC-line
+slot claim are instances of ``ang_tree_owner``, which is proved on its own in
+the configuration of each. The harness leaves asks, updates and active
+requesters free, except that an ask from outside (the park's turns) lasts
+until an update ends it, as the park keeps it. It keeps its own model of the
+needs, of their waits and of a round robin that looks first after the
+requester granted last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 13 19 13 13 6 16
+
+   * - Property
+     - Unit
+     - Size
+     - Engine
+     - Kind
+     - Result
+     - Target
+   * - One owner at a time, which keeps the turn while its need lasts and
+       has given it up in the cycle after its need ends. The owner asks, and
+       is below ``Num``. After a cycle without an owner, the turn is held
+       exactly when the requester that the round robin picks asked in that
+       cycle, its need did not end and, without ``GrantUpdated``, it was not
+       updated, and the owner is that requester. A requester that keeps
+       asking sees at most ``Num`` - 1 grants to others
+     - ``ang_tree_owner``
+     - ``Num`` 4, asks from outside, ``GrantUpdated`` 0
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-owner-turn``
+   * - The same
+     - ``ang_tree_owner``
+     - ``Num`` 4, needs kept from updates
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-owner-wb``
+   * - The same, where a need asks once it has lasted ``Wait`` cycles after
+       its first
+     - ``ang_tree_owner``
+     - ``Num`` 3, needs kept from updates, ``Wait`` 3
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-owner-claim``
+
+The cover tasks ``formal-tree-owner-turn-cover`` and
+``formal-tree-owner-wb-cover`` (bounded searches of 16 cycles) and
+``formal-tree-owner-claim-cover`` (24 cycles) reach a release by an update
+and by a requester that is no longer active, a grant held back because the
+picked requester's need ends or it is updated, and every requester granted
+after the most grants to others. That is 3 at ``Num`` 4. With the wait it
+is 1, because an owner that gave up the claim asks again only after the
+wait, and the claim proof also passed with its bound lowered to 1. The
+proofs took 16, 8 and 30 seconds and the cover tasks 23, 15 and 8 seconds
+on a loaded machine. Three faults planted in copies of the RTL, a grant to
+an entry updated in the same cycle, a release missed in a cycle with any
+update, and a round-robin pointer that stays after a grant to requester 0,
+failed the proof of the park turn (the first) and of the write-back turn
+(the other two).
+
+The testbench ``tb_tree_owner`` runs the four users' configurations at their
+shipped sizes (64 park entries, 4 walk slots, and 10 allocators with a wait
+of 256 cycles) for 50,000 cycles. It checks the same properties as concurrent
+assertions, the bounded wait as a sequence of ``Num`` grants to others that
+must not complete while the requester asks. It fails unless the park turn
+reached 63 grants to others before a grant at least 20 times, the
+write-back turn 2 at least 20 times, and the MAC-line claim 8 at least
+10 times. At seeds 1 and 2 these were about 2,000, 400 and 20, from about
+7,600, 5,100 and 130 grants. The three planted faults also failed it.
+
+The following are not proved:
+
+* The sizes are smaller than the shipped 64 park entries, 10 allocators and
+  256 cycles of wait. The logic is the same for every requester and every
+  cycle of the wait.
+* The bound counts grants, not cycles. How long an owner holds its turn
+  depends on its users and is covered by the assertions named in Unit
+  interfaces for each turn.

@@ -827,9 +827,12 @@ finishes, by taking a context or because a sweep of its page has made the
 increment fit. A replay that misses the owner's counter block parks on a
 walk and keeps the turn, and the walk holds the block for the replay after
 it, so the owner cannot lose a freed context to a miss. Both turns also end
-at reset, with their round-robin pointers. The assertions
-``turn_bound`` and ``turn_owner_asked`` in ``ang_tree_turn`` and
-``exec_walk_turn`` and ``exec_ctx_turn`` in ``ang_tree_exec_ctr``, and
+at reset, with their round-robin pointers. An entry is not granted a turn
+in a cycle in which it is updated, so a turn never goes to an operation
+that has just finished. The assertions ``owner_grant_bound`` and
+``owner_asked`` of the two round-robin owners ``u_walk_turn`` and
+``u_ctx_turn`` (``ang_tree_owner``, described below), ``exec_walk_turn``
+and ``exec_ctx_turn`` in ``ang_tree_exec_ctr``, and
 ``park_reserve_kept_over_walk`` and ``park_ctx_turn_kept_over_walk`` in
 ``ang_tree_park``, check these rules (``test-tree-walk-turn``,
 ``test-tree-context-turn``).
@@ -864,9 +867,9 @@ while two are free. The slot that frees next at a memory answer is
 therefore left to the owner, which takes it at its next try, because a walk
 retries its install 8 cycles after a failed one. The turn also ends at
 reset. It never blocks other operations for good, because they still
-take slots while two are free. The assertions ``wb_turn_bound`` (at most 3
-grants to others) and ``wb_turn_owner_needs`` (the owner still needs a
-slot) in ``ang_tree_wb_turn``, and ``exec_wb_owner_unheld`` in
+take slots while two are free. The assertions ``owner_grant_bound`` (at
+most 3 grants to others) and ``owner_asked`` (the owner still needs a slot)
+of the round-robin owner ``u_wb_turn``, and ``exec_wb_owner_unheld`` in
 ``ang_tree_exec``, check this in every tree and top-level test.
 
 A MAC-line allocation (a fill, a block MAC write or a buffered store) whose
@@ -892,9 +895,10 @@ whose write failed twice. The claim ends at the owner's next try that needs
 no slot, when the owner leaves, and at reset. The wait of 256 cycles keeps
 the claim out of normal traffic, where a wait ends at the next memory
 answer. The assertions
-``mac_claim_bound`` (at most 9 grants to others), ``mac_claim_owner_needs``
-(the owner still needs a slot) and ``mac_claim_owner_waited`` in
-``ang_tree_mac_claim``, and ``exec_mac_owner_unheld`` and
+``owner_grant_bound`` (at most 9 grants to others), ``owner_asked`` (the
+owner still needs a slot) and ``owner_waited`` (it has needed one for
+``MacClaimWait`` cycles) of the round-robin owner ``u_mac_claim``, and
+``exec_mac_owner_unheld`` and
 ``exec_mac_others_two`` in ``ang_tree_exec``, check this in every tree and
 top-level test. ``test-tree-mac-claim`` counts the slots that free after an
 allocator has needed one for 260 cycles and fails past 22, which is 2 for
@@ -1013,6 +1017,50 @@ from its first lookup, and fails with fault 2 the second time. A walk also
 starts over when another walk's install pushes out a line it has fetched, or
 when its topmost line's parent has left the cache before the install. A walk
 that has started over keeps the install turn from its admission to its end.
+
+Round-robin owners
+~~~~~~~~~~~~~~~~~~
+
+The walk-slot and context turns, the write-back slot turn and the MAC-line
+slot claim are instances of one module, ``ang_tree_owner``. It holds one
+owner at a time, granted by ``ang_rr_arb`` among the requesters that ask,
+and the owner keeps it until its ask ends. The asks of the park's turns come
+from the park, and an update of the owner that does not keep its ask ends
+the turn. The write-back turn and the MAC-line claim keep the needs of their
+requesters themselves. A need starts at a try that found no slot, and ends at
+a try that needs none or when its requester is no longer active. A requester
+whose need ends in a cycle is not granted in that cycle.
+
+==================  ==========  ==================================================
+port                direction   use
+==================  ==========  ==================================================
+``request_i``       in          asks of the user, read only without ``TrackNeed``
+``active_i``        in          requesters still present, whose needs can last
+``update_valid_i``  in          a try or update of one requester
+``update_idx_i``    in          the requester tried or updated
+``update_need_i``   in          the requester still needs the resource afterwards
+``valid_o``         out         the turn is held
+``owner_o``         out         the requester that holds it
+==================  ==========  ==================================================
+
+====================  ======================  ==================  ====================
+parameter             walk-slot, context      write-back slot     MAC-line slot claim
+====================  ======================  ==================  ====================
+``Num``               64 (``ParkDepth``)      4 (walk slots)      10 (allocators)
+``TrackNeed``         0                       1                   1
+``Wait``              0                       0                   256 (``MacClaimWait``)
+``GrantUpdated``      0                       1                   1
+====================  ======================  ==================  ====================
+
+``Wait`` is the number of cycles that a need must have lasted after its
+first before it asks, and ``GrantUpdated`` at 0 keeps the grant from an
+entry that is updated in the same cycle. The module's assertions hold in
+every instance: ``owner_grant_bound`` (a requester that keeps asking sees
+at most ``Num`` - 1 grants to others), ``owner_asked`` (the owner still
+asks), ``owner_waited`` (with a wait, the owner's need has lasted ``Wait``
+cycles) and ``owner_known`` (the owner is below ``Num``). The proof
+``formal-tree-owner-*`` and the testbench ``tb_tree_owner`` are described in
+Formal proofs, Round-robin owners.
 
 ang_crypto_share
 ----------------
