@@ -94,13 +94,18 @@ module ang_tree_owner #(
 
   // The need after this cycle's update is taken at the grant and at the owner
   // by a compare, not from a decoded vector, because the park's turns have 64
-  // requesters.
+  // requesters. The vectors are padded with zeros to a power of two, so that
+  // no index reads past their end.
+  localparam int unsigned Span = 2 ** IdxWidth;
+  logic [Span-1:0] active_span, kept_span;
+  assign active_span = Span'(active_i);
+  assign kept_span = Span'(need & active_i);
+
   assign grant_updated = update_valid_i && (update_idx_i == grant_idx);
-  assign grant_needs = grant_updated ? (update_need_i && active_i[grant_idx])
-                                     : (need[grant_idx] && active_i[grant_idx]);
+  assign grant_needs = grant_updated ? (update_need_i && active_span[grant_idx])
+                                     : kept_span[grant_idx];
   assign owner_needs = (update_valid_i && (update_idx_i == owner_o))
-                       ? (update_need_i && active_i[owner_o])
-                       : (need[owner_o] && active_i[owner_o]);
+                       ? (update_need_i && active_span[owner_o]) : kept_span[owner_o];
 
   // a requester whose need ends in this cycle is not granted
   assign take = grant_valid && !valid_o && grant_needs && (GrantUpdated || !grant_updated);
