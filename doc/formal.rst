@@ -617,9 +617,9 @@ and by a requester that is no longer active, a grant held back because the
 picked requester's need ends or it is updated, and every requester granted
 after the most grants to others. That is 3 at ``Num`` 4. With the wait it
 is 1, because an owner that gave up the claim asks again only after the
-wait, and the claim proof also passed with its bound lowered to 1. The
-proofs took 16, 8 and 30 seconds and the cover tasks 23, 15 and 8 seconds
-on a loaded machine. Three faults planted in copies of the RTL, a grant to
+wait, and the claim proof also passed with its bound lowered to 1. Run two
+at a time, the proofs took 3, 3 and 21 seconds and the cover tasks 3, 7 and
+5 seconds. Three faults planted in copies of the RTL, a grant to
 an entry updated in the same cycle, a release missed in a cycle with any
 update, and a round-robin pointer that stays after a grant to requester 0,
 failed the proof of the park turn (the first) and of the write-back turn
