@@ -27,9 +27,9 @@ module ang_aes_pipeline
   output logic [  TagWidth-1:0]                 done_tag_o
 );
 
-  localparam int unsigned NumStages = EnableAes256 ? Aes256Rounds : Aes128Rounds;
+  localparam int unsigned NumStages = (EnableAes256 ? Aes256Rounds : Aes128Rounds) - 1;
   localparam int unsigned LastStage = NumStages - 1;
-  localparam int unsigned ShortEntry = NumStages - Aes128Rounds;
+  localparam int unsigned ShortEntry = NumStages - (Aes128Rounds - 1);
 
   typedef logic [NumBlocks-1:0][BlockWidth-1:0] blocks_t;
 
@@ -69,7 +69,9 @@ module ang_aes_pipeline
 
   logic start_long;
   logic [BlockWidth-1:0] key_first, white_key, stepped_key, white_tweak;
-  blocks_t white_state;
+  logic [BlockWidth-1:0] first_key;
+  logic [7:0] first_rcon;
+  blocks_t white_state, first_state;
 
   logic [NumStages-1:0] valid_q, inverse_q, aes256_q, enter, load;
   blocks_t state_q[NumStages];
@@ -109,6 +111,38 @@ module ang_aes_pipeline
     assign white_key = stepped_key;
   end
 
+  // first round in the entry cycle, so the entry stage holds round 1's result
+  // and the key of round 2
+  for (genvar block = 0; block < NumBlocks; block++) begin : gen_first_round
+    ang_aes_round #(
+      .FinalRound(1'b0),
+      .EnableInverse(EnableInverse)
+    ) u_round (
+      .inverse_i(start_inverse_i),
+      .state_i(white_state[block]),
+      .round_key_i(white_key),
+      .state_o(first_state[block])
+    );
+  end
+
+  always_comb begin
+    if (start_long) first_rcon = start_inverse_i ? long_rcon(1, 1'b1) : long_rcon(1, 1'b0);
+    else first_rcon = start_inverse_i ? short_rcon(1, 1'b1) : short_rcon(1, 1'b0);
+  end
+
+  ang_aes_key_step #(
+    .EnableInverse(EnableInverse),
+    .EnableAes256 (EnableAes256)
+  ) u_first_key_step (
+    .inverse_i(start_inverse_i),
+    .aes256_i(start_long),
+    .rotate_i(|first_rcon),
+    .rcon_i(first_rcon),
+    .current_i(white_key),
+    .other_i(key_first),
+    .next_o(first_key)
+  );
+
   // stage entry
   for (genvar stage = 0; stage < NumStages; stage++) begin : gen_entry
     localparam bit LongHere = stage == 0;
@@ -133,8 +167,8 @@ module ang_aes_pipeline
         if (load[stage]) begin
           inverse_q[stage] <= start_inverse_i;
           aes256_q[stage] <= start_long;
-          state_q[stage] <= white_state;
-          key_q[stage] <= white_key;
+          state_q[stage] <= first_state;
+          key_q[stage] <= first_key;
           tag_q[stage] <= start_tag_i;
         end
       end
@@ -144,8 +178,8 @@ module ang_aes_pipeline
           if (enter[stage]) begin
             inverse_q[stage] <= start_inverse_i;
             aes256_q[stage] <= start_long;
-            state_q[stage] <= white_state;
-            key_q[stage] <= white_key;
+            state_q[stage] <= first_state;
+            key_q[stage] <= first_key;
             tag_q[stage] <= start_tag_i;
           end else begin
             inverse_q[stage] <= inverse_q[stage-1];
@@ -163,11 +197,11 @@ module ang_aes_pipeline
     for (genvar stage = 0; stage < NumStages; stage++) begin : gen_stage
       if (stage == 0) begin : gen_first
         always_ff @(posedge clk_i) begin
-          if (load[stage]) other_q[stage] <= key_first;
+          if (load[stage]) other_q[stage] <= white_key;
         end
       end else begin : gen_next
         always_ff @(posedge clk_i) begin
-          if (load[stage]) other_q[stage] <= enter[stage] ? key_first : key_q[stage-1];
+          if (load[stage]) other_q[stage] <= enter[stage] ? white_key : key_q[stage-1];
         end
       end
     end
@@ -199,7 +233,7 @@ module ang_aes_pipeline
 
   // full rounds with the next round key beside them
   for (genvar stage = 0; stage < LastStage; stage++) begin : gen_round
-    localparam int Round = stage + 1;
+    localparam int Round = stage + 2;
     localparam int ShortRound = Round - int'(ShortEntry);
     localparam logic [7:0] LongForwardRcon = long_rcon(Round, 1'b0);
     localparam logic [7:0] LongInverseRcon = long_rcon(Round, 1'b1);

@@ -364,6 +364,31 @@ module ang_mem
     .out_data_o(m_w_o)
   );
 
+  // manager port responses
+  // r beats and b responses are registered before routing or id release, so
+  // no port pin reaches another unit in the cycle it arrives
+  logic r_port_valid_q, b_port_valid_q, r_port_take, b_port_take;
+  maxi_r_t r_port_q;
+  maxi_b_t b_port_q;
+
+  assign r_port_take = m_r_valid_i && m_r_ready_o;
+  assign b_port_take = m_b_valid_i && m_b_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_port_valid_q <= 1'b0;
+      b_port_valid_q <= 1'b0;
+    end else begin
+      r_port_valid_q <= r_port_take;
+      b_port_valid_q <= b_port_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_port_take) r_port_q <= m_r_i;
+    if (b_port_take) b_port_q <= m_b_i;
+  end
+
   // engine write ids
   ang_mem_id_pool u_id_pool (
     .clk_i(clk_i),
@@ -373,39 +398,41 @@ module ang_mem
     .alloc_i(pool_alloc),
     .alloc_tag_i(alloc_tag),
     .free_i(pool_free),
-    .free_idx_i(m_b_i.id[PoolIdxWidth-1:0]),
+    .free_idx_i(b_port_q.id[PoolIdxWidth-1:0]),
     .free_tag_o(pool_free_tag)
   );
 
   // read responses
-  // a beat is taken only when every class has room, so m_r_ready_o depends on
-  // no input. a client that stops taking responses stops the whole channel
-  // once its queue is full, as the memory returns one stream of beats.
   mem_class_e r_class;
-  logic [NumClasses-1:0] r_room, r_route;
+  logic [NumClasses-1:0] r_room, r_spare, r_route;
   logic r_take;
   axi_r_t byp_r_in;
   mem_rd_rsp_t engine_r_in;
 
-  assign r_class = mem_class_e'(m_r_i.id[SIdWidth+:ClassWidth]);
-  assign m_r_ready_o = rst_ni && (&r_room);
-  assign r_take = m_r_valid_i && m_r_ready_o;
+  assign r_class = mem_class_e'(r_port_q.id[SIdWidth+:ClassWidth]);
+  assign r_take = r_port_valid_q;
   assign r_route = {NumClasses{r_take}} & (NumClasses'(1) << r_class);
 
+  // a beat is taken only while every class queue has room for the registered
+  // beat and one more, so m_r_ready_o depends on no input. a client that stops
+  // taking responses stops the whole channel once its queue is full, as the
+  // memory returns one stream of beats.
+  assign m_r_ready_o = rst_ni && (&(r_spare | (r_room & ~r_route)));
+
   assign byp_r_in = '{
-      id: SIdMaxWidth'(m_r_i.id[SIdWidth-1:0]),
-      data: m_r_i.data,
-      resp: m_r_i.resp,
-      last: m_r_i.last
+      id: SIdMaxWidth'(r_port_q.id[SIdWidth-1:0]),
+      data: r_port_q.data,
+      resp: r_port_q.resp,
+      last: r_port_q.last
     };
   assign engine_r_in = '{
-      tag: m_r_i.id[EngineTagWidth-1:0],
-      data: m_r_i.data,
-      err: error_resp(m_r_i.resp)
+      tag: r_port_q.id[EngineTagWidth-1:0],
+      data: r_port_q.data,
+      err: error_resp(r_port_q.resp)
     };
 
-  // response queues fall through so that the tracker sees the beat in the
-  // cycle it arrives, as the read latency budget needs
+  // the queues fall through behind the port register, so the tracker looks a
+  // beat up in the cycle after it arrives
   ang_mem_rsp_queue #(
     .Width($bits(axi_r_t)),
     .Depth(RDepth),
@@ -414,6 +441,7 @@ module ang_mem
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .room_o(r_room[ClassBypass]),
+    .spare_o(r_spare[ClassBypass]),
     .in_valid_i(r_route[ClassBypass]),
     .in_data_i(byp_r_in),
     .out_valid_o(byp_r_valid_o),
@@ -430,6 +458,7 @@ module ang_mem
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .room_o(r_room[c]),
+      .spare_o(r_spare[c]),
       .in_valid_i(r_route[c]),
       .in_data_i(engine_r_in),
       .out_valid_o(rd_rsp_valid[c]),
@@ -440,19 +469,21 @@ module ang_mem
 
   // write responses
   mem_class_e b_class;
-  logic [NumClasses-1:0] b_room, b_route;
+  logic [NumClasses-1:0] b_room, b_spare, b_route;
   logic b_take;
   axi_b_t byp_b_in;
   mem_wr_rsp_t engine_b_in;
 
-  assign b_class = mem_class_e'(m_b_i.id[SIdWidth+:ClassWidth]);
-  assign m_b_ready_o = rst_ni && (&b_room);
-  assign b_take = m_b_valid_i && m_b_ready_o;
+  assign b_class = mem_class_e'(b_port_q.id[SIdWidth+:ClassWidth]);
+  assign b_take = b_port_valid_q;
   assign b_route = {NumClasses{b_take}} & (NumClasses'(1) << b_class);
+
+  // same room rule as the read responses
+  assign m_b_ready_o = rst_ni && (&(b_spare | (b_room & ~b_route)));
   assign pool_free = b_take && (b_class != ClassBypass);
 
-  assign byp_b_in = '{id: SIdMaxWidth'(m_b_i.id[SIdWidth-1:0]), resp: m_b_i.resp};
-  assign engine_b_in = '{tag: pool_free_tag, err: error_resp(m_b_i.resp)};
+  assign byp_b_in = '{id: SIdMaxWidth'(b_port_q.id[SIdWidth-1:0]), resp: b_port_q.resp};
+  assign engine_b_in = '{tag: pool_free_tag, err: error_resp(b_port_q.resp)};
 
   ang_mem_rsp_queue #(
     .Width($bits(axi_b_t)),
@@ -462,6 +493,7 @@ module ang_mem
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .room_o(b_room[ClassBypass]),
+    .spare_o(b_spare[ClassBypass]),
     .in_valid_i(b_route[ClassBypass]),
     .in_data_i(byp_b_in),
     .out_valid_o(byp_b_valid_o),
@@ -478,6 +510,7 @@ module ang_mem
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .room_o(b_room[c]),
+      .spare_o(b_spare[c]),
       .in_valid_i(b_route[c]),
       .in_data_i(engine_b_in),
       .out_valid_o(wr_rsp_valid[c]),
@@ -517,8 +550,11 @@ module ang_mem
   `ANG_ASSERT(byp_wlast_burst, burst_beat |-> byp_w_i.last == (burst_left_q == AxiLenWidth'(1)))
 
   // id layout on the manager port
+  mem_class_e port_r_class, port_b_class;
   logic m_aw_engine, m_ar_engine, m_aw_single_line, m_ar_single_line;
 
+  assign port_r_class = mem_class_e'(m_r_i.id[SIdWidth+:ClassWidth]);
+  assign port_b_class = mem_class_e'(m_b_i.id[SIdWidth+:ClassWidth]);
   assign m_aw_engine = mem_class_e'(m_aw_o.id[SIdWidth+:ClassWidth]) != ClassBypass;
   assign m_ar_engine = mem_class_e'(m_ar_o.id[SIdWidth+:ClassWidth]) != ClassBypass;
   assign m_aw_single_line = (m_aw_o.len == '0) && (m_aw_o.size == LineSize)
@@ -530,11 +566,11 @@ module ang_mem
   `ANG_ASSERT(m_b_id_fits, m_b_valid_i |-> 32'(m_b_i.id) < 2 ** (SIdWidth + ClassWidth))
   `ANG_ASSERT(
     m_r_engine_tag_fits,
-    m_r_valid_i && r_class != ClassBypass |-> 32'(m_r_i.id[SIdWidth-1:0]) < 2 ** EngineTagWidth)
+    m_r_valid_i && port_r_class != ClassBypass |-> 32'(m_r_i.id[SIdWidth-1:0]) < 2 ** EngineTagWidth)
   `ANG_ASSERT(
     m_b_engine_idx_fits,
-    m_b_valid_i && b_class != ClassBypass |-> 32'(m_b_i.id[SIdWidth-1:0]) < NumMemWriteIds)
-  `ANG_ASSERT(m_r_engine_single_beat, r_take && r_class != ClassBypass |-> m_r_i.last)
+    m_b_valid_i && port_b_class != ClassBypass |-> 32'(m_b_i.id[SIdWidth-1:0]) < NumMemWriteIds)
+  `ANG_ASSERT(m_r_engine_single_beat, r_port_take && port_r_class != ClassBypass |-> m_r_i.last)
   `ANG_ASSERT(m_aw_engine_line, m_aw_valid_o && m_aw_engine |-> m_aw_single_line)
   `ANG_ASSERT(m_ar_engine_line, m_ar_valid_o && m_ar_engine |-> m_ar_single_line)
 
@@ -552,8 +588,8 @@ module ang_mem
   // that did would stall every class behind a client that can itself be
   // waiting for one of the beats held up
   for (genvar c = FirstEngine; c < NumClasses; c++) begin : gen_room_checks
-    `ANG_ASSERT(engine_r_room, m_r_valid_i |-> r_room[c])
-    `ANG_ASSERT(engine_b_room, m_b_valid_i |-> b_room[c])
+    `ANG_ASSERT(engine_r_room, m_r_valid_i |-> r_spare[c] || (r_room[c] && !r_route[c]))
+    `ANG_ASSERT(engine_b_room, m_b_valid_i |-> b_spare[c] || (b_room[c] && !b_route[c]))
   end
 
 `ifndef ANG_SYNTHESIS
@@ -642,7 +678,7 @@ module ang_mem
     if (!rst_ni) begin
       port_write_busy_q <= '0;
     end else begin
-      if (m_b_fire && b_class != ClassBypass) port_write_busy_q[m_b_idx] <= 1'b0;
+      if (m_b_fire && port_b_class != ClassBypass) port_write_busy_q[m_b_idx] <= 1'b0;
       if (m_aw_fire && m_aw_class != ClassBypass) begin
         port_write_busy_q[m_aw_idx] <= 1'b1;
         port_write_class_q[m_aw_idx] <= m_aw_class;
@@ -654,11 +690,11 @@ module ang_mem
               m_aw_fire && m_aw_class != ClassBypass |-> 32'(m_aw_idx) < NumMemWriteIds)
   `ANG_ASSERT(write_id_not_reissued,
               m_aw_fire && m_aw_class != ClassBypass |-> !port_write_busy_q[m_aw_idx])
-  `ANG_ASSERT(write_b_in_pool, m_b_fire && b_class != ClassBypass |-> 32'(m_b_idx) < NumMemWriteIds)
+  `ANG_ASSERT(write_b_in_pool, m_b_fire && port_b_class != ClassBypass |-> 32'(m_b_idx) < NumMemWriteIds)
   `ANG_ASSERT(write_b_for_issued_id,
-              m_b_fire && b_class != ClassBypass |-> port_write_busy_q[m_b_idx])
+              m_b_fire && port_b_class != ClassBypass |-> port_write_busy_q[m_b_idx])
   `ANG_ASSERT(write_b_class_matches,
-              m_b_fire && b_class != ClassBypass |-> port_write_class_q[m_b_idx] == b_class)
+              m_b_fire && port_b_class != ClassBypass |-> port_write_class_q[m_b_idx] == port_b_class)
 
   // engine read ids seen on the port
   logic [NumClasses-1:FirstEngine][EngineTags-1:0] port_read_busy_q;
@@ -667,7 +703,7 @@ module ang_mem
     if (!rst_ni) begin
       port_read_busy_q <= '0;
     end else begin
-      if (m_r_fire && r_class != ClassBypass) port_read_busy_q[r_class][m_r_tag] <= 1'b0;
+      if (m_r_fire && port_r_class != ClassBypass) port_read_busy_q[port_r_class][m_r_tag] <= 1'b0;
       if (m_ar_fire && m_ar_class != ClassBypass) port_read_busy_q[m_ar_class][m_ar_tag] <= 1'b1;
     end
   end
@@ -675,7 +711,7 @@ module ang_mem
   `ANG_ASSERT(read_id_not_reissued,
               m_ar_fire && m_ar_class != ClassBypass |-> !port_read_busy_q[m_ar_class][m_ar_tag])
   `ANG_ASSERT(read_r_for_issued_id,
-              m_r_fire && r_class != ClassBypass |-> port_read_busy_q[r_class][m_r_tag])
+              m_r_fire && port_r_class != ClassBypass |-> port_read_busy_q[port_r_class][m_r_tag])
 
   // an engine client takes read data in the cycle it arrives while a read of
   // its class is outstanding on the port

@@ -9,6 +9,7 @@ module ang_mem_rsp_queue #(
   input  logic             clk_i,
   input  logic             rst_ni,
   output logic             room_o,
+  output logic             spare_o,
   input  logic             in_valid_i,
   input  logic [Width-1:0] in_data_i,
   output logic             out_valid_o,
@@ -18,7 +19,7 @@ module ang_mem_rsp_queue #(
 
   logic push, stored_valid;
   logic [Width-1:0] stored_data;
-  logic [CountWidth-1:0] count_unused;
+  logic [CountWidth-1:0] count;
 
   // an arriving entry skips the fifo only when it is empty and the client takes it now
   if (FallThrough) begin : gen_fall_through
@@ -44,8 +45,11 @@ module ang_mem_rsp_queue #(
     .pop_valid_o(stored_valid),
     .pop_ready_i(out_ready_i),
     .pop_data_o(stored_data),
-    .count_o(count_unused)
+    .count_o(count)
   );
+
+  // room for two entries
+  assign spare_o = 32'(count) + 2 <= Depth;
 
   `ANG_ASSERT(rsp_queue_room, in_valid_i |-> room_o)
   `ANG_ASSERT_HANDSHAKE(rsp_queue_out, out_valid_o, out_ready_i, out_data_o)

@@ -82,11 +82,11 @@ package ang_pkg;
   localparam int unsigned MacLatency = 2;
 
   function automatic int unsigned lane_latency(input logic aes256);
-    return (aes256 ? Aes256Rounds : Aes128Rounds) + 1;
+    return aes256 ? Aes256Rounds : Aes128Rounds;
   endfunction
 
   function automatic int unsigned pad_latency(input logic aes256);
-    return (aes256 ? Aes256Rounds : Aes128Rounds) + 2;
+    return (aes256 ? Aes256Rounds : Aes128Rounds) + 1;
   endfunction
 
   typedef enum logic [1:0] {

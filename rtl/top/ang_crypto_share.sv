@@ -37,7 +37,7 @@ module ang_crypto_share
   input  logic     mac_rsp_valid_i
 );
 
-  localparam int unsigned TreePadLatency = Aes128Rounds + 2;
+  localparam int unsigned TreePadLatency = pad_latency(1'b0);
 
   // pad lane grant
   logic pad_pick_tree, pad_fire;

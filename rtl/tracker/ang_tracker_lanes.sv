@@ -84,8 +84,8 @@ module ang_tracker_lanes
     output logic  [RobIdxWidth-1:0] rob_next_idx_o
 );
 
-  localparam int unsigned ShortSlot = Aes128Rounds + 1;
-  localparam int unsigned LongSlot = Aes256Rounds + 1;
+  localparam int unsigned ShortSlot = lane_latency(1'b0);
+  localparam int unsigned LongSlot = lane_latency(1'b1);
 
   function automatic logic [DataWidth-1:0] byte_mask(input logic [StrbWidth-1:0] strb);
     logic [DataWidth-1:0] mask;

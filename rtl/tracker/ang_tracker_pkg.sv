@@ -23,13 +23,14 @@ package ang_tracker_pkg;
   localparam int unsigned FlagByte = 56;
 
   // completion timeline, long enough for an aes-256 lane result
-  localparam int unsigned SlotDepth = Aes256Rounds + 2;
+  localparam int unsigned SlotDepth = lane_latency(1'b1) + 1;
 
   // a keystream pick held this many cycles takes the data lanes from the step
   // and the port. it then waits only for the result cycles of aes-256 lines
   // launched before, so it launches within KeystreamWaitMax cycles of its pick
   localparam int unsigned KeystreamWaitLimit = 4;
-  localparam int unsigned KeystreamWaitMax = KeystreamWaitLimit + Aes256Rounds - Aes128Rounds;
+  localparam int unsigned KeystreamWaitMax =
+      KeystreamWaitLimit + lane_latency(1'b1) - lane_latency(1'b0);
   localparam int unsigned KeystreamWaitWidth = $clog2(KeystreamWaitMax + 2);
 
   // an aes-128 lane step that has held its turn this many cycles is chosen in
@@ -39,7 +40,8 @@ package ang_tracker_pkg;
   // a keystream pick and a completion gap at most 3, so a delivery or merge
   // launches within ShortWaitMax cycles of taking its turn
   localparam int unsigned ShortWaitLimit = 4;
-  localparam int unsigned ShortWaitMax = ShortWaitLimit + Aes256Rounds - Aes128Rounds + 4;
+  localparam int unsigned ShortWaitMax =
+      ShortWaitLimit + lane_latency(1'b1) - lane_latency(1'b0) + 4;
 
   // a commit's wait counts only cycles with queue room. once it is at the
   // limit every other commit launches only with two places free, so the queue
@@ -52,13 +54,14 @@ package ang_tracker_pkg;
   // slot leaves one lane issue cycle empty, and then waits only for that gap
   // to reach the end of the timeline
   localparam int unsigned CompletionWaitLimit = 2;
-  localparam int unsigned CompletionWaitMax = CompletionWaitLimit + Aes256Rounds;
+  localparam int unsigned CompletionWaitMax = CompletionWaitLimit + lane_latency(1'b1) - 1;
   localparam int unsigned CompletionWaitWidth = $clog2(CompletionWaitMax + 2);
-  localparam int unsigned GapTravel = Aes128Rounds;
+  localparam int unsigned GapTravel = lane_latency(1'b0) - 1;
   localparam int unsigned GapTravelWidth = $clog2(GapTravel + 1);
 
-  // an aes-256 lane holds fifteen commits in flight, all with a place reserved
-  localparam int unsigned CommitFifoDepth = Aes256Rounds + 6;
+  // an aes-256 lane holds a commit in flight per cycle of its latency, all
+  // with a place reserved
+  localparam int unsigned CommitFifoDepth = lane_latency(1'b1) + 6;
   localparam int unsigned PadFifoDepth = 8;
   localparam int unsigned MetaFifoDepth = 16;
   localparam int unsigned ErrFifoDepth = 4;

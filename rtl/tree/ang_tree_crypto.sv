@@ -37,6 +37,8 @@ module ang_tree_crypto
   output logic busy_o
 );
 
+  localparam int unsigned PadLatency = pad_latency(1'b0);
+
   logic [NumJobs-1:0] used_q;
   logic [NumJobs-1:0] src_q;
   logic [NumJobs-1:0][OwnerWidth-1:0] owner_q;
@@ -158,7 +160,8 @@ module ang_tree_crypto
   `ANG_ASSERT(crypto_mac_rsp_known_job, mac_rsp_valid_i |-> used_q[JobIdxWidth'(mac_rsp_i.tag)])
   `ANG_ASSERT(crypto_pad_rsp_known_job, pad_rsp_valid_i |-> used_q[done_idx])
   `ANG_ASSERT(crypto_mac_latency, mac_req_valid_o && mac_req_ready_i |-> ##2 mac_rsp_valid_i)
-  `ANG_ASSERT(crypto_pad_latency, pad_req_valid_o && pad_req_ready_i |-> ##12 pad_rsp_valid_i)
+  `ANG_ASSERT(crypto_pad_latency,
+              pad_req_valid_o && pad_req_ready_i |-> ##PadLatency pad_rsp_valid_i)
   `ANG_ASSERT(crypto_queue_room, pad_push |-> pad_room)
   `ANG_ASSERT(crypto_queue_bound, pad_count <= (JobIdxWidth + 1)'(NumJobs))
 

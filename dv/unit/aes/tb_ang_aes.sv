@@ -16,7 +16,7 @@ module tb_ang_aes;
   localparam int unsigned BurstLength = 64;
   localparam longint LoadBusy128 = 10;
   localparam longint LoadBusy256 = 13;
-  localparam longint HashKeyDelay = 13;
+  localparam longint HashKeyDelay = longint'(pad_latency(1'b0)) + 1;
   localparam longint HashKeyDelayMax = HashKeyDelay + 4;
 
   typedef enum int {
@@ -981,9 +981,9 @@ module tb_ang_aes;
     if (!$value$plusargs("fixtures=%s", fixtures)) fixtures = "dv/tests/fixtures";
     if (!$value$plusargs("random_cycles=%d", random_cycles)) random_cycles = 10000;
     reference_check();
-    if (lane_latency(1'b0) != 11 || pad_latency(1'b0) != 12 || lane_latency(1'b1) != 15 ||
-        pad_latency(1'b1) != 16) begin
-      finish_test("package latencies differ from Nr+1 and Nr+2");
+    if (lane_latency(1'b0) != 10 || pad_latency(1'b0) != 11 || lane_latency(1'b1) != 14 ||
+        pad_latency(1'b1) != 15) begin
+      finish_test("package latencies differ from Nr and Nr+1");
     end
     foreach (slots[id]) slots[id] = new();
     zero_slot_rate = 0;

@@ -13,7 +13,7 @@ module tb_ang_tree #(
   localparam int unsigned MaxErrors = 40;
   localparam int unsigned MaxReports = 25;
   localparam int unsigned NumTags = 1 << TrackerTagWidth;
-  localparam int unsigned TreePadLatency = Aes128Rounds + 2;
+  localparam int unsigned TreePadLatency = pad_latency(1'b0);
   localparam longint OpLimit = 40000;
   localparam longint QuietLimit = 200000;
   localparam int unsigned FailedWriteBackEntries = 4;
