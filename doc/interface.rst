@@ -293,6 +293,12 @@ of ``SIdWidth + 2`` bits and no user signals: ``m_axi_awvalid_o``,
 ``m_axi_rlast_i``. Address, data, strobe, length, size, burst, lock, cache,
 protection and QoS widths are those of ``s_axi``.
 
+Every R beat and B response is registered as it is taken, and
+``m_axi_rready_o`` and ``m_axi_bready_o`` depend on no input. The inputs
+``m_axi_arready_i``, ``m_axi_awready_i`` and ``m_axi_wready_i`` drive only
+registers, so no ``m_axi`` input reaches an output of the block in the same
+cycle.
+
 The two upper ID bits form a class tag.
 
 .. list-table::

@@ -136,8 +136,8 @@ chosen. While k keystreams are due, each of them launches within 9k cycles.
 The assertion ``ops_keystream_wait_bound`` in ``ang_tracker_launch`` checks the
 8 cycles.
 
-Lines complete one a cycle through a timeline of 16 places. A lane operation
-takes its place at issue, 10 places from the end for an AES-128 key and 14
+Lines complete one a cycle through a timeline of 15 places. A lane operation
+takes its place at issue, 9 places from the end for an AES-128 key and 13
 for AES-256, and its result returns as it leaves. A keystream takes a lane
 result cycle but no place, because its result goes to the tracker's keystream
 store. A finished counter-mode check or commit enters at the end, behind the
@@ -147,10 +147,10 @@ empty, so once the oldest line has waited 2 cycles (``CompletionWaitLimit``),
 the step's lane launches and the returning data are turned away until the
 AES-128 issue position is free (no AES-256 operation was issued 4 cycles
 before). That cycle issues nothing into the timeline, and the
-empty place it leaves reaches the end 10 cycles later. No other gap is made
+empty place it leaves reaches the end 9 cycles later. No other gap is made
 while one travels, and the next oldest line starts its count of 2 only after
 the line before has entered. Keystreams are not turned away. The oldest line
-therefore completes at most 16 cycles (``CompletionWaitMax``) after it became
+therefore completes at most 15 cycles (``CompletionWaitMax``) after it became
 the oldest, which the assertion ``ops_completion_wait_bound`` checks. Plain
 completions wait while a counter-mode line waits.
 
@@ -168,7 +168,7 @@ meanwhile.
 
 A completion hold and the turn's step need the same free AES-128 issue
 position. The hold wins that cycle, and the step launches in a later cycle
-in which the position is free, because no other hold follows for 10 cycles.
+in which the position is free, because no other hold follows for 9 cycles.
 The AES-256 results issued before the turn take up to 4 more cycles to pass,
 the choice ahead of the launch takes one, and keystream choices at their
 limit and one completion gap take at most 3, so the step launches at most 12
@@ -251,6 +251,40 @@ keystream and the pad from the tracker's own stores and asks ``ang_mac``
 ahead of write-once tags waiting in the tracker. A write-once commit forms its
 tag after its encryption, from a copy of the committed line.
 
+Read responses
+~~~~~~~~~~~~~~
+
+A line read's beat reaches the tracker from the port register of
+``ang_mem``, one cycle after it was on ``m_axi`` R. In that cycle the tracker
+selects the returning tracker's fields by the tag and decides as above: a
+drop, an error, a lane issue, a plain completion, a counter-mode check or
+parking. A lane issue addresses the key RAM of ``ang_aes`` and the tracker's
+tweak RAM in the same cycle. The drop and retry rules, the reorder buffer and
+the line locks act on the beat in this cycle.
+
+Two paths cross unit boundaries without a register on either side. The
+first runs from the port register of ``ang_mem`` through its fall-through
+queue and the lookup into the key RAM address and the lane start of
+``ang_aes``. The second runs from the last round in ``ang_aes`` through the
+tracker's result slot into the ``s_axi`` R register of ``ang_front``.
+
+=========  ============================================================
+cycle      XTS read with an AES-128 key, beat on ``m_axi`` R in cycle 0
+=========  ============================================================
+0          port register in ``ang_mem``
+1          lookup, key RAM and tweak RAM read, lane issue
+2          whitening and round 1 into the first stage register
+3 to 10    rounds 2 to 9
+11         round 10, into the ``s_axi`` R register
+12         ``s_axi`` R valid
+=========  ============================================================
+
+An AES-256 key adds four cycles. With the two cycles of the request path, an
+XTS read's first beat comes 14 cycles (AES-128) or 18 cycles (AES-256) over
+memory latency (``make test-top-perf``). A counter-mode read whose counters
+and MAC line are cached pays the port cycle as well and returns its first
+beat 8 cycles over memory latency (``make test-top-counter-perf``).
+
 Command fence
 ~~~~~~~~~~~~~
 
@@ -267,7 +301,8 @@ ang_aes
 The unit holds 64 key slots and the integrity key, four data lanes that
 together take one 512-bit line per cycle, and one pad lane that takes one
 128-bit block per cycle. Every stage computes one AES round, with the round
-key expanded on the fly beside it.
+key expanded on the fly beside it, and the whitening shares the first stage
+with round 1.
 
 Key slots
 ~~~~~~~~~
@@ -282,7 +317,7 @@ when the sweep has finished. Loads and zeroization wait for the sweep.
 
 ``integrity_key`` loads Ki (AES-128). The unit then computes H = AES_Ki(0)
 on the pad lane and presents it on ``hash_key`` for one cycle with
-``hash_key_valid``, 13 cycles after the handshake, or up to 4 cycles later
+``hash_key_valid``, 12 cycles after the handshake, or up to 4 cycles later
 when AES-256 pad requests were issued just before. ``integrity_key_ready`` is
 low from the handshake until ``hash_key_valid``, and ``pad_req_ready`` is low
 while H waits to be issued. Pad requests under Ki ignore their key ID.
@@ -306,9 +341,10 @@ Data lanes
 
 A line operation is issued in two cycles. In cycle c the ``lane_issue``
 handshake carries the operation and the key ID, and the key RAM is read. In
-cycle c+1 ``lane_payload`` carries the line, the XTS tweak T and a tag. The
-payload input is sampled exactly one cycle after every issue handshake and
-has no valid of its own.
+cycle c+1 ``lane_payload`` carries the line, the XTS tweak T and a tag, and
+the whitening and round 1 are computed from it and the key RAM's word into
+the first stage register. The payload input is sampled exactly one cycle
+after every issue handshake and has no valid of its own.
 
 =================  ==========================================================
 operation          result
@@ -320,7 +356,7 @@ LaneEcbEncrypt     each block encrypted alone with K1 (keystream). The tweak
                    is ignored
 =================  ==========================================================
 
-The result appears on ``lane_result`` in cycle c+Nr+1, where Nr is 10 for
+The result appears on ``lane_result`` in cycle c+Nr, where Nr is 10 for
 AES-128 and 14 for AES-256 keys. The result is driven from the last round
 without a register, so the receiver registers it. Operations of both key
 sizes share the lanes, so ``lane_issue_ready`` is deasserted for a request
@@ -333,7 +369,7 @@ Pad lane
 
 A ``pad_req`` handshake carries one block, the key selection (K2 of
 ``key_id``, or Ki) and a tag. The encrypted block appears on ``pad_rsp``, from
-a register, exactly Nr+2 cycles after the handshake. Ki is an AES-128 key.
+a register, exactly Nr+1 cycles after the handshake. Ki is an AES-128 key.
 ``pad_req_ready`` is deasserted only for a result-cycle conflict between key
 sizes and while H is being computed.
 
@@ -1019,7 +1055,7 @@ ang_crypto_share
 
 The tracker and the tree share the pad lane and ``ang_mac``. Requests are
 granted round-robin. Tree requests use Ki only, so their pad results return
-exactly 12 cycles after the handshake and their MAC results 2 cycles after,
+exactly 11 cycles after the handshake and their MAC results 2 cycles after,
 and the share routes each result by a record of its issue cycle, with the
 tags passed through unchanged.
 
@@ -1029,7 +1065,12 @@ ang_mem
 The unit is the AXI4 manager. It arbitrates bypass bursts and the line
 requests of the data, metadata and re-encryption classes onto ``m_axi``, and
 routes each R and B beat by the class tag of its ID into a queue of that
-class. The metadata and re-encryption classes share the cap of
+class. Every R beat (valid, ID, data, response and last) and every B response
+is captured in a port register first, and the class routing, the release of
+the write ID and every client see the registered beat one cycle after it was
+on the pins. The readies of ``m_axi`` AR, AW and W reach only registers in
+the unit's output slices, so no ``m_axi`` input has a combinational path into
+another unit. The metadata and re-encryption classes share the cap of
 ``MDCAP.SHARE``, counted against waiting bypass and data requests, and take
 turns with each other under round robin.
 
@@ -1041,21 +1082,24 @@ first B is an error is sent once more from there. Every sweep line in flight
 holds one of the 16 tags of ``ang_reenc`` until its last B, and the store
 therefore never fills. A sweep request held back by the share never
 holds up a data request. Read data of both classes goes into one path,
-because both queues pass a beat on in the cycle it arrives and ``m_axi`` R
-delivers one beat a cycle. The tracker takes one B a cycle from the two
+because both queues pass the registered beat on in the cycle it leaves the
+port register and ``m_axi`` R delivers one beat a cycle. The tracker takes one B a cycle from the two
 classes, data first. The port delivers at most one B a cycle to the two
 queues together, so neither fills while the tracker drains one a cycle.
 
 =============  =====  ========================================================
 queue          depth  output
 =============  =====  ========================================================
-R, each class  2      falls through, so the client sees a beat in the cycle it
-                      arrives
+R, each class  2      falls through, so the client sees a beat one cycle after
+                      it was on ``m_axi`` R
 B, each class  4      registered
 =============  =====  ========================================================
 
 A beat is taken from ``m_axi`` R or B only when every queue of that channel
-has room, so ``m_axi_rready_o`` and ``m_axi_bready_o`` depend on no input.
+has room for the beat in the port register and one more, so
+``m_axi_rready_o`` and ``m_axi_bready_o`` depend on no input and a registered
+beat always finds a place. A queue that the registered beat does not go to
+needs room for one.
 The memory returns one stream of beats for all classes, and a full queue
 holds up every class behind it. That is safe only under the following rule.
 
@@ -1077,10 +1121,10 @@ assertion                  check
 ``engine_rd_rsp_ready``    an engine class's read response ready is high while
                            a read of that class is outstanding on ``m_axi`` or
                            its response is offered
-``engine_r_room``          every engine R queue has room while ``m_axi`` R is
-                           valid
-``engine_b_room``          every engine B queue has room while ``m_axi`` B is
-                           valid
+``engine_r_room``          every engine R queue has room for the registered beat
+                           and one more while ``m_axi`` R is valid
+``engine_b_room``          every engine B queue has room for the registered
+                           response and one more while ``m_axi`` B is valid
 =========================  ====================================================
 
 ang_reenc
