@@ -128,7 +128,9 @@ or says that none does yet.
      - high, target unmet
      - The key RAM is addressed from RID in the port cycle, whitening has its
        own stage, and the last round drives the ``s_axi`` R register with
-       selects computed a cycle earlier.
+       selects computed a cycle earlier. Row 57 replaces the first two parts:
+       the beat is registered at the port, and the whitening joins the first
+       round.
      - ``test-top-perf`` and ``test-top-perf-aes256-notree``
    * - 12
      - Decode, a hazard compare against 176 entries, allocation, arbitration
@@ -349,7 +351,8 @@ or says that none does yet.
        read data, so it launches within 8 cycles of being chosen, and
        choices rotate among the keystreams that are due. A finished line that
        has waited 2 cycles holds off lane issues until a completion slot is
-       free, so it completes within 16 cycles. Assertions
+       free, so it completes within 15 cycles (16 before the first round
+       took the whitening, row 57). Assertions
        ``ops_keystream_wait_bound`` and ``ops_completion_wait_bound`` check
        both bounds.
      - ``test-top-keystream-bound``
@@ -505,9 +508,9 @@ or says that none does yet.
    * - 42
      - Counter-mode lines waiting for a completion place and an AES-128
        step forced by its lane turn claim the same cycles, so one of the
-       12-cycle turn bound and the 16-cycle completion bound fails.
+       12-cycle turn bound and the 15-cycle completion bound fails.
      - none, the case does not arise
-     - The completion place lies ten places after the AES-128 result place,
+     - The completion place lies nine places after the AES-128 result place,
        only one completion gap travels at a time, and the completion hold
        wins a shared cycle, so the forced step loses at most one cycle. The
        unit contract now states this order.
