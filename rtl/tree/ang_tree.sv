@@ -391,7 +391,7 @@ module ang_tree
   logic [PageRelWidth-1:0] walk_page;
   logic [NumWalkSlots-1:0] walk_active, walk_done, walk_init_first, walk_init_drop;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_pages;
-  logic [NumWalkSlots-1:0] walk_mac_fetch;
+  logic [NumWalkSlots-1:0] walk_mac_fetch, walk_mac_stale;
   err_type_e [NumWalkSlots-1:0] walk_fault;
   logic walk_free, walk_busy;
   logic [WalkIdxWidth-1:0] walk_free_idx;
@@ -527,6 +527,7 @@ module ang_tree
     .walk_init_drop_i(walk_init_drop),
     .walk_page_i(walk_pages),
     .walk_mac_fetch_i(walk_mac_fetch),
+    .walk_mac_stale_i(walk_mac_stale),
     .walk_free_i(walk_free),
     .walk_free_idx_i(walk_free_idx),
     .wb_active_i(wb_active),
@@ -669,6 +670,7 @@ module ang_tree
     .init_drop_o(walk_init_drop),
     .page_o(walk_pages),
     .mac_fetch_o(walk_mac_fetch),
+    .mac_stale_o(walk_mac_stale),
     .free_o(walk_free),
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),
@@ -713,6 +715,8 @@ module ang_tree
     .fill_fault_o(fill_fault),
     .wb_active_i(wb_active),
     .wb_line_i(wb_line),
+    .wb_start_i(wb_alloc.valid),
+    .wb_start_line_i('{is_mac: wb_alloc.is_mac, id: wb_alloc.id}),
     .mac_victim_valid_i(mac_alloc_victim_valid),
     .mac_victim_line_i(mac_alloc_victim_line),
     .job_valid_o(job_valid[0]),

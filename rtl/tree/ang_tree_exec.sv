@@ -53,6 +53,7 @@ module ang_tree_exec
   input  logic                    tree_in_wb_i,
   input  logic                    victim_mshr_hit_i,
   input  logic                    mac_victim_fetch_i,
+  input  logic [NumWalkSlots-1:0] walk_mac_stale_i,
   input  logic                    victim_held_i,
   input  logic                    fwb_hit_i,
   input  logic [ FwbIdxWidth-1:0] fwb_idx_i,
@@ -219,6 +220,11 @@ module ang_tree_exec
       && (mac_victim_state.dirty != '0) && !mac_held_i[mac_victim_i] && !mac_victim_fetch_i;
   assign mac_victim_dirty = mac_victim_waits && mac_wb_room;
 
+  // a walk's mac-line fill that a write of its line has overtaken
+  logic mac_fill_stale;
+  assign mac_fill_stale = (op_i.kind == PipeMacFill) && !op_i.reserve
+      && (op_i.owner < OwnerWidth'(NumWalkSlots)) && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
+
   // counter operations of user requests
   logic ctr_tree_write, ctr_tree_line_write, ctr_mac_line_write, ctr_advance_push, ctr_source_take;
   logic [DataWidth-1:0] ctr_tree_write_data;
@@ -384,6 +390,7 @@ module ang_tree_exec
     .fwb_hit_i(fwb_hit_i),
     .fwb_data_i(fwb_data_i),
     .fwb_fields_i(fwb_fields_i),
+    .stale_i(mac_fill_stale),
     .ok_o(mac_ok),
     .result_valid_o(mac_result_valid),
     .store_pop_o(mac_store_pop),
@@ -490,7 +497,7 @@ module ang_tree_exec
 
     // the counter block of a mac-line fill stays while the fill runs
     fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
-        && (op_i.owner < OwnerWidth'(NumWalkSlots)));
+        && (op_i.owner < OwnerWidth'(NumWalkSlots)) && !mac_fill_stale);
     fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;
     fill_block_way_o = fill_alloc_o ? tree_way_i : op_i.way;
   end

@@ -32,6 +32,8 @@ module ang_tree_exec_mac
   input logic                 fwb_hit_i,
   input logic [DataWidth-1:0] fwb_data_i,
   input logic [NumFields-1:0] fwb_fields_i,
+  // a walk's fetched line that a write has overtaken
+  input logic                 stale_i,
 
   output logic                                        ok_o,
   output logic                                        result_valid_o,
@@ -153,7 +155,13 @@ module ang_tree_exec_mac
               end
             end
           end
-          if (op_i.reserve) begin
+          if (stale_i && !op_i.reserve) begin
+            // memory holds newer fields than the walk fetched, so only the
+            // mark of a fill in flight is taken off a cached line
+            ok_o = 1'b1;
+            mac_line_write_o = mac_hit_i;
+            mac_line_state_o.filling = 1'b0;
+          end else if (op_i.reserve) begin
             // a line that is not cached waits in the failed-write-back buffer
             // and takes no way, so that fills of its set go on
             ok_o = 1'b1;
@@ -208,6 +216,9 @@ module ang_tree_exec_mac
     end
   end
 
+  `ANG_ASSERT(exec_mac_stale_untaken,
+              valid_i && (op_i.kind == PipeMacFill) && !op_i.reserve && stale_i
+              |-> !mac_write_o && !mac_tag_write_o && !fill_install_o && !fwb_free_o)
   `ANG_ASSERT(exec_mac_fwb_free_one, !(fwb_free_o && fwb_mac_push_o))
   `ANG_ASSERT(exec_mac_store_not_lost,
               valid_i && (op_i.kind == PipeStore) && !mac_write_o |-> store_push_o)

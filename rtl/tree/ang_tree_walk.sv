@@ -22,6 +22,7 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0]                   init_drop_o,
   output logic       [NumWalkSlots-1:0][PageRelWidth-1:0] page_o,
   output logic       [NumWalkSlots-1:0]                   mac_fetch_o,
+  output logic       [NumWalkSlots-1:0]                   mac_stale_o,
   output logic                                            free_o,
   output logic       [WalkIdxWidth-1:0]                   free_idx_o,
   output logic       [NumWalkSlots-1:0]                   done_o,
@@ -76,9 +77,11 @@ module ang_tree_walk
   output logic      [MshrIdxWidth-1:0] fill_done_idx_o,
   output err_type_e                    fill_fault_o,
 
-  // lines being written back
+  // lines being written back, and the write-back the pipeline starts
   input logic     [NumWb-1:0] wb_active_i,
   input meta_id_t [NumWb-1:0] wb_line_i,
+  input logic                 wb_start_i,
+  input meta_id_t             wb_start_line_i,
 
   // mac-line victims of the pipeline's allocations
   input logic     [1:0] mac_victim_valid_i,
@@ -531,6 +534,17 @@ module ang_tree_walk
   assign job_owner_o = job_owner_q;
   assign job_level_o = job_level_q;
 
+  // writes of each walk's mac line, from the eviction that starts one
+  logic [NumWalkSlots-1:0] mac_written;
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      mac_written[w] = wb_start_i && (wb_start_line_i == want_line[w][NumLevels]);
+      for (int unsigned b = 0; b < NumWb; b++) begin
+        if (wb_active_i[b] && (wb_line_i[b] == want_line[w][NumLevels])) mac_written[w] = 1'b1;
+      end
+    end
+  end
+
   // walk slots
   logic op_taken;
   assign op_taken = load && op_from_slot;
@@ -547,6 +561,7 @@ module ang_tree_walk
       .start_kind_i(start_kind_i),
       .start_page_i(start_page_i),
       .stale_i(stale_i && (stale_walk_i == WalkIdxWidth'(w))),
+      .mac_written_i(mac_written[w]),
       .idle_o(slot_idle[w]),
       .drop_o(slot_drop[w]),
       .admit_o(slot_admit[w]),
@@ -563,6 +578,7 @@ module ang_tree_walk
       .parent_counter_o(slot_parent_counter[w]),
       .mac_need_o(slot_mac_need[w]),
       .mac_fetch_o(mac_fetch_o[w]),
+      .mac_stale_o(mac_stale_o[w]),
       .live_o(level_live[w]),
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),

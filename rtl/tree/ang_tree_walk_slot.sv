@@ -17,6 +17,7 @@ module ang_tree_walk_slot
   input walk_kind_e                    start_kind_i,
   input logic       [PageRelWidth-1:0] start_page_i,
   input logic                          stale_i,
+  input logic                          mac_written_i,
 
   // state seen by the walk's arbiters
   output logic                                              idle_o,
@@ -35,6 +36,7 @@ module ang_tree_walk_slot
   output logic [NodeCounterWidth-1:0]                       parent_counter_o,
   output logic                                              mac_need_o,
   output logic                                              mac_fetch_o,
+  output logic                                              mac_stale_o,
   output logic [       NumLevels-1:0]                       live_o,
   output logic [       NumLevels-1:0]                       issued_o,
   output logic [       NumLevels-1:0][NodeCounterWidth-1:0] level_counter_o,
@@ -114,6 +116,7 @@ module ang_tree_walk_slot
     logic [MacWidth-1:0] block_mac;
     logic refetched;
     logic stale;
+    logic mac_stale;
     logic restarted;
     err_type_e fault;
     logic [NumLevels-1:0] issued;
@@ -153,9 +156,10 @@ module ang_tree_walk_slot
   assign top_o = slot_q.top;
   assign parent_counter_o = slot_q.parent_counter;
   assign mac_need_o = slot_q.mac_need;
-  // the mac-line fetch, from admission until the fill installs the line
-  assign mac_fetch_o = slot_q.mac_need && (slot_q.phase inside {PhaseFetch, PhaseVerify,
-      PhaseCheck, PhasePin, PhaseInstall, PhaseMacFill});
+  // the mac-line fetch, from admission until memory has answered the read
+  assign mac_fetch_o = slot_q.mac_need && (slot_q.phase == PhaseFetch)
+      && !mshr_done_i[mshr_q[NumLevels]] && !mshr_failed_i[mshr_q[NumLevels]];
+  assign mac_stale_o = slot_q.mac_stale;
   assign issued_o = slot_q.issued;
   assign mshr_o = mshr_q;
   assign fault_o = slot_q.fault;
@@ -468,6 +472,7 @@ module ang_tree_walk_slot
           slot_d.mac_need = 1'b0;
           slot_d.reserved = 1'b0;
           slot_d.stale = 1'b0;
+          slot_d.mac_stale = 1'b0;
           slot_d.restarted = 1'b1;
           slot_d.delay = 4'(RetryDelay);
         end
@@ -477,6 +482,13 @@ module ang_tree_walk_slot
     endcase
 
     if (stale_i && (slot_q.phase != PhaseIdle)) slot_d.stale = 1'b1;
+
+    // a write of the mac line after the read leaves the fetched fields older
+    // than memory, so the fill installs none of them
+    if (mac_written_i && slot_q.mac_need && !(slot_q.phase inside {PhaseIdle, PhaseDrop,
+        PhaseProbe, PhaseAdmit, PhaseRestart})) begin
+      slot_d.mac_stale = 1'b1;
+    end
 
     // tag results of verify jobs
     if (job_result_valid_i && (job_result_owner_i == OwnerWidth'(Index))) begin
@@ -521,6 +533,8 @@ module ang_tree_walk_slot
   `ANG_ASSERT(walk_slot_read_verify, read_i |-> verify_o && level_live[read_level_i])
   `ANG_ASSERT(walk_slot_release_finish, release_i |-> finish_o)
   `ANG_ASSERT(walk_slot_taken_valid, op_taken_i |-> op_valid_o)
+  `ANG_ASSERT(walk_slot_mac_pin_unanswered,
+              mac_fetch_o |-> !mshr_done_i[mshr_q[NumLevels]] && !mshr_failed_i[mshr_q[NumLevels]])
   `ANG_ASSERT_KNOWN(walk_slot_phase_known, slot_q.phase)
 
 endmodule

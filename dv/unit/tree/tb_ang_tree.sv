@@ -3348,6 +3348,80 @@ module tb_ang_tree #(
     wb_active_before = dut.wb_active;
   end
 
+  // A walk's fetch of a cached MAC line keeps that line from being a victim
+  // only until memory answers the read. For every fetch beside which a
+  // MAC-line allocation of its set failed, the cycles from the answer to the
+  // end of the fetch's hold on the line are measured, and more than one fails.
+  bit mac_pin_check;
+  bit mac_pin_refused[ang_tree_pkg::NumWalkSlots];
+  longint mac_pin_answered[ang_tree_pkg::NumWalkSlots];
+  longint mac_pin_worst, mac_pin_beside, mac_pin_blocked, mac_stale_fills;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !mac_pin_check) begin
+      foreach (mac_pin_refused[w]) begin
+        mac_pin_refused[w] = 1'b0;
+        mac_pin_answered[w] = -1;
+      end
+    end else begin
+      ang_tree_pkg::pipe_op_t op;
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      if (dut.u_pipe.u_update.u_exec.valid_i && dut.u_pipe.u_update.u_exec.mac_fill_stale) begin
+        mac_stale_fills++;
+      end
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+        int unsigned mshr;
+        mshr = dut.u_walk.slot_mshr[w][ang_tree_pkg::NumLevels];
+        if (!dut.walk_mac_fetch[w]) begin
+          if (mac_pin_refused[w]) begin
+            longint after;
+            after = (mac_pin_answered[w] >= 0) ? cycle - mac_pin_answered[w] : 0;
+            mac_pin_blocked++;
+            if (after > mac_pin_worst) mac_pin_worst = after;
+            if (after > 1) begin
+              fail($sformatf("cycle %0d: walk %0d kept its MAC line from being a victim %0d cycles after memory answered its read, beside a refused allocation",
+                             cycle, w, after));
+            end
+          end
+          mac_pin_refused[w] = 1'b0;
+          mac_pin_answered[w] = -1;
+        end else begin
+          if ((mac_pin_answered[w] < 0) && (dut.mshr_done[mshr] || dut.mshr_failed[mshr])) begin
+            mac_pin_answered[w] = cycle;
+          end
+          if (dut.u_pipe.u_update.u_exec.valid_i && !dut.u_pipe.u_update.u_exec.mac_ok
+              && (((op.kind == ang_tree_pkg::PipeMacFill) && !op.reserve) || (op.kind == ang_tree_pkg::PipeMacWrite))) begin
+            for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+              if (dut.u_pipe.u_update.u_exec.mac_state_i[dut.u_pipe.u_update.u_exec.mac_set][way].valid
+                  && (dut.u_pipe.u_update.u_exec.mac_tags_i[way]
+                      == ang_tree_pkg::MetaIdWidth'({dut.walk_pages[w], 3'b000}))) begin
+                if (!mac_pin_refused[w]) mac_pin_beside++;
+                mac_pin_refused[w] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The traffic of the MAC-line claim test, with the fetch check on. Walks
+  // that fetch a dirty MAC line of the one set wait for their installs while
+  // fills and block MAC writes look for a victim in that set.
+  task automatic test_mac_pin();
+    mac_pin_check = 1'b1;
+    mac_pin_worst = 0;
+    mac_pin_beside = 0;
+    mac_pin_blocked = 0;
+    mac_stale_fills = 0;
+    test_mac_claim(64, 6, 6, 100);
+    mac_pin_check = 1'b0;
+    $display("fetches with a refused allocation beside them %0d, ended %0d, longest %0d cycles after the answer; walk fills overtaken by a write %0d",
+             mac_pin_beside, mac_pin_blocked, mac_pin_worst, mac_stale_fills);
+    if (mac_pin_blocked == 0) fail("no walk's MAC-line fetch had a refused allocation beside it");
+    if (mac_stale_fills == 0) fail("no walk's MAC-line fill was overtaken by a write of its line");
+  endtask
+
   // A one-set cache, where writes to 48 pages keep most MAC lines dirty and
   // memory answers metadata writes late, so MAC-line write-back slots are
   // scarce. Readers of pages whose counter blocks are evicted
@@ -3465,6 +3539,7 @@ module tb_ang_tree #(
       "deep-set", "deep-set-small": test_deep_set();
       "mac-claim": test_mac_claim(32, 3, 3, 200);
       "mac-claim-heavy", "mac-claim-heavy-seed7": test_mac_claim(64, 12, 6, 100);
+      "mac-pin": test_mac_pin();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -13,6 +13,7 @@ TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 TREE_TESTS += tree-deep-set tree-deep-set-small
 TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
 TREE_TESTS += tree-mac-claim-heavy-seed7
+TREE_TESTS += tree-mac-pin
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -25,7 +26,7 @@ tree-tests: $(addprefix test-,$(TREE_TESTS))
 TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-parent-seed6 tree-livelock \
   tree-mac-write-fail
 TREE_SMALL += tree-init-held tree-fwb-tree-room tree-fwb-store tree-replay-turn tree-fwb-retry tree-fwb-retry-busy
-TREE_SMALL += tree-mac-claim tree-mac-claim-heavy tree-mac-claim-heavy-seed7
+TREE_SMALL += tree-mac-claim tree-mac-claim-heavy tree-mac-claim-heavy-seed7 tree-mac-pin
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
