@@ -155,7 +155,7 @@ module ang_tree
   turns_t turns;
   logic [NumWalkSlots-1:0][WayWidth-1:0] walk_hold_way;
   logic [NumMshrs-1:0] mshr_hold, mshr_blocked;
-  logic fill_install, fill_block;
+  logic fill_install, fill_block, fill_block_kept;
   logic [MshrIdxWidth-1:0] fill_block_mshr;
   logic [SetWidth-1:0] fill_block_set;
   logic [WayWidth-1:0] fill_block_way;
@@ -392,6 +392,9 @@ module ang_tree
   logic [NumWalkSlots-1:0] walk_active, walk_done, walk_init_first, walk_init_drop;
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_pages;
   logic [NumWalkSlots-1:0] walk_mac_fetch, walk_mac_stale;
+  logic install_wait;
+  tree_id_t install_line;
+  logic [SetWidth-1:0] install_set;
   err_type_e [NumWalkSlots-1:0] walk_fault;
   logic walk_free, walk_busy;
   logic [WalkIdxWidth-1:0] walk_free_idx;
@@ -528,6 +531,8 @@ module ang_tree
     .walk_page_i(walk_pages),
     .walk_mac_fetch_i(walk_mac_fetch),
     .walk_mac_stale_i(walk_mac_stale),
+    .install_wait_i(install_wait),
+    .install_set_i(install_set),
     .walk_free_i(walk_free),
     .walk_free_idx_i(walk_free_idx),
     .wb_active_i(wb_active),
@@ -624,10 +629,13 @@ module ang_tree
     .fill_install_set_o(fill_install_set),
     .fill_install_way_o(fill_install_way),
     .fill_block_o(fill_block),
+    .fill_block_kept_o(fill_block_kept),
     .fill_block_mshr_o(fill_block_mshr),
     .fill_block_set_o(fill_block_set),
     .fill_block_way_o(fill_block_way)
   );
+
+  assign install_set = (Sets > 1) ? SetWidth'(tree_set_hash(install_line)) : '0;
 
   ang_tree_hold #(
     .Sets(Sets)
@@ -638,6 +646,7 @@ module ang_tree
     .walk_page_i(walk_pages),
     .walk_way_i(walk_hold_way),
     .fill_block_i(fill_block),
+    .fill_block_kept_i(fill_block_kept),
     .fill_block_mshr_i(fill_block_mshr),
     .fill_block_set_i(fill_block_set),
     .fill_block_way_i(fill_block_way),
@@ -648,6 +657,8 @@ module ang_tree
     .mshr_valid_i(mshr_valid),
     .mshr_blocked_i(mshr_blocked),
     .mshr_hold_o(mshr_hold),
+    .install_wait_i(install_wait),
+    .install_set_i(install_set),
     .tree_set_i({clean_set, tree_line_set, tree_data_read_set}),
     .tree_held_o(tree_held),
     .mac_set_i({mac_line_set, mac_data_read_set}),
@@ -671,6 +682,8 @@ module ang_tree
     .page_o(walk_pages),
     .mac_fetch_o(walk_mac_fetch),
     .mac_stale_o(walk_mac_stale),
+    .install_wait_o(install_wait),
+    .install_line_o(install_line),
     .free_o(walk_free),
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),

@@ -39,6 +39,7 @@ module ang_tree_exec
   output logic                    fill_install_o,
   output logic [    WayWidth-1:0] fill_way_o,
   output logic                    fill_block_o,
+  output logic                    fill_block_kept_o,
   output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
   output logic [    WayWidth-1:0] fill_block_way_o,
 
@@ -73,6 +74,9 @@ module ang_tree_exec
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
+  // the set that the install token holder waits to install into
+  input  logic                    install_wait_i,
+  input  logic [    SetWidth-1:0] install_set_i,
   input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
   input  logic                    walk_free_i,
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
@@ -225,6 +229,10 @@ module ang_tree_exec
   assign mac_fill_stale = (op_i.kind == PipeMacFill) && !op_i.reserve
       && (op_i.owner < OwnerWidth'(NumWalkSlots)) && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
 
+  // no hold starts in a set that the install token holder waits for
+  logic hold_closed;
+  assign hold_closed = install_wait_i && (tree_set == install_set_i);
+
   // counter operations of user requests
   logic ctr_tree_write, ctr_tree_line_write, ctr_mac_line_write, ctr_advance_push, ctr_source_take;
   logic [DataWidth-1:0] ctr_tree_write_data;
@@ -255,6 +263,7 @@ module ang_tree_exec
     .walk_page_hit_i(walk_page_hit_i),
     .walk_page_idx_i(walk_page_idx_i),
     .walk_group_hit_i(walk_group_hit_i),
+    .hold_closed_i(hold_closed),
     .walk_group_idx_i(walk_group_idx_i),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
@@ -312,6 +321,7 @@ module ang_tree_exec
     .tree_data_i(tree_data_i),
     .tree_state_i(tree_state_i),
     .tree_held_i(tree_held_i),
+    .hold_closed_i(hold_closed),
     .mac_block_hit_i(mac_hit && mac_hit_state.fields[BlockField]),
     .mac_data_i(mac_data_i),
     .mshr_data_i(mshr_data_i),
@@ -496,6 +506,8 @@ module ang_tree_exec
     end
 
     // the counter block of a mac-line fill stays while the fill runs
+    // a read that keeps its walk's hold hands it to its fill
+    fill_block_kept_o = fill_alloc_o && op_i.hold_tree;
     fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
         && (op_i.owner < OwnerWidth'(NumWalkSlots)) && !mac_fill_stale);
     fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;

@@ -34,6 +34,7 @@ module ang_tree_exec_ctr
   input logic                    walk_page_hit_i,
   input logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input logic                    walk_group_hit_i,
+  input logic                    hold_closed_i,
   input logic [WalkIdxWidth-1:0] walk_group_idx_i,
   input logic                    walk_free_i,
   input logic [WalkIdxWidth-1:0] walk_free_idx_i,
@@ -215,6 +216,11 @@ module ang_tree_exec_ctr
               // for that walk instead
               park_o.wait_kind = WaitWalk;
               park_o.wait_id   = MshrIdxWidth'(walk_group_idx_i);
+            end else if (hold_closed_i && !op_i.hold_tree && !mac_mshr_hit_i) begin
+              // a fill would hold the block in the set that the install
+              // token holder waits for, so the read tries again at the next
+              // walk, fill or write-back end
+              park_o.wait_kind = WaitAny;
             end else if (mac_mshr_hit_i) begin
               park_o.wait_kind = WaitMshr;
               park_o.wait_id = mac_mshr_idx_i;

@@ -26,6 +26,7 @@ module ang_tree_exec_node
   input logic        [DataWidth-1:0]                  tree_data_i,
   input tree_state_t [     Sets-1:0][       Ways-1:0] tree_state_i,
   input logic        [     Ways-1:0]                  tree_held_i,
+  input logic                                         hold_closed_i,
 
   // the block mac of a probe
   input logic                 mac_block_hit_i,
@@ -151,8 +152,11 @@ module ang_tree_exec_node
           result_o.hit = tree_hit;
           result_o.way = tree_way_i;
           result_o.counter = node_counter(tree_data_i, op_i.slot);
+          // a walk that finds its block cached would hold it, so it tries
+          // again later while the install token holder waits for that set
           result_o.conflict = tree_in_wb_i
-              || (tree_mshr_hit_i && !(tree_mshr_walk_i && (tree_mshr_owner_i == op_i.owner[WalkIdxWidth-1:0])));
+              || (tree_mshr_hit_i && !(tree_mshr_walk_i && (tree_mshr_owner_i == op_i.owner[WalkIdxWidth-1:0])))
+              || (hold_closed_i && tree_hit && (op_i.level == '0));
           result_o.mac_hit = mac_block_hit_i;
           result_o.mac = mac_field(mac_data_i, FieldWidth'(BlockField));
           // a block mac whose write-back failed is taken from the buffer, not memory

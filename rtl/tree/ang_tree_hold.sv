@@ -19,6 +19,7 @@ module ang_tree_hold
 
   // counter blocks of mac-line fills, and the mac lines that fills install
   input  logic                    fill_block_i,
+  input  logic                    fill_block_kept_i,
   input  logic [MshrIdxWidth-1:0] fill_block_mshr_i,
   input  logic [    SetWidth-1:0] fill_block_set_i,
   input  logic [    WayWidth-1:0] fill_block_way_i,
@@ -29,6 +30,10 @@ module ang_tree_hold
   input  logic [    NumMshrs-1:0] mshr_valid_i,
   input  logic [    NumMshrs-1:0] mshr_blocked_i,
   output logic [    NumMshrs-1:0] mshr_hold_o,
+
+  // the set that the install token holder waits to install into
+  input logic                install_wait_i,
+  input logic [SetWidth-1:0] install_set_i,
 
   // held ways of the sets being looked up
   input  logic [NumTreePorts-1:0][SetWidth-1:0] tree_set_i,
@@ -98,5 +103,29 @@ module ang_tree_hold
   end
 
   `ANG_ASSERT(hold_fill_mshr_busy, fill_install_i |-> mshr_valid_i[fill_mshr_i])
+
+`ifndef ANG_SYNTHESIS
+  // while the install token holder waits for a way, no hold starts in that
+  // set, other than a kept walk hold that moves to its read's fill
+  logic [NumWalkSlots-1:0] walk_hold_q;
+  logic wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_hold_q <= '0;
+      wait_q <= 1'b0;
+    end else begin
+      walk_hold_q <= walk_hold_i;
+      wait_q <= install_wait_i;
+    end
+  end
+  `ANG_ASSERT(hold_install_wait_fill,
+              install_wait_i && wait_q && fill_block_i && (fill_block_set_i == install_set_i)
+              |-> fill_block_kept_i)
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_wait
+    `ANG_ASSERT(hold_install_wait_walk,
+                install_wait_i && wait_q && walk_hold_i[w] && !walk_hold_q[w]
+                |-> (Sets > 1) && (SetWidth'(walk_page_i[w]) != install_set_i))
+  end
+`endif
 
 endmodule

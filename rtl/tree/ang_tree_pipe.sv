@@ -80,6 +80,8 @@ module ang_tree_pipe
   input logic     [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
   input logic     [NumWalkSlots-1:0]                   walk_mac_fetch_i,
   input logic     [NumWalkSlots-1:0]                   walk_mac_stale_i,
+  input logic                                          install_wait_i,
+  input logic     [    SetWidth-1:0]                   install_set_i,
   input logic                                          walk_free_i,
   input logic     [WalkIdxWidth-1:0]                   walk_free_idx_i,
   input logic     [       NumWb-1:0]                   wb_active_i,
@@ -184,6 +186,7 @@ module ang_tree_pipe
   output logic [    SetWidth-1:0] fill_install_set_o,
   output logic [    WayWidth-1:0] fill_install_way_o,
   output logic                    fill_block_o,
+  output logic                    fill_block_kept_o,
   output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
   output logic [    SetWidth-1:0] fill_block_set_o,
   output logic [    WayWidth-1:0] fill_block_way_o
@@ -474,6 +477,8 @@ module ang_tree_pipe
     .walk_page_i(walk_page_i),
     .walk_mac_fetch_i(walk_mac_fetch_i),
     .walk_mac_stale_i(walk_mac_stale_i),
+    .install_wait_i(install_wait_i),
+    .install_set_i(install_set_i),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .wb_active_i(wb_active_i),
@@ -548,6 +553,7 @@ module ang_tree_pipe
     .fill_install_set_o(fill_install_set_o),
     .fill_install_way_o(fill_install_way_o),
     .fill_block_o(fill_block_o),
+    .fill_block_kept_o(fill_block_kept_o),
     .fill_block_mshr_o(fill_block_mshr_o),
     .fill_block_set_o(fill_block_set_o),
     .fill_block_way_o(fill_block_way_o)

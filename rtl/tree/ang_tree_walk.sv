@@ -23,6 +23,8 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0][PageRelWidth-1:0] page_o,
   output logic       [NumWalkSlots-1:0]                   mac_fetch_o,
   output logic       [NumWalkSlots-1:0]                   mac_stale_o,
+  output logic                                            install_wait_o,
+  output tree_id_t                                        install_line_o,
   output logic                                            free_o,
   output logic       [WalkIdxWidth-1:0]                   free_idx_o,
   output logic       [NumWalkSlots-1:0]                   done_o,
@@ -534,6 +536,20 @@ module ang_tree_walk
   assign job_owner_o = job_owner_q;
   assign job_level_o = job_level_q;
 
+  // the install token holder's install that found no way
+  logic [NumWalkSlots-1:0] slot_install_wait;
+  tree_id_t [NumWalkSlots-1:0] slot_install_line;
+  always_comb begin
+    install_wait_o = 1'b0;
+    install_line_o = '0;
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      if (slot_install_wait[w]) begin
+        install_wait_o = 1'b1;
+        install_line_o = slot_install_line[w];
+      end
+    end
+  end
+
   // writes of each walk's mac line, from the eviction that starts one
   logic [NumWalkSlots-1:0] mac_written;
   always_comb begin
@@ -579,6 +595,8 @@ module ang_tree_walk
       .mac_need_o(slot_mac_need[w]),
       .mac_fetch_o(mac_fetch_o[w]),
       .mac_stale_o(mac_stale_o[w]),
+      .install_wait_o(slot_install_wait[w]),
+      .install_line_o(slot_install_line[w]),
       .live_o(level_live[w]),
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),
@@ -645,6 +663,10 @@ module ang_tree_walk
               |-> slot_need[admit_idx] + AdmitWidth'(hold_waits_i) + claim_keep
                   <= AdmitWidth'(mshr_free_count_i))
   `ANG_ASSERT(walk_mshr_read_free, mshr_read_o |-> !mshr_read_busy_i)
+  // only the token holder installs, so one install at most waits for a way
+  `ANG_ASSERT(walk_install_wait_token,
+              install_wait_o |-> $onehot(slot_install_wait) && token_valid_q
+                  && slot_install_wait[token_slot_q])
   // a first initialization with the token is the only walk that holds mshrs
   // or can be admitted, and it never gives the token up before it ends
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_init

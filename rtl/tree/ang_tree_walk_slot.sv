@@ -37,6 +37,8 @@ module ang_tree_walk_slot
   output logic                                              mac_need_o,
   output logic                                              mac_fetch_o,
   output logic                                              mac_stale_o,
+  output logic                                              install_wait_o,
+  output tree_id_t                                          install_line_o,
   output logic [       NumLevels-1:0]                       live_o,
   output logic [       NumLevels-1:0]                       issued_o,
   output logic [       NumLevels-1:0][NodeCounterWidth-1:0] level_counter_o,
@@ -117,6 +119,7 @@ module ang_tree_walk_slot
     logic refetched;
     logic stale;
     logic mac_stale;
+    logic refused;
     logic restarted;
     err_type_e fault;
     logic [NumLevels-1:0] issued;
@@ -160,6 +163,9 @@ module ang_tree_walk_slot
   assign mac_fetch_o = slot_q.mac_need && (slot_q.phase == PhaseFetch)
       && !mshr_done_i[mshr_q[NumLevels]] && !mshr_failed_i[mshr_q[NumLevels]];
   assign mac_stale_o = slot_q.mac_stale;
+  // an install that found no way, until the next one is taken
+  assign install_wait_o = (slot_q.phase == PhaseInstall) && slot_q.refused;
+  assign install_line_o = path(slot_q.page, slot_q.level);
   assign issued_o = slot_q.issued;
   assign mshr_o = mshr_q;
   assign fault_o = slot_q.fault;
@@ -407,9 +413,11 @@ module ang_tree_walk_slot
         if (slot_q.stale && !slot_q.waiting && !op_taken_i) begin
           slot_d.phase = ((LevelWidth'(slot_q.level) != slot_q.top) || slot_q.reserved)
               ? PhaseUnpin : PhaseRestart;
+          slot_d.refused = 1'b0;
         end
         if (mine) begin
           slot_d.waiting = 1'b0;
+          slot_d.refused = !result_i.ok;
           if (!result_i.ok) begin
             slot_d.delay = 4'(RetryDelay);
           end else if (slot_q.level == '0) begin

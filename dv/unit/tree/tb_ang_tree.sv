@@ -3405,6 +3405,117 @@ module tb_ang_tree #(
     end
   end
 
+  // An install of the token holder that finds no way waits for the holds on
+  // ways of its set to end. From the cycle after its first refusal until it
+  // is taken, no hold may start in that set, except a walk's hold that a read
+  // keeps and hands to its fill, and each new hold fails.
+  bit install_check;
+  bit install_waiting;
+  int install_owner;
+  int unsigned install_set;
+  longint install_start, install_worst, install_waits, install_new_holds;
+  logic [ang_tree_pkg::NumWalkSlots-1:0] walk_installing, walk_hold_before;
+
+  for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_installing
+    assign walk_installing[w] = (dut.u_walk.gen_slot[w].u_slot.slot_q.phase == 4'd7);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !install_check) begin
+      install_waiting = 1'b0;
+    end else begin
+      ang_tree_pkg::pipe_op_t op;
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      if (install_waiting && (cycle > install_start + 1)) begin
+        int starts;
+        starts = 0;
+        if (dut.fill_block && (dut.fill_block_set == install_set)
+            && !(dut.u_pipe.u_update.u_exec.fill_alloc_o && op.hold_tree)) begin
+          starts++;
+        end
+        for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+          if (dut.walk_hold_active[w] && !walk_hold_before[w] && (dut.walk_pages[w] % McacheKiB == install_set)) starts++;
+        end
+        if (starts != 0) begin
+          install_new_holds += starts;
+          fail($sformatf("cycle %0d: a hold started in set %0d while walk %0d waited %0d cycles to install there",
+                         cycle, install_set, install_owner, cycle - install_start));
+        end
+      end
+      if (install_waiting && (!dut.walk_active[install_owner] || !walk_installing[install_owner])) begin
+        install_waiting = 1'b0;
+      end
+      if (dut.u_pipe.u_update.u_exec.valid_i && (op.kind == ang_tree_pkg::PipeInstall)
+          && (op.owner < ang_tree_pkg::NumWalkSlots)) begin
+        if (dut.u_pipe.u_update.u_exec.result_o.ok) begin
+          if (install_waiting && (cycle - install_start > install_worst)) install_worst = cycle - install_start;
+          install_waiting = 1'b0;
+        end else if (!install_waiting) begin
+          install_waiting = 1'b1;
+          install_waits++;
+          install_owner = int'(op.owner);
+          install_set = dut.u_pipe.u_update.u_exec.tree_set;
+          install_start = cycle;
+        end
+      end
+    end
+    walk_hold_before = dut.walk_hold_active;
+  end
+
+  // A one-set cache with a 64 GiB range, where the path of one page takes
+  // every way. Eight clients read page A with retry, so each read starts a
+  // fill that holds A's counter block, while a read of its sibling B walks
+  // B's block into the set. The only way B can take is A's block.
+  task automatic test_install_hold();
+    longint page_a, page_b, started, waited;
+    bit done;
+    page_a = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
+        | (longint'(2) << 6) | (longint'(1) << 3);
+    page_b = page_a + 1;
+    if (layout.node_levels != 7) fail($sformatf("install hold needs a 64 GiB range, got %0d node levels", layout.node_levels));
+    pages_list.delete();
+    pages_list.push_back(page_b);
+    pages_list.push_back(page_a);
+    setup_pages(pages_list);
+    read_line(layout.data_line(page_a, 0));
+    wait_quiet("install hold setup");
+
+    install_check = 1'b1;
+    install_worst = 0;
+    install_waits = 0;
+    install_new_holds = 0;
+    done = 1'b0;
+    started = cycle;
+    waited = 0;
+    fork
+      for (int client = 0; client < 8; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = 0; !done && cycle < started + 8000; n++) begin
+              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
+            end
+          end
+        join_none
+      end
+      begin
+        tick(300);
+        waited = cycle;
+        read_line(layout.data_line(page_b, 0));
+        waited = cycle - waited;
+        done = 1'b1;
+      end
+    join
+    wait fork;
+    install_check = 1'b0;
+    $display("read of page %0d took %0d cycles beside reads of page %0d; installs that found no way %0d, longest wait %0d cycles, holds started meanwhile %0d",
+             page_b, waited, page_a, install_waits, install_worst, install_new_holds);
+    if (install_waits == 0) fail("cover: no install found its set without a way");
+    if (waited > 2000) begin
+      fail($sformatf("read of page %0d took %0d cycles while reads of page %0d went on", page_b, waited, page_a));
+    end
+  endtask
+
   // The traffic of the MAC-line claim test, with the fetch check on. Walks
   // that fetch a dirty MAC line of the one set wait for their installs while
   // fills and block MAC writes look for a victim in that set.
@@ -3540,6 +3651,7 @@ module tb_ang_tree #(
       "mac-claim": test_mac_claim(32, 3, 3, 200);
       "mac-claim-heavy", "mac-claim-heavy-seed7": test_mac_claim(64, 12, 6, 100);
       "mac-pin": test_mac_pin();
+      "install-hold": test_install_hold();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
