@@ -3462,6 +3462,81 @@ module tb_ang_tree #(
     walk_hold_before = dut.walk_hold_active;
   end
 
+  // A walk that starts over after one of its installs gives back the count
+  // that its last installed line holds for the next level.
+  longint restarts_in_install, restarts_after_install;
+  logic [ang_tree_pkg::NumWalkSlots-1:0] walk_install_restart, walk_install_giveback;
+
+  for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_install_restart
+    assign walk_install_restart[w] = (dut.u_walk.gen_slot[w].u_slot.slot_q.phase == 4'd7)
+        && (dut.u_walk.gen_slot[w].u_slot.slot_d.phase inside {4'd11, 4'd12});
+    assign walk_install_giveback[w] = walk_install_restart[w]
+        && (3'(dut.u_walk.gen_slot[w].u_slot.slot_q.level) != dut.u_walk.gen_slot[w].u_slot.slot_q.top);
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+        if (walk_install_restart[w]) restarts_in_install++;
+        if (walk_install_giveback[w]) restarts_after_install++;
+      end
+    end
+  end
+
+  // Sixteen pages in two neighbouring groups of a 64 GiB range, read and
+  // written in a one-set cache, so that walks of sibling pages wait in
+  // admission for each other's lines and are admitted over lines that the
+  // other walk has just installed. Evictions of those lines while the later
+  // walk installs make it start over.
+  task automatic test_restart_install();
+    longint base;
+    base = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
+        | (longint'(2) << 6);
+    pages_list.delete();
+    for (int k = 0; k < 16; k++) pages_list.push_back(base + k);
+    setup_pages(pages_list);
+    wait_quiet("restart setup");
+    restarts_in_install = 0;
+    restarts_after_install = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int client = 0; client < 24; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 12; n++) begin
+            automatic longint page = pages_list[(first * 7 + n * 5 + round * 3) % 16];
+            if ((first + n) % 3 == 0) write_line(layout.data_line(page, (first + n * 9) % 64));
+            else read_line(layout.data_line(page, (first * 3 + n) % 64));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    wait_quiet("restart traffic");
+    $display("walks that started over during their installs %0d, after an install %0d",
+             restarts_in_install, restarts_after_install);
+    if (restarts_after_install == 0) fail("cover: no walk started over after one of its installs");
+    // with nothing in flight, every node counts exactly its cached children
+    begin
+      logic [ang_tree_pkg::Ways-1:0][ang_tree_pkg::MetaIdWidth-1:0] tags;
+      int cached[ang_tree_pkg::Ways];
+      tags = dut.u_mcache.u_tree_bank.u_tags.gen_flops.storage_q[0];
+      foreach (cached[way]) cached[way] = 0;
+      for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+        ang_tree_pkg::tree_id_t id;
+        id = ang_tree_pkg::tree_id_t'(tags[way]);
+        if (dut.tree_state[0][way].valid && (id.level != dut.top_level)) begin
+          cached[dut.tree_state[0][way].parent_way]++;
+        end
+      end
+      for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+        if (dut.tree_state[0][way].valid && (int'(dut.tree_state[0][way].children) != cached[way])) begin
+          fail($sformatf("way %0d counts %0d children with %0d cached", way, dut.tree_state[0][way].children,
+                         cached[way]));
+        end
+      end
+    end
+  endtask
+
   // A one-set cache with a 64 GiB range, where the path of one page takes
   // every way. Eight clients read page A with retry, so each read starts a
   // fill that holds A's counter block, while a read of its sibling B walks
@@ -3652,6 +3727,7 @@ module tb_ang_tree #(
       "mac-claim-heavy", "mac-claim-heavy-seed7": test_mac_claim(64, 12, 6, 100);
       "mac-pin": test_mac_pin();
       "install-hold": test_install_hold();
+      "restart-install": test_restart_install();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

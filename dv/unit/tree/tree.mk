@@ -13,7 +13,7 @@ TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 TREE_TESTS += tree-deep-set tree-deep-set-small
 TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
 TREE_TESTS += tree-mac-claim-heavy-seed7
-TREE_TESTS += tree-mac-pin tree-install-hold
+TREE_TESTS += tree-mac-pin tree-install-hold tree-restart-install
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -43,7 +43,7 @@ $(addprefix test-,$(TREE_SMALL)): TREE_PARAMS = -GMcacheKiB=1
 $(addprefix test-,$(TREE_4K)): TREE_PARAMS = -GMcacheKiB=4
 test-tree-range36 test-tree-range36-seed5: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
 test-tree-deep-set: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
-test-tree-deep-set-small test-tree-install-hold: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=1
+test-tree-deep-set-small test-tree-install-hold test-tree-restart-install: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=1
 test-tree-range25: TREE_PARAMS = -GRangeLog2=25 -GMcacheKiB=4
 test-tree-random-state: TREE_EXTRA = $(call sim_random_state,3,ang_tree)
 
