@@ -662,19 +662,30 @@ write of its line is in flight, and two writes of one MAC line are never in
 flight together.
 
 A walk that needs its block MAC fetches the page's first MAC line even when
-the line is cached without that field. From the walk's admission until its
-fill installs the line, or until the walk leaves without installing it, the
-cached line is not evicted, so no write of it can race the fetch and the fill
-merges into the line under its dirty fields. Stage 1 passes over that way in
+the line is cached without that field. From the walk's admission until memory
+answers its read of the line, or until the walk leaves, the cached line is not
+evicted, so no write of it can race the fetch. Stage 1 passes over that way in
 its victim choice, and stage 3 refuses a dirty victim for which stage 2 found
-the walk's MSHR. Because neither stage sees MSHRs taken in the same or the
-previous cycle, a walk is not admitted while an allocation in stage 2 or 3
-has its MAC line as the victim. A refused allocation is tried again and
-waits at most until the walk installs the line or leaves. No MAC line is therefore
-written to memory while a read of it is in flight, which the assertions
-``exec_mac_victim_unfetched`` in ``ang_tree_exec`` and
-``wb_mac_write_unfetched`` in ``ang_tree_wb`` check
-(``test-tree-mac-claim-heavy-seed7``).
+the walk's fetch still unanswered. Because neither stage sees MSHRs taken in
+the same or the previous cycle, a walk is not admitted while an allocation in
+stage 2 or 3 has its MAC line as the victim. A refused allocation is tried
+again, and from the cycle after the answer the line can be its victim. No MAC
+line is therefore written to memory while a read of it is in flight, which the
+assertions ``exec_mac_victim_unfetched`` in ``ang_tree_exec``,
+``wb_mac_write_unfetched`` in ``ang_tree_wb`` and
+``walk_slot_mac_pin_unanswered`` in ``ang_tree_walk_slot`` check
+(``test-tree-mac-claim-heavy-seed7``, ``test-tree-mac-pin``).
+
+The walk's fill of the line comes only after its installs. If an eviction
+has started a write of the line after the answer, memory holds newer fields
+than the walk fetched, so that fill installs none of them. It clears the fill
+mark of a cached line and ends the walk, and the reads that the walk woke
+fetch the line again. Otherwise the fill merges into the line under its dirty
+fields, as a fill does (assertion ``exec_mac_stale_untaken`` in
+``ang_tree_exec_mac``). Before this rule the line stayed out of victim choice
+until the walk's fill, so an allocation of its set could wait for every
+install of the walk (``test-tree-mac-pin`` measured 505 cycles after the
+answer).
 
 A MAC line whose write-back fails twice is logged once, like a tree line.
 When the cache holds the line again, because a store has allocated it since
@@ -913,9 +924,26 @@ the set leaves or unpins without an install. Holds end at replays, which need on
 read that keeps its walk's hold, an MSHR that no walk owns. Write-back slots
 free when memory answers or, for a MAC line that failed twice, after one
 restore operation. A line pinned by children unpins when its descendants
-leave, and the unit evicts leaves of every set in turn. A new hold can
-start on a cached block while the walk waits, so the wait has no bound in
-cycles.
+leave, and the unit evicts leaves of every set in turn.
+
+From the cycle after an install of the token holder finds no way until one
+of its installs is taken, or until the walk starts over or ends, no hold
+starts in that set. A walk whose level-0 probe finds its block cached there
+gets a conflict and probes again 8 cycles later, and a CtrRead that hits its
+block there and would start a MAC-line fill waits instead for the next walk,
+fill or write-back end. A read that keeps its walk's hold may still hand that
+hold to its fill, and a read may still join a fill in flight. The install
+therefore waits only for the holds that it found, each of which ends at the
+replays of the operations that its walk or fill woke (a fill's hold after
+memory answers the fill), for leaves to leave and for a write-back slot
+under the write-back slot turn. Before this rule a new hold could start on a
+cached block at any time during the wait, and reads that kept starting fills
+on one block kept a walk from installing for as long as they went on
+(``test-tree-install-hold``, 7,641 cycles before the rule and 82 after it).
+The assertions ``hold_install_wait_fill`` and ``hold_install_wait_walk`` in
+``ang_tree_hold`` check that no other hold starts in the set, and
+``walk_install_wait_token`` in ``ang_tree_walk`` that only the token holder
+waits in this way.
 
 The one hold that lasts until an install is that of a first initialization
 on the blocks of its group, its level-1 node and the level-2 node above. That
@@ -927,7 +955,8 @@ are admitted, and while it holds the token no other walk is, so it never
 waits for MSHRs held by walks that wait for the token. A walk held back in
 this way neither takes nor keeps the admission claim. A walk that starts over
 during its installs gives back the count that its last installed line holds
-for the next level. Without these rules a walk that needed the way of the
+for the next level (``test-tree-restart-install``, which checks every count
+once the unit is idle). Without these rules a walk that needed the way of the
 level-2 node waited for the first initialization, which waited for the token
 (``test-tree-deep-set``, ``test-tree-deep-set-small``). The assertions
 ``walk_init_token_alone`` and ``walk_init_token_kept`` in ``ang_tree_walk``
