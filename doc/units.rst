@@ -928,11 +928,13 @@ leave, and the unit evicts leaves of every set in turn.
 
 From the cycle after an install of the token holder finds no way until one
 of its installs is taken, or until the walk starts over or ends, no hold
-starts in that set. A walk whose level-0 probe finds its block cached there
-gets a conflict and probes again 8 cycles later, and a CtrRead that hits its
-block there and would start a MAC-line fill waits instead for the next walk,
-fill or write-back end. A read that keeps its walk's hold may still hand that
-hold to its fill, and a read may still join a fill in flight. The install
+starts anywhere in the cache. The rule covers every set, because a held block
+in another set keeps its parent pinned and so can keep a way of the
+install's set. A walk whose level-0 probe finds its block cached gets a
+conflict and probes again 8 cycles later, and a CtrRead that hits its block
+and would start a MAC-line fill waits instead for the next walk, fill or
+write-back end. A read that keeps its walk's hold may still hand that hold
+to its fill, and a read may still join a fill in flight. The install
 therefore waits only for the holds that it found, each of which ends at the
 replays of the operations that its walk or fill woke (a fill's hold after
 memory answers the fill), for leaves to leave and for a write-back slot
@@ -941,7 +943,7 @@ cached block at any time during the wait, and reads that kept starting fills
 on one block kept a walk from installing for as long as they went on
 (``test-tree-install-hold``, 7,641 cycles before the rule and 82 after it).
 The assertions ``hold_install_wait_fill`` and ``hold_install_wait_walk`` in
-``ang_tree_hold`` check that no other hold starts in the set, and
+``ang_tree_hold`` check that no other hold starts, and
 ``walk_install_wait_token`` in ``ang_tree_walk`` that only the token holder
 waits in this way.
 

@@ -393,8 +393,6 @@ module ang_tree
   logic [NumWalkSlots-1:0][PageRelWidth-1:0] walk_pages;
   logic [NumWalkSlots-1:0] walk_mac_fetch, walk_mac_stale;
   logic install_wait;
-  tree_id_t install_line;
-  logic [SetWidth-1:0] install_set;
   err_type_e [NumWalkSlots-1:0] walk_fault;
   logic walk_free, walk_busy;
   logic [WalkIdxWidth-1:0] walk_free_idx;
@@ -532,7 +530,6 @@ module ang_tree
     .walk_mac_fetch_i(walk_mac_fetch),
     .walk_mac_stale_i(walk_mac_stale),
     .install_wait_i(install_wait),
-    .install_set_i(install_set),
     .walk_free_i(walk_free),
     .walk_free_idx_i(walk_free_idx),
     .wb_active_i(wb_active),
@@ -635,8 +632,6 @@ module ang_tree
     .fill_block_way_o(fill_block_way)
   );
 
-  assign install_set = (Sets > 1) ? SetWidth'(tree_set_hash(install_line)) : '0;
-
   ang_tree_hold #(
     .Sets(Sets)
   ) u_hold (
@@ -658,7 +653,6 @@ module ang_tree
     .mshr_blocked_i(mshr_blocked),
     .mshr_hold_o(mshr_hold),
     .install_wait_i(install_wait),
-    .install_set_i(install_set),
     .tree_set_i({clean_set, tree_line_set, tree_data_read_set}),
     .tree_held_o(tree_held),
     .mac_set_i({mac_line_set, mac_data_read_set}),
@@ -683,7 +677,6 @@ module ang_tree
     .mac_fetch_o(walk_mac_fetch),
     .mac_stale_o(walk_mac_stale),
     .install_wait_o(install_wait),
-    .install_line_o(install_line),
     .free_o(walk_free),
     .free_idx_o(walk_free_idx),
     .done_o(walk_done),

@@ -74,9 +74,8 @@ module ang_tree_exec
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
-  // the set that the install token holder waits to install into
+  // the install token holder waits for a way
   input  logic                    install_wait_i,
-  input  logic [    SetWidth-1:0] install_set_i,
   input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
   input  logic                    walk_free_i,
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
@@ -229,9 +228,10 @@ module ang_tree_exec
   assign mac_fill_stale = (op_i.kind == PipeMacFill) && !op_i.reserve
       && (op_i.owner < OwnerWidth'(NumWalkSlots)) && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
 
-  // no hold starts in a set that the install token holder waits for
+  // No hold starts while the install token holder waits for a way. A hold in
+  // another set can keep a line of that set pinned through its children.
   logic hold_closed;
-  assign hold_closed = install_wait_i && (tree_set == install_set_i);
+  assign hold_closed = install_wait_i;
 
   // counter operations of user requests
   logic ctr_tree_write, ctr_tree_line_write, ctr_mac_line_write, ctr_advance_push, ctr_source_take;

@@ -31,9 +31,8 @@ module ang_tree_hold
   input  logic [    NumMshrs-1:0] mshr_blocked_i,
   output logic [    NumMshrs-1:0] mshr_hold_o,
 
-  // the set that the install token holder waits to install into
-  input logic                install_wait_i,
-  input logic [SetWidth-1:0] install_set_i,
+  // the install token holder waits for a way
+  input logic install_wait_i,
 
   // held ways of the sets being looked up
   input  logic [NumTreePorts-1:0][SetWidth-1:0] tree_set_i,
@@ -105,8 +104,8 @@ module ang_tree_hold
   `ANG_ASSERT(hold_fill_mshr_busy, fill_install_i |-> mshr_valid_i[fill_mshr_i])
 
 `ifndef ANG_SYNTHESIS
-  // while the install token holder waits for a way, no hold starts in that
-  // set, other than a kept walk hold that moves to its read's fill
+  // while the install token holder waits for a way, no hold starts, other
+  // than a kept walk hold that moves to its read's fill
   logic [NumWalkSlots-1:0] walk_hold_q;
   logic wait_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,12 +118,9 @@ module ang_tree_hold
     end
   end
   `ANG_ASSERT(hold_install_wait_fill,
-              install_wait_i && wait_q && fill_block_i && (fill_block_set_i == install_set_i)
-              |-> fill_block_kept_i)
+              install_wait_i && wait_q && fill_block_i |-> fill_block_kept_i)
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_wait
-    `ANG_ASSERT(hold_install_wait_walk,
-                install_wait_i && wait_q && walk_hold_i[w] && !walk_hold_q[w]
-                |-> (Sets > 1) && (SetWidth'(walk_page_i[w]) != install_set_i))
+    `ANG_ASSERT(hold_install_wait_walk, install_wait_i && wait_q |-> !walk_hold_i[w] || walk_hold_q[w])
   end
 `endif
 

@@ -24,7 +24,6 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0]                   mac_fetch_o,
   output logic       [NumWalkSlots-1:0]                   mac_stale_o,
   output logic                                            install_wait_o,
-  output tree_id_t                                        install_line_o,
   output logic                                            free_o,
   output logic       [WalkIdxWidth-1:0]                   free_idx_o,
   output logic       [NumWalkSlots-1:0]                   done_o,
@@ -538,17 +537,7 @@ module ang_tree_walk
 
   // the install token holder's install that found no way
   logic [NumWalkSlots-1:0] slot_install_wait;
-  tree_id_t [NumWalkSlots-1:0] slot_install_line;
-  always_comb begin
-    install_wait_o = 1'b0;
-    install_line_o = '0;
-    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
-      if (slot_install_wait[w]) begin
-        install_wait_o = 1'b1;
-        install_line_o = slot_install_line[w];
-      end
-    end
-  end
+  assign install_wait_o = (slot_install_wait != '0);
 
   // writes of each walk's mac line, from the eviction that starts one
   logic [NumWalkSlots-1:0] mac_written;
@@ -596,7 +585,6 @@ module ang_tree_walk
       .mac_fetch_o(mac_fetch_o[w]),
       .mac_stale_o(mac_stale_o[w]),
       .install_wait_o(slot_install_wait[w]),
-      .install_line_o(slot_install_line[w]),
       .live_o(level_live[w]),
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),

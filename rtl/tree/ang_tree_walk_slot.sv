@@ -38,7 +38,6 @@ module ang_tree_walk_slot
   output logic                                              mac_fetch_o,
   output logic                                              mac_stale_o,
   output logic                                              install_wait_o,
-  output tree_id_t                                          install_line_o,
   output logic [       NumLevels-1:0]                       live_o,
   output logic [       NumLevels-1:0]                       issued_o,
   output logic [       NumLevels-1:0][NodeCounterWidth-1:0] level_counter_o,
@@ -165,7 +164,6 @@ module ang_tree_walk_slot
   assign mac_stale_o = slot_q.mac_stale;
   // an install that found no way, until the next one is taken
   assign install_wait_o = (slot_q.phase == PhaseInstall) && slot_q.refused;
-  assign install_line_o = path(slot_q.page, slot_q.level);
   assign issued_o = slot_q.issued;
   assign mshr_o = mshr_q;
   assign fault_o = slot_q.fault;

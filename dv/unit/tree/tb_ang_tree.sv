@@ -3406,9 +3406,10 @@ module tb_ang_tree #(
   end
 
   // An install of the token holder that finds no way waits for the holds on
-  // ways of its set to end. From the cycle after its first refusal until it
-  // is taken, no hold may start in that set, except a walk's hold that a read
-  // keeps and hands to its fill, and each new hold fails.
+  // ways of its set, and on blocks that keep its nodes pinned, to end. From
+  // the cycle after its first refusal until it is taken, no hold may start,
+  // except a walk's hold that a read keeps and hands to its fill, and each
+  // new hold fails.
   bit install_check;
   bit install_waiting;
   int install_owner;
@@ -3429,17 +3430,14 @@ module tb_ang_tree #(
       if (install_waiting && (cycle > install_start + 1)) begin
         int starts;
         starts = 0;
-        if (dut.fill_block && (dut.fill_block_set == install_set)
-            && !(dut.u_pipe.u_update.u_exec.fill_alloc_o && op.hold_tree)) begin
-          starts++;
-        end
+        if (dut.fill_block && !(dut.u_pipe.u_update.u_exec.fill_alloc_o && op.hold_tree)) starts++;
         for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
-          if (dut.walk_hold_active[w] && !walk_hold_before[w] && (dut.walk_pages[w] % McacheKiB == install_set)) starts++;
+          if (dut.walk_hold_active[w] && !walk_hold_before[w]) starts++;
         end
         if (starts != 0) begin
           install_new_holds += starts;
-          fail($sformatf("cycle %0d: a hold started in set %0d while walk %0d waited %0d cycles to install there",
-                         cycle, install_set, install_owner, cycle - install_start));
+          fail($sformatf("cycle %0d: a hold started while walk %0d waited %0d cycles to install into set %0d",
+                         cycle, install_owner, cycle - install_start, install_set));
         end
       end
       if (install_waiting && (!dut.walk_active[install_owner] || !walk_installing[install_owner])) begin
