@@ -150,6 +150,7 @@ module fv_tree_exec_hold
       .fill_block_o        (fill_block),
       .fill_block_mshr_o   (fill_block_mshr),
       .fill_block_way_o    (fill_block_way),
+      .fill_block_kept_o   (),
       .mshr_data_i         (mshr_data_i),
       .restore_data_i      (restore_data_i),
       .tree_mshr_hit_i     (tree_mshr_hit_i),
