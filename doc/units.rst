@@ -953,8 +953,12 @@ walk therefore takes the token before its first drop and keeps it until it
 ends, restarts included, and its holds start only then. It takes the token
 only while no other walk holds MSHRs and no line of its group is in flight.
 From its first drop request until it takes the token only walks of its group
-are admitted, and while it holds the token no other walk is, so it never
-waits for MSHRs held by walks that wait for the token. A walk held back in
+and the token holder are admitted, and while it holds the token no other walk
+is, so it never waits for MSHRs held by walks that wait for the token. The
+token holder is exempt because a first initialization that holds the token
+is admitted only after its drops, and a second one of another group could
+otherwise start its drops meanwhile and wait for the token forever
+(``test-tree-init-pair``, assertion ``walk_init_token_unblocked``). A walk held back in
 this way neither takes nor keeps the admission claim. A walk that starts over
 during its installs gives back the count that its last installed line holds
 for the next level (``test-tree-restart-install``, which checks every count

@@ -506,8 +506,9 @@ module ang_tree_exec
     end
 
     // the counter block of a mac-line fill stays while the fill runs
-    // a read that keeps its walk's hold hands it to its fill
-    fill_block_kept_o = fill_alloc_o && op_i.hold_tree;
+    // fills that may start a hold while the install token holder waits
+    fill_block_kept_o = fill_alloc_o
+        && (op_i.hold_tree || (!fill_open_i && (op_i.park == reserve_park_i)));
     fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
         && (op_i.owner < OwnerWidth'(NumWalkSlots)) && !mac_fill_stale);
     fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;

@@ -216,10 +216,13 @@ module ang_tree_exec_ctr
               // for that walk instead
               park_o.wait_kind = WaitWalk;
               park_o.wait_id   = MshrIdxWidth'(walk_group_idx_i);
-            end else if (hold_closed_i && !op_i.hold_tree && !mac_mshr_hit_i) begin
-              // a fill would hold the block in the set that the install
-              // token holder waits for, so the read tries again at the next
-              // walk, fill or write-back end
+            end else if (hold_closed_i && !op_i.hold_tree && !mac_mshr_hit_i
+                && (fill_open_i || (op_i.park != reserve_park_i))) begin
+              // A fill would start a hold while the install token holder
+              // waits for a way, so the read tries again at the next walk,
+              // fill or write-back end. The owner of the MSHR reservation
+              // goes on while the reservation keeps the last MSHR, because
+              // reads that keep a walk's hold may wait for that MSHR.
               park_o.wait_kind = WaitAny;
             end else if (mac_mshr_hit_i) begin
               park_o.wait_kind = WaitMshr;

@@ -105,7 +105,8 @@ module ang_tree_hold
 
 `ifndef ANG_SYNTHESIS
   // while the install token holder waits for a way, no hold starts, other
-  // than a kept walk hold that moves to its read's fill
+  // than a kept walk hold that moves to its read's fill and the fill of the
+  // mshr reservation owner
   logic [NumWalkSlots-1:0] walk_hold_q;
   logic wait_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -299,11 +299,13 @@ module ang_tree_walk
       init_token[w] = token_valid_q && (token_slot_q == WalkIdxWidth'(w)) && init_first_o[w];
       init_pending[w] = slot_drop[w] && !init_token[w];
     end
+    // the token holder itself is never held back, or a first initialization
+    // of another group that starts its drops would wait for it forever
     for (int unsigned w = 0; w < NumWalkSlots; w++) begin
       init_block[w] = 1'b0;
       for (int unsigned v = 0; v < NumWalkSlots; v++) begin
-        if ((v != w) && (init_token[v]
-                         || (init_pending[v] && ((page_o[v] >> 3) != (page_o[w] >> 3))))) begin
+        if ((v != w) && !init_token[w] && (init_token[v]
+            || (init_pending[v] && ((page_o[v] >> 3) != (page_o[w] >> 3))))) begin
           init_block[w] = 1'b1;
         end
       end
@@ -662,6 +664,7 @@ module ang_tree_walk
                 init_token[w] |-> ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)
                     && !(mshr_alloc_o && (admit_idx != WalkIdxWidth'(w))))
     `ANG_ASSERT(walk_init_token_kept, init_token[w] && !slot_idle[w] |=> init_token[w] || slot_idle[w])
+    `ANG_ASSERT(walk_init_token_unblocked, init_token[w] |-> !init_block[w])
   end
 
 endmodule

@@ -3460,6 +3460,36 @@ module tb_ang_tree #(
     walk_hold_before = dut.walk_hold_active;
   end
 
+  // Two first initializations of different groups, the second sent a few
+  // cycles after the first. The first takes the install token before its
+  // drops and is admitted after them, and the second starts its drops in
+  // between, which must not keep the token holder from its admission.
+  task automatic test_init_pair();
+    longint waited_worst;
+    waited_worst = 0;
+    for (int round = 0; round < 12; round++) begin
+      longint first_page, second_page, started;
+      first_page = longint'(round) * 48 + 200 * 8;
+      second_page = first_page + 17;
+      started = cycle;
+      fork
+        begin
+          ctr_rsp_t rsp;
+          init_page(first_page, 1'b1, rsp, 1'b0);
+          if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", first_page, rsp.fault));
+        end
+        begin
+          ctr_rsp_t rsp;
+          tick(round * 3);
+          init_page(second_page, 1'b1, rsp, 1'b0);
+          if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", second_page, rsp.fault));
+        end
+      join
+      if (cycle - started > waited_worst) waited_worst = cycle - started;
+    end
+    $display("pairs of first initializations took at most %0d cycles", waited_worst);
+  endtask
+
   // A walk that starts over after one of its installs gives back the count
   // that its last installed line holds for the next level.
   longint restarts_in_install, restarts_after_install;
@@ -3726,6 +3756,7 @@ module tb_ang_tree #(
       "mac-pin": test_mac_pin();
       "install-hold": test_install_hold();
       "restart-install": test_restart_install();
+      "init-pair": test_init_pair();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -13,7 +13,7 @@ TREE_TESTS += tree-owner-evict-mshr tree-owner-evict-context tree-turn-order
 TREE_TESTS += tree-deep-set tree-deep-set-small
 TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
 TREE_TESTS += tree-mac-claim-heavy-seed7
-TREE_TESTS += tree-mac-pin tree-install-hold tree-restart-install
+TREE_TESTS += tree-mac-pin tree-install-hold tree-restart-install tree-init-pair
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
