@@ -934,11 +934,15 @@ install's set. A walk whose level-0 probe finds its block cached gets a
 conflict and probes again 8 cycles later, and a CtrRead that hits its block
 and would start a MAC-line fill waits instead for the next walk, fill or
 write-back end. A read that keeps its walk's hold may still hand that hold
-to its fill, and a read may still join a fill in flight. The install
-therefore waits only for the holds that it found, each of which ends at the
-replays of the operations that its walk or fill woke (a fill's hold after
-memory answers the fill), for leaves to leave and for a write-back slot
-under the write-back slot turn. Before this rule a new hold could start on a
+to its fill, and a read may still join a fill in flight. The owner of the
+MSHR reservation may also start its fill while the reservation keeps the
+last available MSHR, because reads that keep a walk's hold can need that
+MSHR. A read turned away by this rule does not ask for the reservation, so
+the owners during one wait are reads that asked before it, at most 64. The
+install therefore waits only for the holds that it found and those of such
+owners, each of which ends at the replays of the operations that its walk or
+fill woke (a fill's hold after memory answers the fill), for leaves to leave
+and for a write-back slot under the write-back slot turn. Before this rule a new hold could start on a
 cached block at any time during the wait, and reads that kept starting fills
 on one block kept a walk from installing for as long as they went on
 (``test-tree-install-hold``, 7,641 cycles before the rule and 82 after it).
