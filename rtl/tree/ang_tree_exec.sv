@@ -74,9 +74,9 @@ module ang_tree_exec
   input  logic                    walk_page_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
+  input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
   // the install token holder waits for a way
   input  logic                    install_wait_i,
-  input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
   input  logic                    walk_free_i,
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
   input  logic                    tree_wb_free_i,
@@ -226,7 +226,8 @@ module ang_tree_exec
   // a walk's mac-line fill that a write of its line has overtaken
   logic mac_fill_stale;
   assign mac_fill_stale = (op_i.kind == PipeMacFill) && !op_i.reserve
-      && (op_i.owner < OwnerWidth'(NumWalkSlots)) && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
+      && (op_i.owner < OwnerWidth'(NumWalkSlots))
+      && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
 
   // No hold starts while the install token holder waits for a way. A hold in
   // another set can keep a line of that set pinned through its children.
@@ -263,8 +264,8 @@ module ang_tree_exec
     .walk_page_hit_i(walk_page_hit_i),
     .walk_page_idx_i(walk_page_idx_i),
     .walk_group_hit_i(walk_group_hit_i),
-    .hold_closed_i(hold_closed),
     .walk_group_idx_i(walk_group_idx_i),
+    .hold_closed_i(hold_closed),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .store_field_hit_i(store_field_hit_i),
@@ -505,10 +506,11 @@ module ang_tree_exec
       endcase
     end
 
-    // the counter block of a mac-line fill stays while the fill runs
     // fills that may start a hold while the install token holder waits
     fill_block_kept_o = fill_alloc_o
         && (op_i.hold_tree || (!fill_open_i && (op_i.park == reserve_park_i)));
+
+    // the counter block of a mac-line fill stays while the fill runs
     fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
         && (op_i.owner < OwnerWidth'(NumWalkSlots)) && !mac_fill_stale);
     fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;

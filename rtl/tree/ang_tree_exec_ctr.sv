@@ -34,8 +34,8 @@ module ang_tree_exec_ctr
   input logic                    walk_page_hit_i,
   input logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input logic                    walk_group_hit_i,
-  input logic                    hold_closed_i,
   input logic [WalkIdxWidth-1:0] walk_group_idx_i,
+  input logic                    hold_closed_i,
   input logic                    walk_free_i,
   input logic [WalkIdxWidth-1:0] walk_free_idx_i,
 

@@ -153,7 +153,7 @@ module ang_tree_exec_node
           result_o.way = tree_way_i;
           result_o.counter = node_counter(tree_data_i, op_i.slot);
           // a walk that finds its block cached would hold it, so it tries
-          // again later while the install token holder waits for that set
+          // again later while the install token holder waits for a way
           result_o.conflict = tree_in_wb_i
               || (tree_mshr_hit_i && !(tree_mshr_walk_i && (tree_mshr_owner_i == op_i.owner[WalkIdxWidth-1:0])))
               || (hold_closed_i && tree_hit && (op_i.level == '0));

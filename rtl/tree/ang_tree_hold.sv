@@ -32,7 +32,7 @@ module ang_tree_hold
   output logic [    NumMshrs-1:0] mshr_hold_o,
 
   // the install token holder waits for a way
-  input logic install_wait_i,
+  input  logic install_wait_i,
 
   // held ways of the sets being looked up
   input  logic [NumTreePorts-1:0][SetWidth-1:0] tree_set_i,
@@ -121,7 +121,8 @@ module ang_tree_hold
   `ANG_ASSERT(hold_install_wait_fill,
               install_wait_i && wait_q && fill_block_i |-> fill_block_kept_i)
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_wait
-    `ANG_ASSERT(hold_install_wait_walk, install_wait_i && wait_q |-> !walk_hold_i[w] || walk_hold_q[w])
+    `ANG_ASSERT(hold_install_wait_walk,
+                install_wait_i && wait_q |-> !walk_hold_i[w] || walk_hold_q[w])
   end
 `endif
 
