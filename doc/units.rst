@@ -676,16 +676,17 @@ assertions ``exec_mac_victim_unfetched`` in ``ang_tree_exec``,
 ``walk_slot_mac_pin_unanswered`` in ``ang_tree_walk_slot`` check
 (``test-tree-mac-claim-heavy-seed7``, ``test-tree-mac-pin``).
 
-The walk's fill of the line comes only after its installs. If an eviction
-has started a write of the line after the answer, memory holds newer fields
-than the walk fetched, so that fill installs none of them. It clears the fill
-mark of a cached line and ends the walk, and the reads that the walk woke
-fetch the line again. Otherwise the fill merges into the line under its dirty
-fields, as a fill does (assertion ``exec_mac_stale_untaken`` in
-``ang_tree_exec_mac``). Before this rule the line stayed out of victim choice
-until the walk's fill, so an allocation of its set could wait for every
-install of the walk (``test-tree-mac-pin`` measured 505 cycles after the
-answer).
+
+The walk's fill of the line comes only after its installs. If an eviction has
+started a write of the line after the answer, memory holds newer fields than
+the walk fetched, so that fill installs none of them. It clears the fill mark
+of a cached line and ends the walk, and the reads that the walk woke fetch the
+line again. Otherwise the fill merges into the line under its dirty fields, as
+a fill does (assertion ``exec_mac_stale_untaken`` in ``ang_tree_exec_mac``).
+Before this rule the line stayed out of victim choice until the walk's fill,
+so an allocation of its set could wait for every install of the walk
+(``test-tree-mac-pin`` measured 505 cycles after the answer).
+
 
 A MAC line whose write-back fails twice is logged once, like a tree line.
 When the cache holds the line again, because a store has allocated it since
@@ -926,51 +927,54 @@ free when memory answers or, for a MAC line that failed twice, after one
 restore operation. A line pinned by children unpins when its descendants
 leave, and the unit evicts leaves of every set in turn.
 
-From the cycle after an install of the token holder finds no way until one
-of its installs is taken, or until the walk starts over or ends, no hold
-starts anywhere in the cache. The rule covers every set, because a held block
-in another set keeps its parent pinned and so can keep a way of the
-install's set. A walk whose level-0 probe finds its block cached gets a
-conflict and probes again 8 cycles later, and a CtrRead that hits its block
-and would start a MAC-line fill waits instead for the next walk, fill or
-write-back end. A read that keeps its walk's hold may still hand that hold
-to its fill, and a read may still join a fill in flight. The owner of the
-MSHR reservation may also start its fill while the reservation keeps the
-last available MSHR, because reads that keep a walk's hold can need that
-MSHR. A read turned away by this rule does not ask for the reservation, so
-the owners during one wait are reads that asked before it, at most 64. The
-install therefore waits only for the holds that it found and those of such
-owners, each of which ends at the replays of the operations that its walk or
-fill woke (a fill's hold after memory answers the fill), for leaves to leave
-and for a write-back slot under the write-back slot turn. Before this rule a new hold could start on a
-cached block at any time during the wait, and reads that kept starting fills
-on one block kept a walk from installing for as long as they went on
+From the cycle after an install of the token holder finds no way until one of
+its installs is taken, or until the walk starts over or ends, no hold starts
+anywhere in the cache. The rule covers every set, because a held block in
+another set keeps its parent pinned and so can keep a way of the install's
+set. A walk whose level-0 probe finds its block cached gets a conflict and
+probes again 8 cycles later, and a CtrRead that hits its block and would start
+a MAC-line fill waits instead for the next walk, fill or write-back end. A
+read that keeps its walk's hold may still hand that hold to its fill, and a
+read may still join a fill in flight. The owner of the MSHR reservation may
+also start its fill while the reservation keeps the last available MSHR,
+because reads that keep a walk's hold can need that MSHR. A read turned away
+by this rule does not ask for the reservation, so the owners during one wait
+are reads that asked before it, at most 64. The install therefore waits only
+for the holds that it found and those of such owners, each of which ends at
+the replays of the operations that its walk or fill woke (a fill's hold after
+memory answers the fill), for leaves to leave and for a write-back slot under
+the write-back slot turn. Before this rule a new hold could start on a cached
+block at any time during the wait, and reads that kept starting fills on one
+block kept a walk from installing for as long as they went on
 (``test-tree-install-hold``, 7,641 cycles before the rule and 82 after it).
 The assertions ``hold_install_wait_fill`` and ``hold_install_wait_walk`` in
 ``ang_tree_hold`` check that no other hold starts, and
 ``walk_install_wait_token`` in ``ang_tree_walk`` that only the token holder
 waits in this way.
 
-The one hold that lasts until an install is that of a first initialization
-on the blocks of its group, its level-1 node and the level-2 node above. That
+
+The one hold that lasts until an install is that of a first initialization on
+the blocks of its group, its level-1 node and the level-2 node above. That
 walk therefore takes the token before its first drop and keeps it until it
 ends, restarts included, and its holds start only then. It takes the token
 only while no other walk holds MSHRs and no line of its group is in flight.
 From its first drop request until it takes the token only walks of its group
 and the token holder are admitted, and while it holds the token no other walk
 is, so it never waits for MSHRs held by walks that wait for the token. The
-token holder is exempt because a first initialization that holds the token
-is admitted only after its drops, and a second one of another group could
-otherwise start its drops meanwhile and wait for the token forever
-(``test-tree-init-pair``, assertion ``walk_init_token_unblocked``). A walk held back in
-this way neither takes nor keeps the admission claim. A walk that starts over
-during its installs gives back the count that its last installed line holds
-for the next level (``test-tree-restart-install``, which checks every count
-once the unit is idle). Without these rules a walk that needed the way of the
-level-2 node waited for the first initialization, which waited for the token
+token holder is exempt, because a first initialization that holds the token is
+admitted only after its drops, and a second one of another group that starts
+its drops meanwhile would otherwise hold back that admission while it waits
+for the token (``test-tree-init-pair``, assertion
+``walk_init_token_unblocked``). A walk held back in this way neither takes nor
+keeps the admission claim. A walk that starts over during its installs gives
+back the count that its last installed line holds for the next level
+(``test-tree-restart-install``, which checks every count once the unit is
+idle). Without these rules a walk that needed the way of the level-2 node
+waited for the first initialization, which waited for the token
 (``test-tree-deep-set``, ``test-tree-deep-set-small``). The assertions
 ``walk_init_token_alone`` and ``walk_init_token_kept`` in ``ang_tree_walk``
 check the token rule.
+
 
 The issue stage takes advances, walk operations and write-back operations
 ahead of the rest, in that order, with three exceptions. A write-back
