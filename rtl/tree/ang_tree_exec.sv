@@ -39,6 +39,7 @@ module ang_tree_exec
   output logic                    fill_install_o,
   output logic [    WayWidth-1:0] fill_way_o,
   output logic                    fill_block_o,
+  output logic                    fill_block_kept_o,
   output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
   output logic [    WayWidth-1:0] fill_block_way_o,
 
@@ -53,6 +54,7 @@ module ang_tree_exec
   input  logic                    tree_in_wb_i,
   input  logic                    victim_mshr_hit_i,
   input  logic                    mac_victim_fetch_i,
+  input  logic [NumWalkSlots-1:0] walk_mac_stale_i,
   input  logic                    victim_held_i,
   input  logic                    fwb_hit_i,
   input  logic [ FwbIdxWidth-1:0] fwb_idx_i,
@@ -73,6 +75,8 @@ module ang_tree_exec
   input  logic [WalkIdxWidth-1:0] walk_page_idx_i,
   input  logic                    walk_group_hit_i,
   input  logic [WalkIdxWidth-1:0] walk_group_idx_i,
+  // the install token holder waits for a way
+  input  logic                    install_wait_i,
   input  logic                    walk_free_i,
   input  logic [WalkIdxWidth-1:0] walk_free_idx_i,
   input  logic                    tree_wb_free_i,
@@ -219,6 +223,17 @@ module ang_tree_exec
       && (mac_victim_state.dirty != '0) && !mac_held_i[mac_victim_i] && !mac_victim_fetch_i;
   assign mac_victim_dirty = mac_victim_waits && mac_wb_room;
 
+  // a walk's mac-line fill that a write of its line has overtaken
+  logic mac_fill_stale;
+  assign mac_fill_stale = (op_i.kind == PipeMacFill) && !op_i.reserve
+      && (op_i.owner < OwnerWidth'(NumWalkSlots))
+      && walk_mac_stale_i[op_i.owner[WalkIdxWidth-1:0]];
+
+  // No hold starts while the install token holder waits for a way. A hold in
+  // another set can keep a line of that set pinned through its children.
+  logic hold_closed;
+  assign hold_closed = install_wait_i;
+
   // counter operations of user requests
   logic ctr_tree_write, ctr_tree_line_write, ctr_mac_line_write, ctr_advance_push, ctr_source_take;
   logic [DataWidth-1:0] ctr_tree_write_data;
@@ -250,6 +265,7 @@ module ang_tree_exec
     .walk_page_idx_i(walk_page_idx_i),
     .walk_group_hit_i(walk_group_hit_i),
     .walk_group_idx_i(walk_group_idx_i),
+    .hold_closed_i(hold_closed),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .store_field_hit_i(store_field_hit_i),
@@ -306,6 +322,7 @@ module ang_tree_exec
     .tree_data_i(tree_data_i),
     .tree_state_i(tree_state_i),
     .tree_held_i(tree_held_i),
+    .hold_closed_i(hold_closed),
     .mac_block_hit_i(mac_hit && mac_hit_state.fields[BlockField]),
     .mac_data_i(mac_data_i),
     .mshr_data_i(mshr_data_i),
@@ -384,6 +401,7 @@ module ang_tree_exec
     .fwb_hit_i(fwb_hit_i),
     .fwb_data_i(fwb_data_i),
     .fwb_fields_i(fwb_fields_i),
+    .stale_i(mac_fill_stale),
     .ok_o(mac_ok),
     .result_valid_o(mac_result_valid),
     .store_pop_o(mac_store_pop),
@@ -488,9 +506,13 @@ module ang_tree_exec
       endcase
     end
 
+    // fills that may start a hold while the install token holder waits
+    fill_block_kept_o = fill_alloc_o
+        && (op_i.hold_tree || (!fill_open_i && (op_i.park == reserve_park_i)));
+
     // the counter block of a mac-line fill stays while the fill runs
     fill_block_o = fill_alloc_o || (valid_i && (op_i.kind == PipeMacFill) && result_o.ok
-        && (op_i.owner < OwnerWidth'(NumWalkSlots)));
+        && (op_i.owner < OwnerWidth'(NumWalkSlots)) && !mac_fill_stale);
     fill_block_mshr_o = fill_alloc_o ? fill_idx_i : op_i.mshr;
     fill_block_way_o = fill_alloc_o ? tree_way_i : op_i.way;
   end

@@ -22,6 +22,8 @@ module ang_tree_walk
   output logic       [NumWalkSlots-1:0]                   init_drop_o,
   output logic       [NumWalkSlots-1:0][PageRelWidth-1:0] page_o,
   output logic       [NumWalkSlots-1:0]                   mac_fetch_o,
+  output logic       [NumWalkSlots-1:0]                   mac_stale_o,
+  output logic                                            install_wait_o,
   output logic                                            free_o,
   output logic       [WalkIdxWidth-1:0]                   free_idx_o,
   output logic       [NumWalkSlots-1:0]                   done_o,
@@ -76,9 +78,11 @@ module ang_tree_walk
   output logic      [MshrIdxWidth-1:0] fill_done_idx_o,
   output err_type_e                    fill_fault_o,
 
-  // lines being written back
+  // lines being written back, and the write-back the pipeline starts
   input logic     [NumWb-1:0] wb_active_i,
   input meta_id_t [NumWb-1:0] wb_line_i,
+  input logic                 wb_start_i,
+  input meta_id_t             wb_start_line_i,
 
   // mac-line victims of the pipeline's allocations
   input logic     [1:0] mac_victim_valid_i,
@@ -295,11 +299,13 @@ module ang_tree_walk
       init_token[w] = token_valid_q && (token_slot_q == WalkIdxWidth'(w)) && init_first_o[w];
       init_pending[w] = slot_drop[w] && !init_token[w];
     end
+    // the token holder itself is never held back, or a first initialization
+    // of another group that starts its drops would wait for it forever
     for (int unsigned w = 0; w < NumWalkSlots; w++) begin
       init_block[w] = 1'b0;
       for (int unsigned v = 0; v < NumWalkSlots; v++) begin
-        if ((v != w) && (init_token[v]
-                         || (init_pending[v] && ((page_o[v] >> 3) != (page_o[w] >> 3))))) begin
+        if ((v != w) && !init_token[w] && (init_token[v]
+            || (init_pending[v] && ((page_o[v] >> 3) != (page_o[w] >> 3))))) begin
           init_block[w] = 1'b1;
         end
       end
@@ -531,6 +537,21 @@ module ang_tree_walk
   assign job_owner_o = job_owner_q;
   assign job_level_o = job_level_q;
 
+  // the install token holder's install that found no way
+  logic [NumWalkSlots-1:0] slot_install_wait;
+  assign install_wait_o = (slot_install_wait != '0);
+
+  // writes of each walk's mac line, from the eviction that starts one
+  logic [NumWalkSlots-1:0] mac_written;
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+      mac_written[w] = wb_start_i && (wb_start_line_i == want_line[w][NumLevels]);
+      for (int unsigned b = 0; b < NumWb; b++) begin
+        if (wb_active_i[b] && (wb_line_i[b] == want_line[w][NumLevels])) mac_written[w] = 1'b1;
+      end
+    end
+  end
+
   // walk slots
   logic op_taken;
   assign op_taken = load && op_from_slot;
@@ -547,6 +568,7 @@ module ang_tree_walk
       .start_kind_i(start_kind_i),
       .start_page_i(start_page_i),
       .stale_i(stale_i && (stale_walk_i == WalkIdxWidth'(w))),
+      .mac_written_i(mac_written[w]),
       .idle_o(slot_idle[w]),
       .drop_o(slot_drop[w]),
       .admit_o(slot_admit[w]),
@@ -563,6 +585,8 @@ module ang_tree_walk
       .parent_counter_o(slot_parent_counter[w]),
       .mac_need_o(slot_mac_need[w]),
       .mac_fetch_o(mac_fetch_o[w]),
+      .mac_stale_o(mac_stale_o[w]),
+      .install_wait_o(slot_install_wait[w]),
       .live_o(level_live[w]),
       .issued_o(slot_issued[w]),
       .level_counter_o(level_counter[w]),
@@ -629,6 +653,10 @@ module ang_tree_walk
               |-> slot_need[admit_idx] + AdmitWidth'(hold_waits_i) + claim_keep
                   <= AdmitWidth'(mshr_free_count_i))
   `ANG_ASSERT(walk_mshr_read_free, mshr_read_o |-> !mshr_read_busy_i)
+  // only the token holder installs, so one install at most waits for a way
+  `ANG_ASSERT(walk_install_wait_token,
+              install_wait_o |-> $onehot(slot_install_wait) && token_valid_q
+                  && slot_install_wait[token_slot_q])
   // a first initialization with the token is the only walk that holds mshrs
   // or can be admitted, and it never gives the token up before it ends
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_init
@@ -636,6 +664,7 @@ module ang_tree_walk
                 init_token[w] |-> ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)
                     && !(mshr_alloc_o && (admit_idx != WalkIdxWidth'(w))))
     `ANG_ASSERT(walk_init_token_kept, init_token[w] && !slot_idle[w] |=> init_token[w] || slot_idle[w])
+    `ANG_ASSERT(walk_init_token_unblocked, init_token[w] |-> !init_block[w])
   end
 
 endmodule
