@@ -309,11 +309,27 @@ Key slots
 
 ``key_load`` writes slot ``key_id`` with ``data_key`` (K1), ``tweak_key`` (K2)
 and the size ``aes256``. An AES-128 key uses bytes 0 to 15 of each field. The
-unit computes the decryption start key (the last round keys) after the
-handshake and stores it beside K1, so ``key_load_ready`` is deasserted for a
-few cycles after a load. ``key_zero`` clears one slot. After reset every slot
-is cleared by a sweep of one slot per cycle, and ``keys_ready`` is asserted
-when the sweep has finished. Loads and zeroization wait for the sweep.
+unit expands K1 after the handshake and stores the decryption start key beside
+it, so ``key_load_ready`` is deasserted for a few cycles after a load.
+``key_zero`` clears one slot. After reset every slot is cleared by a sweep of
+one slot per cycle, and ``keys_ready`` is asserted when the sweep has finished.
+Loads and zeroization wait for the sweep.
+
+Every start key is stored as the first two round keys of its direction, so the
+first pipeline stage takes round key 1 from the RAM word and computes only the
+key of round 2 beside round 1. For an AES-128 key the unit computes round key 1
+of K1 and K2 during the load. An AES-256 key is already its first two round
+keys. The integrity key register holds Ki and its round key 1 likewise.
+
+=================  ===================================================  ========
+RAM                word, low half first                                 bits
+=================  ===================================================  ========
+key RAM            K1 round keys 0 and 1, round keys Nr and Nr-1        512
+tweak key RAM      K2 round keys 0 and 1                                256
+=================  ===================================================  ========
+
+Both builds use these word widths (64 words each). A cleared slot holds the
+round keys of the all-zero AES-128 key.
 
 ``integrity_key`` loads Ki (AES-128). The unit then computes H = AES_Ki(0)
 on the pad lane and presents it on ``hash_key`` for one cycle with

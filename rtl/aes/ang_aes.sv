@@ -32,7 +32,7 @@ module ang_aes
   output pad_rsp_t                              pad_rsp_o
 );
 
-  localparam int unsigned KeyBits = EnableAes256 ? 2 * BlockWidth : BlockWidth;
+  localparam int unsigned KeyBits = 2 * BlockWidth;
   localparam int unsigned ExitGap = Aes256Rounds - Aes128Rounds;
   localparam int unsigned PadLaneTagWidth = PadTagWidth + 1;
   localparam lane_op_e LaneOpReserved = lane_op_e'(2'd3);
@@ -40,7 +40,7 @@ module ang_aes
   logic lane_fire, pad_fire, hash_issue, integrity_fire;
   logic [NumKeys-1:0] key_long;
   logic [KeyBits-1:0] data_key, decrypt_key, tweak_key;
-  logic [IntegrityKeyWidth-1:0] integrity_key;
+  logic [KeyBits-1:0] integrity_key;
 
   // key store
   ang_aes_keys #(
@@ -192,7 +192,7 @@ module ang_aes
     end
   end
 
-  assign pad_start_key = pad_integrity_q ? KeyBits'(integrity_key) : tweak_key;
+  assign pad_start_key = pad_integrity_q ? integrity_key : tweak_key;
 
   ang_aes_pipeline #(
     .NumBlocks(1),

@@ -4,7 +4,7 @@ module ang_aes_keys
   import ang_pkg::*;
 #(
   parameter bit EnableAes256 = 1'b1,
-  localparam int unsigned KeyBits = EnableAes256 ? 2 * BlockWidth : BlockWidth
+  localparam int unsigned KeyBits = 2 * BlockWidth
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -25,7 +25,7 @@ module ang_aes_keys
   input  logic                              tweak_read_i,
   input  logic      [       KeyIdWidth-1:0] tweak_read_id_i,
   output logic      [          KeyBits-1:0] tweak_key_o,
-  output logic      [IntegrityKeyWidth-1:0] integrity_key_o
+  output logic      [          KeyBits-1:0] integrity_key_o
 );
 
   localparam int unsigned DataWordWidth = 2 * KeyBits;
@@ -88,11 +88,12 @@ module ang_aes_keys
   );
 
   logic load_long_in;
-  logic [BlockWidth-1:0] load_second_in;
+  logic [BlockWidth-1:0] load_second_in, load_tweak_second_in;
 
   if (EnableAes256) begin : gen_load_aes256
-    assign load_long_in   = key_load_i.aes256;
+    assign load_long_in = key_load_i.aes256;
     assign load_second_in = key_load_i.data_key[2*BlockWidth-1:BlockWidth];
+    assign load_tweak_second_in = key_load_i.tweak_key[2*BlockWidth-1:BlockWidth];
   end else begin : gen_load_aes128
     logic [2*(KeyWidth-BlockWidth):0] unused_load_bits;
     assign unused_load_bits = {
@@ -102,7 +103,24 @@ module ang_aes_keys
     };
     assign load_long_in = 1'b0;
     assign load_second_in = '0;
+    assign load_tweak_second_in = '0;
   end
+
+  // round key 1 of an aes-128 tweak key, stored beside round key 0
+  logic [BlockWidth-1:0] tweak_first_round;
+
+  ang_aes_key_step #(
+    .EnableInverse(1'b0),
+    .EnableAes256 (1'b0)
+  ) u_tweak_step (
+    .inverse_i(1'b0),
+    .aes256_i(1'b0),
+    .rotate_i(1'b1),
+    .rcon_i(8'h01),
+    .current_i(load_tweak_key_q[BlockWidth-1:0]),
+    .other_i(load_tweak_key_q[BlockWidth-1:0]),
+    .next_o(tweak_first_round)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,13 +144,18 @@ module ang_aes_keys
 
   always_ff @(posedge clk_i) begin
     if (load_fire) begin
-      load_data_key_q  <= key_load_i.data_key[KeyBits-1:0];
-      load_tweak_key_q <= key_load_i.tweak_key[KeyBits-1:0];
+      load_data_key_q  <= {load_second_in, key_load_i.data_key[BlockWidth-1:0]};
+      load_tweak_key_q <= {load_tweak_second_in, key_load_i.tweak_key[BlockWidth-1:0]};
       expand_other_q   <= key_load_i.data_key[BlockWidth-1:0];
       expand_current_q <= load_long_in ? load_second_in : key_load_i.data_key[BlockWidth-1:0];
     end else if (load_busy_q) begin
       expand_other_q   <= expand_current_q;
       expand_current_q <= expand_next;
+      // the first step of an aes-128 expansion makes round key 1
+      if (!load_long_q && (load_step_q == '0)) begin
+        load_data_key_q[KeyBits-1:BlockWidth]  <= expand_next;
+        load_tweak_key_q[KeyBits-1:BlockWidth] <= tweak_first_round;
+      end
     end
   end
 
@@ -142,7 +165,11 @@ module ang_aes_keys
   assign key_zero_ready_o = sweep_done_o && !load_busy_q;
   assign zero_fire = key_zero_valid_i && key_zero_ready_o;
 
-  // slot writes
+  // slot writes, a cleared slot holding the round keys 1 and 9 of the
+  // all-zero aes-128 key beside round keys 0 and 10
+  localparam logic [BlockWidth-1:0] ZeroKeyFirstRound = 128'h63636362636363626363636263636362;
+  localparam logic [BlockWidth-1:0] ZeroKeyNinthRound = 128'h4149664cdeb37b1ddab97d8ae2d8d4b1;
+
   write_kind_e write_kind;
   logic [KeyIdWidth-1:0] write_slot;
   logic [DataWordWidth-1:0] data_write_word;
@@ -163,15 +190,16 @@ module ang_aes_keys
     end
   end
 
-  // the decryption start key holds the last round key in its low half and,
-  // for aes-256, the one before it in its high half
+  // every start key holds the first two round keys of its direction, round
+  // key 0 in the low half, so the first pipeline stage needs no key step
+  // before its round
   always_comb begin
     if (write_kind == WriteLoad) begin
-      data_write_word  = {KeyBits'({expand_current_q, expand_next}), load_data_key_q};
+      data_write_word  = {expand_current_q, expand_next, load_data_key_q};
       tweak_write_word = load_tweak_key_q;
     end else begin
-      data_write_word  = {KeyBits'(ZeroKeyLastRound), KeyBits'(0)};
-      tweak_write_word = '0;
+      data_write_word  = {ZeroKeyNinthRound, ZeroKeyLastRound, ZeroKeyFirstRound, BlockWidth'(0)};
+      tweak_write_word = {ZeroKeyFirstRound, BlockWidth'(0)};
     end
   end
 
@@ -220,15 +248,33 @@ module ang_aes_keys
     assign key_long_o = '0;
   end
 
-  // integrity key
-  logic [IntegrityKeyWidth-1:0] integrity_key_q;
+  // integrity key, an aes-128 key held with its round key 1
+  logic [IntegrityKeyWidth-1:0] integrity_key_q, integrity_first_q, integrity_first_round;
+
+  ang_aes_key_step #(
+    .EnableInverse(1'b0),
+    .EnableAes256 (1'b0)
+  ) u_integrity_step (
+    .inverse_i(1'b0),
+    .aes256_i(1'b0),
+    .rotate_i(1'b1),
+    .rcon_i(8'h01),
+    .current_i(integrity_key_i),
+    .other_i(integrity_key_i),
+    .next_o(integrity_first_round)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) integrity_key_q <= '0;
-    else if (integrity_key_write_i) integrity_key_q <= integrity_key_i;
+    if (!rst_ni) begin
+      integrity_key_q   <= '0;
+      integrity_first_q <= ZeroKeyFirstRound;
+    end else if (integrity_key_write_i) begin
+      integrity_key_q   <= integrity_key_i;
+      integrity_first_q <= integrity_first_round;
+    end
   end
 
-  assign integrity_key_o = integrity_key_q;
+  assign integrity_key_o = {integrity_first_q, integrity_key_q};
 
   `ANG_ASSERT_HANDSHAKE(key_load, key_load_valid_i, key_load_ready_o, key_load_i)
   `ANG_ASSERT_HANDSHAKE(key_zero, key_zero_valid_i, key_zero_ready_o, key_zero_id_i)
@@ -237,5 +283,6 @@ module ang_aes_keys
   `ANG_ASSERT(read_after_sweep, data_read_i || tweak_read_i |-> sweep_done_o)
   `ANG_ASSERT(zero_not_during_load, zero_fire |-> !load_busy_q)
   `ANG_ASSERT_KNOWN(load_busy_known, load_busy_q)
+  `ANG_ASSERT_INIT(integrity_key_block, IntegrityKeyWidth == BlockWidth)
 
 endmodule

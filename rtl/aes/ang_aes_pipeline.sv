@@ -11,7 +11,7 @@ module ang_aes_pipeline
   parameter bit EnableInverse = 1'b1,
   parameter bit EnableTweak = 1'b1,
   parameter bit EnableAes256 = 1'b1,
-  localparam int unsigned KeyBits = EnableAes256 ? 2 * BlockWidth : BlockWidth
+  localparam int unsigned KeyBits = 2 * BlockWidth
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -68,8 +68,8 @@ module ang_aes_pipeline
   endfunction
 
   logic start_long;
-  logic [BlockWidth-1:0] key_first, white_key, stepped_key, white_tweak;
-  logic [BlockWidth-1:0] first_key;
+  logic [BlockWidth-1:0] white_key, first_round_key, white_tweak;
+  logic [BlockWidth-1:0] entry_key;
   logic [7:0] first_rcon;
   blocks_t white_state, first_state;
 
@@ -85,31 +85,15 @@ module ang_aes_pipeline
 
   // whitening
   assign start_long  = EnableAes256 && start_aes256_i;
-  assign key_first   = start_key_i[BlockWidth-1:0];
+  assign white_key   = start_key_i[BlockWidth-1:0];
   assign white_tweak = EnableTweak ? start_tweak_i : '0;
 
   for (genvar block = 0; block < NumBlocks; block++) begin : gen_white
-    assign white_state[block] = start_blocks_i[block] ^ tweak_power(white_tweak, block) ^ key_first;
+    assign white_state[block] = start_blocks_i[block] ^ tweak_power(white_tweak, block) ^ white_key;
   end
 
-  ang_aes_key_step #(
-    .EnableInverse(EnableInverse),
-    .EnableAes256 (1'b0)
-  ) u_white_key_step (
-    .inverse_i(start_inverse_i),
-    .aes256_i(1'b0),
-    .rotate_i(1'b1),
-    .rcon_i(start_inverse_i ? round_constant(Aes128Rounds) : round_constant(1)),
-    .current_i(key_first),
-    .other_i(key_first),
-    .next_o(stepped_key)
-  );
-
-  if (EnableAes256) begin : gen_white_key_aes256
-    assign white_key = start_long ? start_key_i[KeyBits-1:BlockWidth] : stepped_key;
-  end else begin : gen_white_key_aes128
-    assign white_key = stepped_key;
-  end
+  // the key store keeps the key of round 1 beside the whitening key
+  assign first_round_key = start_key_i[KeyBits-1:BlockWidth];
 
   // first round in the entry cycle, so the entry stage holds round 1's result
   // and the key of round 2
@@ -120,7 +104,7 @@ module ang_aes_pipeline
     ) u_round (
       .inverse_i(start_inverse_i),
       .state_i(white_state[block]),
-      .round_key_i(white_key),
+      .round_key_i(first_round_key),
       .state_o(first_state[block])
     );
   end
@@ -138,9 +122,9 @@ module ang_aes_pipeline
     .aes256_i(start_long),
     .rotate_i(|first_rcon),
     .rcon_i(first_rcon),
-    .current_i(white_key),
-    .other_i(key_first),
-    .next_o(first_key)
+    .current_i(first_round_key),
+    .other_i(white_key),
+    .next_o(entry_key)
   );
 
   // stage entry
@@ -168,7 +152,7 @@ module ang_aes_pipeline
           inverse_q[stage] <= start_inverse_i;
           aes256_q[stage] <= start_long;
           state_q[stage] <= first_state;
-          key_q[stage] <= first_key;
+          key_q[stage] <= entry_key;
           tag_q[stage] <= start_tag_i;
         end
       end
@@ -179,7 +163,7 @@ module ang_aes_pipeline
             inverse_q[stage] <= start_inverse_i;
             aes256_q[stage] <= start_long;
             state_q[stage] <= first_state;
-            key_q[stage] <= first_key;
+            key_q[stage] <= entry_key;
             tag_q[stage] <= start_tag_i;
           end else begin
             inverse_q[stage] <= inverse_q[stage-1];
@@ -197,11 +181,11 @@ module ang_aes_pipeline
     for (genvar stage = 0; stage < NumStages; stage++) begin : gen_stage
       if (stage == 0) begin : gen_first
         always_ff @(posedge clk_i) begin
-          if (load[stage]) other_q[stage] <= white_key;
+          if (load[stage]) other_q[stage] <= first_round_key;
         end
       end else begin : gen_next
         always_ff @(posedge clk_i) begin
-          if (load[stage]) other_q[stage] <= enter[stage] ? white_key : key_q[stage-1];
+          if (load[stage]) other_q[stage] <= enter[stage] ? first_round_key : key_q[stage-1];
         end
       end
     end
