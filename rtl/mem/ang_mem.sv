@@ -368,7 +368,11 @@ module ang_mem
   // r beats and b responses are registered before routing or id release, so
   // no port pin reaches another unit in the cycle it arrives
   logic r_port_valid_q, b_port_valid_q, r_port_take, b_port_take;
-  maxi_r_t r_port_q;
+  logic [MIdMaxWidth-1:0] r_port_id_q;
+  axi_resp_e r_port_resp_q;
+  logic r_port_last_q;
+  logic [DataWidth-1:0] r_port_data_q;
+  maxi_r_t r_port;
   maxi_b_t b_port_q;
 
   assign r_port_take = m_r_valid_i && m_r_ready_o;
@@ -378,16 +382,33 @@ module ang_mem
     if (!rst_ni) begin
       r_port_valid_q <= 1'b0;
       b_port_valid_q <= 1'b0;
+      r_port_id_q <= '0;
+      r_port_resp_q <= RespOkay;
+      r_port_last_q <= 1'b0;
+      b_port_q <= '0;
     end else begin
       r_port_valid_q <= r_port_take;
       b_port_valid_q <= b_port_take;
+      if (r_port_take) begin
+        r_port_id_q   <= m_r_i.id;
+        r_port_resp_q <= m_r_i.resp;
+        r_port_last_q <= m_r_i.last;
+      end
+      if (b_port_take) b_port_q <= m_b_i;
     end
   end
 
+  // read data is left unreset
   always_ff @(posedge clk_i) begin
-    if (r_port_take) r_port_q <= m_r_i;
-    if (b_port_take) b_port_q <= m_b_i;
+    if (r_port_take) r_port_data_q <= m_r_i.data;
   end
+
+  assign r_port = '{
+      id: r_port_id_q,
+      data: r_port_data_q,
+      resp: r_port_resp_q,
+      last: r_port_last_q
+    };
 
   // engine write ids
   ang_mem_id_pool u_id_pool (
@@ -409,7 +430,7 @@ module ang_mem
   axi_r_t byp_r_in;
   mem_rd_rsp_t engine_r_in;
 
-  assign r_class = mem_class_e'(r_port_q.id[SIdWidth+:ClassWidth]);
+  assign r_class = mem_class_e'(r_port.id[SIdWidth+:ClassWidth]);
   assign r_take = r_port_valid_q;
   assign r_route = {NumClasses{r_take}} & (NumClasses'(1) << r_class);
 
@@ -420,15 +441,15 @@ module ang_mem
   assign m_r_ready_o = rst_ni && (&(r_spare | (r_room & ~r_route)));
 
   assign byp_r_in = '{
-      id: SIdMaxWidth'(r_port_q.id[SIdWidth-1:0]),
-      data: r_port_q.data,
-      resp: r_port_q.resp,
-      last: r_port_q.last
+      id: SIdMaxWidth'(r_port.id[SIdWidth-1:0]),
+      data: r_port.data,
+      resp: r_port.resp,
+      last: r_port.last
     };
   assign engine_r_in = '{
-      tag: r_port_q.id[EngineTagWidth-1:0],
-      data: r_port_q.data,
-      err: error_resp(r_port_q.resp)
+      tag: r_port.id[EngineTagWidth-1:0],
+      data: r_port.data,
+      err: error_resp(r_port.resp)
     };
 
   // the queues fall through behind the port register, so the tracker looks a
