@@ -347,7 +347,9 @@ reset sweep, until ``keys_ready``      64
 =====================================  ==========================
 
 Ready may depend on valid and on the key ID of the request, because the
-result-cycle check reads the slot's key size.
+result-cycle check reads the slot's key size. The tracker therefore waits for
+``keys_ready``, a register, before it issues to the lanes, and never uses
+``lane_issue_ready`` for a decision.
 
 A request to a slot that was never loaded or was zeroized computes with an
 all-zero AES-128 key, in both directions. Software must never use such a slot, and the policy refuses it.

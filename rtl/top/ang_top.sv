@@ -393,6 +393,7 @@ module ang_top
     .init_hold_page_i(init_hold_page),
     .epoch_busy_o(tracker_epoch_busy),
     .contained_i(contained),
+    .keys_ready_i(keys_ready),
     .lane_issue_valid_o(lane_issue_valid),
     .lane_issue_ready_i(lane_issue_ready),
     .lane_issue_o(lane_issue),

@@ -59,6 +59,7 @@ module ang_tracker
     input  logic     [     NumKeys-1:0] contained_i,
 
     // cryptography
+    input  logic          keys_ready_i,
     output logic          lane_issue_valid_o,
     input  logic          lane_issue_ready_i,
     output lane_issue_t   lane_issue_o,
@@ -323,6 +324,7 @@ module ang_tracker
       .meta_rd_rsp_valid_i(meta_rd_rsp_valid_i),
       .meta_rd_rsp_ready_o(meta_rd_rsp_ready_o),
       .meta_rd_rsp_i(meta_rd_rsp_i),
+      .keys_ready_i(keys_ready_i),
       .lane_issue_valid_o(lane_issue_valid_o),
       .lane_issue_ready_i(lane_issue_ready_i),
       .lane_issue_o(lane_issue_o),

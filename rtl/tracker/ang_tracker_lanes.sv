@@ -40,6 +40,7 @@ module ang_tracker_lanes
     output logic long_free_o,
     output logic plain_free_o,
     output logic lanes_up_o,
+    input  logic keys_ready_i,
 
     output logic          lane_issue_valid_o,
     input  logic          lane_issue_ready_i,
@@ -115,10 +116,12 @@ module ang_tracker_lanes
   assign plain_free_o = (slot_q[1].kind == EvNone) && !ctr_want_i;
 
   // the lanes wait for the key-slot sweep after reset, then never stall a
-  // request whose result slot is free
+  // request whose result slot is free. The flag follows the cipher's sweep
+  // register rather than the lane ready, because that ready depends on the key
+  // of the issue and would close a loop through the cipher unit in one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lanes_up_q <= 1'b0;
-    else if (lane_issue_ready_i) lanes_up_q <= 1'b1;
+    else if (keys_ready_i) lanes_up_q <= 1'b1;
   end
   assign lanes_up_o = lanes_up_q;
 

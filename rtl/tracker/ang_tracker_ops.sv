@@ -49,6 +49,7 @@ module ang_tracker_ops
     output logic        meta_rd_rsp_ready_o,
     input  mem_rd_rsp_t meta_rd_rsp_i,
 
+    input  logic          keys_ready_i,
     output logic          lane_issue_valid_o,
     input  logic          lane_issue_ready_i,
     output lane_issue_t   lane_issue_o,
@@ -564,6 +565,7 @@ module ang_tracker_ops
       .long_free_o(long_free),
       .plain_free_o(plain_free),
       .lanes_up_o(lanes_up),
+      .keys_ready_i(keys_ready_i),
       .lane_issue_valid_o(lane_issue_valid_o),
       .lane_issue_ready_i(lane_issue_ready_i),
       .lane_issue_o(lane_issue_o),
