@@ -21,9 +21,16 @@ that shows it. Row 43 is a fault that a test found after that review. Rows
 44 to 47 are the cases worked through for the rules that bound the remaining
 waits of the metadata cache. Those rules were then reviewed in the same way
 from the unit contracts alone, which gave rows 48 to 50, and the review's
-recount of the replay turn changed the bound of row 45. Every fix below has been adopted in the design, and the
-rules that can be seen at the ports are stated in the interface
-specification. The last column names the test or run that covers each row,
+recount of the replay turn changed the bound of row 45. Rows 51 to 56
+record faults found later by tests and by reading. Row 57 is a fault found
+in code review of the RTL. Its fix, the registered memory response, was
+reviewed before its RTL in the same way, by working the read path's cases
+through the new pipeline (back-to-back beats of different modes and key
+sizes, retried and dropped reads, memory errors, reset in mid-burst), which
+gave rows 58 to 63. Rows 64 to 67 record faults found while checking the
+block's pins and by reading the remaining waits of the metadata cache.
+Every fix below has been adopted in the design, and the rules that can be
+seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
 or says that none does yet.
 
 .. list-table::
@@ -713,7 +720,9 @@ or says that none does yet.
        are at most 8, and every other line leaves without an install
        (ang_tree, Tree lines). A walk that starts over during its installs
        now also gives back the count that its last installed line holds for
-       the next level, which it kept before. No test reaches that restart.
+       the next level, which it kept before. ``test-tree-restart-install``
+       reaches that restart and checks every children count once the unit
+       is idle (it passes on the earlier RTL too).
      - ``test-tree-deep-set`` (4 KiB) and ``test-tree-deep-set-small``
        (1 KiB), both hung before the fix, and ``walk_init_token_alone`` and
        ``walk_init_token_kept`` in ``ang_tree_walk``
@@ -774,3 +783,144 @@ or says that none does yet.
        cycle 57,852 (MAC line 1952) with ``wb_mac_write_unfetched`` firing
        in the same cycle, and after the fix sees 7,892 allocations beside a
        dirty line that a walk fetches and one refused victim.
+   * - 57
+     - Found in code review of the RTL. Row 11's fix addressed the key RAM
+       from the ``m_axi`` RID pins in the port cycle, so a path ran from the
+       memory port's pins through ``ang_mem``'s fall-through queue and the
+       tracker's tag steering into ``ang_aes``'s key RAM and lane start. It
+       was the worst path of the synthesized top before wires and the
+       tracker's layout miss (-148 ps at ``lane_issue_valid_o``), and the unit
+       budgets along it added up to more than one period.
+     - high, timing
+     - Every ``m_axi`` R beat and B response is registered in ``ang_mem``
+       before any routing, ID release or lookup. The tracker's lookup and the
+       key RAM read take the next cycle, and the whitening joins the first
+       round stage (data lanes 10 / 14 cycles, pad lane 11 / 15), so the XTS
+       first beat stays at 14 / 18 over memory latency. A counter-mode read
+       with hits takes 8.
+     - ``test-top-perf`` (also ``-minimal``, ``-aes256-notree``),
+       ``test-top-counter-perf``, ``test-top-read-burst-mix``; ``make synth``
+       and ``make boundary-pins`` (no ``m_axi`` R pin reaches another unit)
+   * - 58
+     - Row 57's first stage as first built chains two key steps after the
+       key RAM's clock-to-output: round key 1 from round key 0, then round
+       key 2 for the stage register. Synthesis probes put that stage 98 to
+       161 ps behind a plain round stage, which had 78 ps of slack after
+       layout.
+     - high, timing
+     - Every start key is stored as the first two round keys of its
+       direction, computed at key load (round key 1 of an AES-128 key, the
+       two last round keys for decryption), and the integrity key register
+       holds its round key 1 likewise. The first stage takes round key 1
+       from the word and computes only the key of round 2 beside round 1, as
+       every other stage does. The key words are 512 bits (data RAM) and 256
+       bits (tweak RAM) in both builds.
+     - ``test-aes-seed1``, ``test-aes128-seed1``, ``test-aes-random-state``,
+       ``test-top-perf`` (also ``-minimal``, ``-aes256-notree``),
+       ``test-top-key-retire``; ``make synth``
+   * - 59
+     - Row 57 left the unit constraints as they were, 30 % of the period on
+       each side of every unit port, so the tracker's lookup path kept the
+       same budget and two units that meet on a wire could each spend 70 %.
+     - high, timing sign-off
+     - Every unit port gets half the period on each side, the ports of the
+       block keep 30 %, and each path that needs more has a split among the
+       units it crosses, listed in ``doc/layout.rst`` and given by the
+       constraints (Unit boundaries).
+     - ``make boundary`` (every split met on each side, Unit boundaries of
+       ``doc/layout.rst``)
+   * - 60
+     - The lane and pad latencies were written as literals outside the
+       tracker (the tree's pad due count, an assertion's delay, the unit
+       testbenches). With the shorter lanes, a tree pad would return a cycle
+       before its due bit and be taken as a tracker's tweak: wrong XTS data
+       and a tree job that never ends.
+     - high, data corruption and hang if missed
+     - Every such count is taken from the package's lane and pad latency
+       functions.
+     - ``test-aes-seed1``, ``test-tree-smoke``, ``test-top-xts-random``,
+       ``test-top-counter-random``
+   * - 61
+     - With the port register, a rule of room for two entries in every
+       response queue would drop ``m_axi`` R ready for two cycles after two
+       bypass beats, where it stayed high before.
+     - low, throughput
+     - A queue counts as ready when it has room for two entries, or for one
+       when the registered beat does not go to it, which keeps the margin of
+       before and still reads no input.
+     - ``test-top-read-burst-mix``, ``test-top-bypass-random``
+   * - 62
+     - The tracker loaded its lanes-up flag from ``ang_aes``'s issue ready,
+       which depends on the key size of the key ID that the lookup selects,
+       so a path ran from the tracker through ``ang_aes`` back into the
+       tracker in the lookup cycle.
+     - low, timing
+     - The tracker takes its lanes-up flag from ``keys_ready``, a register
+       of ``ang_aes`` that the end of the key sweep sets, and no longer reads
+       the lane ready for a decision. Its assertion that every issue is
+       taken stays.
+     - ``test-top-first-cycle``, ``test-top-reset``, ``test-top-random-state``
+       (also ``-minimal``)
+   * - 63
+     - The port register reset only its valid bits, though its ID, response
+       and last bits select tracker state and queues.
+     - low, control state from unknown values
+     - The ID, response and last bits of both port registers are reset with
+       their valid bits. The data bits are not.
+     - ``make gls`` (reset from unknown state)
+   * - 64
+     - Found while checking that no pin of the block reaches another unit in
+       one cycle. ``s_axi_rready_i`` reached ``ang_mem``'s bypass response
+       queue through the front's R merge, and the APB inputs reached
+       ``ang_err``'s log pointers through the log pop.
+     - medium, timing
+     - The front's R output has two slots, and a source is taken while the
+       second is empty, so the ready toward ``ang_mem`` reads no pin and no
+       cycle is added. ERR_POP is decoded in the APB setup phase into a
+       register that pops the log in the access phase, in the same cycle as
+       before.
+     - ``test-top-perf``, ``test-top-bypass-random``,
+       ``test-top-bypass-interleave``, ``test-top-hot-read``,
+       ``test-top-error-log``, ``test-top-register-rules``; ``make
+       boundary-pins``
+   * - 65
+     - Found by reading the open wait of row 56. A walk fetches its page's
+       first MAC line, cached dirty without the block field, and the line
+       stayed out of victim choice until the walk's fill, after all its
+       installs, which wait for the install token and for tree ways. An
+       allocation in a set whose other ways were held or filling was refused
+       for all that time.
+     - medium, wait without a bound
+     - The line is kept from being a victim only until memory answers the
+       read. A write of the line that starts after the answer marks the
+       fetch as overtaken, and the walk's fill then installs none of its
+       fields and only clears the fill mark.
+     - ``test-tree-mac-pin`` (failed before, a line kept 505 cycles after
+       the answer); assertions ``walk_slot_mac_pin_unanswered`` and
+       ``exec_mac_stale_untaken``
+   * - 66
+     - Found by reading the open wait of row 54. The install token holder
+       finds every way of its set held or pinned, and reads that hit cached
+       blocks and miss their MAC lines keep starting fills that hold those
+       blocks, so no way frees while the reads go on. A held block in
+       another set can also keep a node of the waiting set pinned.
+     - medium, wait without a bound
+     - From the holder's first refused install until one of its installs is
+       taken, no hold starts anywhere in the cache, except a read's kept
+       walk hold moving to its fill and the MSHR reservation owner's fill.
+       The install then waits only for the holds it found, each of which
+       ends at replays or when memory answers a fill.
+     - ``test-tree-install-hold`` (failed before, a 7,641-cycle wait, 82
+       after); assertions ``hold_install_wait_fill``,
+       ``hold_install_wait_walk`` and ``walk_install_wait_token``
+   * - 67
+     - Found by ``test-tree-random-evict`` after row 66 moved its timing. A
+       first initialization that holds the install token waits in admission
+       after its drops. A first initialization of another group starts its
+       drops meanwhile, which holds back every walk outside its group, the
+       token holder included, and then waits for the token.
+     - high, deadlock
+     - The token holder is admitted whatever other first initialization
+       waits to drop.
+     - ``test-tree-init-pair`` (hung before), ``test-tree-random-evict``;
+       assertion ``walk_init_token_unblocked``
