@@ -29,21 +29,27 @@ Open items
   (``test-tree-mac-claim`` measured a longest wait of 1,637 cycles before the
   claim and 502 after it), so the rules rest on their assertions and on the
   park proof (at 4 park entries).
-- A MAC-line allocation whose dirty victim a walk is fetching is refused
-  until the walk installs that line (review row 56). No check or proof
-  bounds that wait. While a MAC-line allocation in the pipeline has a line as
-  its victim, walks are not admitted, even when the victim is clean.
+- A walk's fetch keeps its cached MAC line from being a victim only until
+  memory answers the read (review row 65). A MAC line that a store or block
+  MAC allocates while such a fetch is outstanding stays marked as filling
+  until the walk's fill, after its installs. While an allocation in the
+  pipeline has a line as its victim, walks of that line are not admitted,
+  even when the victim is clean.
 - A first initialization takes the install token before its first drop and
-  keeps it until it ends (review row 54, ``test-tree-deep-set``), and no walk
-  outside its group is admitted meanwhile. Its effect on traffic near a page
-  initialization was not measured beyond the existing tests. A new hold on a
-  cached block can start while the token holder waits, so that wait has no
-  bound in cycles. A walk that starts over during its installs gives back
-  the child count of its last installed line, which no test reaches. A trial
-  version of the write-back slot turn, not kept, once hung
-  ``test-tree-range36-seed5`` on another held line in traffic without first
-  initializations. That hang was not traced, and no path to it was found on
-  the kept RTL.
+  keeps it until it ends (review row 54), and no walk outside its group is
+  admitted meanwhile. Its effect on traffic near a page initialization was
+  not measured beyond the existing tests. While the token holder waits for a
+  way, no hold starts (review row 66), except a read's kept walk hold moving
+  to its fill and the MSHR reservation owner's fill, so the wait ends once
+  the holds it found have ended. A read turned away meanwhile is offered
+  again at the next walk, fill or write-back end and can be turned away by a
+  later wait. The token goes to the lowest-numbered waiting walk slot, and
+  the holder's fill of its MAC line can wait for new MAC-line holds (the
+  rule covers the tree bank only), so neither of those waits has a bound.
+  The rule stops walk holds and read fills across the whole cache during
+  every refused install, and its cost in throughput was not measured beyond
+  the tests. The owner's exemption came from reasoning and no test reaches
+  it. The new hold assertions run in simulation only.
 - An AES-128 XTS commit waiting on a full commit queue launches within 26
   cycles once the queue has room (review row 52). The queue drains only as
   fast as memory takes writes, which the engine does not bound. The bound is

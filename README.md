@@ -98,8 +98,9 @@ Built and exercised by the top-level tests:
   parked on them until those replay, turns for parked operations at the
   MSHRs, walk slots, sweep contexts, tree-line write-back slots and the
   issue stage, a claim on the MAC-line write-back slots after a long wait,
-  MAC lines kept from eviction while a walk fetches them, an install token
-  that a first initialization holds to its end, and a failed-write-back
+  MAC lines kept from eviction while memory answers a walk's fetch of them,
+  an install token that a first initialization holds to its end, with no
+  new hold starting while its holder waits for a way, and a failed-write-back
   buffer for counter blocks, nodes and MAC lines, whose MAC lines are
   written back again from it;
 - re-encryption sweeps of overflowed pages in two contexts, served against
@@ -124,7 +125,10 @@ Built and exercised by the top-level tests:
   table pages), the 16-entry error log,
   containment, fail fast, the counter source and the interrupt;
 - MAC and metadata checks retried once, poison on `RUSER[0]`, memory error
-  handling, metadata write-backs retried once.
+  handling, metadata write-backs retried once;
+- every `m_axi` R beat and B response registered at the memory port before
+  any unit uses it, and no `s_axi` or APB input pin reaching a unit other
+  than the one that owns the port.
 
 ## Measured results
 
@@ -138,16 +142,17 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | XTS reads, R beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-perf` (also `-minimal`, `-aes256-notree`) |
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
+| first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
-| first read beat over memory latency, counter mode with hits | at most 8 cycles | 7 | `make test-top-counter-perf` |
-| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.664 | `make test-top-counter-perf` |
+| first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
+| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.667 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
 | write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.509 | `make test-top-write-once-perf` |
-| first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 24 | `make test-top-lane-turn` |
+| first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
 | first beat of an AES-128 XTS read beside an AES-256 read stream while the commit queue is full | at most 26 cycles (unit contract) | 23 | `make test-top-commit-turn-full` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 962 / 1,061 cycles | `make test-top-sweep-time` |
-| data lanes, issue to result, AES-128 / AES-256 | 11 / 15 cycles (unit contract) | 11 / 15 | `make test-aes-seed1` |
-| pad lane, AES-128 / AES-256 | 12 / 16 cycles | 12 / 16 | `make test-aes-seed1` |
+| data lanes, issue to result, AES-128 / AES-256 | 10 / 14 cycles (unit contract) | 10 / 14 | `make test-aes-seed1` |
+| pad lane, AES-128 / AES-256 | 11 / 15 cycles | 11 / 15 | `make test-aes-seed1` |
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
 
 Layout at 425 MHz on ASAP7, unit by unit, every net routed, no router DRC
