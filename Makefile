@@ -14,7 +14,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 COVERAGE_TESTS :=
 
-.PHONY: all ci ci-lint ci-checks ci-test ci-mutants ci-proofs coverage-shipped lint test elab model mutants coverage-runs synth-unit clean
+.PHONY: all ci ci-lint ci-checks ci-test ci-mutants ci-proofs coverage-shipped lint test elab model mutants coverage-runs synth-unit boundary clean
 
 all: lint test elab
 
@@ -114,3 +114,32 @@ synth-unit:
 	$(call syn_run,$(UNIT),$(FILES),$(PARAMS),$(BUILD_DIR)/synth/$(UNIT).v) > $(BUILD_DIR)/synth/$(UNIT).log 2>&1
 	$(call sta_run,$(BUILD_DIR)/synth/$(UNIT).v,$(UNIT),$(BUILD_DIR)/synth/$(UNIT).timing,$(SLOW_LIBS) $(MACRO_LIBS)) > $(BUILD_DIR)/synth/$(UNIT).sta.log 2>&1
 	@grep 'worst slack' $(BUILD_DIR)/synth/$(UNIT).timing
+
+# port paths of every unit against the budgets of its ports, outside ci
+# because the units take about an hour to synthesize on two threads
+BOUNDARY_DIR = $(BUILD_DIR)/boundary
+
+.PHONY: boundary $(addprefix boundary-,$(PNR_UNITS))
+
+boundary:
+	-@$(MAKE) --no-print-directory -k $(addprefix boundary-,$(PNR_UNITS))
+	@python3 syn/boundary_summary.py $(BOUNDARY_DIR) $(PNR_UNITS)
+
+$(addprefix boundary-,$(PNR_UNITS)): boundary-%:
+	@mkdir -p $(BOUNDARY_DIR)
+	@rm -f $(BOUNDARY_DIR)/$*.boundary
+	@echo "boundary: $*"
+	@$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*),$(BOUNDARY_DIR)/$*.v) > $(BOUNDARY_DIR)/$*.log 2>&1 \
+	  || { tail -n 5 $(BOUNDARY_DIR)/$*.log; exit 1; }
+	@$(call sta_run,$(BOUNDARY_DIR)/$*.v,$*,$(BOUNDARY_DIR)/$*.boundary,$(SLOW_LIBS) $(MACRO_LIBS),syn/boundary.tcl) \
+	  > $(BOUNDARY_DIR)/$*.sta.log 2>&1 || { tail -n 5 $(BOUNDARY_DIR)/$*.sta.log; exit 1; }
+
+# inputs of the synthesized default top that reach a unit other than their own
+.PHONY: boundary-pins
+boundary-pins: $(call synth_netlist,default)
+	@mkdir -p $(BOUNDARY_DIR)
+	@rm -f $(BOUNDARY_DIR)/pins.txt
+	@$(call sta_run,$<,ang_top,$(BOUNDARY_DIR)/pins.txt,$(SLOW_LIBS) $(MACRO_LIBS),syn/pins.tcl) \
+	  > $(BOUNDARY_DIR)/pins.log 2>&1 || { tail -n 5 $(BOUNDARY_DIR)/pins.log; exit 1; }
+	@cat $(BOUNDARY_DIR)/pins.txt
+	@grep -q ' 0 endpoint groups outside' $(BOUNDARY_DIR)/pins.txt

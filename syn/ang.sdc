@@ -8,13 +8,129 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
-# ports are registered on both sides of the block boundary, except m_axi ar,
-# which an engine read reaches through an empty slice within the output budget
+# synthesis answers with a design object, the router with its name
+set design [current_design]
+if {![string match ang_* $design]} {
+  set design [get_name $design]
+}
+if {![string match ang_* $design]} {
+  error "no design name from current_design: $design"
+}
+
+# share of the period used outside the design on a port path
+set pin_share 0.30
+set unit_share 0.50
+
+# unit ports that are pins of the block
+set block_pins {
+  ang_front {
+    s_aw_valid_i s_aw_ready_o s_aw_i s_w_valid_i s_w_ready_o s_w_i
+    s_b_valid_o s_b_ready_i s_b_o s_ar_valid_i s_ar_ready_o s_ar_i
+    s_r_valid_o s_r_ready_i s_r_o s_r_poison_o
+  }
+  ang_mem {
+    m_aw_valid_o m_aw_ready_i m_aw_o m_w_valid_o m_w_ready_i m_w_o
+    m_b_valid_i m_b_ready_o m_b_i m_ar_valid_o m_ar_ready_i m_ar_o
+    m_r_valid_i m_r_ready_o m_r_i
+  }
+  ang_regs {
+    psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
+    prdata_o pready_o pslverr_o irq_o
+  }
+}
+
+# paths across units that no register breaks, as unit, ports and the share
+# of the period used outside the unit on that side. the shares of one path
+# add up to a period.
+set port_splits {
+  read_beat {
+    ang_mem {
+      output 0.85 {data_rd_rsp_valid_o data_rd_rsp_o reenc_rd_rsp_valid_o reenc_rd_rsp_o}
+    }
+    ang_tracker {
+      input 0.15 {data_rd_rsp_valid_i data_rd_rsp_i reenc_rd_rsp_valid_i reenc_rd_rsp_i}
+      output 0.25 {lane_issue_valid_o lane_issue_o lane_payload_o}
+    }
+    ang_aes {
+      input 0.75 {lane_issue_valid_i lane_issue_i lane_payload_i}
+    }
+  }
+  last_round {
+    ang_aes {
+      output 0.45 {lane_result_valid_o lane_result_o}
+    }
+    ang_tracker {
+      input 0.55 {lane_result_valid_i lane_result_i}
+      output 0.20 {prot_r_valid_o prot_r_o}
+    }
+    ang_front {
+      input 0.80 {prot_r_valid_i prot_r_i}
+    }
+  }
+}
+
+# ports named here must exist, so that a renamed port does not fall back to
+# the share of an ordinary one
+proc design_ports {names direction} {
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if {[llength $found] == 0} {
+      error "no port $name"
+    }
+    foreach port $found {
+      if {$direction eq "any" || [get_property $port direction] eq $direction} {
+        lappend ports $port
+      } else {
+        error "port $name is no $direction"
+      }
+    }
+  }
+  return $ports
+}
+
+proc ports_of_direction {ports direction} {
+  set chosen {}
+  foreach port $ports {
+    if {[get_property $port direction] eq $direction} {
+      lappend chosen $port
+    }
+  }
+  return $chosen
+}
+
+proc port_delays {ports direction share} {
+  global clock_period
+  if {$direction eq "input"} {
+    set_input_delay -max [expr {$clock_period * $share}] -clock clk_ports $ports
+  } else {
+    set_output_delay -max [expr {$clock_period * $share}] -clock clk_ports $ports
+  }
+}
+
+# every port other than the clock
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay -max [expr {$clock_period * 0.30}] -clock clk_ports $non_clock_inputs
+set share [expr {$design eq "ang_top" ? $pin_share : $unit_share}]
+port_delays $non_clock_inputs input $share
+port_delays [all_outputs] output $share
 set_input_delay -min [expr {$clock_period * 0.05}] -clock clk_ports $non_clock_inputs
-set_output_delay -max [expr {$clock_period * 0.30}] -clock clk_ports [all_outputs]
 set_output_delay -min [expr {$clock_period * 0.05}] -clock clk_ports [all_outputs]
+
+# pins of the block inside their unit
+if {[dict exists $block_pins $design]} {
+  set pins [design_ports [dict get $block_pins $design] any]
+  port_delays [ports_of_direction $pins input] input $pin_share
+  port_delays [ports_of_direction $pins output] output $pin_share
+}
+
+# listed paths
+dict for {path units} $port_splits {
+  if {[dict exists $units $design]} {
+    foreach {direction split names} [dict get $units $design] {
+      port_delays [design_ports $names $direction] $direction $split
+    }
+  }
+}
 
 # the asynchronous reset is released through a synchronizer outside the block
 set_false_path -from [get_ports rst_ni]

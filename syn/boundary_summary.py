@@ -1,0 +1,46 @@
+"""Collect the port paths of every unit that miss their budget."""
+import sys
+from pathlib import Path
+
+
+def read_report(path, unit):
+    if not path.exists():
+        return None, [f"{unit}: no report"]
+    misses, errors, ended = [], [], False
+    for line in path.read_text().splitlines():
+        if line == f"# end of {unit}":
+            ended = True
+        elif line.startswith("#"):
+            continue
+        else:
+            fields = line.split()
+            if len(fields) != 6 or fields[0] != unit or fields[1] not in ("listed", "unlisted"):
+                errors.append(f"{unit}: unparsed line: {line}")
+            else:
+                misses.append(fields)
+    if not ended:
+        errors.append(f"{unit}: report cut short")
+    return misses, errors
+
+
+def main():
+    folder = Path(sys.argv[1])
+    units = sys.argv[2:]
+    errors, misses = [], []
+    for unit in units:
+        found, unit_errors = read_report(folder / f"{unit}.boundary", unit)
+        errors += unit_errors
+        misses += found or []
+    print(f"{'unit':12} {'kind':9} {'slack':>6}  {'start':40} {'end':40} endpoints")
+    for unit, kind, slack, start, end, count in misses:
+        print(f"{unit:12} {kind:9} {slack:>6}  {start:40} {end:40} {count}")
+    unlisted = sum(1 for miss in misses if miss[1] == "unlisted")
+    listed = len(misses) - unlisted
+    print(f"boundary: {len(units)} units, {unlisted} unlisted and {listed} listed path groups over budget")
+    for error in errors:
+        print(f"boundary: {error}")
+    return 1 if errors or misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
