@@ -119,13 +119,15 @@ synth-unit:
 # because the units take about an hour to synthesize on two threads
 BOUNDARY_DIR = $(BUILD_DIR)/boundary
 
-.PHONY: boundary $(addprefix boundary-,$(PNR_UNITS))
+BOUNDARY_UNITS := $(filter-out ang_mcache,$(PNR_UNITS))
+
+.PHONY: boundary $(addprefix boundary-,$(BOUNDARY_UNITS))
 
 boundary:
-	-@$(MAKE) --no-print-directory -k $(addprefix boundary-,$(PNR_UNITS))
-	@python3 syn/boundary_summary.py $(BOUNDARY_DIR) $(PNR_UNITS)
+	-@$(MAKE) --no-print-directory -k $(addprefix boundary-,$(BOUNDARY_UNITS))
+	@python3 syn/boundary_summary.py $(BOUNDARY_DIR) $(BOUNDARY_UNITS)
 
-$(addprefix boundary-,$(PNR_UNITS)): boundary-%:
+$(addprefix boundary-,$(BOUNDARY_UNITS)): boundary-%:
 	@mkdir -p $(BOUNDARY_DIR)
 	@rm -f $(BOUNDARY_DIR)/$*.boundary
 	@echo "boundary: $*"

@@ -17,9 +17,12 @@ if {![string match ang_* $design]} {
   error "no design name from current_design: $design"
 }
 
-# share of the period used outside the design on a port path
+# share of the period used outside the design on a port path. ang_mcache is
+# laid out alone only on the way to ang_tree, whose layout times its ports flat,
+# so it keeps the share of the block.
 set pin_share 0.30
 set unit_share 0.50
+set inner_units {ang_mcache}
 
 # unit ports that are pins of the block
 set block_pins {
@@ -110,7 +113,10 @@ proc port_delays {ports direction share} {
 
 # every port other than the clock
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set share [expr {$design eq "ang_top" ? $pin_share : $unit_share}]
+set share $unit_share
+if {$design eq "ang_top" || $design in $inner_units} {
+  set share $pin_share
+}
 port_delays $non_clock_inputs input $share
 port_delays [all_outputs] output $share
 set_input_delay -min [expr {$clock_period * 0.05}] -clock clk_ports $non_clock_inputs

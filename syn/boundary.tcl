@@ -106,6 +106,28 @@ if {[llength $listed_outputs] > 0} {
   failing_paths listed -to $listed_outputs
 }
 
+# worst slack on each side of a split, met or not, to size the shares
+set splits {}
+dict for {path units} $port_splits {
+  if {[dict exists $units $top]} {
+    foreach {direction share names} [dict get $units $top] {
+      set ports {}
+      foreach name $names {
+        lappend ports {*}[get_ports $name]
+      }
+      set side [expr {$direction eq "input" ? "-from" : "-to"}]
+      set end [lindex [find_timing_paths $side $ports -path_delay max -group_path_count 1 \
+        -endpoint_path_count 1] 0]
+      if {$end eq ""} {
+        error "no timed path on the $direction side of $path"
+      }
+      set start [[$end path] start_path]
+      lappend splits [format "%s split %.0f %s:%s %s %s" $top [expr {[$end slack] * 1e12}] \
+        $path $direction [group_name [$start pin]] [group_name [$end pin]]]
+    }
+  }
+}
+
 # one line a start and end group, worst slack first
 set lines {}
 dict for {key value} $misses {
@@ -118,6 +140,9 @@ puts $channel "# unit kind slack_ps start end endpoints"
 foreach line [lsort -real -index 0 $lines] {
   lassign $line worst kind start finish count
   puts $channel [format "%s %s %.0f %s %s %d" $top $kind $worst $start $finish $count]
+}
+foreach line $splits {
+  puts $channel $line
 }
 puts $channel "# end of $top"
 close $channel

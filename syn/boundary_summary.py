@@ -14,7 +14,7 @@ def read_report(path, unit):
             continue
         else:
             fields = line.split()
-            if len(fields) != 6 or fields[0] != unit or fields[1] not in ("listed", "unlisted"):
+            if len(fields) != 6 or fields[0] != unit or fields[1] not in ("listed", "unlisted", "split"):
                 errors.append(f"{unit}: unparsed line: {line}")
             else:
                 misses.append(fields)
@@ -31,9 +31,14 @@ def main():
         found, unit_errors = read_report(folder / f"{unit}.boundary", unit)
         errors += unit_errors
         misses += found or []
+    splits = [miss for miss in misses if miss[1] == "split"]
+    misses = [miss for miss in misses if miss[1] != "split"]
     print(f"{'unit':12} {'kind':9} {'slack':>6}  {'start':40} {'end':40} endpoints")
     for unit, kind, slack, start, end, count in misses:
         print(f"{unit:12} {kind:9} {slack:>6}  {start:40} {end:40} {count}")
+    print(f"{'unit':12} {'split':24} {'slack':>6}  {'start':40} end")
+    for unit, kind, slack, side, start, end in splits:
+        print(f"{unit:12} {side:24} {slack:>6}  {start:40} {end}")
     unlisted = sum(1 for miss in misses if miss[1] == "unlisted")
     listed = len(misses) - unlisted
     print(f"boundary: {len(units)} units, {unlisted} unlisted and {listed} listed path groups over budget")

@@ -1,5 +1,5 @@
 # endpoints that an input pin of the synthesized block reaches outside the
-# unit that owns the pin
+# unit that owns the pin. output pins are listed too, but pass.
 set netlist $::env(STA_NETLIST)
 set top $::env(STA_TOP)
 set report $::env(STA_REPORT)
@@ -34,6 +34,7 @@ proc group_name {name} {
 }
 
 set strays {}
+set stray_units {}
 set checked 0
 foreach port [all_inputs] {
   set name [get_full_name $port]
@@ -61,6 +62,9 @@ foreach port [all_inputs] {
     if {$unit ne $owner} {
       set key [list [group_name $name] $unit [group_name $endpoint]]
       dict set strays $key $endpoint 1
+      if {$unit ne "pin"} {
+        dict set stray_units $key 1
+      }
     }
   }
 }
@@ -71,6 +75,6 @@ dict for {key endpoints} $strays {
   lassign $key pin unit endpoint
   puts $channel [format "%s %s %s %d" $pin $unit $endpoint [dict size $endpoints]]
 }
-puts $channel "# $checked input bits, [dict size $strays] endpoint groups outside the owning unit"
+puts $channel "# $checked input bits, [dict size $stray_units] endpoint groups outside the owning unit"
 close $channel
 exit
