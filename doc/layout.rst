@@ -117,11 +117,12 @@ Constraints
 -----------
 
 The clock ``clk`` on ``clk_i`` has a period of 2,353 ps (425 MHz) and 50 ps of
-uncertainty for setup and hold. Every input other than ``clk_i`` has a
-maximum delay of 30 % and a minimum delay of 5 % of the period, and every
-output the same, with a load of 2 fF. The asynchronous reset ``rst_ni`` is
-released by a synchronizer outside the block, so paths from it are false.
-Resets are not buffered in synthesis, and no reset pin is timed.
+uncertainty for setup and hold. Every pin of the block other than ``clk_i``
+has a maximum delay of 30 % and a minimum delay of 5 % of the period, and
+outputs have a load of 2 fF. The ports of a unit get the maximum delays of
+Unit boundaries below and the same minimum delay. The asynchronous reset
+``rst_ni`` is released by a synchronizer outside the block, so paths from it
+are false. Resets are not buffered in synthesis, and no reset pin is timed.
 
 The port delays refer to a virtual clock, ``clk_ports``. From the floorplan
 on, the router gives the virtual clock the earliest and latest arrival of the
@@ -130,6 +131,80 @@ timed against neighbours clocked by a tree like the unit's own. Against an
 ideal edge, every registered input would fail hold by the insertion delay of
 the tree, and every output would lose it from its setup budget. The command
 that sets this up belongs to the router and is kept with the tool settings.
+
+Unit boundaries
+---------------
+
+Every unit is synthesized and laid out alone, so its constraints must leave
+room for the logic on the far side of each port. A port between two units
+gets half the period on each side: its input or output delay is 50 % of the
+period. The logic of two units that meet on one wire then fits one period
+less the uncertainty, whichever side holds the register. A unit port that is
+a pin of the block keeps the 30 % of the block (``s_*`` of ``ang_front``,
+``m_*`` of ``ang_mem``, and the APB ports and ``irq_o`` of ``ang_regs``).
+
+A path from an input to an output of one unit counts in every unit it
+crosses, and under this rule the middle unit has no time left for it. Such a
+path meets its budget only when its ports have a split of their own. The
+shares of one split add up to the period, and a port named in a split has
+that delay for every path through it. The listed paths are these.
+
+==========  ===========  =============================================  =========  =====  ===========================
+path        unit         ports                                          budget     share  partner
+                                                                        (ps)
+==========  ===========  =============================================  =========  =====  ===========================
+read beat   ang_mem      ``data_rd_rsp_valid_o``, ``data_rd_rsp_o``,    353        15 %   ``ang_tracker``
+                         ``reenc_rd_rsp_valid_o``, ``reenc_rd_rsp_o``
+read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,412      60 %   ``ang_mem``, ``ang_aes``
+                         to ``lane_issue_valid_o``, ``lane_issue_o``,
+                         ``lane_payload_o``
+read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``,      588        25 %   ``ang_tracker``
+                         ``lane_payload_i``
+last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,294      55 %   ``ang_tracker``
+last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  588        25 %   ``ang_aes``, ``ang_front``
+                         ``prot_r_o``
+last round  ang_front    ``prot_r_valid_i``, ``prot_r_i``               471        20 %   ``ang_tracker``
+==========  ===========  =============================================  =========  =====  ===========================
+
+The read beat leaves ``ang_mem`` from its port register through the fall-through
+of the response queues, so the memory port needs only a small share. The tracker
+selects the returning tracker's fields by the tag and decides the lane issue,
+and ``ang_aes`` addresses its key RAM and sets its lane start flag. The last
+round runs from the final cipher stage of ``ang_aes`` through the tracker's
+result slot into the R register of ``ang_front``.
+
+The constraints tell the block from a unit by the name of the current
+design: ``ang_top`` takes 30 % on every pin, and any other design the unit
+rule. Synthesis and the router read the same file, and gave the same required
+times at the ports of ``ang_mem``. Every port named in a split or in the pins
+of a unit must exist with the given direction, or reading the constraints
+fails, and synthesis ends with an error when any constraint fails to run.
+``ang_mcache`` is laid out alone only on the way to ``ang_tree``, whose
+layout times the ports of the cache inside it, so it keeps 30 % on every port
+and is not checked.
+
+The minimum delays stay at 5 % on both sides of every port, so hold across a
+unit boundary has no budget: each unit assumes that the far side adds 118 ps.
+The layout results above were measured with 30 % on every unit port, before
+this rule.
+
+``make boundary`` synthesizes every laid-out unit but ``ang_mcache`` with
+these constraints (file lists and parameters as for layout), times it at the
+slow corner without wires, and lists each port path that misses its budget,
+by start and end group with the worst slack. A miss is unlisted when the path
+starts or ends at a port without a split, and listed otherwise. The target
+fails on a miss of either kind and on a unit without a complete report. It
+also gives the worst slack on each side of every split, met or not. Only the
+worst path to each endpoint is seen, so a second failing start of the same
+endpoint shows once the first is fixed. It runs outside CI, because the ten
+units take about 45 minutes on two threads.
+
+``make boundary-pins`` takes the default top of ``make synth`` and lists every
+register, macro and output pin that an input pin reaches through logic alone
+outside the unit that owns the pin (``s_axi_*`` in ``ang_front``, ``m_axi_*``
+in ``ang_mem``, ``apb_*`` in ``ang_regs``). Clock and reset are not checked,
+and output pins are listed but pass. The target fails on any endpoint in
+another unit.
 
 Sign-off checks
 ---------------
