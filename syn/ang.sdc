@@ -44,30 +44,38 @@ set block_pins {
 
 # paths across units that no register breaks, as unit, ports and the share
 # of the period used outside the unit on that side. the shares of one path
-# add up to a period.
+# add up to a period. read data starts at the ports of the read beat.
 set port_splits {
   read_beat {
     ang_mem {
-      output 0.85 {data_rd_rsp_valid_o data_rd_rsp_o reenc_rd_rsp_valid_o reenc_rd_rsp_o}
+      output 0.80 {data_rd_rsp_valid_o data_rd_rsp_o reenc_rd_rsp_valid_o reenc_rd_rsp_o}
     }
     ang_tracker {
-      input 0.15 {data_rd_rsp_valid_i data_rd_rsp_i reenc_rd_rsp_valid_i reenc_rd_rsp_i}
-      output 0.25 {lane_issue_valid_o lane_issue_o lane_payload_o}
+      input 0.20 {data_rd_rsp_valid_i data_rd_rsp_i reenc_rd_rsp_valid_i reenc_rd_rsp_i}
+      output 0.25 {lane_issue_valid_o lane_issue_o}
     }
     ang_aes {
-      input 0.75 {lane_issue_valid_i lane_issue_i lane_payload_i}
+      input 0.75 {lane_issue_valid_i lane_issue_i}
+    }
+  }
+  read_data {
+    ang_tracker {
+      output 0.60 {lane_payload_o}
+    }
+    ang_aes {
+      input 0.40 {lane_payload_i}
     }
   }
   last_round {
     ang_aes {
-      output 0.45 {lane_result_valid_o lane_result_o}
+      output 0.38 {lane_result_valid_o lane_result_o}
     }
     ang_tracker {
-      input 0.55 {lane_result_valid_i lane_result_i}
-      output 0.20 {prot_r_valid_o prot_r_o}
+      input 0.62 {lane_result_valid_i lane_result_i}
+      output 0.18 {prot_r_valid_o prot_r_o}
     }
     ang_front {
-      input 0.80 {prot_r_valid_i prot_r_i}
+      input 0.82 {prot_r_valid_i prot_r_i}
     }
   }
 }
