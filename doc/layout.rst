@@ -153,25 +153,30 @@ that delay for every path through it. The listed paths are these.
 path        unit         ports                                          budget     share  partner
                                                                         (ps)
 ==========  ===========  =============================================  =========  =====  ===========================
-read beat   ang_mem      ``data_rd_rsp_valid_o``, ``data_rd_rsp_o``,    353        15 %   ``ang_tracker``
+read beat   ang_mem      ``data_rd_rsp_valid_o``, ``data_rd_rsp_o``,    471        20 %   ``ang_tracker``
                          ``reenc_rd_rsp_valid_o``, ``reenc_rd_rsp_o``
-read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,412      60 %   ``ang_mem``, ``ang_aes``
-                         to ``lane_issue_valid_o``, ``lane_issue_o``,
-                         ``lane_payload_o``
-read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``,      588        25 %   ``ang_tracker``
-                         ``lane_payload_i``
-last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,294      55 %   ``ang_tracker``
-last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  588        25 %   ``ang_aes``, ``ang_front``
+read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,294      55 %   ``ang_mem``, ``ang_aes``
+                         to ``lane_issue_valid_o``, ``lane_issue_o``
+read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``       588        25 %   ``ang_tracker``
+read data   ang_mem      as the read beat                               471        20 %   ``ang_tracker``
+read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  471        20 %   ``ang_mem``, ``ang_aes``
+                         to ``lane_payload_o``
+read data   ang_aes      ``lane_payload_i``                             1,412      60 %   ``ang_tracker``
+last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459      62 %   ``ang_tracker``
+last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``
-last round  ang_front    ``prot_r_valid_i``, ``prot_r_i``               471        20 %   ``ang_tracker``
+last round  ang_front    ``prot_r_valid_i``, ``prot_r_i``               424        18 %   ``ang_tracker``
 ==========  ===========  =============================================  =========  =====  ===========================
 
 The read beat leaves ``ang_mem`` from its port register through the fall-through
 of the response queues, so the memory port needs only a small share. The tracker
 selects the returning tracker's fields by the tag and decides the lane issue,
-and ``ang_aes`` addresses its key RAM and sets its lane start flag. The last
-round runs from the final cipher stage of ``ang_aes`` through the tracker's
-result slot into the R register of ``ang_front``.
+and ``ang_aes`` addresses its key RAM and sets its lane start flag. The data of
+the same beat passes the tracker's payload select into the first cipher stage
+of ``ang_aes``, which holds the whitening and the first round. The last round
+runs from the final cipher stage of ``ang_aes`` through the tracker's result
+slot into the R register of ``ang_front``. The shares were sized from the
+worst slack of each side in the runs below.
 
 The constraints tell the block from a unit by the name of the current
 design: ``ang_top`` takes 30 % on every pin, and any other design the unit
@@ -205,6 +210,63 @@ outside the unit that owns the pin (``s_axi_*`` in ``ang_front``, ``m_axi_*``
 in ``ang_mem``, ``apb_*`` in ``ang_regs``). Clock and reset are not checked,
 and output pins are listed but pass. The target fails on any endpoint in
 another unit.
+
+The first ``make boundary`` ran on revision ``1e06bf0``, before the memory
+port registered its responses. There the R inputs of ``ang_mem`` reached the
+tracker's read ports in the same cycle and missed by 463 ps, and
+``make boundary-pins`` found the ``m_axi`` R inputs in ``ang_tracker``,
+``ang_aes``, ``ang_tree`` and ``ang_front``, ``s_axi_rready_i`` in the bypass
+R queue of ``ang_mem``, and the APB inputs in the error log of ``ang_err``.
+On the registered responses (``e5bec35``) with the s_axi and APB input
+capture (``d5baf9e``), no input pin reaches another unit in the synthesized
+top (1,161,849 cells, 984 s of synthesis). The APB select, enable and write
+reach ``apb_pready_o`` and ``apb_pslverr_o`` through ``ang_regs``, which
+passes.
+
+The misses below are those of the second run, on the same two changes, with
+the netlists timed again after the shares of the table above were set.
+``ang_tree`` was synthesized before the latest changes to the tree, and
+``ang_reenc``, ``ang_mac``, ``ang_policy`` and ``ang_err``, whose RTL did not
+change, in the first run. Each run took about 45 minutes on two
+threads on a loaded machine. Synthesis of ``ang_tracker`` and ``ang_aes``
+found the clock out of reach because of their worst path, and then stops
+improving the other paths, so their smaller misses may shrink once the
+worst one is fixed.
+
+===========  ===========  ==========================  ===============================  =======================================
+unit         slack (ps)   from                        to                               units crossed
+===========  ===========  ==========================  ===============================  =======================================
+ang_aes      -960         ``lane_issue_i``            ``lane_issue_ready_o``           tracker, ``ang_aes``, tracker
+ang_front    -845         ``prot_r_valid_i``          ``byp_r_ready_o``                tracker, ``ang_front``, ``ang_mem``
+ang_tracker  -523 to      ``rd_line_i``               ``sweep_req_ready_o``,           ``ang_front``, tracker, and
+             -359                                     ``cmd_req_ready_o``,             ``ang_reenc``, ``ang_regs``,
+                                                      ``wr_beat_ready_o``,             ``ang_front`` or ``ang_policy``
+                                                      ``walk_req_ready_o``
+ang_aes      -389         ``pad_req_i``               ``pad_req_ready_o``              tracker or tree, the crypto share
+                                                                                       of the top, ``ang_aes``, and back
+ang_tree     -329, -325   ``mac_store_i``             ``ctr_req_ready_o``,             tracker, ``ang_tree``, tracker
+                                                      ``mac_store_ready_o``
+ang_front    -321         ``byp_r_valid_i``           ``byp_r_ready_o``                ``ang_mem``, ``ang_front``, ``ang_mem``
+ang_mem      -198 to      ``cfg_i``                   the nine request readies         ``ang_regs``, ``ang_mem``, its clients
+             -163
+ang_mem      -191         ``meta_wr_req_valid_i``     ``reenc_wr_req_ready_o``         ``ang_tree``, ``ang_mem``, tracker
+ang_aes      -159         ``u_lanes`` state           ``lane_result_o``                last round (listed)
+ang_tracker  -158         ``reenc_wr_rsp_valid_i``    ``meta_wr_rsp_ready_o``          ``ang_mem``, tracker, ``ang_mem``
+ang_reenc    -125         ``sweep_start_i``           ``sweep_start_ready_o``          ``ang_tree``, ``ang_reenc``, ``ang_tree``
+ang_tracker  -103         ``data_wr_rsp_valid_i``     ``reenc_wr_rsp_ready_o``         ``ang_mem``, tracker, ``ang_mem``
+ang_tree     -86          ``cfg_i``                   ``sweep_page_o``                 ``ang_regs``, ``ang_tree``, ``ang_regs``
+ang_regs     -75          ``key_zero_ready_i``        ``contain_clear_valid_o``        ``ang_aes``, ``ang_regs``, ``ang_err``
+ang_mem      -33          ``cfg_i``                   ``m_ar_o``                       ``ang_regs``, ``ang_mem``, AR pins
+ang_tracker  -18          ``u_intake.hold_q``         ``pol_req_o``                    register to output
+===========  ===========  ==========================  ===============================  =======================================
+
+Every other path of the listed splits met its share, with the least slack
++26 ps in ``ang_aes`` (read data), +42 ps in ``ang_front`` and +43 ps in
+``ang_mem``. ``ang_mac``, ``ang_policy`` and ``ang_err`` have no port path
+over budget, but the wire estimate of synthesis misses 81 ps on the path of
+``ang_mac`` from ``req_i`` into ``product_q``. Every miss except the last
+round is unlisted, so ``make boundary`` fails. The units have not been laid
+out with these constraints.
 
 Sign-off checks
 ---------------
