@@ -116,9 +116,8 @@ synth-unit:
 	@grep 'worst slack' $(BUILD_DIR)/synth/$(UNIT).timing
 
 # port paths of every unit against the budgets of its ports, outside ci
-# because the units take about an hour to synthesize on two threads
+# because the ten units take about 45 minutes to synthesize on two threads
 BOUNDARY_DIR = $(BUILD_DIR)/boundary
-
 BOUNDARY_UNITS := $(filter-out ang_mcache,$(PNR_UNITS))
 
 .PHONY: boundary $(addprefix boundary-,$(BOUNDARY_UNITS))
