@@ -159,9 +159,9 @@ read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,294   
                          to ``lane_issue_valid_o``, ``lane_issue_o``
 read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``       588        25 %   ``ang_tracker``
 read data   ang_mem      as the read beat                               471        20 %   ``ang_tracker``
-read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  471        20 %   ``ang_mem``, ``ang_aes``
+read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  424        18 %   ``ang_mem``, ``ang_aes``
                          to ``lane_payload_o``
-read data   ang_aes      ``lane_payload_i``                             1,412      60 %   ``ang_tracker``
+read data   ang_aes      ``lane_payload_i``                             1,459      62 %   ``ang_tracker``
 last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459      62 %   ``ang_tracker``
 last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``

@@ -60,10 +60,10 @@ set port_splits {
   }
   read_data {
     ang_tracker {
-      output 0.60 {lane_payload_o}
+      output 0.62 {lane_payload_o}
     }
     ang_aes {
-      input 0.40 {lane_payload_i}
+      input 0.38 {lane_payload_i}
     }
   }
   last_round {
