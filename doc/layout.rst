@@ -223,50 +223,49 @@ top (1,161,849 cells, 984 s of synthesis). The APB select, enable and write
 reach ``apb_pready_o`` and ``apb_pslverr_o`` through ``ang_regs``, which
 passes.
 
-The misses below are those of the second run, on the same two changes, with
-the netlists timed again after the shares of the table above were set.
-``ang_tree`` was synthesized before the latest changes to the tree, and
-``ang_reenc``, ``ang_mac``, ``ang_policy`` and ``ang_err``, whose RTL did not
-change, in the first run. Each run took about 45 minutes on two
-threads on a loaded machine. Synthesis of ``ang_tracker`` and ``ang_aes``
-found the clock out of reach because of their worst path, and then stops
-improving the other paths, so their smaller misses may shrink once the
-worst one is fixed.
+The misses below are those of ``make boundary`` on revision ``9dabdd3``,
+which holds both changes, with the shares of the table above. The netlist of
+``ang_aes`` was synthesized with 60 % for its read data and timed again at
+62 %. The ten units took about 20 minutes in two parallel halves of two
+threads each (the first run, one unit at a time on a loaded machine, took
+46 minutes). Synthesis of ``ang_tracker`` and ``ang_aes`` found the clock
+out of reach because of their worst path, and then stops improving the
+other paths, so their smaller misses may shrink once the worst one is fixed.
 
-===========  ===========  ==========================  ===============================  =======================================
-unit         slack (ps)   from                        to                               units crossed
-===========  ===========  ==========================  ===============================  =======================================
-ang_aes      -960         ``lane_issue_i``            ``lane_issue_ready_o``           tracker, ``ang_aes``, tracker
-ang_front    -845         ``prot_r_valid_i``          ``byp_r_ready_o``                tracker, ``ang_front``, ``ang_mem``
-ang_tracker  -523 to      ``rd_line_i``               ``sweep_req_ready_o``,           ``ang_front``, tracker, and
-             -359                                     ``cmd_req_ready_o``,             ``ang_reenc``, ``ang_regs``,
-                                                      ``wr_beat_ready_o``,             ``ang_front`` or ``ang_policy``
-                                                      ``walk_req_ready_o``
-ang_aes      -389         ``pad_req_i``               ``pad_req_ready_o``              tracker or tree, the crypto share
-                                                                                       of the top, ``ang_aes``, and back
-ang_tree     -329, -325   ``mac_store_i``             ``ctr_req_ready_o``,             tracker, ``ang_tree``, tracker
-                                                      ``mac_store_ready_o``
-ang_front    -321         ``byp_r_valid_i``           ``byp_r_ready_o``                ``ang_mem``, ``ang_front``, ``ang_mem``
-ang_mem      -198 to      ``cfg_i``                   the nine request readies         ``ang_regs``, ``ang_mem``, its clients
-             -163
-ang_mem      -191         ``meta_wr_req_valid_i``     ``reenc_wr_req_ready_o``         ``ang_tree``, ``ang_mem``, tracker
-ang_aes      -159         ``u_lanes`` state           ``lane_result_o``                last round (listed)
-ang_tracker  -158         ``reenc_wr_rsp_valid_i``    ``meta_wr_rsp_ready_o``          ``ang_mem``, tracker, ``ang_mem``
-ang_reenc    -125         ``sweep_start_i``           ``sweep_start_ready_o``          ``ang_tree``, ``ang_reenc``, ``ang_tree``
-ang_tracker  -103         ``data_wr_rsp_valid_i``     ``reenc_wr_rsp_ready_o``         ``ang_mem``, tracker, ``ang_mem``
-ang_tree     -86          ``cfg_i``                   ``sweep_page_o``                 ``ang_regs``, ``ang_tree``, ``ang_regs``
-ang_regs     -75          ``key_zero_ready_i``        ``contain_clear_valid_o``        ``ang_aes``, ``ang_regs``, ``ang_err``
-ang_mem      -33          ``cfg_i``                   ``m_ar_o``                       ``ang_regs``, ``ang_mem``, AR pins
-ang_tracker  -18          ``u_intake.hold_q``         ``pol_req_o``                    register to output
-===========  ===========  ==========================  ===============================  =======================================
+===========  ===========  ==============================  ===============================  =======================================
+unit         slack (ps)   from                            to                               units crossed
+===========  ===========  ==============================  ===============================  =======================================
+ang_aes      -879         ``lane_issue_i``                ``lane_issue_ready_o``           tracker, ``ang_aes``, tracker
+ang_front    -848         ``prot_r_valid_i``              ``byp_r_ready_o``                tracker, ``ang_front``, ``ang_mem``
+ang_tracker  -460 to      ``rd_line_i``                   ``wr_beat_ready_o``,             ``ang_front``, tracker, and
+             -372                                         ``sweep_req_ready_o``,           ``ang_front``, ``ang_reenc``,
+                                                          ``walk_req_ready_o``,            ``ang_policy`` or ``ang_regs``
+                                                          ``cmd_req_ready_o``
+ang_aes      -317         ``pad_req_i``                   ``pad_req_ready_o``              tracker or tree, the crypto share
+                                                                                           of the top, ``ang_aes``, and back
+ang_tree     -309         ``mac_store_i``                 ``ctr_req_ready_o``              tracker, ``ang_tree``, tracker
+ang_tree     -291         ``ctr_req_i``                   ``mac_store_ready_o``            tracker, ``ang_tree``, tracker
+ang_front    -280         ``byp_r_valid_i``               ``byp_r_ready_o``                ``ang_mem``, ``ang_front``, ``ang_mem``
+ang_mem      -206 to      ``cfg_i``                       the nine request readies         ``ang_regs``, ``ang_mem``, its clients
+             -167
+ang_reenc    -125         ``sweep_start_i``               ``sweep_start_ready_o``          ``ang_tree``, ``ang_reenc``, ``ang_tree``
+ang_tracker  -114         ``reenc_wr_rsp_valid_i``        ``meta_wr_rsp_ready_o``          ``ang_mem``, tracker, ``ang_mem``
+ang_tracker  -95          ``data_wr_rsp_valid_i``         ``reenc_wr_rsp_ready_o``         ``ang_mem``, tracker, ``ang_mem``
+ang_tracker  -89, -58     ``data_wr_rsp_valid_i``         ``u_resp.int_rsp_q``,            ``ang_mem``, tracker
+                                                          ``u_crypto.stored_q``
+ang_tree     -86          ``cfg_i``                       ``sweep_page_o``                 ``ang_regs``, ``ang_tree``, ``ang_regs``
+ang_regs     -75          ``key_zero_ready_i``            ``contain_clear_valid_o``        ``ang_aes``, ``ang_regs``, ``ang_err``
+ang_tracker  -16          ``pol_request_q`` of an entry   ``pol_req_o``                    tracker, ``ang_policy``
+===========  ===========  ==============================  ===============================  =======================================
 
-Every other path of the listed splits met its share, with the least slack
-+26 ps in ``ang_aes`` (read data), +42 ps in ``ang_front`` and +43 ps in
-``ang_mem``. ``ang_mac``, ``ang_policy`` and ``ang_err`` have no port path
-over budget, but the wire estimate of synthesis misses 81 ps on the path of
-``ang_mac`` from ``req_i`` into ``product_q``. Every miss except the last
-round is unlisted, so ``make boundary`` fails. The units have not been laid
-out with these constraints.
+Every side of the listed splits meets its share, with the least slack +7 ps
+(``ang_aes``, last round), +22 ps (``ang_mem``, read beat), +24 ps
+(``ang_aes``, read data) and +92 ps (``ang_front``, last round). The tracker
+keeps more than 200 ps on each of its sides. ``ang_mac``, ``ang_policy`` and
+``ang_err`` have no port path over budget, but on the first run the wire
+estimate of synthesis missed 81 ps on the path of ``ang_mac`` from ``req_i``
+into ``product_q``. All 27 misses are unlisted, so ``make boundary`` fails.
+The units have not been laid out with these constraints.
 
 Sign-off checks
 ---------------
