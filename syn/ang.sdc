@@ -78,6 +78,43 @@ set port_splits {
       input 0.82 {prot_r_valid_i prot_r_i}
     }
   }
+  line_intake {
+    ang_front {
+      output 0.60 {rd_line_valid_o rd_line_o}
+      input 0.68 {wr_beat_ready_i}
+    }
+    ang_tracker {
+      input 0.40 {rd_line_valid_i rd_line_i}
+      output 0.32 {wr_beat_ready_o sweep_req_ready_o walk_req_ready_o cmd_req_ready_o}
+    }
+    ang_reenc {
+      input 0.68 {sweep_req_ready_i}
+    }
+    ang_policy {
+      input 0.68 {walk_req_ready_i}
+    }
+    ang_regs {
+      input 0.68 {cmd_req_ready_i}
+    }
+  }
+  write_response {
+    ang_mem {
+      output 0.85 {data_wr_rsp_valid_o reenc_wr_rsp_valid_o}
+      input 0.30 {data_wr_rsp_ready_i reenc_wr_rsp_ready_i}
+    }
+    ang_tracker {
+      input 0.15 {data_wr_rsp_valid_i reenc_wr_rsp_valid_i}
+      output 0.70 {data_wr_rsp_ready_o reenc_wr_rsp_ready_o meta_wr_rsp_ready_o}
+    }
+  }
+  policy_request {
+    ang_tracker {
+      output 0.40 {pol_req_valid_o pol_req_o}
+    }
+    ang_policy {
+      input 0.60 {req_valid_i req_i}
+    }
+  }
 }
 
 # ports named here must exist, so that a renamed port does not fall back to
