@@ -84,26 +84,38 @@ set port_splits {
       input 0.68 {wr_beat_ready_i}
     }
     ang_tracker {
-      input 0.40 {rd_line_valid_i rd_line_i}
+      input 0.40 {
+        rd_line_valid_i rd_line_i walk_req_valid_i walk_req_i cmd_req_valid_i cmd_req_i
+        sweep_req_valid_i sweep_req_i
+      }
       output 0.32 {wr_beat_ready_o sweep_req_ready_o walk_req_ready_o cmd_req_ready_o}
     }
     ang_reenc {
+      output 0.60 {sweep_req_valid_o sweep_req_o}
       input 0.68 {sweep_req_ready_i}
     }
     ang_policy {
+      output 0.60 {walk_req_valid_o walk_req_o}
       input 0.68 {walk_req_ready_i}
     }
     ang_regs {
+      output 0.60 {cmd_req_valid_o cmd_req_o}
       input 0.68 {cmd_req_ready_i}
     }
   }
   write_response {
     ang_mem {
-      output 0.85 {data_wr_rsp_valid_o reenc_wr_rsp_valid_o}
+      output 0.85 {
+        data_wr_rsp_valid_o data_wr_rsp_o reenc_wr_rsp_valid_o reenc_wr_rsp_o meta_wr_rsp_valid_o
+        meta_wr_rsp_o
+      }
       input 0.30 {data_wr_rsp_ready_i reenc_wr_rsp_ready_i}
     }
     ang_tracker {
-      input 0.15 {data_wr_rsp_valid_i reenc_wr_rsp_valid_i}
+      input 0.15 {
+        data_wr_rsp_valid_i data_wr_rsp_i reenc_wr_rsp_valid_i reenc_wr_rsp_i meta_wr_rsp_valid_i
+        meta_wr_rsp_i
+      }
       output 0.70 {data_wr_rsp_ready_o reenc_wr_rsp_ready_o meta_wr_rsp_ready_o}
     }
   }
