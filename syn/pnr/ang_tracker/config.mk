@@ -6,3 +6,8 @@ include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))../config.mk
 # room, and the detailed route ended with thousands of spacing faults on M4
 # along the die edges, so the core keeps a ring of 15 um inside the pins.
 export CORE_MARGIN = 15
+
+# The automatic placement left M4 spacing faults in clusters beside the
+# register files, so each memory's tiles are stacked with their pin edges
+# facing wide channels and their pins off the M5 tracks.
+export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)ang_tracker/macros.tcl
