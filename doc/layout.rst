@@ -166,6 +166,26 @@ last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459   
 last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``
 last round  ang_front    ``prot_r_valid_i``, ``prot_r_i``               424        18 %   ``ang_tracker``
+intake      ang_front    ``rd_line_valid_o``, ``rd_line_o``             941        40 %   ``ang_tracker``
+intake      ang_policy   ``walk_req_valid_o``, ``walk_req_o``           941        40 %   ``ang_tracker``
+intake      ang_regs     ``cmd_req_valid_o``, ``cmd_req_o``             941        40 %   ``ang_tracker``
+intake      ang_reenc    ``sweep_req_valid_o``, ``sweep_req_o``         941        40 %   ``ang_tracker``
+intake      ang_tracker  from ``rd_line_*``, ``walk_req_*``,            659        28 %   the units on either side
+                         ``cmd_req_*`` and ``sweep_req_*`` to
+                         ``wr_beat_ready_o``, ``walk_req_ready_o``,
+                         ``cmd_req_ready_o``, ``sweep_req_ready_o``
+intake      ang_front    ``wr_beat_ready_i``                            753        32 %   ``ang_tracker``
+intake      ang_policy   ``walk_req_ready_i``                           753        32 %   ``ang_tracker``
+intake      ang_regs     ``cmd_req_ready_i``                            753        32 %   ``ang_tracker``
+intake      ang_reenc    ``sweep_req_ready_i``                          753        32 %   ``ang_tracker``
+write rsp   ang_mem      ``data_wr_rsp_*``, ``reenc_wr_rsp_*``,         353        15 %   ``ang_tracker``
+                         ``meta_wr_rsp_*`` (valid and response)
+write rsp   ang_tracker  from the three write responses to their        353        15 %   ``ang_mem``
+                         readies
+write rsp   ang_mem      ``data_wr_rsp_ready_i``,                       1,647      70 %   ``ang_tracker``
+                         ``reenc_wr_rsp_ready_i``
+policy      ang_tracker  ``pol_req_valid_o``, ``pol_req_o``             1,412      60 %   ``ang_policy``
+policy      ang_policy   ``req_valid_i``, ``req_i``                     941        40 %   ``ang_tracker``
 ==========  ===========  =============================================  =========  =====  ===========================
 
 The read beat leaves ``ang_mem`` from its port register through the fall-through
@@ -177,6 +197,19 @@ of ``ang_aes``, which holds the whitening and the first round. The last round
 runs from the final cipher stage of ``ang_aes`` through the tracker's result
 slot into the R register of ``ang_front``. The shares were sized from the
 worst slack of each side in the runs below.
+
+The intake, write response and policy request splits cover the tracker's
+misses of the run on ``9dabdd3`` below. A user read line, a walk, a command
+or a sweep request passes the tracker's intake arbiter into the readies of
+the other sources in the same cycle. A write response passes the tracker's
+response select into the ready of another response class. The policy
+request leaves from an entry's request register through the pick. Their
+shares were sized from the worst port paths of each side in the netlists of
+that run, timed again with the new shares: the front's ``rd_line_valid_o``
+takes 844 ps, the tracker's intake 473 ps, ``ang_reenc``'s
+``sweep_req_ready_i`` 650 ps, and every other side less. The tracker then
+meets every port path of that netlist with +21 ps. These three splits have
+not yet been through a full ``make boundary``.
 
 The constraints tell the block from a unit by the name of the current
 design: ``ang_top`` takes 30 % on every pin, and any other design the unit
