@@ -10,6 +10,48 @@ pass count of ``make test``.
 Open items
 ----------
 
+- ``ang_tracker`` has not passed layout. TRACKER_LAYOUT_STATUS
+- ``make boundary`` fails. Every unit port path that misses the budget of
+  the unit boundaries (``doc/layout.rst``, Unit boundaries) is a path from
+  an input to an output of one unit that has no split yet: in ``ang_aes``
+  ``lane_issue_i`` to ``lane_issue_ready_o`` (-879 ps, a ready that the
+  tracker now reads only in an assertion) and ``pad_req_i`` to
+  ``pad_req_ready_o`` (-317 ps, through the pad lane's crypto share in the
+  top), in ``ang_front`` ``prot_r_valid_i`` and ``byp_r_valid_i`` to
+  ``byp_r_ready_o`` (-848 and -280 ps, the R merge), in ``ang_tree``
+  ``mac_store_i`` to ``ctr_req_ready_o`` and ``ctr_req_i`` to
+  ``mac_store_ready_o`` (-309 and -291 ps) and ``cfg_i`` to
+  ``sweep_page_o`` (-86 ps), in ``ang_mem`` ``cfg_i`` to the nine request
+  readies (-206 to -167 ps), in ``ang_reenc`` ``sweep_start_i`` to
+  ``sweep_start_ready_o`` (-125 ps) and in ``ang_regs``
+  ``key_zero_ready_i`` to ``contain_clear_valid_o`` (-75 ps), all from the
+  run on ``9dabdd3``. The intake, write response and policy request splits
+  of the tracker were added after that run and have not been through a full
+  ``make boundary``. The crypto share and the pad pick in the top hold logic
+  that no unit's layout times.
+- No unit was laid out with the unit boundary budgets except
+  ``ang_tracker`` (above). The layout figures of the README and
+  ``doc/layout.rst`` are those of revision ``edadf5e``, with 30 % on every
+  unit port, before the registered read response. ``ang_aes``'s first stage
+  now takes the whitening and round 1 from the ``lane_payload_i`` port:
+  synthesis of the unit gave it +220 ps at the old 30 % input delay, which
+  is about +30 ps at the 38 % that the read data split now gives that port,
+  before wires.
+- ``make eq-ang_tree`` has no answer on the RTL of this revision or the
+  last: it had run 1,620 s of its 3,600 s budget without one when it was
+  stopped, on ``edadf5e``.
+- A counter-mode read with counter and MAC hits returns its first beat
+  exactly at the limit of 8 cycles over memory latency
+  (``make test-top-counter-perf``), because the memory port's register
+  takes a cycle. Bypass reads, B responses and metadata reads take that
+  cycle too, with no target on them.
+- ERR_POP is decoded in the APB setup phase, so the log pop relies on the
+  APB rule that an access phase follows its setup phase with the same
+  signals. Two assertions check the rule in simulation.
+- ``make regress``, ``make coverage`` and ``make model`` were not run on
+  this revision's RTL. On revision ``edadf5e`` coverage gave 98.6 % of
+  lines and 95.9 % of branches in the default build and 99.7 % and 98.1 %
+  in the minimal build with its own exclusions, and ``make model`` passed.
 - ``test-top-block-mac-fill`` fails (listed). The case it was written for, a
   counter block written back while its page's first MAC line has a fill
   outstanding (review row 16), no longer occurs in its traffic (0 of 343
@@ -108,10 +150,10 @@ Open items
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
-- ``ang_tree`` (904 lines) and ``ang_tracker_ops`` (793) are over 600 lines,
-  but what they hold beyond about 100 and 350 lines of logic is ports,
-  declarations and instance wiring. ``ang_tree_walk`` has 641 lines with its
-  ports and assertions.
+- ``ang_tree`` (TREE_LINES lines) and ``ang_tracker_ops`` (OPS_LINES) are over 600
+  lines, but what they hold beyond about 100 and 350 lines of logic is
+  ports, declarations and instance wiring. ``ang_tree_walk`` has WALK_LINES lines
+  with its ports and assertions.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (``SIM_THREADS``).
