@@ -217,9 +217,9 @@ tracker's read ports in the same cycle and missed by 463 ps, and
 ``make boundary-pins`` found the ``m_axi`` R inputs in ``ang_tracker``,
 ``ang_aes``, ``ang_tree`` and ``ang_front``, ``s_axi_rready_i`` in the bypass
 R queue of ``ang_mem``, and the APB inputs in the error log of ``ang_err``.
-On the registered responses (``e5bec35``) with the s_axi and APB input
-capture (``d5baf9e``), no input pin reaches another unit in the synthesized
-top (1,161,849 cells, 984 s of synthesis). The APB select, enable and write
+On revision ``9dabdd3``, which registers the memory responses and captures
+the s_axi and APB inputs, no input pin reaches another unit in the
+synthesized top (1,166,978 cells, 499 s of synthesis on two threads). The APB select, enable and write
 reach ``apb_pready_o`` and ``apb_pslverr_o`` through ``ang_regs``, which
 passes.
 
