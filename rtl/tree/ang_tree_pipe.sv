@@ -79,6 +79,8 @@ module ang_tree_pipe
   input logic     [NumWalkSlots-1:0]                   walk_init_drop_i,
   input logic     [NumWalkSlots-1:0][PageRelWidth-1:0] walk_page_i,
   input logic     [NumWalkSlots-1:0]                   walk_mac_fetch_i,
+  input logic     [NumWalkSlots-1:0]                   walk_mac_stale_i,
+  input logic                                          install_wait_i,
   input logic                                          walk_free_i,
   input logic     [WalkIdxWidth-1:0]                   walk_free_idx_i,
   input logic     [       NumWb-1:0]                   wb_active_i,
@@ -183,6 +185,7 @@ module ang_tree_pipe
   output logic [    SetWidth-1:0] fill_install_set_o,
   output logic [    WayWidth-1:0] fill_install_way_o,
   output logic                    fill_block_o,
+  output logic                    fill_block_kept_o,
   output logic [MshrIdxWidth-1:0] fill_block_mshr_o,
   output logic [    SetWidth-1:0] fill_block_set_o,
   output logic [    WayWidth-1:0] fill_block_way_o
@@ -472,6 +475,8 @@ module ang_tree_pipe
     .walk_init_drop_i(walk_init_drop_i),
     .walk_page_i(walk_page_i),
     .walk_mac_fetch_i(walk_mac_fetch_i),
+    .walk_mac_stale_i(walk_mac_stale_i),
+    .install_wait_i(install_wait_i),
     .walk_free_i(walk_free_i),
     .walk_free_idx_i(walk_free_idx_i),
     .wb_active_i(wb_active_i),
@@ -546,6 +551,7 @@ module ang_tree_pipe
     .fill_install_set_o(fill_install_set_o),
     .fill_install_way_o(fill_install_way_o),
     .fill_block_o(fill_block_o),
+    .fill_block_kept_o(fill_block_kept_o),
     .fill_block_mshr_o(fill_block_mshr_o),
     .fill_block_set_o(fill_block_set_o),
     .fill_block_way_o(fill_block_way_o)

@@ -3348,6 +3348,294 @@ module tb_ang_tree #(
     wb_active_before = dut.wb_active;
   end
 
+  // A walk's fetch of a cached MAC line keeps that line from being a victim
+  // only until memory answers the read. For every fetch beside which a
+  // MAC-line allocation of its set failed, the cycles from the answer to the
+  // end of the fetch's hold on the line are measured, and more than one fails.
+  bit mac_pin_check;
+  bit mac_pin_refused[ang_tree_pkg::NumWalkSlots];
+  longint mac_pin_answered[ang_tree_pkg::NumWalkSlots];
+  longint mac_pin_worst, mac_pin_beside, mac_pin_blocked, mac_stale_fills;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !mac_pin_check) begin
+      foreach (mac_pin_refused[w]) begin
+        mac_pin_refused[w] = 1'b0;
+        mac_pin_answered[w] = -1;
+      end
+    end else begin
+      ang_tree_pkg::pipe_op_t op;
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      if (dut.u_pipe.u_update.u_exec.valid_i && dut.u_pipe.u_update.u_exec.mac_fill_stale) begin
+        mac_stale_fills++;
+      end
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+        int unsigned mshr;
+        mshr = dut.u_walk.slot_mshr[w][ang_tree_pkg::NumLevels];
+        if (!dut.walk_mac_fetch[w]) begin
+          if (mac_pin_refused[w]) begin
+            longint after;
+            after = (mac_pin_answered[w] >= 0) ? cycle - mac_pin_answered[w] : 0;
+            mac_pin_blocked++;
+            if (after > mac_pin_worst) mac_pin_worst = after;
+            if (after > 1) begin
+              fail($sformatf("cycle %0d: walk %0d kept its MAC line from being a victim %0d cycles after memory answered its read, beside a refused allocation",
+                             cycle, w, after));
+            end
+          end
+          mac_pin_refused[w] = 1'b0;
+          mac_pin_answered[w] = -1;
+        end else begin
+          if ((mac_pin_answered[w] < 0) && (dut.mshr_done[mshr] || dut.mshr_failed[mshr])) begin
+            mac_pin_answered[w] = cycle;
+          end
+          if (dut.u_pipe.u_update.u_exec.valid_i && !dut.u_pipe.u_update.u_exec.mac_ok
+              && (((op.kind == ang_tree_pkg::PipeMacFill) && !op.reserve) || (op.kind == ang_tree_pkg::PipeMacWrite))) begin
+            for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+              if (dut.u_pipe.u_update.u_exec.mac_state_i[dut.u_pipe.u_update.u_exec.mac_set][way].valid
+                  && (dut.u_pipe.u_update.u_exec.mac_tags_i[way]
+                      == ang_tree_pkg::MetaIdWidth'({dut.walk_pages[w], 3'b000}))) begin
+                if (!mac_pin_refused[w]) mac_pin_beside++;
+                mac_pin_refused[w] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // An install of the token holder that finds no way waits for the holds on
+  // ways of its set, and on blocks that keep its nodes pinned, to end. From
+  // the cycle after its first refusal until it is taken, no hold may start,
+  // except a walk's hold that a read keeps and hands to its fill, and each
+  // new hold fails.
+  bit install_check;
+  bit install_waiting;
+  int install_owner;
+  int unsigned install_set;
+  longint install_start, install_worst, install_waits, install_new_holds;
+  logic [ang_tree_pkg::NumWalkSlots-1:0] walk_installing, walk_hold_before;
+
+  for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_installing
+    assign walk_installing[w] = (dut.u_walk.gen_slot[w].u_slot.slot_q.phase == 4'd7);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !install_check) begin
+      install_waiting = 1'b0;
+    end else begin
+      ang_tree_pkg::pipe_op_t op;
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      if (install_waiting && (cycle > install_start + 1)) begin
+        int starts;
+        starts = 0;
+        if (dut.fill_block && !(dut.u_pipe.u_update.u_exec.fill_alloc_o && op.hold_tree)) starts++;
+        for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+          if (dut.walk_hold_active[w] && !walk_hold_before[w]) starts++;
+        end
+        if (starts != 0) begin
+          install_new_holds += starts;
+          fail($sformatf("cycle %0d: a hold started while walk %0d waited %0d cycles to install into set %0d",
+                         cycle, install_owner, cycle - install_start, install_set));
+        end
+      end
+      if (install_waiting && (!dut.walk_active[install_owner] || !walk_installing[install_owner])) begin
+        install_waiting = 1'b0;
+      end
+      if (dut.u_pipe.u_update.u_exec.valid_i && (op.kind == ang_tree_pkg::PipeInstall)
+          && (op.owner < ang_tree_pkg::NumWalkSlots)) begin
+        if (dut.u_pipe.u_update.u_exec.result_o.ok) begin
+          if (install_waiting && (cycle - install_start > install_worst)) install_worst = cycle - install_start;
+          install_waiting = 1'b0;
+        end else if (!install_waiting) begin
+          install_waiting = 1'b1;
+          install_waits++;
+          install_owner = int'(op.owner);
+          install_set = dut.u_pipe.u_update.u_exec.tree_set;
+          install_start = cycle;
+        end
+      end
+    end
+    walk_hold_before = dut.walk_hold_active;
+  end
+
+  // Two first initializations of different groups, the second sent a few
+  // cycles after the first. The first takes the install token before its
+  // drops and is admitted after them, and the second starts its drops in
+  // between, which must not keep the token holder from its admission.
+  task automatic test_init_pair();
+    longint waited_worst;
+    waited_worst = 0;
+    for (int round = 0; round < 12; round++) begin
+      longint first_page, second_page, started;
+      first_page = longint'(round) * 48 + 200 * 8;
+      second_page = first_page + 17;
+      started = cycle;
+      fork
+        begin
+          ctr_rsp_t rsp;
+          init_page(first_page, 1'b1, rsp, 1'b0);
+          if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", first_page, rsp.fault));
+        end
+        begin
+          ctr_rsp_t rsp;
+          tick(round * 3);
+          init_page(second_page, 1'b1, rsp, 1'b0);
+          if (rsp.fault != ErrNone) fail($sformatf("first tree of page %0d failed with fault %0d", second_page, rsp.fault));
+        end
+      join
+      if (cycle - started > waited_worst) waited_worst = cycle - started;
+    end
+    $display("pairs of first initializations took at most %0d cycles", waited_worst);
+  endtask
+
+  // A walk that starts over after one of its installs gives back the count
+  // that its last installed line holds for the next level.
+  longint restarts_in_install, restarts_after_install;
+  logic [ang_tree_pkg::NumWalkSlots-1:0] walk_install_restart, walk_install_giveback;
+
+  for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_install_restart
+    assign walk_install_restart[w] = (dut.u_walk.gen_slot[w].u_slot.slot_q.phase == 4'd7)
+        && (dut.u_walk.gen_slot[w].u_slot.slot_d.phase inside {4'd11, 4'd12});
+    assign walk_install_giveback[w] = walk_install_restart[w]
+        && (3'(dut.u_walk.gen_slot[w].u_slot.slot_q.level) != dut.u_walk.gen_slot[w].u_slot.slot_q.top);
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+        if (walk_install_restart[w]) restarts_in_install++;
+        if (walk_install_giveback[w]) restarts_after_install++;
+      end
+    end
+  end
+
+  // Sixteen pages in two neighbouring groups of a 64 GiB range, read and
+  // written in a one-set cache, so that walks of sibling pages wait in
+  // admission for each other's lines and are admitted over lines that the
+  // other walk has just installed. Evictions of those lines while the later
+  // walk installs make it start over.
+  task automatic test_restart_install();
+    longint base;
+    base = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
+        | (longint'(2) << 6);
+    pages_list.delete();
+    for (int k = 0; k < 16; k++) pages_list.push_back(base + k);
+    setup_pages(pages_list);
+    wait_quiet("restart setup");
+    restarts_in_install = 0;
+    restarts_after_install = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int client = 0; client < 24; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 12; n++) begin
+            automatic longint page = pages_list[(first * 7 + n * 5 + round * 3) % 16];
+            if ((first + n) % 3 == 0) write_line(layout.data_line(page, (first + n * 9) % 64));
+            else read_line(layout.data_line(page, (first * 3 + n) % 64));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    wait_quiet("restart traffic");
+    $display("walks that started over during their installs %0d, after an install %0d",
+             restarts_in_install, restarts_after_install);
+    if (restarts_after_install == 0) fail("cover: no walk started over after one of its installs");
+    // with nothing in flight, every node counts exactly its cached children
+    begin
+      logic [ang_tree_pkg::Ways-1:0][ang_tree_pkg::MetaIdWidth-1:0] tags;
+      int cached[ang_tree_pkg::Ways];
+      tags = dut.u_mcache.u_tree_bank.u_tags.gen_flops.storage_q[0];
+      foreach (cached[way]) cached[way] = 0;
+      for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+        ang_tree_pkg::tree_id_t id;
+        id = ang_tree_pkg::tree_id_t'(tags[way]);
+        if (dut.tree_state[0][way].valid && (id.level != dut.top_level)) begin
+          cached[dut.tree_state[0][way].parent_way]++;
+        end
+      end
+      for (int way = 0; way < ang_tree_pkg::Ways; way++) begin
+        if (dut.tree_state[0][way].valid && (int'(dut.tree_state[0][way].children) != cached[way])) begin
+          fail($sformatf("way %0d counts %0d children with %0d cached", way, dut.tree_state[0][way].children,
+                         cached[way]));
+        end
+      end
+    end
+  endtask
+
+  // A one-set cache with a 64 GiB range, where the path of one page takes
+  // every way. Eight clients read page A with retry, so each read starts a
+  // fill that holds A's counter block, while a read of its sibling B walks
+  // B's block into the set. The only way B can take is A's block.
+  task automatic test_install_hold();
+    longint page_a, page_b, started, waited;
+    bit done;
+    page_a = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
+        | (longint'(2) << 6) | (longint'(1) << 3);
+    page_b = page_a + 1;
+    if (layout.node_levels != 7) fail($sformatf("install hold needs a 64 GiB range, got %0d node levels", layout.node_levels));
+    pages_list.delete();
+    pages_list.push_back(page_b);
+    pages_list.push_back(page_a);
+    setup_pages(pages_list);
+    read_line(layout.data_line(page_a, 0));
+    wait_quiet("install hold setup");
+
+    install_check = 1'b1;
+    install_worst = 0;
+    install_waits = 0;
+    install_new_holds = 0;
+    done = 1'b0;
+    started = cycle;
+    waited = 0;
+    fork
+      for (int client = 0; client < 8; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = 0; !done && cycle < started + 8000; n++) begin
+              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
+            end
+          end
+        join_none
+      end
+      begin
+        tick(300);
+        waited = cycle;
+        read_line(layout.data_line(page_b, 0));
+        waited = cycle - waited;
+        done = 1'b1;
+      end
+    join
+    wait fork;
+    install_check = 1'b0;
+    $display("read of page %0d took %0d cycles beside reads of page %0d; installs that found no way %0d, longest wait %0d cycles, holds started meanwhile %0d",
+             page_b, waited, page_a, install_waits, install_worst, install_new_holds);
+    if (install_waits == 0) fail("cover: no install found its set without a way");
+    if (waited > 2000) begin
+      fail($sformatf("read of page %0d took %0d cycles while reads of page %0d went on", page_b, waited, page_a));
+    end
+  endtask
+
+  // The traffic of the MAC-line claim test, with the fetch check on. Walks
+  // that fetch a dirty MAC line of the one set wait for their installs while
+  // fills and block MAC writes look for a victim in that set.
+  task automatic test_mac_pin();
+    mac_pin_check = 1'b1;
+    mac_pin_worst = 0;
+    mac_pin_beside = 0;
+    mac_pin_blocked = 0;
+    mac_stale_fills = 0;
+    test_mac_claim(64, 6, 6, 100);
+    mac_pin_check = 1'b0;
+    $display("fetches with a refused allocation beside them %0d, ended %0d, longest %0d cycles after the answer; walk fills overtaken by a write %0d",
+             mac_pin_beside, mac_pin_blocked, mac_pin_worst, mac_stale_fills);
+    if (mac_pin_blocked == 0) fail("no walk's MAC-line fetch had a refused allocation beside it");
+    if (mac_stale_fills == 0) fail("no walk's MAC-line fill was overtaken by a write of its line");
+  endtask
+
   // A one-set cache, where writes to 48 pages keep most MAC lines dirty and
   // memory answers metadata writes late, so MAC-line write-back slots are
   // scarce. Readers of pages whose counter blocks are evicted
@@ -3465,6 +3753,10 @@ module tb_ang_tree #(
       "deep-set", "deep-set-small": test_deep_set();
       "mac-claim": test_mac_claim(32, 3, 3, 200);
       "mac-claim-heavy", "mac-claim-heavy-seed7": test_mac_claim(64, 12, 6, 100);
+      "mac-pin": test_mac_pin();
+      "install-hold": test_install_hold();
+      "restart-install": test_restart_install();
+      "init-pair": test_init_pair();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
