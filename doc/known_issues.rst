@@ -11,7 +11,7 @@ Open items
 ----------
 
 - ``ang_tracker`` has not passed layout. TRACKER_LAYOUT_STATUS
-- ``make boundary`` fails. Every unit port path that misses the budget of
+- ``make boundary`` fails (27 misses on ``9dabdd3``). Every unit port path that misses the budget of
   the unit boundaries (``doc/layout.rst``, Unit boundaries) is a path from
   an input to an output of one unit that has no split yet: in ``ang_aes``
   ``lane_issue_i`` to ``lane_issue_ready_o`` (-879 ps, a ready that the
@@ -25,7 +25,10 @@ Open items
   readies (-206 to -167 ps), in ``ang_reenc`` ``sweep_start_i`` to
   ``sweep_start_ready_o`` (-125 ps) and in ``ang_regs``
   ``key_zero_ready_i`` to ``contain_clear_valid_o`` (-75 ps), all from the
-  run on ``9dabdd3``. The intake, write response and policy request splits
+  run on ``9dabdd3``. On the final RTL the read data split misses by 18 ps
+  in ``ang_aes`` (a rerun of that unit alone), which needs 63 % of the
+  period for it against the 62 % it gets. Hold across a unit boundary has
+  no budget, and the timing of the check has no wires. The intake, write response and policy request splits
   of the tracker were added after that run and have not been through a full
   ``make boundary``. The crypto share and the pad pick in the top hold logic
   that no unit's layout times.
@@ -150,9 +153,9 @@ Open items
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
-- ``ang_tree`` (TREE_LINES lines) and ``ang_tracker_ops`` (OPS_LINES) are over 600
+- ``ang_tree`` (925 lines) and ``ang_tracker_ops`` (795) are over 600
   lines, but what they hold beyond about 100 and 350 lines of logic is
-  ports, declarations and instance wiring. ``ang_tree_walk`` has WALK_LINES lines
+  ports, declarations and instance wiring. ``ang_tree_walk`` has 670 lines
   with its ports and assertions.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread

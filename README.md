@@ -71,7 +71,10 @@ Outside CI: `make coverage` (lines, branches and cover points of three
 builds, `doc/coverage.rst`), `make regress` (the random top-level tests at
 many seeds), `make model` (the Murphi models, Debian package rumur,
 `doc/metadata_protocol.rst`), `make pnr` and `make eq` (layout and
-equivalence unit by unit, `doc/layout.rst`), `make synth-unit`, and
+equivalence unit by unit, `doc/layout.rst`), `make boundary` and
+`make boundary-pins` (unit port paths against the unit boundary budgets,
+and pins of the block that reach another unit, `doc/layout.rst`),
+`make synth-unit`, and
 `make synth` and `make gls` (the whole top for both builds and its netlists
 in simulation, `doc/gate_level.rst`). `tools/README.rst` names the tool
 that runs each step.
@@ -157,10 +160,12 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 
 Layout at 425 MHz on ASAP7, unit by unit, every net routed, no router DRC
 violation, worst slack after extraction at the slow (WC) and fast (BC)
-corners, from one `make pnr` run on the final RTL of this revision
-(`make -k pnr-ang_tracker pnr eq`), each unit but `ang_tree` proved equal
-to its RTL by `make eq-<unit>` in the same run; the proof of `ang_tree` had
-not finished when this revision landed (details in `doc/layout.rst`):
+corners. These figures come from one `make pnr` run on revision `edadf5e`,
+with 30 % of the period on every unit port and before the memory port
+registered its responses; each unit but `ang_tree` was proved equal to its
+RTL by `make eq-<unit>` in the same run (`doc/layout.rst`). No unit but the
+tracker was laid out again on this revision's RTL or under the unit
+boundary budgets of `doc/layout.rst`.
 
 | unit | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
 |---|---|---|---|
@@ -176,34 +181,19 @@ not finished when this revision landed (details in `doc/layout.rst`):
 | ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
-On this revision's RTL (`make pnr-ang_tracker`, run as the first unit of one
-`make pnr` run) its slack after global routing and its repair is -148 ps
-over 103 endpoints at the slow corner, at `lane_issue_valid_o`, and the
-detailed route leaves 2,465 violations beside its macros, so extraction
-stops on shorts and no timing after extraction or equivalence check
-exists. This revision drives `data_rd_req_o` from a register and keeps the
-tracker's core 15 um inside its pins, and the router's violations no longer
-lie along the die edges. Synthesis of the tracker
-alone meets the clock with +171 ps (`make synth-unit UNIT=ang_tracker
-FILES=rtl/tracker/tracker.f`).
+an 8 KiB metadata cache (`McacheKiB` 8). TRACKER_STATUS
 
-Synthesized against the slow corner and timed before layout (`make synth`)
-on the final RTL of this revision, the default build has 1,166,329 cells
-with +206 ps setup slack and a hold slack that rounds to 0 ps (-0.23 ps),
-and the minimal build 730,371 cells with +322 ps setup and +5 ps hold
-slack. The worst setup path of the default build runs from `m_axi_rid_i`
-into the lane start flags of `ang_aes`. The hold path runs from the MAC-bank
-tag row register of the 32 KiB cache into its macro's write-data pin and is
-left to the hold repair of layout, where the 8 KiB build of the same unit
-met hold. Both netlists pass `make gls` (reset from unknown state,
-`bypass_smoke` and `xts_random`, whose counts of `m_axi` requests by class
-equal those of the RTL at the same seed), `doc/gate_level.rst`.
+SYNTH_STATUS
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) was measured
-in full on the final RTL of this revision (`edadf5e`): three Verilator
-builds side by side (2,041 to 2,200 s each on a loaded machine) and 112
-runs, all passed, with `top-block-mac-fill` left out as a known failure.
+`make boundary` fails with 27 unit port paths over their budgets on
+revision `9dabdd3` (`doc/known_issues.rst`), and `make boundary-pins`
+passes there: no input pin of the block reaches a unit other than the one
+that owns its port (PINS_STATUS).
+
+Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
+measured in full on revision `edadf5e`, before this revision's RTL: three
+Verilator builds and 112 runs, all passed, with `top-block-mac-fill` left
+out as a known failure.
 
 | build | lines | branches | target |
 |---|---|---|---|
@@ -212,11 +202,8 @@ runs, all passed, with `top-block-mac-fill` left out as a known failure.
 | minimal, without them | 97.2 % | 91.6 % | 90 % each |
 | all three builds together | 99.5 % | 97.5 % | none stated |
 
-All 40 cover points were hit; 8 of them only by cases of the 8 KiB cache
-build, which are listed in `doc/coverage.rst`. The minimal build's own
-exclusions leave out 39 lines and 103 branches of counter-mode, sweep,
-keystream and AES-256 paths that it elaborates but can never enter, each
-with its reason.
+All 40 cover points were hit there, 8 of them only by cases of the 8 KiB
+cache build (`doc/coverage.rst`).
 
 ## Known issues
 
