@@ -60,8 +60,8 @@ module ang_front_rmerge
   end
 
   // output buffer and protected spare
-  // Sources are taken while the second output slot is empty, so neither the
-  // tracker nor the memory port sees s_r_ready_i. It only steers entries
+  // sources are taken while the second output slot is empty, so neither the
+  // tracker nor the memory port sees s_r_ready_i, which only steers entries
   // between the two slots. prot_r_ready_o comes from a flop and promises room
   // for one line, which goes to the buffer when it wins arbitration and to the
   // spare otherwise.
