@@ -28,7 +28,7 @@ foreach entry [lsort -dictionary -index 0 $macros] {
   if {![string match fakeregfile_* [[$inst getMaster] getName]]} {
     error "no slot for macro [$inst getName]"
   }
-  if {![regexp {^(.*?)[./]gen_macro[./]} [$inst getName] -> memory]} {
+  if {![regexp {^(.*?)[./]gen_macro[./]} [lindex $entry 0] -> memory]} {
     error "no memory for macro [$inst getName]"
   }
   dict lappend memories $memory $inst
@@ -50,23 +50,37 @@ proc stack_width {insts} {
   return $width
 }
 
-# memories in name order, several to a stack while they fit
+# Stacks from left to right, each a list of memories. The line park, tweak
+# and write buffer feed the lane issue mux, so their pin edges face the same
+# channel.
+set plan {
+  {u_crypto.gen_sweep_store.u_sweep_store.u_sweep_data}
+  {u_crypto.gen_tag_queue.u_tag_data}
+  {u_crypto.u_commit_data}
+  {u_ops.u_lanes.u_tweak u_ops.u_lanes.u_park}
+  {u_ops.u_lanes.u_buffer}
+  {u_rob.u_data}
+  {u_ops.gen_ctr.u_ctr.u_keystream u_ops.gen_ctr.u_ctr.u_pad}
+}
+
 set room [expr {[$core dy] - 2 * $edge_room}]
 set stacks {}
-set stack {}
-dict for {memory insts} $memories {
-  if {[stack_height $insts $stack_gap] > $room} {
-    error "memory $memory is taller than the core"
+foreach memories_of_stack $plan {
+  set stack {}
+  foreach memory $memories_of_stack {
+    if {![dict exists $memories $memory]} {
+      error "no macros of memory $memory"
+    }
+    lappend stack {*}[dict get $memories $memory]
+    dict unset memories $memory
   }
-  set joined [concat $stack $insts]
-  if {[llength $stack] && [stack_height $joined $stack_gap] > $room} {
-    lappend stacks $stack
-    set joined $insts
+  if {[stack_height $stack $stack_gap] > $room} {
+    error "macro stack of $memories_of_stack is taller than the core"
   }
-  set stack $joined
-}
-if {[llength $stack]} {
   lappend stacks $stack
+}
+if {[dict size $memories]} {
+  error "no stack for memories [dict keys $memories]"
 }
 
 # pairs of stacks, pins facing out, and a last stack alone facing left
@@ -100,12 +114,22 @@ foreach group $groups {
   set orient R0
   foreach stack $group {
     set width [stack_width $stack]
-    set y [expr {([$core yMin] + [$core yMax] - [stack_height $stack $stack_gap]) / 2}]
-    foreach inst $stack {
-      set inst_width [[$inst getMaster] getWidth]
-      set inst_x [expr {$orient eq {R0} ? $x : $x + $width - $inst_width}]
-      lappend slots [list $inst $inst_x $y $orient]
-      incr y [expr {[[$inst getMaster] getHeight] + $stack_gap}]
+    # The pairs block M2 to M4, so each stack is split into a lower and an
+    # upper half that leave a corridor across the middle of the core. Whole
+    # stacks left M6 alone to carry the nets between channels, and the
+    # global route ended with congestion along the pair beside the hub.
+    set half [expr {([llength $stack] + 1) / 2}]
+    set lower [lrange $stack 0 $half-1]
+    set upper [lrange $stack $half end]
+    set y_lower [expr {[$core yMin] + $edge_room}]
+    set y_upper [expr {[$core yMax] - $edge_room - [stack_height $upper $stack_gap]}]
+    foreach part [list $lower $upper] y [list $y_lower $y_upper] {
+      foreach inst $part {
+        set inst_width [[$inst getMaster] getWidth]
+        set inst_x [expr {$orient eq {R0} ? $x : $x + $width - $inst_width}]
+        lappend slots [list $inst $inst_x $y $orient]
+        incr y [expr {[[$inst getMaster] getHeight] + $stack_gap}]
+      }
     }
     incr x [expr {$width + $stack_gap}]
     set orient MY
