@@ -56,9 +56,11 @@ pin placement               every track of M4 and M5
 hold margin                 10 ps
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
 macro placement             automatic, but ``ang_policy`` is placed by
-                            ``syn/pnr/ang_policy/macros.tcl``, and
+                            ``syn/pnr/ang_policy/macros.tcl``,
                             ``ang_mcache`` and ``ang_tree`` by
-                            ``syn/pnr/ang_mcache/macros.tcl``
+                            ``syn/pnr/ang_mcache/macros.tcl``, and
+                            ``ang_tracker`` by
+                            ``syn/pnr/ang_tracker/macros.tcl``
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
@@ -112,6 +114,52 @@ the cache and uses the same script. Both units have a core utilization of
 The automatic placement put a RAM of the MAC bank 4 um from the left core
 edge. Global routing then had to carry 1,078 port nets through that strip,
 which holds 658 tracks, and stopped with congestion.
+
+Macro placement of ang_tracker
+------------------------------
+
+The 63 macros of the tracker are the tiles of nine memories, each split into
+columns of 64 bits:
+
+==================================================  =======================  =====
+memory                                              macro                    tiles
+==================================================  =======================  =====
+``u_crypto.gen_sweep_store.u_sweep_store``          ``fakeregfile_64x64``    8
+``u_crypto.gen_tag_queue.u_tag_data``               ``fakeregfile_64x64``    11
+``u_crypto.u_commit_data``                          ``fakeregfile_64x64``    8
+``u_ops.gen_ctr.u_ctr.u_keystream``                 ``fakeregfile_128x64``   8
+``u_ops.gen_ctr.u_ctr.u_pad``                       ``fakeregfile_128x64``   2
+``u_ops.u_lanes.u_buffer``                          ``fakeregfile_64x64``    8
+``u_ops.u_lanes.u_park``                            ``fakeregfile_128x64``   8
+``u_ops.u_lanes.u_tweak``                           ``fakeregfile_128x64``   2
+``u_rob.u_data``                                    ``fakeregfile_128x64``   8
+==================================================  =======================  =====
+
+The tiles of a memory are stacked in one column, 2 um apart, so that its
+address and control nets run along a single channel. The script places
+seven stacks from left to right, in the order listed in it, and two of them
+hold two memories each (``u_tweak`` with ``u_park``, and ``u_keystream``
+with ``u_pad``). The stacks are set back to back in pairs with their pin
+edges facing out (the left one ``R0``, the right one ``MY``), and the
+seventh stands alone with its pins facing left. The channels between pin
+edges are all equal, and the two at the core edges are half as wide,
+because each is fed by one pin edge at most. On the die of the tracker the
+inner channels are about 89 um and the outer ones 44 um wide, and the
+shortest row of the floorplan is 42.6 um. Every macro gets the same track
+alignment as in ``ang_policy``.
+
+Each stack is split into a lower half, which starts 18 um above the bottom
+core edge, and an upper half, which ends 18 um below the top one. The
+macros block M2 to M4, so a pair that spans the core leaves M6 as the only
+horizontal layer between two channels. The corridors between the halves
+are 33 um high where a stack holds ten ``fakeregfile_128x64`` tiles and up
+to 149 um where it holds eight ``fakeregfile_64x64`` tiles.
+
+The line park, the tweak store and the write buffer all feed the lane issue
+mux, so their pin edges face the same channel. The script stops with an
+error if a macro is not a register file, if a memory has no stack or a
+stack is taller than the core less 18 um at the top and bottom, or if the
+outer channels would be narrower than 18 um.
 
 Constraints
 -----------
@@ -451,6 +499,22 @@ and the setup slack of the path from ``data_rd_rsp_valid_i`` to
 ``lane_issue_valid_o``, which the RTL changes of three rounds have not
 brought within the budget of its two ports. Its equivalence was not checked, because
 there is no routed netlist without faults.
+
+The macros were then placed by a script. ``make pnr-ang_tracker`` was run on
+the RTL of this revision with its first version, in which each memory stood
+in one stack centred vertically and the stacks followed the names of the
+memories, so that the write buffer stood back to back with the line park.
+Synthesis again gave 437,404 cells. The worst setup slack at the slow corner
+was -336.7 ps after detailed placement, from ``mac_rsp_i`` into an entry's
+``ctr_request_q``. After the clock tree and its repairs it was -44.1 ps
+(-1,372 ps in total), at ``ctr_req_o``, and hold was met by 10.0 ps.
+Global routing then stopped with congestion (24,138 tracks over capacity on
+16,589 gcell edges, 19,327 of the congestion on M6). The router found 8,618
+nets across the right edge of the pair of the write buffer and the line
+park, with 7,739 tracks to carry them. The run failed after 97 minutes on
+three threads, on a machine shared with other jobs, and did not reach the
+detailed route. The script was changed to its present form after that run,
+which has not yet been run through ``make pnr-ang_tracker``.
 
 Equivalence
 -----------
