@@ -508,8 +508,9 @@ Synthesis again gave 437,404 cells. The worst setup slack at the slow corner
 was -336.7 ps after detailed placement, from ``mac_rsp_i`` into an entry's
 ``ctr_request_q``. After the clock tree and its repairs it was -44.1 ps
 (-1,372 ps in total), at ``ctr_req_o``, and hold was met by 10.0 ps.
-Global routing then stopped with congestion (24,138 tracks over capacity on
-16,589 gcell edges, 19,327 of the congestion on M6). The router found 8,618
+Global routing then stopped with congestion, with 24,138 tracks over
+capacity on 16,589 gcell edges, and 19,327 of the 26,195 units of
+congestion in its final report lay on M6. The router found 8,618
 nets across the right edge of the pair of the write buffer and the line
 park, with 7,739 tracks to carry them. The run failed after 97 minutes on
 three threads, on a machine shared with other jobs, and did not reach the
