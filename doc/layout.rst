@@ -670,7 +670,8 @@ brought within the budget of its two ports. Its equivalence was not checked, bec
 there is no routed netlist without faults.
 
 The macros were then placed by a script. ``make pnr-ang_tracker`` was run on
-the RTL of this revision with its first version, in which each memory stood
+the RTL of revision ``1e06bf0``, before the memory port registered its
+responses and with 30 % on every unit port, with the script's first version, in which each memory stood
 in one stack centred vertically and the stacks followed the names of the
 memories, so that the write buffer stood back to back with the line park.
 Synthesis again gave 437,404 cells. The worst setup slack at the slow corner
@@ -683,8 +684,15 @@ congestion in its final report lay on M6. The router found 8,618
 nets across the right edge of the pair of the write buffer and the line
 park, with 7,739 tracks to carry them. The run failed after 97 minutes on
 three threads, on a machine shared with other jobs, and did not reach the
-detailed route. The script was changed to its present form after that run,
-which has not yet been run through ``make pnr-ang_tracker``.
+detailed route. The script was changed to its present form after that run.
+A global route of each placed design alone, outside the make target, left
+congestion with the first version and none with the present one, whose
+worst setup slack after detailed placement was worse (-458.4 ps against
+-336.7 ps). A full run of the present script on the same RTL was stopped
+in the repairs after the clock tree, which started from -654.7 ps, when this
+revision landed. A run on this revision's RTL with the unit boundary budgets
+was started with the first version and stopped in global placement for lack
+of time. So the tracker has no layout result on this revision's RTL.
 
 Equivalence
 -----------
