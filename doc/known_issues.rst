@@ -10,36 +10,39 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``ang_tracker`` has not passed layout. TRACKER_LAYOUT_STATUS
-- ``make boundary`` fails (27 misses on ``9dabdd3``). Every unit port path that misses the budget of
-  the unit boundaries (``doc/layout.rst``, Unit boundaries) is a path from
-  an input to an output of one unit that has no split yet: in ``ang_aes``
-  ``lane_issue_i`` to ``lane_issue_ready_o`` (-879 ps, a ready that the
-  tracker now reads only in an assertion) and ``pad_req_i`` to
-  ``pad_req_ready_o`` (-317 ps, through the pad lane's crypto share in the
-  top), in ``ang_front`` ``prot_r_valid_i`` and ``byp_r_valid_i`` to
-  ``byp_r_ready_o`` (-848 and -280 ps, the R merge), in ``ang_tree``
+- ``ang_tracker`` has not passed layout, and no layout of it ran to the end
+  on this revision's RTL. Its first macro placement, on the RTL before the
+  registered read response, reached -44.1 ps setup after the clock tree and
+  stopped in global routing on congestion. The present placement has not
+  been through a full ``make pnr-ang_tracker`` (``doc/layout.rst``,
+  Placement of ang_tracker). It has no routed netlist, so no equivalence
+  check either.
+- ``make boundary`` fails, with 27 misses on ``9dabdd3``. Each is a path from
+  an input to an output of one unit that has no split yet (``doc/layout.rst``,
+  Unit boundaries): in ``ang_aes`` ``lane_issue_i`` to ``lane_issue_ready_o``
+  (-879 ps, a ready that the tracker now reads only in an assertion) and
+  ``pad_req_i`` to ``pad_req_ready_o`` (-317 ps, through the pad lane's crypto
+  share in the top), in ``ang_front`` ``prot_r_valid_i`` and ``byp_r_valid_i``
+  to ``byp_r_ready_o`` (-848 and -280 ps, the R merge), in ``ang_tree``
   ``mac_store_i`` to ``ctr_req_ready_o`` and ``ctr_req_i`` to
-  ``mac_store_ready_o`` (-309 and -291 ps) and ``cfg_i`` to
-  ``sweep_page_o`` (-86 ps), in ``ang_mem`` ``cfg_i`` to the nine request
-  readies (-206 to -167 ps), in ``ang_reenc`` ``sweep_start_i`` to
-  ``sweep_start_ready_o`` (-125 ps) and in ``ang_regs``
-  ``key_zero_ready_i`` to ``contain_clear_valid_o`` (-75 ps), all from the
-  run on ``9dabdd3``. On the final RTL the read data split misses by 18 ps
-  in ``ang_aes`` (a rerun of that unit alone), which needs 63 % of the
-  period for it against the 62 % it gets. Hold across a unit boundary has
-  no budget, and the timing of the check has no wires. The intake, write response and policy request splits
-  of the tracker were added after that run and have not been through a full
-  ``make boundary``. The crypto share and the pad pick in the top hold logic
-  that no unit's layout times.
-- No unit was laid out with the unit boundary budgets except
-  ``ang_tracker`` (above). The layout figures of the README and
-  ``doc/layout.rst`` are those of revision ``edadf5e``, with 30 % on every
-  unit port, before the registered read response. ``ang_aes``'s first stage
-  now takes the whitening and round 1 from the ``lane_payload_i`` port:
-  synthesis of the unit gave it +220 ps at the old 30 % input delay, which
-  is about +30 ps at the 38 % that the read data split now gives that port,
-  before wires.
+  ``mac_store_ready_o`` (-309 and -291 ps) and ``cfg_i`` to ``sweep_page_o``
+  (-86 ps), in ``ang_mem`` ``cfg_i`` to the nine request readies (-206 to -167
+  ps), in ``ang_reenc`` ``sweep_start_i`` to ``sweep_start_ready_o`` (-125 ps)
+  and in ``ang_regs`` ``key_zero_ready_i`` to ``contain_clear_valid_o`` (-75
+  ps). The tracker's misses of that run are covered by the intake, write
+  response and policy request splits, which were added after it and have not
+  been through a full ``make boundary``. On the final RTL the read data split
+  misses by 18 ps in ``ang_aes`` (a rerun of that unit alone), which needs 63
+  % of the period against the 62 % it gets. Hold across a unit boundary has no
+  budget, and the check times without wires. The crypto share and the pad pick
+  in the top hold logic that no unit's layout times.
+- No unit was laid out to the end with the unit boundary budgets. The layout
+  figures of the README and ``doc/layout.rst`` are those of revision
+  ``edadf5e``, with 30 % on every unit port, before the registered read
+  response. ``ang_aes``'s first stage now takes the whitening and round 1 from
+  the ``lane_payload_i`` port: synthesis of the unit gave it +220 ps at the
+  old 30 % input delay, which is about +30 ps at the 38 % that the read data
+  split now gives that port, before wires.
 - ``make eq-ang_tree`` has no answer on the RTL of this revision or the
   last: it had run 1,620 s of its 3,600 s budget without one when it was
   stopped, on ``edadf5e``.

@@ -181,7 +181,16 @@ boundary budgets of `doc/layout.rst`.
 | ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). TRACKER_STATUS
+an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout
+and has no layout result on this revision's RTL. With a macro placement of
+its own (`syn/pnr/ang_tracker/macros.tcl`, first version) on the RTL of
+revision `1e06bf0` and 30 % on every unit port, `make pnr-ang_tracker`
+reached -44.1 ps setup at the slow corner after the clock tree and its
+repairs (the automatic placement had -174 ps at that stage), and global
+routing stopped on congestion between two back-to-back macro stacks. The
+present placement, with corridors through the stacks, routed without
+congestion in a global route of the placed design alone, but its full run
+did not finish before this revision landed (`doc/layout.rst`).
 
 SYNTH_STATUS
 
