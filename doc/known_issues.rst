@@ -58,6 +58,16 @@ Open items
   this revision's RTL. On revision ``edadf5e`` coverage gave 98.6 % of
   lines and 95.9 % of branches in the default build and 99.7 % and 98.1 %
   in the minimal build with its own exclusions, and ``make model`` passed.
+- ``test-top-write-once-perf-minimal`` fails (listed). Write-once lines of
+  the minimal build are written at 0.486 lines per cycle against the
+  specification's half a line per cycle (0.504 before). The test passes on
+  the revision before the memory port registered its responses and fails on
+  the merge that brought the register, and the cause was not traced. A
+  likely one: if a write-once write of the minimal build holds its write
+  tracker over its MAC-line read, the 32 write trackers give about half a
+  line per cycle, and one cycle more of read latency takes the rate below
+  it. The read rate (0.502) and the default build's write-once rates still
+  meet the figure.
 - ``test-top-block-mac-fill`` fails (listed). The case it was written for, a
   counter block written back while its page's first MAC line has a fill
   outstanding (review row 16), no longer occurs in its traffic (0 of 343

@@ -149,8 +149,8 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.667 | `make test-top-counter-perf` |
-| write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.504 / 0.502 | `make test-top-write-once-perf-minimal` |
-| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.509 | `make test-top-write-once-perf` |
+| write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.486 / 0.502 (write missed, listed failure) | `make test-top-write-once-perf-minimal` |
+| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.501 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
 | first beat of an AES-128 XTS read beside an AES-256 read stream while the commit queue is full | at most 26 cycles (unit contract) | 23 | `make test-top-commit-turn-full` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 962 / 1,061 cycles | `make test-top-sweep-time` |
