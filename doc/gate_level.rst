@@ -100,44 +100,47 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on the final RTL of this revision
-(``edadf5e``) by ``make synth`` and ``make gls``, on a machine that was
-running a coverage run, a layout run and continuous integration beside
-them, so the run times are an upper bound.
+The figures below were measured by ``make synth`` and ``make gls`` on the
+RTL of the revision that registered the memory port's responses, on a
+machine that was running continuous integration and other synthesis runs
+beside them, so the run times are an upper bound.
 
 ======================  ================  ================
 ``make synth``          default           minimal
 ======================  ================  ================
-cells                   1,166,329         730,371
-registers               161,825           93,877
-area (um2)              198,516.1         111,308.8
-setup worst slack       +206 ps           +322 ps
-hold worst slack        -0 ps (rounded)   +5 ps
-synthesis run time      2,006 s           204 s
+cells                   1,169,326         733,083
+registers               161,631           93,899
+area (um2)              198,924.0         112,947.6
+setup worst slack       +233 ps           +282 ps
+hold worst slack        -0 ps (rounded)   +7 ps
+synthesis run time      3,400 s           1,377 s
 ======================  ================  ================
 
-The worst setup path of the default build runs from ``m_axi_rid_i`` into
-the lane start flags of ``ang_aes``, and that of the minimal build from the
-reorder buffer's free list into its next head. The only hold violation of
-the default build, -0.23 ps, runs from the pipeline register of the MAC-bank
-tag row of the 32 KiB metadata cache straight into the write-data pin of its
-macro, and is left to the hold repair of layout. Synthesis also estimates
-the slack with wires, the clock tree and port buffers. By that estimate the
-default build meets the clock with 59 ps to spare, on a path from the
-counter lane's start source into the GHASH product register of ``ang_mac``,
-and the minimal build with 88 ps. 1,481 register bits of the default build
+The worst setup path of the default build runs inside ``ang_tree``, from a
+parked operation's wait register into the MSHR register of a walk slot, and
+that of the minimal build from the tracker's payload select into the first
+cipher stage of ``ang_aes``, which holds the whitening and the first round.
+No path from an ``m_axi`` pin leaves ``ang_mem`` any more. The only hold
+violation of the default build, -0.23 ps, runs from the pipeline register
+of the MAC-bank tag row of the 32 KiB metadata cache straight into the
+write-data pin of its macro, and is left to the hold repair of layout.
+Synthesis also estimates the slack with wires, the clock tree and port
+buffers. By that estimate the default build meets the clock with 51 ps to
+spare, on a path inside the command queue of ``ang_regs``, and the minimal
+build with 54 ps, on a path into the GHASH product register of ``ang_mac``.
+1,484 register bits of the default build and 2,138 of the minimal build
 became constants.
 
 Every test of ``make gls`` passed. Run times are wall-clock times of one
-test, with up to three tests running side by side on the loaded machine.
+test, with up to two tests running side by side on the loaded machine.
 
-==============================  ===========  ===========
-``make gls``                    default      minimal
-==============================  ===========  ===========
-``gls-reset-<build>``           pass, 14 s   pass, 8 s
-``gls-bypass-smoke-<build>``    pass, 17 s   pass, 9 s
-``gls-xts-random-<build>``      pass, 762 s  pass, 96 s
-==============================  ===========  ===========
+==============================  ============  ===========
+``make gls``                    default       minimal
+==============================  ============  ===========
+``gls-reset-<build>``           pass, 6 s     pass, 4 s
+``gls-bypass-smoke-<build>``    pass, 8 s     pass, 5 s
+``gls-xts-random-<build>``      pass, 1198 s  pass, 40 s
+==============================  ============  ===========
 
 Each netlist completed the 480 bursts of ``xts_random`` with the same counts
 of ``m_axi`` reads and writes by class as the RTL of its build at the same

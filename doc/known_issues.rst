@@ -188,6 +188,10 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``553577b``
+     - 8, beside ``make synth``, ``make gls`` and ``make boundary-pins``
+     - 1,693 s (28 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``edadf5e``
      - 8, beside ``make coverage`` of three builds, ``make pnr`` and
        ``make synth``
@@ -200,6 +204,13 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - ``edadf5e``
      - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
      - 3,952 s (66 minutes)
+
+The run of ``553577b`` passed 227 tests with the two listed tests failing,
+elab, 29 killed mutants with one waived, all 34 proofs and all 22 simulator
+runs of the formal properties. Its steps took 110 s (lint), 1,287 s
+(tests), 9 s (elab), 186 s (mutants) and 100 s (proofs). No two-core run was
+made on this revision; the two-core run of ``edadf5e`` below had 222 tests.
+Later commits of this revision change only documents and one RTL comment.
 
 The eight-core run of ``edadf5e`` ran beside a full ``make coverage``, the
 layout of the tracker and synthesis of the top, which kept the machine's load
