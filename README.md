@@ -163,9 +163,9 @@ violation, worst slack after extraction at the slow (WC) and fast (BC)
 corners. These figures come from one `make pnr` run on revision `edadf5e`,
 with 30 % of the period on every unit port and before the memory port
 registered its responses; each unit but `ang_tree` was proved equal to its
-RTL by `make eq-<unit>` in the same run (`doc/layout.rst`). No unit but the
-tracker was laid out again on this revision's RTL or under the unit
-boundary budgets of `doc/layout.rst`.
+RTL by `make eq-<unit>` in the same run (`doc/layout.rst`). No unit was
+laid out to the end on this revision's RTL or under the unit boundary
+budgets of `doc/layout.rst`.
 
 | unit | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
 |---|---|---|---|
