@@ -210,7 +210,7 @@ elab, 29 killed mutants with one waived, all 34 proofs and all 22 simulator
 runs of the formal properties. Its steps took 110 s (lint), 1,287 s
 (tests), 9 s (elab), 186 s (mutants) and 100 s (proofs). No two-core run was
 made on this revision; the two-core run of ``edadf5e`` below had 222 tests.
-Later commits of this revision change only documents and one RTL comment.
+Later commits of this revision change only documents.
 
 The eight-core run of ``edadf5e`` ran beside a full ``make coverage``, the
 layout of the tracker and synthesis of the top, which kept the machine's load
