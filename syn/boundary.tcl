@@ -1,14 +1,6 @@
 # port paths of one synthesized unit that miss their budget
-set netlist $::env(STA_NETLIST)
-set top $::env(STA_TOP)
-set sdc $::env(STA_SDC)
-set report $::env(STA_REPORT)
-foreach liberty $::env(STA_LIBS) {
-  read_liberty $liberty
-}
-read_verilog $netlist
-link_design $top
-read_sdc $sdc
+source [file join [file dirname [info script]] sta_load.tcl]
+read_sdc $::env(STA_SDC)
 
 # ports with a split of their own
 set split_names {}

@@ -1,13 +1,6 @@
 # endpoints that an input pin of the synthesized block reaches outside the
 # unit that owns the pin. output pins are listed too, but pass.
-set netlist $::env(STA_NETLIST)
-set top $::env(STA_TOP)
-set report $::env(STA_REPORT)
-foreach liberty $::env(STA_LIBS) {
-  read_liberty $liberty
-}
-read_verilog $netlist
-link_design $top
+source [file join [file dirname [info script]] sta_load.tcl]
 
 set owners {
   s_axi_ u_front

@@ -1,14 +1,6 @@
 # static timing of a synthesized netlist at one corner
-set netlist $::env(STA_NETLIST)
-set top $::env(STA_TOP)
-set sdc $::env(STA_SDC)
-set report $::env(STA_REPORT)
-foreach liberty $::env(STA_LIBS) {
-  read_liberty $liberty
-}
-read_verilog $netlist
-link_design $top
-read_sdc $sdc
+source [file join [file dirname [info script]] sta_load.tcl]
+read_sdc $::env(STA_SDC)
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded > $report
 report_checks -path_delay min -group_path_count 2 >> $report
 set setup_wns [format %.0f [expr {[sta::worst_slack_cmd max] * 1e12}]]
