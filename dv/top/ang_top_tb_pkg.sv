@@ -91,6 +91,11 @@ package ang_top_tb_pkg;
     // reads of these lines wait in memory until the test releases them
     bit held_lines[line_idx_t];
 
+    // reads and write responses of these lines wait in memory once the
+    // given number of requests has passed, until release_at
+    int held_read_skip[line_idx_t];
+    int held_write_skip[line_idx_t];
+
     function new(axi_vif_t vif, ang_mem_image image, ang_ref_model model, ang_report report,
                  int sid_width);
       this.vif = vif;
@@ -147,6 +152,27 @@ package ang_top_tb_pkg;
       foreach (reads[i]) begin
         if (reads[i].ready == Never) reads[i].ready = now + latency;
       end
+    endfunction
+
+    function void release_at(longint read_ready, longint write_ready);
+      held_read_skip.delete();
+      held_write_skip.delete();
+      foreach (arrived_ar[i]) begin
+        if (arrived_ar[i].ready == Never) arrived_ar[i].ready = read_ready;
+      end
+      foreach (reads[i]) begin
+        if (reads[i].ready == Never) reads[i].ready = read_ready;
+      end
+      foreach (b_waiting[i]) begin
+        if (b_waiting[i].ready == Never) b_waiting[i].ready = write_ready;
+      end
+    endfunction
+
+    function bit take_hold(ref int skip[line_idx_t], input line_idx_t line);
+      if (!skip.exists(line)) return 1'b0;
+      if (skip[line] == 0) return 1'b1;
+      skip[line]--;
+      return 1'b0;
     endfunction
 
     function bit idle();
@@ -245,6 +271,7 @@ package ang_top_tb_pkg;
         check_write_beats(req);
         req.ready = (last > req.accept ? last : req.accept) + latency;
         if (jitter > 0) req.ready += $urandom_range(jitter, 0);
+        if (take_hold(held_write_skip, line_idx_t'(req.addr >> 6))) req.ready = Never;
         b_waiting.push_back(req);
       end
     endfunction
@@ -376,6 +403,7 @@ package ang_top_tb_pkg;
           req.accept = now;
           req.ready = now + latency + (jitter > 0 ? $urandom_range(jitter, 0) : 0);
           if (held_lines.exists(line_idx_t'(req.addr >> 6))) req.ready = Never;
+          if (take_hold(held_read_skip, line_idx_t'(req.addr >> 6))) req.ready = Never;
           ar_count[req.tag]++;
           arrived_ar.push_back(req);
         end
@@ -1666,6 +1694,7 @@ package ang_top_tb_pkg;
           if (!found) run_wait_case(name, found);
           if (!found) run_progress2_case(name, found);
           if (!found) run_read_mix_case(name, found);
+          if (!found) run_gap_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3801,6 +3830,7 @@ package ang_top_tb_pkg;
     `include "tests/ang_top_wait_tests.svh"
     `include "tests/ang_top_progress2_tests.svh"
     `include "tests/ang_top_read_mix_tests.svh"
+    `include "tests/ang_top_gap_tests.svh"
   endclass
 
 endpackage

@@ -98,6 +98,11 @@ TOP_BASE += reset-mid-traffic:reset_mid_traffic:1 same-line-race:same_line_race:
 # backpressure, with the first beat of isolated XTS reads between the rounds
 TOP_BASE += read-burst-mix:read_burst_mix:1
 
+# two writes to one write-once line, two retries passed together, and
+# counter-mode writes under a retired key
+TOP_BASE += write-once-race:write_once_race:1
+TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reuse:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
