@@ -179,7 +179,7 @@ endtask
 // is read once more. The memory holds the B of the second write and the R
 // of the refetches until both are there, then returns them with the B
 // moved by an offset. Each pass advances RETRY_COUNT once.
-localparam int RetryPairOffsets = 7;
+localparam int RetryPairOffsets = 11;
 localparam int RetryPairReads = 8;
 localparam longint RetryPairWait = 20000;
 
@@ -254,7 +254,7 @@ task retry_pair_round(addr_t page, addr_t hot, addr_t target, addr_t reread, int
     return;
   end
 
-  base = ctl.cycle + 4;
+  base = ctl.cycle + 8;
   foreach (retry_held_reads[i]) read_ids.push_back(retry_held_reads[i].id);
   ddr.release_at(base, base + retry_held_reads.size() - 1 + offset);
   reads_left = read_ids.size();
@@ -278,6 +278,8 @@ task retry_pair_round(addr_t page, addr_t hot, addr_t target, addr_t reread, int
   end else begin
     deltas[int'(write_cycle - last_read)]++;
     if (write_cycle == last_read) same_cycle++;
+    $display("%s: %0d refetches held, rewrite B of %0h taken at cycle %0d, last refetch R at %0d",
+             what, read_ids.size(), retry_held_write.addr, write_cycle, last_read);
   end
 
   while (overflow.done_time < 0 || reader.done_time < 0) @(posedge ctl.clk);
