@@ -52,7 +52,7 @@ endtask
 // 1 the second pushed once the first was accepted, 2 a read of the line
 // accepted between them, 3 bursts of two lines that share one, 4 both pushed
 // at once with the first W burst four beats long.
-task wo_race_round(int variant, int round, ref int gaps[int]);
+task wo_race_round(int variant, int round, ref int gaps[int], ref int same_beat);
   ang_axi_txn first;
   ang_axi_txn second;
   ang_axi_txn earlier;
@@ -65,6 +65,7 @@ task wo_race_round(int variant, int round, ref int gaps[int]);
   line_t stored;
   string what;
   int initiator;
+  longint first_beat;
   what = $sformatf("write-once race, variant %0d round %0d", variant, round);
   initiator = 1 + round % 2;
 
@@ -99,10 +100,15 @@ task wo_race_round(int variant, int round, ref int gaps[int]);
       port.push(second);
     end
   endcase
+  first_beat = -1;
   while (first.done_time < 0 || second.done_time < 0 ||
          (between != null && between.done_time < 0)) begin
     @(posedge ctl.clk);
+    if (first_beat < 0 && first.accept_time >= 0 && s_vif.wvalid && s_vif.wready) begin
+      first_beat = ctl.cycle;
+    end
   end
+  if (first_beat == second.accept_time) same_beat++;
 
   if (first.accept_time == second.accept_time) begin
     report.fail($sformatf("%s: both AWs accepted in cycle %0d", what, first.accept_time));
@@ -149,17 +155,19 @@ endtask
 
 task test_write_once_race();
   int gaps[int];
+  int same_beat;
   string summary;
   bring_up();
   add_write_once_pages();
   check_log("write-once race set-up");
   wo_race_next = 0;
+  same_beat = 0;
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) ddr.set_stress();
     port.set_ideal();
     for (int variant = 0; variant < WoRaceVariants; variant++) begin
       for (int round = 0; round < WoRaceRounds; round++) begin
-        wo_race_round(variant, pass * WoRaceRounds + round, gaps);
+        wo_race_round(variant, pass * WoRaceRounds + round, gaps, same_beat);
       end
     end
   end
@@ -168,6 +176,9 @@ task test_write_once_race();
   foreach (gaps[gap]) summary = {summary, $sformatf(" %0d:%0d", gap, gaps[gap])};
   $display("measure: write-once race, %0d pairs, cycles between the two AWs and count:%s",
            2 * WoRaceVariants * WoRaceRounds, summary);
+  $display("cover: write-once race, second AW accepted in the cycle of the first W beat in %0d pairs",
+           same_beat);
+  if (same_beat == 0) report.fail("write-once race: no second AW met the first W beat");
   if (!gaps.exists(1) || !gaps.exists(2)) begin
     report.fail("write-once race: no pair had its AWs one or two cycles apart");
   end
