@@ -19,8 +19,6 @@ module ang_tracker_alloc #(
   logic head_valid_d, head_valid_q;
   logic [IdxWidth-1:0] head_idx_d, head_idx_q;
 
-  assign head_valid_o = head_valid_q;
-  assign head_idx_o = head_idx_q;
   assign free_o = free_q;
 
   // releases take effect a cycle late, which keeps the release logic of the
@@ -37,6 +35,21 @@ module ang_tracker_alloc #(
       release_idx_q   <= release_idx_i;
     end
   end
+
+  // with no tracker free, one released in the last cycle is the head at once,
+  // so a pool that runs full refills a cycle sooner. the head still comes
+  // from registers alone
+  logic [IdxWidth-1:0] bypass_idx;
+
+  always_comb begin
+    bypass_idx = '0;
+    for (int port = NumRelease - 1; port >= 0; port--) begin
+      if (release_valid_q[port]) bypass_idx = release_idx_q[port];
+    end
+  end
+
+  assign head_valid_o = head_valid_q || (release_valid_q != '0);
+  assign head_idx_o   = head_valid_q ? head_idx_q : bypass_idx;
 
   // head search, lowest free index, found in groups of eight
   localparam int unsigned GroupSize = 8;
@@ -71,13 +84,13 @@ module ang_tracker_alloc #(
       if (release_valid_q[port]) free_kept[release_idx_q[port]] = 1'b1;
     end
     free_taken = free_kept;
-    if (head_valid_q) free_taken[head_idx_q] = 1'b0;
+    if (head_valid_o) free_taken[head_idx_o] = 1'b0;
   end
 
   assign head_kept = first_free(free_kept);
   assign head_taken = first_free(free_taken);
-  assign free_d = (alloc_i && head_valid_q) ? free_taken : free_kept;
-  assign {head_valid_d, head_idx_d} = (alloc_i && head_valid_q) ? head_taken : head_kept;
+  assign free_d = (alloc_i && head_valid_o) ? free_taken : free_kept;
+  assign {head_valid_d, head_idx_d} = (alloc_i && head_valid_o) ? head_taken : head_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,7 +108,8 @@ module ang_tracker_alloc #(
     `ANG_ASSERT(alloc_release_of_used, release_valid_q[port] |-> !free_q[release_idx_q[port]])
     `ANG_ASSERT(alloc_release_in_range, release_valid_i[port] |-> (32'(release_idx_i[port]) < Num))
   end
-  `ANG_ASSERT(alloc_only_when_free, alloc_i |-> head_valid_q)
+  `ANG_ASSERT(alloc_only_when_free, alloc_i |-> head_valid_o)
+  `ANG_ASSERT(alloc_no_head_none_free, !head_valid_q |-> free_q == '0)
   `ANG_ASSERT(alloc_head_is_free, head_valid_q |-> free_q[head_idx_q])
   `ANG_ASSERT_KNOWN(alloc_known, alloc_i)
 

@@ -223,10 +223,15 @@ module ang_tracker_crypto
   logic head_stored;
   logic [NumLocks-1:0] stored_q;
 
+  // without the tree a head with a tag leaves in the cycle its tag is taken.
+  // a cycle more would hold the queue to one line in two cycles, the rate at
+  // which the data and mac-line writes share the write channel, so a write
+  // slot lost to a mac-line write would never be made up
   assign head_stored = !(commit_head.stored || (EnableTree && commit_head.mac))
                        || stored_q[commit_head.lock];
   assign data_wr_req_valid_o = commit_valid && head_data_valid_q
-                               && (EnableTree || !commit_head.mac || head_mac_done_q) && head_stored;
+                               && (EnableTree || !commit_head.mac || head_mac_done_q || commit_mac_push)
+                               && head_stored;
   assign data_wr_req_o = '{
           tag: EngineTagWidth'(commit_head.lock),
           line: commit_head.line,
