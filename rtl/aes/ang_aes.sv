@@ -106,7 +106,8 @@ module ang_aes
   logic [KeyBits-1:0] lane_start_key;
   logic [BlockWidth-1:0] lane_start_tweak;
 
-  assign lane_issue_ready_o = keys_ready_o && !lane_conflict;
+  // the issuer keeps result cycles apart, so ready comes from registers only
+  assign lane_issue_ready_o = keys_ready_o;
   assign lane_fire = lane_issue_valid_i && lane_issue_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,6 +240,7 @@ module ang_aes
   `ANG_ASSERT_HANDSHAKE(pad_req, pad_req_valid_i, pad_req_ready_o, pad_req_i)
   `ANG_ASSERT_HANDSHAKE(integrity_key, integrity_key_valid_i, integrity_key_ready_o,
                         integrity_key_i)
+  `ANG_ASSERT(lane_result_cycle_free, lane_issue_valid_i |-> !lane_conflict)
   `ANG_ASSERT(lane_op_legal, lane_issue_valid_i |-> lane_issue_i.op != LaneOpReserved)
   `ANG_ASSERT(lane_payload_known, lane_start_q |-> !$isunknown({lane_payload_i.data,
                                                                 lane_payload_i.tag}))

@@ -146,6 +146,7 @@ module tb_ang_aes;
   int unsigned lane_issued[3];
   int unsigned pad_issued[2];
   int unsigned lane_refused;
+  int unsigned lane_held_back;
   int unsigned pad_refused;
   int unsigned loads_done;
   int unsigned zeroizations_done;
@@ -433,8 +434,10 @@ module tb_ang_aes;
       lane_payload_due = null;
     end
 
+    // the issuer keeps result cycles apart, as the tracker does
     if (lane_held == null) lane_held = next_lane_op();
-    if (lane_held != null) begin
+    if (lane_held != null &&
+        !sb.lane_expect.exists(cycle + longint'(lane_latency(lane_held.aes256)))) begin
       lane_issue_valid = 1'b1;
       lane_issue.op = lane_held.op;
       lane_issue.key_id = lane_held.key_id[KeyIdWidth-1:0];
@@ -515,9 +518,10 @@ module tb_ang_aes;
       ki_handshake_cycle = cycle;
     end
 
+    if (lane_held != null && !lane_issue_valid) lane_held_back++;
     if (lane_issue_valid) begin
       exit_cycle = cycle + longint'(lane_latency(lane_held.aes256));
-      expected_ready = !sb.lane_expect.exists(exit_cycle);
+      expected_ready = keys_ready_seen;
       if (keys_ready_seen && lane_issue_ready !== expected_ready) begin
         sb.fail($sformatf("cycle %0d: lane_issue_ready=%b, expected %b for %s", cycle,
                           lane_issue_ready, expected_ready, lane_held.describe()));
@@ -609,8 +613,9 @@ module tb_ang_aes;
     @(finish_event);
     if (finish_reason != "") sb.fail(finish_reason);
     foreach (measurements[index]) $display("measured: %s", measurements[index]);
-    $display("lane operations: xts encrypt %0d, xts decrypt %0d, ecb %0d, checked %0d, refused %0d",
-             lane_issued[0], lane_issued[1], lane_issued[2], sb.lane_checked, lane_refused);
+    $display("lane operations: xts encrypt %0d, xts decrypt %0d, ecb %0d, checked %0d, refused %0d, held back %0d",
+             lane_issued[0], lane_issued[1], lane_issued[2], sb.lane_checked, lane_refused,
+             lane_held_back);
     $display("pad requests: tweak key %0d, integrity key %0d, checked %0d, refused %0d",
              pad_issued[0], pad_issued[1], sb.pad_checked, pad_refused);
     $display("key loads %0d, zeroizations %0d, known answers %0d, first-cycle accepts %0d",
@@ -891,8 +896,9 @@ module tb_ang_aes;
     end
   endtask
 
-  // an AES-128 issue whose result cycle an AES-256 issue holds is refused
-  // and taken once the cycle is free. Every other issue is taken.
+  // an AES-128 issue whose result cycle an AES-256 issue holds waits until
+  // the cycle is free, on the pad lane by its ready and on the data lanes
+  // because the issuer holds it back. Every other issue is taken.
   task automatic size_conflicts();
     int id128;
     int id256;
@@ -951,7 +957,7 @@ module tb_ang_aes;
                         refused));
     end
     drain();
-    measurements.push_back("aes128 issue 4 cycles after an aes256 issue: refused, taken a cycle later");
+    measurements.push_back("aes128 issue 4 cycles after an aes256 issue: waits, taken a cycle later");
     measurements.push_back($sformatf("aes128 issue after four aes256 issues: refusals %b, first cycle right",
                                      refused));
   endtask
