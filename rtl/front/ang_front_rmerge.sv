@@ -59,30 +59,33 @@ module ang_front_rmerge
     else if (gen_take) gen_beat_q <= gen_last ? '0 : gen_beat_q + 1'b1;
   end
 
-  // output buffer and protected spare
+  // output buffer and spares
   // sources are taken while the second output slot is empty, so neither the
   // tracker nor the memory port sees s_r_ready_i, which only steers entries
-  // between the two slots. prot_r_ready_o comes from a flop and promises room
-  // for one line, which goes to the buffer when it wins arbitration and to the
-  // spare otherwise.
+  // between the two slots. prot_r_ready_o and byp_r_ready_o come from flops
+  // and promise room for one line or beat, which goes to the buffer when it
+  // wins arbitration and to its spare otherwise.
   logic out_valid_q, hold_valid_q, spare_valid_d, spare_valid_q, prot_ready_q;
+  logic byp_spare_valid_d, byp_spare_valid_q, byp_ready_q;
   r_slot_t out_q, hold_q;
   logic [BeatCountWidth-1:0] out_left_q, hold_left_q;
   prot_r_t spare_q;
+  axi_r_t byp_spare_q, byp_beat;
 
-  logic out_final, out_take, out_open, accept, prot_in;
+  logic out_final, out_take, out_open, accept, prot_in, byp_in;
   logic [NumSources-1:0] request, grant;
   logic load, load_out, load_hold;
-  logic load_prot, load_spare, load_bypass, load_refused, spare_fill;
+  logic load_prot, load_spare, load_bypass, load_refused, spare_fill, byp_spare_fill;
 
   assign out_final = (out_left_q == BeatCountWidth'(1));
   assign out_take = out_valid_q && s_r_ready_i;
   assign out_open = !out_valid_q || (s_r_ready_i && out_final);
   assign accept = !hold_valid_q;
   assign prot_in = prot_r_valid_i && prot_ready_q;
+  assign byp_in = byp_r_valid_i && byp_ready_q;
 
   assign request[SourceProt] = spare_valid_q || prot_in;
-  assign request[SourceBypass] = byp_r_valid_i;
+  assign request[SourceBypass] = byp_spare_valid_q || byp_in;
   assign request[SourceRefused] = gen_valid;
 
   ang_rr_arb #(
@@ -107,9 +110,11 @@ module ang_front_rmerge
   assign load_bypass = accept && grant[SourceBypass];
   assign load_refused = accept && grant[SourceRefused];
   assign spare_fill = prot_in && !load_prot;
+  assign byp_spare_fill = byp_in && !(load_bypass && !byp_spare_valid_q);
+  assign byp_beat = byp_spare_valid_q ? byp_spare_q : byp_r_i;
 
   assign prot_r_ready_o = prot_ready_q;
-  assign byp_r_ready_o = load_bypass;
+  assign byp_r_ready_o = byp_ready_q;
   assign gen_take = load_refused;
 
   // payload
@@ -142,7 +147,7 @@ module ang_front_rmerge
     };
     source_left = spare_q.beats;
     if (load_bypass) begin
-      source_slot = '{r: byp_r_i, poison: 1'b0, line_last: byp_r_i.last};
+      source_slot = '{r: byp_beat, poison: 1'b0, line_last: byp_beat.last};
       source_left = BeatCountWidth'(1);
     end else if (load_refused) begin
       source_slot = '{
@@ -182,6 +187,7 @@ module ang_front_rmerge
   end
 
   assign spare_valid_d = (spare_valid_q && !load_spare) || spare_fill;
+  assign byp_spare_valid_d = (byp_spare_valid_q && !load_bypass) || byp_spare_fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,6 +197,8 @@ module ang_front_rmerge
       hold_left_q <= '0;
       spare_valid_q <= 1'b0;
       prot_ready_q <= 1'b0;
+      byp_spare_valid_q <= 1'b0;
+      byp_ready_q <= 1'b0;
     end else begin
       if (out_open) out_valid_q <= hold_valid_q || load;
       out_left_q <= out_left_d;
@@ -198,6 +206,8 @@ module ang_front_rmerge
       if (load_hold) hold_left_q <= hold_left_d;
       spare_valid_q <= spare_valid_d;
       prot_ready_q <= !spare_valid_d;
+      byp_spare_valid_q <= byp_spare_valid_d;
+      byp_ready_q <= !byp_spare_valid_d;
     end
   end
 
@@ -205,6 +215,7 @@ module ang_front_rmerge
     out_q <= out_d;
     if (load_hold) hold_q <= hold_d;
     if (spare_fill) spare_q <= prot_r_i;
+    if (byp_spare_fill) byp_spare_q <= byp_r_i;
   end
 
   assign s_r_valid_o = out_valid_q;
@@ -220,6 +231,7 @@ module ang_front_rmerge
   `ANG_ASSERT_HANDSHAKE(rmerge_byp_r, byp_r_valid_i, byp_r_ready_o, byp_r_i)
   `ANG_ASSERT(rmerge_prot_beats_nonzero, prot_r_valid_i |-> prot_r_i.beats != '0)
   `ANG_ASSERT(rmerge_spare_empty_when_ready, prot_ready_q |-> !spare_valid_q)
+  `ANG_ASSERT(rmerge_byp_spare_empty_when_ready, byp_ready_q |-> !byp_spare_valid_q)
   `ANG_ASSERT(rmerge_left_nonzero, out_valid_q |-> out_left_q != '0)
   `ANG_ASSERT(rmerge_last_on_final_beat, out_valid_q && out_q.r.last |-> out_final)
   `ANG_ASSERT(rmerge_hold_behind_out, hold_valid_q |-> out_valid_q)
