@@ -21,7 +21,7 @@ module ang_mem_arb
                                                  | (NumClasses'(1) << ClassReenc);
 
   logic [HistoryWidth-1:0] history_d, history_q;
-  logic [CapWidth-1:0] recent_meta, share;
+  logic [CapWidth-1:0] recent_meta, share_q;
   logic others_waiting, meta_capped, granted, capped_grant;
   logic [NumClasses-1:0] eligible;
   logic [$clog2(NumClasses)-1:0] grant_idx_unused;
@@ -40,9 +40,15 @@ module ang_mem_arb
     end
   end
 
-  assign share = (meta_cap_i == '0) ? CapWidth'(1) : meta_cap_i;
+  // the cap is taken a cycle after a configuration write, so no request
+  // ready depends on the configuration port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) share_q <= CapWidth'(1);
+    else share_q <= (meta_cap_i == '0) ? CapWidth'(1) : meta_cap_i;
+  end
+
   assign others_waiting = (request_i & ~CappedBits) != '0;
-  assign meta_capped = recent_meta >= share;
+  assign meta_capped = recent_meta >= share_q;
   assign eligible = (meta_capped && others_waiting) ? (request_i & ~CappedBits) : request_i;
 
   ang_rr_arb #(
@@ -70,7 +76,7 @@ module ang_mem_arb
     end
   end
 
-  `ANG_ASSERT(arb_share_kept, granted && capped_grant && others_waiting |-> recent_meta < share)
+  `ANG_ASSERT(arb_share_kept, granted && capped_grant && others_waiting |-> recent_meta < share_q)
   `ANG_ASSERT(arb_work_conserving, (request_i != '0) |-> (grant_o != '0))
   `ANG_ASSERT(arb_grant_from_request, (grant_o & ~request_i) == '0)
 
