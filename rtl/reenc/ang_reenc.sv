@@ -66,7 +66,9 @@ module ang_reenc
   logic [PageIdxWidth-1:0] table_base_page, table_limit_page;
   logic start_table;
 
-  assign sweep_start_ready_o = rst_ni && (!sweep_start_valid_i || !busy_q[sweep_start_i.ctx]);
+  // the tree starts only a context whose done it has seen, so ready depends
+  // on no input and a start to a busy context is a contract fault
+  assign sweep_start_ready_o = rst_ni;
   assign start = sweep_start_valid_i && sweep_start_ready_o;
 
   assign table_base_page = cfg_i.table_base[AddrWidth-1:PageOffsetWidth];
@@ -244,6 +246,7 @@ module ang_reenc
 
   // handshakes
   `ANG_ASSERT_HANDSHAKE(sweep_start_in, sweep_start_valid_i, sweep_start_ready_o, sweep_start_i)
+  `ANG_ASSERT(sweep_start_ctx_free, sweep_start_valid_i |-> !busy_q[sweep_start_i.ctx])
   `ANG_ASSERT_HANDSHAKE(sweep_req_out, sweep_req_valid_o, sweep_req_ready_i, sweep_req_o)
   `ANG_ASSERT_KNOWN(sweep_rsp_valid_known, sweep_rsp_valid_i)
   `ANG_ASSERT_KNOWN(sweep_rsp_tag_known, sweep_rsp_valid_i ? sweep_rsp_i.tag : '0)
