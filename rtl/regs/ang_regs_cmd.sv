@@ -116,6 +116,7 @@ module ang_regs_cmd
   cmd_code_e result_d, result_q;
   logic epoch_d, epoch_q;
   logic hold_d, hold_q;
+  logic contain_clear_d, contain_clear_q;
   logic [OffsetWidth-1:0] table_offset_q;
   logic in_range, in_tables, in_page_table, in_table_region;
   logic table_line_q, page_line_q;
@@ -256,7 +257,7 @@ module ang_regs_cmd
     retire_start_o = 1'b0;
     retire_invalidate_o = 1'b0;
     retire_done_o = 1'b0;
-    contain_clear_valid_o = 1'b0;
+    contain_clear_d = 1'b0;
     complete = 1'b0;
 
     unique case (state_q)
@@ -381,7 +382,7 @@ module ang_regs_cmd
       EngKeyZero: begin
         if (zero_fire) begin
           retire_done_o = 1'b1;
-          contain_clear_valid_o = 1'b1;
+          contain_clear_d = 1'b1;
           state_d = EngFinish;
         end
       end
@@ -401,11 +402,13 @@ module ang_regs_cmd
       result_q <= CodeOk;
       epoch_q  <= 1'b0;
       hold_q   <= 1'b0;
+      contain_clear_q <= 1'b0;
     end else begin
       state_q  <= state_d;
       result_q <= result_d;
       epoch_q  <= epoch_d;
       hold_q   <= hold_d;
+      contain_clear_q <= contain_clear_d;
     end
   end
 
@@ -502,6 +505,9 @@ module ang_regs_cmd
   assign retire_id_o = cmd_q.key_id;
   assign key_zero_valid_o = (state_q == EngKeyZero);
   assign key_zero_id_o = cmd_q.key_id;
+  // the clear leaves a cycle after the zeroization, from a register, while
+  // cmd_q still holds the key ID in EngFinish
+  assign contain_clear_valid_o = contain_clear_q;
   assign contain_clear_id_o = cmd_q.key_id;
 
   // queue checks
@@ -525,6 +531,7 @@ module ang_regs_cmd
   `ANG_ASSERT(init_lines_bounded, issued_q <= LineCountWidth'(LinesPerPage))
   `ANG_ASSERT(hold_only_for_init,
               hold_q |-> (cmd_q.opcode == CmdPageInitFirst) || (cmd_q.opcode == CmdPageInitNext))
+  `ANG_ASSERT(contain_clear_in_finish, contain_clear_q |-> (state_q == EngFinish))
   `ANG_ASSERT(no_start_in_sweep, (state_q == EngIdle) && (state_d != EngIdle) |-> keys_ready_i)
   `ANG_ASSERT_KNOWN(cmd_rsp_valid_known, cmd_rsp_valid_i)
   `ANG_ASSERT_KNOWN(inval_done_known, inval_done_i)
