@@ -41,16 +41,16 @@ taken entry goes to the first slot if that slot is empty or sends its last
 beat in the same cycle, so the buffer adds no cycle and carries one beat a
 cycle. Otherwise it waits in the second slot. A protected line that loses
 arbitration waits in a spare register of its own, because ``prot_r_ready_o``
-is a flop that promises room for one line. B takes ``prot_b`` and ``byp_b``
+is a flop that promises room for one line. A bypass beat that loses waits
+likewise in a spare of its own behind ``byp_r_ready_o``. B takes ``prot_b`` and ``byp_b``
 through register slices and merges them with refused writes into one output
 register.
 
 Every ``s_axi`` input ends in a register of the front before it can reach
 another unit, and no ready or valid toward ``ang_mem`` or ``ang_tracker``
 depends on ``s_axi_rready_i`` or ``s_axi_bready_i``. These readies steer
-entries inside the output registers only. ``byp_r_ready_o`` follows the R
-arbitration of its cycle, so it depends on ``byp_r_valid_i`` and
-``prot_r_valid_i``. Every other ready of the front toward a unit is a flop.
+entries inside the output registers only. Every ready of the front toward
+a unit is a flop.
 
 ang_tracker
 -----------
@@ -390,9 +390,11 @@ reset sweep, until ``keys_ready``      64
 ``key_zero_ready`` low                 while a load is expanded
 =====================================  ==========================
 
-Ready may depend on valid and on the key ID of the request, because the
-result-cycle check reads the slot's key size. The tracker therefore waits for
-``keys_ready``, a register, before it issues to the lanes, and never uses
+``lane_issue_ready`` equals ``keys_ready``, a register. The issuer must keep
+result cycles apart itself: an issue must never be presented whose result
+cycle an earlier issue of the other key size already holds. The assertion
+``lane_result_cycle_free`` checks this on the input side. The tracker waits
+for ``keys_ready`` before it issues to the lanes and never uses
 ``lane_issue_ready`` for a decision.
 
 A request to a slot that was never loaded or was zeroized computes with an
@@ -421,10 +423,9 @@ LaneEcbEncrypt     each block encrypted alone with K1 (keystream). The tweak
 The result appears on ``lane_result`` in cycle c+Nr, where Nr is 10 for
 AES-128 and 14 for AES-256 keys. The result is driven from the last round
 without a register, so the receiver registers it. Operations of both key
-sizes share the lanes, so ``lane_issue_ready`` is deasserted for a request
-whose result cycle is already taken by an earlier operation of the other
-size. No other stall exists, and results leave in the order of their result
-cycles.
+sizes share the lanes, so an AES-128 issue exactly 4 cycles after an AES-256
+issue is not allowed (Key slots above). No stall exists, and results leave in
+the order of their result cycles.
 
 Pad lane
 ~~~~~~~~
@@ -433,7 +434,10 @@ A ``pad_req`` handshake carries one block, the key selection (K2 of
 ``key_id``, or Ki) and a tag. The encrypted block appears on ``pad_rsp``, from
 a register, exactly Nr+1 cycles after the handshake. Ki is an AES-128 key.
 ``pad_req_ready`` is deasserted only for a result-cycle conflict between key
-sizes and while H is being computed.
+sizes and while H is being computed. It depends on ``pad_req_valid`` and on
+the key selection and key ID of the request, because the requesters rely on
+the fixed latency and cannot keep result cycles apart themselves. The path
+has a split of its own (Layout, Unit boundaries).
 
 ang_mac
 -------
@@ -1225,7 +1229,11 @@ on the pins. The readies of ``m_axi`` AR, AW and W reach only registers in
 the unit's output slices, so no ``m_axi`` input has a combinational path into
 another unit. The metadata and re-encryption classes share the cap of
 ``MDCAP.SHARE``, counted against waiting bypass and data requests, and take
-turns with each other under round robin.
+turns with each other under round robin. The arbiters take the share from a
+register, one cycle after ``cfg_i`` changes, so no request ready depends on
+``cfg_i``. Every request ready follows the arbitration of its cycle and
+depends on the valids of all classes, a path with a split of its own
+(Layout, Unit boundaries).
 
 The tracker is the client of both the data and the re-encryption class. It
 sends sweep reads from a one-line register, which takes a read in a cycle in
@@ -1328,8 +1336,10 @@ in the table region (from ``cfg_i.table_base`` up to, but not including,
 after its last unsent lines are found swept, and a cycle later when the other
 context ends in the same cycle. The context is free in the ``sweep_done``
 cycle, so ``sweep_start`` can name it again in that cycle.
-``sweep_start_ready_o`` is low in reset and while the context named by the
-request is busy. ``idle_o`` stays low until the ``sweep_done`` cycle has
+``sweep_start_ready_o`` is low in reset and high otherwise. The tree must
+never offer a start for a busy context, which it cannot do because it frees
+a context only on ``sweep_done``. The assertion ``sweep_start_ctx_free``
+checks this on the input side. ``idle_o`` stays low until the ``sweep_done`` cycle has
 passed, and ``STATUS.IDLE`` includes it and the tree's ``idle_o``.
 
 The command engine reads the tree's ``sweep_busy_o``, ``sweep_page_o``,
