@@ -207,9 +207,9 @@ read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,294   
                          to ``lane_issue_valid_o``, ``lane_issue_o``
 read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``       588        25 %   ``ang_tracker``
 read data   ang_mem      as the read beat                               471        20 %   ``ang_tracker``
-read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  424        18 %   ``ang_mem``, ``ang_aes``
+read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  376        16 %   ``ang_mem``, ``ang_aes``
                          to ``lane_payload_o``
-read data   ang_aes      ``lane_payload_i``                             1,459      62 %   ``ang_tracker``
+read data   ang_aes      ``lane_payload_i``                             1,506      64 %   ``ang_tracker``
 last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459      62 %   ``ang_tracker``
 last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``
@@ -234,6 +234,28 @@ write rsp   ang_mem      ``data_wr_rsp_ready_i``,                       1,647   
                          ``reenc_wr_rsp_ready_i``
 policy      ang_tracker  ``pol_req_valid_o``, ``pol_req_o``             1,412      60 %   ``ang_policy``
 policy      ang_policy   ``req_valid_i``, ``req_i``                     941        40 %   ``ang_tracker``
+pad         ang_tracker  ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
+pad         ang_tree     ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
+pad         ang_aes      from ``pad_req_valid_i``, ``pad_req_i`` to     424        18 %   ``ang_tracker``, ``ang_tree``
+                         ``pad_req_ready_o``
+pad         ang_tracker  ``pad_req_ready_i``                            988        42 %   ``ang_aes``
+pad         ang_tree     ``pad_req_ready_i``                            988        42 %   ``ang_aes``
+memory req  ang_front    ``byp_ar_valid_o``, ``byp_aw_valid_o``,        1,059      45 %   ``ang_mem``
+                         ``byp_w_valid_o``
+memory req  ang_tracker  ``data_*_req_valid_o``,                        1,059      45 %   ``ang_mem``
+                         ``reenc_*_req_valid_o``,
+                         ``meta_*_req_valid_o``
+memory req  ang_tree     ``meta_rd_req_valid_o``,                       1,059      45 %   ``ang_mem``
+                         ``meta_wr_req_valid_o``
+memory req  ang_mem      from the nine request valids to the nine       353        15 %   the units on either side
+                         request readies
+memory req  ang_front    ``byp_ar_ready_i``, ``byp_aw_ready_i``,        941        40 %   ``ang_mem``
+                         ``byp_w_ready_i``
+memory req  ang_tracker  ``data_*_req_ready_i``,                        941        40 %   ``ang_mem``
+                         ``reenc_*_req_ready_i``,
+                         ``meta_*_req_ready_i``
+memory req  ang_tree     ``meta_rd_req_ready_i``,                       941        40 %   ``ang_mem``
+                         ``meta_wr_req_ready_i``
 ==========  ===========  =============================================  =========  =====  ===========================
 
 The read beat leaves ``ang_mem`` from its port register through the fall-through
@@ -258,6 +280,21 @@ takes 844 ps, the tracker's intake 473 ps, ``ang_reenc``'s
 ``sweep_req_ready_i`` 650 ps, and every other side less. The tracker then
 meets every port path of that netlist with +21 ps. These three splits have
 not yet been through a full ``make boundary``.
+
+The pad request runs from the request register of the tracker or the tree
+through the pad pick of ``ang_crypto_share`` into ``ang_aes``, whose ready
+reads the key size of the requested slot to keep the pad lane's result cycles
+apart, and back into the requester's load enable. The requesters rely on the
+fixed pad latency, so the check stays in ``ang_aes``. The memory request
+runs from the request valids of ``ang_front``, the tracker and the tree
+through the class arbitration of ``ang_mem`` into the readies of every class.
+Both splits were sized from the worst port path of each side in the netlists
+of this revision: the tree's ``pad_req_o`` takes 744 ps (from its pad queue),
+the pad ready inside ``ang_aes`` 261 ps, the tracker's ``pad_req_ready_i``
+511 ps, the tracker's request valids 858 ps, its readies 821 ps
+(``reenc_wr_req_ready_i``), and the arbitration inside ``ang_mem`` 133 ps.
+The read data split moved 2 % from the tracker to ``ang_aes``, whose first
+stage needed 63 %, which leaves the tracker about 287 ps of slack on its side.
 
 The constraints tell the block from a unit by the name of the current
 design: ``ang_top`` takes 30 % on every pin, and any other design the unit

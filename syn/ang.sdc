@@ -60,10 +60,10 @@ set port_splits {
   }
   read_data {
     ang_tracker {
-      output 0.62 {lane_payload_o}
+      output 0.64 {lane_payload_o}
     }
     ang_aes {
-      input 0.38 {lane_payload_i}
+      input 0.36 {lane_payload_i}
     }
   }
   last_round {
@@ -117,6 +117,50 @@ set port_splits {
         meta_wr_rsp_i
       }
       output 0.70 {data_wr_rsp_ready_o reenc_wr_rsp_ready_o meta_wr_rsp_ready_o}
+    }
+  }
+  pad_request {
+    ang_tracker {
+      output 0.60 {pad_req_valid_o pad_req_o}
+      input 0.58 {pad_req_ready_i}
+    }
+    ang_tree {
+      output 0.60 {pad_req_valid_o pad_req_o}
+      input 0.58 {pad_req_ready_i}
+    }
+    ang_aes {
+      input 0.40 {pad_req_valid_i pad_req_i}
+      output 0.42 {pad_req_ready_o}
+    }
+  }
+  memory_request {
+    ang_front {
+      output 0.55 {byp_ar_valid_o byp_aw_valid_o byp_w_valid_o}
+      input 0.60 {byp_ar_ready_i byp_aw_ready_i byp_w_ready_i}
+    }
+    ang_tracker {
+      output 0.55 {
+        data_rd_req_valid_o data_wr_req_valid_o reenc_rd_req_valid_o reenc_wr_req_valid_o
+        meta_rd_req_valid_o meta_wr_req_valid_o
+      }
+      input 0.60 {
+        data_rd_req_ready_i data_wr_req_ready_i reenc_rd_req_ready_i reenc_wr_req_ready_i
+        meta_rd_req_ready_i meta_wr_req_ready_i
+      }
+    }
+    ang_tree {
+      output 0.55 {meta_rd_req_valid_o meta_wr_req_valid_o}
+      input 0.60 {meta_rd_req_ready_i meta_wr_req_ready_i}
+    }
+    ang_mem {
+      input 0.45 {
+        byp_ar_valid_i byp_aw_valid_i byp_w_valid_i data_rd_req_valid_i data_wr_req_valid_i
+        meta_rd_req_valid_i meta_wr_req_valid_i reenc_rd_req_valid_i reenc_wr_req_valid_i
+      }
+      output 0.40 {
+        byp_ar_ready_o byp_aw_ready_o byp_w_ready_o data_rd_req_ready_o data_wr_req_ready_o
+        meta_rd_req_ready_o meta_wr_req_ready_o reenc_rd_req_ready_o reenc_wr_req_ready_o
+      }
     }
   }
   policy_request {
