@@ -278,8 +278,9 @@ shares were sized from the worst port paths of each side in the netlists of
 that run, timed again with the new shares: the front's ``rd_line_valid_o``
 takes 844 ps, the tracker's intake 473 ps, ``ang_reenc``'s
 ``sweep_req_ready_i`` 650 ps, and every other side less. The tracker then
-meets every port path of that netlist with +21 ps. These three splits have
-not yet been through a full ``make boundary``.
+meets every port path of that netlist with +21 ps. On the present revision
+``make boundary-ang_tracker`` meets every side of the three (least +24 ps),
+but the full ``make boundary`` has not been run.
 
 The pad request runs from the request register of the tracker or the tree
 through the pad pick of ``ang_crypto_share`` into ``ang_aes``, whose ready
@@ -342,7 +343,7 @@ reach ``apb_pready_o`` and ``apb_pslverr_o`` through ``ang_regs``, which
 passes.
 
 The misses below are those of ``make boundary`` on revision ``9dabdd3``,
-which holds both changes, with the shares of the table above. The netlist of
+which holds both changes, with the shares of that revision. The netlist of
 ``ang_aes`` was synthesized with 60 % for its read data and timed again at
 62 %. The ten units took about 20 minutes in two parallel halves of two
 threads each (the first run, one unit at a time on a loaded machine, took
@@ -383,7 +384,28 @@ keeps more than 200 ps on each of its sides. ``ang_mac``, ``ang_policy`` and
 ``ang_err`` have no port path over budget, but on the first run the wire
 estimate of synthesis missed 81 ps on the path of ``ang_mac`` from ``req_i``
 into ``product_q``. All 27 misses are unlisted, so ``make boundary`` fails.
-The units have not been laid out with these constraints.
+
+Every miss of ``ang_aes``, ``ang_front``, ``ang_mem``, ``ang_reenc`` and
+``ang_regs`` in that table has since been removed. The lane issue ready of
+``ang_aes``, the bypass R ready of ``ang_front``, the sweep start ready of
+``ang_reenc`` and the containment clear of ``ang_regs`` now come from
+registers, and ``ang_mem`` takes the metadata share from a register. Once the
+configuration paths of ``ang_mem`` were gone, the request valids of every
+class showed up behind them on the same readies (up to -183 ps), and these
+and the pad ready of ``ang_aes`` got the pad and memory request splits.
+``make boundary-ang_aes boundary-ang_front boundary-ang_mem
+boundary-ang_reenc boundary-ang_regs`` then passed with no miss of either
+kind (about 10 minutes on two threads, one unit at a time). The least slack
+of each unit's splits is +82 ps (``ang_aes``, pad ready), +69 ps
+(``ang_front``, last round), +61 ps (``ang_mem``, write response), +124 ps
+(``ang_reenc``, intake) and +306 ps (``ang_regs``, intake). The netlists of
+``ang_tracker`` and ``ang_tree`` from the same revision, timed again with the
+new splits without a new synthesis, meet both new splits on their sides, with
+the least slack +69 ps (the tracker's ``reenc_wr_req_ready_i``) and +147 ps
+(the tree's ``pad_req_o``). The tracker misses only at ``cfg_i`` into the
+request registers of its entries (-17 ps), and the tree keeps its three
+misses of the table (-339, -323 and -86 ps on this revision). The other units
+were not run on this revision.
 
 Sign-off checks
 ---------------
