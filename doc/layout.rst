@@ -256,6 +256,12 @@ memory req  ang_tracker  ``data_*_req_ready_i``,                        941     
                          ``meta_*_req_ready_i``
 memory req  ang_tree     ``meta_rd_req_ready_i``,                       941        40 %   ``ang_mem``
                          ``meta_wr_req_ready_i``
+config      ang_regs     ``cfg_o``, ``init_hold_valid_o``,              424        18 %   every unit with ``cfg_i``
+                         ``init_hold_page_o``
+config      ang_tracker  ``cfg_i``, ``init_hold_valid_i``,              1,929      82 %   ``ang_regs``
+                         ``init_hold_page_i``
+config      others       ``cfg_i`` of ``ang_front``, ``ang_policy``,    1,929      82 %   ``ang_regs``
+                         ``ang_mem``, ``ang_tree``, ``ang_reenc``
 ==========  ===========  =============================================  =========  =====  ===========================
 
 The read beat leaves ``ang_mem`` from its port register through the fall-through
@@ -294,6 +300,13 @@ of this revision: the tree's ``pad_req_o`` takes 744 ps (from its pad queue),
 the pad ready inside ``ang_aes`` 261 ps, the tracker's ``pad_req_ready_i``
 511 ps, the tracker's request valids 858 ps, its readies 821 ps
 (``reenc_wr_req_ready_i``), and the arbitration inside ``ang_mem`` 133 ps.
+The configuration and the page initialization hold leave ``ang_regs`` from
+registers (``cfg_q``, with the epoch from the command unit's ``epoch_q``,
+``hold_q`` and ``cmd_q``), so that unit needs only a small share. The
+receivers get the rest, which the tracker needs for the paths from
+``cfg_i`` and ``init_hold_valid_i`` through its intake into
+``wr_beat_ready_o``. In the netlist of ``ang_regs`` the hold page takes
+228 ps, because ``cmd_q`` also drives the command logic.
 The read data split moved 2 % from the tracker to ``ang_aes``, whose first
 stage needed 63 %, which leaves the tracker about 287 ps of slack on its side.
 

@@ -163,6 +163,29 @@ set port_splits {
       }
     }
   }
+  configuration {
+    ang_regs {
+      output 0.82 {cfg_o init_hold_valid_o init_hold_page_o}
+    }
+    ang_tracker {
+      input 0.18 {cfg_i init_hold_valid_i init_hold_page_i}
+    }
+    ang_front {
+      input 0.18 {cfg_i}
+    }
+    ang_policy {
+      input 0.18 {cfg_i}
+    }
+    ang_mem {
+      input 0.18 {cfg_i}
+    }
+    ang_tree {
+      input 0.18 {cfg_i}
+    }
+    ang_reenc {
+      input 0.18 {cfg_i}
+    }
+  }
   policy_request {
     ang_tracker {
       output 0.40 {pol_req_valid_o pol_req_o}
