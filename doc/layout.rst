@@ -408,10 +408,12 @@ class showed up behind them on the same readies (up to -183 ps), and these
 and the pad ready of ``ang_aes`` got the pad and memory request splits.
 ``make boundary-ang_aes boundary-ang_front boundary-ang_mem
 boundary-ang_reenc boundary-ang_regs`` then passed with no miss of either
-kind (about 10 minutes on two threads, one unit at a time). The least slack
-of each unit's splits is +82 ps (``ang_aes``, pad ready), +69 ps
-(``ang_front``, last round), +61 ps (``ang_mem``, write response), +124 ps
-(``ang_reenc``, intake) and +306 ps (``ang_regs``, intake). The netlists of
+kind (about 10 minutes on two threads, one unit at a time), and again for
+the last four after the configuration split was added. The least slack
+of each unit's splits is +82 ps (``ang_aes``, pad ready), +20 ps
+(``ang_front``, last round, +69 ps in the first run), +61 ps (``ang_mem``,
+write response), +121 ps (``ang_reenc``, intake) and +148 ps (``ang_regs``,
+configuration). The netlists of
 ``ang_tracker`` and ``ang_tree`` from the same revision, timed again with the
 new splits without a new synthesis, meet both new splits on their sides, with
 the least slack +69 ps (the tracker's ``reenc_wr_req_ready_i``) and +147 ps
