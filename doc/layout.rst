@@ -236,10 +236,10 @@ policy      ang_tracker  ``pol_req_valid_o``, ``pol_req_o``             1,412   
 policy      ang_policy   ``req_valid_i``, ``req_i``                     941        40 %   ``ang_tracker``
 pad         ang_tracker  ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
 pad         ang_tree     ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
-pad         ang_aes      from ``pad_req_valid_i``, ``pad_req_i`` to     424        18 %   ``ang_tracker``, ``ang_tree``
+pad         ang_aes      from ``pad_req_valid_i``, ``pad_req_i`` to     635        27 %   ``ang_tracker``, ``ang_tree``
                          ``pad_req_ready_o``
-pad         ang_tracker  ``pad_req_ready_i``                            988        42 %   ``ang_aes``
-pad         ang_tree     ``pad_req_ready_i``                            988        42 %   ``ang_aes``
+pad         ang_tracker  ``pad_req_ready_i``                            776        33 %   ``ang_aes``
+pad         ang_tree     ``pad_req_ready_i``                            776        33 %   ``ang_aes``
 memory req  ang_front    ``byp_ar_valid_o``, ``byp_aw_valid_o``,        1,059      45 %   ``ang_mem``
                          ``byp_w_valid_o``
 memory req  ang_tracker  ``data_*_req_valid_o``,                        1,059      45 %   ``ang_mem``
@@ -297,8 +297,9 @@ runs from the request valids of ``ang_front``, the tracker and the tree
 through the class arbitration of ``ang_mem`` into the readies of every class.
 Both splits were sized from the worst port path of each side in the netlists
 of this revision: the tree's ``pad_req_o`` takes 744 ps (from its pad queue),
-the pad ready inside ``ang_aes`` 261 ps, the tracker's ``pad_req_ready_i``
-511 ps, the tracker's request valids 858 ps, its readies 821 ps
+the pad ready inside ``ang_aes`` 261 ps (393 ps after layout, where the
+clock tree of the unit adds its spread of about 100 ps to a path between two
+ports), the tracker's ``pad_req_ready_i`` 511 ps, the tracker's request valids 858 ps, its readies 821 ps
 (``reenc_wr_req_ready_i``), and the arbitration inside ``ang_mem`` 133 ps.
 The configuration and the page initialization hold leave ``ang_regs`` from
 registers (``cfg_q``, with the epoch from the command unit's ``epoch_q``,
@@ -410,14 +411,16 @@ and the pad ready of ``ang_aes`` got the pad and memory request splits.
 boundary-ang_reenc boundary-ang_regs`` then passed with no miss of either
 kind (about 10 minutes on two threads, one unit at a time), and again for
 the last four after the configuration split was added. The least slack
-of each unit's splits is +82 ps (``ang_aes``, pad ready), +20 ps
+of each unit's splits is +82 ps (``ang_aes``, pad ready, at the first share
+of 18 %, and +294 ps when the netlist is timed again at 27 %), +20 ps
 (``ang_front``, last round, +69 ps in the first run), +61 ps (``ang_mem``,
 write response), +121 ps (``ang_reenc``, intake) and +148 ps (``ang_regs``,
 configuration). The netlists of
 ``ang_tracker`` and ``ang_tree`` from the same revision, timed again with the
 new splits without a new synthesis, meet both new splits on their sides, with
 the least slack +69 ps (the tracker's ``reenc_wr_req_ready_i``) and +147 ps
-(the tree's ``pad_req_o``). The tracker misses only at ``cfg_i`` into the
+(the tree's ``pad_req_o``), and +215 ps for the tracker's
+``pad_req_ready_i`` at 33 %. The tracker misses only at ``cfg_i`` into the
 request registers of its entries (-17 ps), and the tree keeps its three
 misses of the table (-339, -323 and -86 ps on this revision). The other units
 were not run on this revision.

@@ -122,15 +122,15 @@ set port_splits {
   pad_request {
     ang_tracker {
       output 0.60 {pad_req_valid_o pad_req_o}
-      input 0.58 {pad_req_ready_i}
+      input 0.67 {pad_req_ready_i}
     }
     ang_tree {
       output 0.60 {pad_req_valid_o pad_req_o}
-      input 0.58 {pad_req_ready_i}
+      input 0.67 {pad_req_ready_i}
     }
     ang_aes {
       input 0.40 {pad_req_valid_i pad_req_i}
-      output 0.42 {pad_req_ready_o}
+      output 0.33 {pad_req_ready_o}
     }
   }
   memory_request {
