@@ -207,9 +207,9 @@ read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,294   
                          to ``lane_issue_valid_o``, ``lane_issue_o``
 read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``       588        25 %   ``ang_tracker``
 read data   ang_mem      as the read beat                               471        20 %   ``ang_tracker``
-read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  424        18 %   ``ang_mem``, ``ang_aes``
+read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  376        16 %   ``ang_mem``, ``ang_aes``
                          to ``lane_payload_o``
-read data   ang_aes      ``lane_payload_i``                             1,459      62 %   ``ang_tracker``
+read data   ang_aes      ``lane_payload_i``                             1,506      64 %   ``ang_tracker``
 last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459      62 %   ``ang_tracker``
 last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``
@@ -234,6 +234,34 @@ write rsp   ang_mem      ``data_wr_rsp_ready_i``,                       1,647   
                          ``reenc_wr_rsp_ready_i``
 policy      ang_tracker  ``pol_req_valid_o``, ``pol_req_o``             1,412      60 %   ``ang_policy``
 policy      ang_policy   ``req_valid_i``, ``req_i``                     941        40 %   ``ang_tracker``
+pad         ang_tracker  ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
+pad         ang_tree     ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
+pad         ang_aes      from ``pad_req_valid_i``, ``pad_req_i`` to     635        27 %   ``ang_tracker``, ``ang_tree``
+                         ``pad_req_ready_o``
+pad         ang_tracker  ``pad_req_ready_i``                            776        33 %   ``ang_aes``
+pad         ang_tree     ``pad_req_ready_i``                            776        33 %   ``ang_aes``
+memory req  ang_front    ``byp_ar_valid_o``, ``byp_aw_valid_o``,        1,059      45 %   ``ang_mem``
+                         ``byp_w_valid_o``
+memory req  ang_tracker  ``data_*_req_valid_o``,                        1,059      45 %   ``ang_mem``
+                         ``reenc_*_req_valid_o``,
+                         ``meta_*_req_valid_o``
+memory req  ang_tree     ``meta_rd_req_valid_o``,                       1,059      45 %   ``ang_mem``
+                         ``meta_wr_req_valid_o``
+memory req  ang_mem      from the nine request valids to the nine       353        15 %   the units on either side
+                         request readies
+memory req  ang_front    ``byp_ar_ready_i``, ``byp_aw_ready_i``,        941        40 %   ``ang_mem``
+                         ``byp_w_ready_i``
+memory req  ang_tracker  ``data_*_req_ready_i``,                        941        40 %   ``ang_mem``
+                         ``reenc_*_req_ready_i``,
+                         ``meta_*_req_ready_i``
+memory req  ang_tree     ``meta_rd_req_ready_i``,                       941        40 %   ``ang_mem``
+                         ``meta_wr_req_ready_i``
+config      ang_regs     ``cfg_o``, ``init_hold_valid_o``,              424        18 %   every unit with ``cfg_i``
+                         ``init_hold_page_o``
+config      ang_tracker  ``cfg_i``, ``init_hold_valid_i``,              1,929      82 %   ``ang_regs``
+                         ``init_hold_page_i``
+config      others       ``cfg_i`` of ``ang_front``, ``ang_policy``,    1,929      82 %   ``ang_regs``
+                         ``ang_mem``, ``ang_tree``, ``ang_reenc``
 ==========  ===========  =============================================  =========  =====  ===========================
 
 The read beat leaves ``ang_mem`` from its port register through the fall-through
@@ -256,8 +284,32 @@ shares were sized from the worst port paths of each side in the netlists of
 that run, timed again with the new shares: the front's ``rd_line_valid_o``
 takes 844 ps, the tracker's intake 473 ps, ``ang_reenc``'s
 ``sweep_req_ready_i`` 650 ps, and every other side less. The tracker then
-meets every port path of that netlist with +21 ps. These three splits have
-not yet been through a full ``make boundary``.
+meets every port path of that netlist with +21 ps. On the present revision
+``make boundary-ang_tracker`` meets every side of the three (least +24 ps),
+but the full ``make boundary`` has not been run.
+
+The pad request runs from the request register of the tracker or the tree
+through the pad pick of ``ang_crypto_share`` into ``ang_aes``, whose ready
+reads the key size of the requested slot to keep the pad lane's result cycles
+apart, and back into the requester's load enable. The requesters rely on the
+fixed pad latency, so the check stays in ``ang_aes``. The memory request
+runs from the request valids of ``ang_front``, the tracker and the tree
+through the class arbitration of ``ang_mem`` into the readies of every class.
+Both splits were sized from the worst port path of each side in the netlists
+of this revision: the tree's ``pad_req_o`` takes 744 ps (from its pad queue),
+the pad ready inside ``ang_aes`` 261 ps (393 ps after layout, where the
+clock tree of the unit adds its spread of about 100 ps to a path between two
+ports), the tracker's ``pad_req_ready_i`` 511 ps, the tracker's request valids 858 ps, its readies 821 ps
+(``reenc_wr_req_ready_i``), and the arbitration inside ``ang_mem`` 133 ps.
+The configuration and the page initialization hold leave ``ang_regs`` from
+registers (``cfg_q``, with the epoch from the command unit's ``epoch_q``,
+``hold_q`` and ``cmd_q``), so that unit needs only a small share. The
+receivers get the rest, which the tracker needs for the paths from
+``cfg_i`` and ``init_hold_valid_i`` through its intake into
+``wr_beat_ready_o``. In the netlist of ``ang_regs`` the hold page takes
+228 ps, because ``cmd_q`` also drives the command logic.
+The read data split moved 2 % from the tracker to ``ang_aes``, whose first
+stage needed 63 %, which leaves the tracker about 287 ps of slack on its side.
 
 The constraints tell the block from a unit by the name of the current
 design: ``ang_top`` takes 30 % on every pin, and any other design the unit
@@ -305,7 +357,7 @@ reach ``apb_pready_o`` and ``apb_pslverr_o`` through ``ang_regs``, which
 passes.
 
 The misses below are those of ``make boundary`` on revision ``9dabdd3``,
-which holds both changes, with the shares of the table above. The netlist of
+which holds both changes, with the shares of that revision. The netlist of
 ``ang_aes`` was synthesized with 60 % for its read data and timed again at
 62 %. The ten units took about 20 minutes in two parallel halves of two
 threads each (the first run, one unit at a time on a loaded machine, took
@@ -346,7 +398,32 @@ keeps more than 200 ps on each of its sides. ``ang_mac``, ``ang_policy`` and
 ``ang_err`` have no port path over budget, but on the first run the wire
 estimate of synthesis missed 81 ps on the path of ``ang_mac`` from ``req_i``
 into ``product_q``. All 27 misses are unlisted, so ``make boundary`` fails.
-The units have not been laid out with these constraints.
+
+Every miss of ``ang_aes``, ``ang_front``, ``ang_mem``, ``ang_reenc`` and
+``ang_regs`` in that table has since been removed. The lane issue ready of
+``ang_aes``, the bypass R ready of ``ang_front``, the sweep start ready of
+``ang_reenc`` and the containment clear of ``ang_regs`` now come from
+registers, and ``ang_mem`` takes the metadata share from a register. Once the
+configuration paths of ``ang_mem`` were gone, the request valids of every
+class showed up behind them on the same readies (up to -183 ps), and these
+and the pad ready of ``ang_aes`` got the pad and memory request splits.
+``make boundary-ang_aes boundary-ang_front boundary-ang_mem
+boundary-ang_reenc boundary-ang_regs`` then passed with no miss of either
+kind (about 10 minutes on two threads, one unit at a time), and again for
+the last four after the configuration split was added. The least slack
+of each unit's splits is +82 ps (``ang_aes``, pad ready, at the first share
+of 18 %, and +294 ps when the netlist is timed again at 27 %), +20 ps
+(``ang_front``, last round, +69 ps in the first run), +61 ps (``ang_mem``,
+write response), +121 ps (``ang_reenc``, intake) and +148 ps (``ang_regs``,
+configuration). The netlists of
+``ang_tracker`` and ``ang_tree`` from the same revision, timed again with the
+new splits without a new synthesis, meet both new splits on their sides, with
+the least slack +69 ps (the tracker's ``reenc_wr_req_ready_i``) and +147 ps
+(the tree's ``pad_req_o``), and +215 ps for the tracker's
+``pad_req_ready_i`` at 33 %. The tracker misses only at ``cfg_i`` into the
+request registers of its entries (-17 ps), and the tree keeps its three
+misses of the table (-339, -323 and -86 ps on this revision). The other units
+were not run on this revision.
 
 Sign-off checks
 ---------------
