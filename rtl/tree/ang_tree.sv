@@ -71,6 +71,7 @@ module ang_tree
   level_bases_t bases;
   logic [LevelWidth-1:0] top_level;
   logic [PageRelWidth-1:0] page_mask;
+  logic [PageIdxWidth-1:0] range_page;
 
   ang_tree_layout u_layout (
     .clk_i(clk_i),
@@ -78,7 +79,8 @@ module ang_tree
     .cfg_i(cfg_i),
     .bases_o(bases),
     .top_level_o(top_level),
-    .page_mask_o(page_mask)
+    .page_mask_o(page_mask),
+    .range_page_o(range_page)
   );
 
   // operations are taken from the second cycle after reset, once the layout
@@ -348,7 +350,7 @@ module ang_tree
   ang_tree_ctx u_ctx (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .range_page_i(cfg_i.range_base[AddrWidth-1:PageOffsetWidth]),
+    .range_page_i(range_page),
     .source_take_i(source_take),
     .root_write_i(root_write),
     .root_idx_i(root_idx),

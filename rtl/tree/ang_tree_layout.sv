@@ -13,13 +13,15 @@ module ang_tree_layout
 
   output level_bases_t                    bases_o,
   output logic         [  LevelWidth-1:0] top_level_o,
-  output logic         [PageRelWidth-1:0] page_mask_o
+  output logic         [PageRelWidth-1:0] page_mask_o,
+  output logic         [PageIdxWidth-1:0] range_page_o
 );
 
   // the metadata base is aligned to the range, so every base is an or of shifts
   level_bases_t bases_d, bases_q;
   logic [LevelWidth-1:0] top_d, top_q;
   logic [PageRelWidth-1:0] page_mask_d, page_mask_q;
+  logic [PageIdxWidth-1:0] range_page_q;
   logic [LineIdxWidth-1:0] range_lines, meta_line_base;
 
   assign range_lines = LineIdxWidth'(1) << (cfg_i.range_log2 - 6'(LineOffsetWidth));
@@ -49,16 +51,19 @@ module ang_tree_layout
       bases_q <= '0;
       top_q <= 3'd7;
       page_mask_q <= '0;
+      range_page_q <= '0;
     end else begin
       bases_q <= bases_d;
       top_q <= top_d;
       page_mask_q <= page_mask_d;
+      range_page_q <= cfg_i.range_base[AddrWidth-1:PageOffsetWidth];
     end
   end
 
   assign bases_o = bases_q;
   assign top_level_o = top_q;
   assign page_mask_o = page_mask_q;
+  assign range_page_o = range_page_q;
 
   `ANG_ASSERT(
       layout_range_legal,

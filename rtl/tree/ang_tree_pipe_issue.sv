@@ -200,9 +200,9 @@ module ang_tree_pipe_issue
 
   // the last source takes replays, stores and new operations in turn
   logic user_turn_q;
-  logic [2:0] user_request, user_grant;
+  logic [2:0] user_request, user_grant, user_fit;
   logic victim_waiting;
-  logic user_grant_valid, user_accept;
+  logic user_grant_valid, user_accept, internal_idle;
   logic [1:0] user_grant_idx;
   pipe_op_t user_op;
 
@@ -268,12 +268,23 @@ module ang_tree_pipe_issue
     user_request[0] = replay_valid_i &&
         !blocked(usage_of(replay_i), follows_tree_write(replay_i), follows_mac_write(replay_i)) &&
         !(victim_waiting && usage_of(replay_i).advance && !user_turn_q);
-    user_request[1] = mac_store_valid_i && store_room && !user_turn_q &&
-        !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
-    user_request[2] = ctr_req_valid_i && park_free_i && !user_turn_q &&
-        !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op)) &&
-        !(victim_waiting && usage_of(new_op).advance);
-    source_eligible[NumSources-1] = user_grant_valid;
+    user_fit[0] = 1'b1;
+
+    // The round robin sees a store or a new operation by its valid and the
+    // pipeline's own state only, and the checks on the request's line apply
+    // to the granted request alone. A granted request that does not fit
+    // keeps the grant until it does. Without this each port's ready would
+    // depend on the other port's fields.
+    user_request[1] = mac_store_valid_i && store_room && !user_turn_q && (mac_busy_q == '0)
+        && !(stage_valid_i[3] && use_q[3].mac_write && mac_buffer_busy_i
+             && (stage_op_i[3].kind != PipeStore));
+    user_fit[1] = !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
+    user_request[2] = ctr_req_valid_i && park_free_i && !user_turn_q && (tree_busy_q == '0)
+        && !(stage_valid_i[3] && use_q[3].tree_write && tree_buffer_busy_i
+             && (stage_op_i[3].kind != PipeUser));
+    user_fit[2] = !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op))
+        && !(victim_waiting && usage_of(new_op).advance);
+    source_eligible[NumSources-1] = user_grant_valid && ((user_grant & user_fit) != '0);
   end
 
   ang_rr_arb #(
@@ -332,15 +343,18 @@ module ang_tree_pipe_issue
   end
   assign issue_o = (pick != '0);
   assign use0 = usage_of(op_o);
-  assign user_accept = pick[NumSources-1];
+
+  // the readies are formed from each port's own grant and fit, not from pick
+  assign internal_idle = (contend[NumSources-2:0] == '0);
+  assign replay_ready_o = internal_idle && user_grant[0];
+  assign mac_store_ready_o = internal_idle && user_grant[1] && user_fit[1];
+  assign ctr_req_ready_o = internal_idle && user_grant[2] && user_fit[2];
+  assign user_accept = replay_ready_o || mac_store_ready_o || ctr_req_ready_o;
 
   assign advance_pop_o = pick[0];
   assign walk_op_ready_o = pick[1];
   assign wb_op_ready_o = pick[2];
   assign evict_ready_o = pick[4];
-  assign replay_ready_o = user_accept && user_grant[0];
-  assign mac_store_ready_o = user_accept && user_grant[1];
-  assign ctr_req_ready_o = user_accept && user_grant[2];
   assign park_take_o = ctr_req_ready_o;
   assign park_take_op_o = new_op;
 
@@ -376,6 +390,7 @@ module ang_tree_pipe_issue
   `ANG_ASSERT_HANDSHAKE(issue_ctr_req, ctr_req_valid_i, ctr_req_ready_o, ctr_req_i)
   `ANG_ASSERT_HANDSHAKE(issue_mac_store, mac_store_valid_i, mac_store_ready_o, mac_store_i)
   `ANG_ASSERT_ONEHOT0(issue_one_source, pick)
+  `ANG_ASSERT(issue_user_pick, user_accept == pick[NumSources-1])
   `ANG_ASSERT(issue_tree_free, issue_o && use0.tree_tag |-> (tree_busy_q == '0))
   `ANG_ASSERT(issue_mac_free, issue_o && (use0.mac_tag || use0.mac_write) |-> (mac_busy_q == '0))
 
