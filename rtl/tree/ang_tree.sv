@@ -91,6 +91,10 @@ module ang_tree
     else started_q <= 1'b1;
   end
 
+  logic ctr_req_room, mac_store_room;
+  assign ctr_req_ready_o = ctr_req_room && started_q;
+  assign mac_store_ready_o = mac_store_room && started_q;
+
   // cache wiring
   logic fetch_retry_pass, verify_retry_pass;
   logic tree_tag_read, tree_tag_write, tree_data_read, tree_data_write;
@@ -472,14 +476,14 @@ module ang_tree
     .top_level_i(top_level),
     .page_mask_i(page_mask),
     .ctr_req_valid_i(ctr_req_valid_i && started_q),
-    .ctr_req_ready_o(ctr_req_ready_o),
+    .ctr_req_ready_o(ctr_req_room),
     .ctr_req_i(ctr_req_i),
     .park_free_i(park_free),
     .park_free_idx_i(park_free_idx),
     .park_take_o(park_take),
     .park_take_op_o(pipe_take_op),
     .mac_store_valid_i(mac_store_valid_i && started_q),
-    .mac_store_ready_o(mac_store_ready_o),
+    .mac_store_ready_o(mac_store_room),
     .mac_store_i(mac_store_i),
     .replay_valid_i(replay_valid),
     .replay_ready_o(replay_ready),

@@ -225,7 +225,7 @@ module ang_tree_pipe
   pipe_op_t op0;
   logic stage1_tree_tag, stage1_tree_read, stage1_mac_tag;
 
-  logic tree_buffer_busy, mac_buffer_busy;
+  logic tree_buffer_busy, mac_buffer_busy, issue_holding;
 
   logic store_claim;
   assign store_claim = mac_room_i.valid && (mac_room_i.owner == MacClaimerWidth'(MacClaimStore))
@@ -277,6 +277,7 @@ module ang_tree_pipe
     .mac_tag_read_o(mac_tag_read_o),
     .stage1_tree_tag_o(stage1_tree_tag),
     .stage1_tree_read_o(stage1_tree_read),
+    .holding_o(issue_holding),
     .stage1_mac_tag_o(stage1_mac_tag)
   );
 
@@ -558,7 +559,7 @@ module ang_tree_pipe
   );
 
   assign mshr_read_busy_o = mshr_read_o;
-  assign busy_o = (valid_q != '0) || update_busy;
+  assign busy_o = (valid_q != '0) || update_busy || issue_holding;
 
   `ANG_ASSERT(pipe_tree_tag_port, !(tree_tag_write_o && tree_tag_read_o))
   `ANG_ASSERT(pipe_mac_tag_port, !(mac_tag_write_o && mac_tag_read_o))

@@ -58,6 +58,9 @@ module ang_tree_pipe_issue
   input logic           mac_buffer_busy_i,
   input logic           store_claim_i,
 
+  // a request taken at a port and not yet issued
+  output logic holding_o,
+
   // operation entering stage 1
   output logic     issue_o,
   output pipe_op_t op_o,
@@ -145,16 +148,48 @@ module ang_tree_pipe_issue
   logic [NumSources-1:0] source_valid, source_eligible;
   pipe_op_t new_op, store_op, advance_op, buffer_op;
 
+  // Each port takes a request whenever its holding register is empty, so
+  // that neither ready depends on a port input. A request that cannot issue
+  // in the cycle of its handshake waits in that register and issues from it.
+  logic new_full_q, store_full_q;
+  ctr_req_t new_held_q, new_req;
+  mac_store_t store_held_q, store_req;
+  logic new_port_valid, store_port_valid, new_issue, store_issue;
+
+  assign ctr_req_ready_o = !new_full_q;
+  assign mac_store_ready_o = !store_full_q;
+  assign new_port_valid = new_full_q || ctr_req_valid_i;
+  assign store_port_valid = store_full_q || mac_store_valid_i;
+  assign new_req = new_full_q ? new_held_q : ctr_req_i;
+  assign store_req = store_full_q ? store_held_q : mac_store_i;
+  assign holding_o = new_full_q || store_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_full_q <= 1'b0;
+      store_full_q <= 1'b0;
+      new_held_q <= '0;
+      store_held_q <= '0;
+    end else begin
+      if (new_issue) new_full_q <= 1'b0;
+      else if (ctr_req_valid_i && !new_full_q) new_full_q <= 1'b1;
+      if (ctr_req_valid_i && !new_full_q) new_held_q <= ctr_req_i;
+      if (store_issue) store_full_q <= 1'b0;
+      else if (mac_store_valid_i && !store_full_q) store_full_q <= 1'b1;
+      if (mac_store_valid_i && !store_full_q) store_held_q <= mac_store_i;
+    end
+  end
+
   always_comb begin
     logic [PageRelWidth+LinesPerPageWidth-1:0] offset;
-    offset = (PageRelWidth + LinesPerPageWidth)'(ctr_req_i.line)
+    offset = (PageRelWidth + LinesPerPageWidth)'(new_req.line)
         & {page_mask_i, {LinesPerPageWidth{1'b1}}};
     new_op = '0;
     new_op.kind = PipeUser;
-    new_op.ctr_op = ctr_req_i.op;
-    new_op.retry = ctr_req_i.retry;
-    new_op.tag = ctr_req_i.tag;
-    new_op.key = ctr_req_i.key;
+    new_op.ctr_op = new_req.op;
+    new_op.retry = new_req.retry;
+    new_op.tag = new_req.tag;
+    new_op.key = new_req.key;
     new_op.park = park_free_idx_i;
     new_op.fault = ErrNone;
     new_op.page = offset[LinesPerPageWidth+:PageRelWidth];
@@ -162,14 +197,14 @@ module ang_tree_pipe_issue
     new_op.tree_id = path_id(new_op.page, '0);
     new_op.mac_id = MacIdWidth'(offset >> MacGroupShift);
 
-    offset = (PageRelWidth + LinesPerPageWidth)'(mac_store_i.line)
+    offset = (PageRelWidth + LinesPerPageWidth)'(store_req.line)
         & {page_mask_i, {LinesPerPageWidth{1'b1}}};
     store_op = '0;
     store_op.kind = PipeStore;
     store_op.fault = ErrNone;
     store_op.mac_id = MacIdWidth'(offset >> MacGroupShift);
     store_op.field = FieldWidth'(offset[MacGroupShift-1:0]);
-    store_op.mac = mac_store_i.mac;
+    store_op.mac = store_req.mac;
 
     advance_op = '0;
     advance_op.kind = PipeAdvance;
@@ -200,9 +235,9 @@ module ang_tree_pipe_issue
 
   // the last source takes replays, stores and new operations in turn
   logic user_turn_q;
-  logic [2:0] user_request, user_grant, user_fit;
+  logic [2:0] user_request, user_grant;
   logic victim_waiting;
-  logic user_grant_valid, user_accept, internal_idle;
+  logic user_grant_valid, user_accept;
   logic [1:0] user_grant_idx;
   pipe_op_t user_op;
 
@@ -268,23 +303,13 @@ module ang_tree_pipe_issue
     user_request[0] = replay_valid_i &&
         !blocked(usage_of(replay_i), follows_tree_write(replay_i), follows_mac_write(replay_i)) &&
         !(victim_waiting && usage_of(replay_i).advance && !user_turn_q);
-    user_fit[0] = 1'b1;
-
-    // The round robin sees a store or a new operation by its valid and the
-    // pipeline's own state only, and the checks on the request's line apply
-    // to the granted request alone. A granted request that does not fit
-    // keeps the grant until it does. Without this each port's ready would
-    // depend on the other port's fields.
-    user_request[1] = mac_store_valid_i && store_room && !user_turn_q && (mac_busy_q == '0)
-        && !(stage_valid_i[3] && use_q[3].mac_write && mac_buffer_busy_i
-             && (stage_op_i[3].kind != PipeStore));
-    user_fit[1] = !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
-    user_request[2] = ctr_req_valid_i && park_free_i && !user_turn_q && (tree_busy_q == '0)
-        && !(stage_valid_i[3] && use_q[3].tree_write && tree_buffer_busy_i
-             && (stage_op_i[3].kind != PipeUser));
-    user_fit[2] = !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op))
-        && !(victim_waiting && usage_of(new_op).advance);
-    source_eligible[NumSources-1] = user_grant_valid && ((user_grant & user_fit) != '0);
+    user_request[1] = store_port_valid && store_room && !user_turn_q &&
+        !blocked(usage_of(store_op), 1'b0, follows_mac_write(store_op));
+    // a request taken after a held store issues after it
+    user_request[2] = new_port_valid && park_free_i && !user_turn_q && !store_full_q &&
+        !blocked(usage_of(new_op), follows_tree_write(new_op), follows_mac_write(new_op)) &&
+        !(victim_waiting && usage_of(new_op).advance);
+    source_eligible[NumSources-1] = user_grant_valid;
   end
 
   ang_rr_arb #(
@@ -343,19 +368,16 @@ module ang_tree_pipe_issue
   end
   assign issue_o = (pick != '0);
   assign use0 = usage_of(op_o);
-
-  // the readies are formed from each port's own grant and fit, not from pick
-  assign internal_idle = (contend[NumSources-2:0] == '0);
-  assign replay_ready_o = internal_idle && user_grant[0];
-  assign mac_store_ready_o = internal_idle && user_grant[1] && user_fit[1];
-  assign ctr_req_ready_o = internal_idle && user_grant[2] && user_fit[2];
-  assign user_accept = replay_ready_o || mac_store_ready_o || ctr_req_ready_o;
+  assign user_accept = pick[NumSources-1];
 
   assign advance_pop_o = pick[0];
   assign walk_op_ready_o = pick[1];
   assign wb_op_ready_o = pick[2];
   assign evict_ready_o = pick[4];
-  assign park_take_o = ctr_req_ready_o;
+  assign replay_ready_o = user_accept && user_grant[0];
+  assign store_issue = user_accept && user_grant[1];
+  assign new_issue = user_accept && user_grant[2];
+  assign park_take_o = new_issue;
   assign park_take_op_o = new_op;
 
   assign tree_tag_read_o = issue_o && (use0.tree_tag || (op_o.kind == PipeEvict));
@@ -389,8 +411,10 @@ module ang_tree_pipe_issue
 
   `ANG_ASSERT_HANDSHAKE(issue_ctr_req, ctr_req_valid_i, ctr_req_ready_o, ctr_req_i)
   `ANG_ASSERT_HANDSHAKE(issue_mac_store, mac_store_valid_i, mac_store_ready_o, mac_store_i)
+  `ANG_ASSERT(issue_new_after_store, new_issue |-> !store_full_q)
+  `ANG_ASSERT(issue_held_new, new_full_q |-> !ctr_req_ready_o)
+  `ANG_ASSERT(issue_held_store, store_full_q |-> !mac_store_ready_o)
   `ANG_ASSERT_ONEHOT0(issue_one_source, pick)
-  `ANG_ASSERT(issue_user_pick, user_accept == pick[NumSources-1])
   `ANG_ASSERT(issue_tree_free, issue_o && use0.tree_tag |-> (tree_busy_q == '0))
   `ANG_ASSERT(issue_mac_free, issue_o && (use0.mac_tag || use0.mac_write) |-> (mac_busy_q == '0))
 
