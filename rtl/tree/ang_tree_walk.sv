@@ -131,6 +131,9 @@ module ang_tree_walk
   logic [NumWalkSlots-1:0][WalkLines-1:0][MshrIdxWidth-1:0] slot_mshr;
   logic token_valid_q;
   logic [WalkIdxWidth-1:0] token_slot_q;
+  logic [NumWalkSlots-1:0] token_ask, restart_admit;
+  logic token_turn;
+  logic [WalkIdxWidth-1:0] token_turn_slot;
 
   // slot bookkeeping seen by the pipeline. a slot whose woken operations
   // have not all replayed keeps its block held and starts no walk
@@ -216,7 +219,7 @@ module ang_tree_walk
           && (!slot_restarted[w] || !token_valid_q || init_token[w]) && !init_block[w]
           && (slot_need[w] + AdmitWidth'(hold_waits_i)
               + ((claimant || init_token[w]) ? '0 : claim_keep) <= AdmitWidth'(mshr_free_count_i));
-      if (admit_ok[w]) begin
+      if (admit_ok[w] && (!slot_restarted[w] || token_valid_q || (token_turn_slot == WalkIdxWidth'(w)))) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
       end
@@ -312,15 +315,27 @@ module ang_tree_walk
     end
   end
 
+  // The token goes round robin, after the slot that held it last, among the
+  // walks waiting to install and the restarted walks that can be admitted in
+  // this cycle. A restarted walk that is passed over is not admitted.
+  assign restart_admit = admit_ok & slot_restarted & {NumWalkSlots{mshr_alloc_ready_i}};
+  assign token_ask = slot_pin | restart_admit;
   always_comb begin
-    token_take = 1'b0;
-    token_take_slot = '0;
-    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      if (slot_pin[w]) begin
-        token_take = !token_valid_q;
-        token_take_slot = WalkIdxWidth'(w);
+    token_turn = 1'b0;
+    token_turn_slot = '0;
+    for (int step = NumWalkSlots; step >= 1; step--) begin
+      logic [WalkIdxWidth-1:0] w;
+      w = token_slot_q + WalkIdxWidth'(step);
+      if (token_ask[w]) begin
+        token_turn = !token_valid_q;
+        token_turn_slot = w;
       end
     end
+  end
+
+  always_comb begin
+    token_take = token_turn && slot_pin[token_turn_slot];
+    token_take_slot = token_turn_slot;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       if (init_pending[w] && group_clear[w] && ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)) begin
         token_take = !token_valid_q;
@@ -657,6 +672,32 @@ module ang_tree_walk
   `ANG_ASSERT(walk_install_wait_token,
               install_wait_o |-> $onehot(slot_install_wait) && token_valid_q
                   && slot_install_wait[token_slot_q])
+  // a walk waiting to install sees at most NumWalkSlots - 1 token grants to
+  // others. a restarted first initialization that takes the token again at
+  // its admission keeps it and is no new grant
+`ifndef ANG_SYNTHESIS
+  logic [NumWalkSlots-1:0][WalkIdxWidth:0] tokens_passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_passed_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if (!slot_pin[w] || (token_valid_q && (token_slot_q == WalkIdxWidth'(w)))) begin
+          tokens_passed_q[w] <= '0;
+        end else if (token_take && (token_take_slot != WalkIdxWidth'(w))
+                     && (!token_valid_q || (token_take_slot != token_slot_q))
+                     && (tokens_passed_q[w] != '1)) begin
+          tokens_passed_q[w] <= tokens_passed_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_token
+    `ANG_ASSERT(walk_token_turn_bound, tokens_passed_q[w] <= (WalkIdxWidth + 1)'(NumWalkSlots - 1))
+  end
+`endif
+  `ANG_ASSERT(walk_token_turn_order, token_take && slot_pin[token_take_slot] && !token_valid_q
+              |-> token_turn && (token_take_slot == token_turn_slot))
   // a first initialization with the token is the only walk that holds mshrs
   // or can be admitted, and it never gives the token up before it ends
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_init

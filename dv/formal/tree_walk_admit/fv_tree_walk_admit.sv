@@ -257,6 +257,33 @@ module fv_tree_walk_admit
     end
   end
 
+  // a walk that waits for the install token in its pin phase sees at most
+  // NumWalkSlots - 1 grants to others
+  logic [NumWalkSlots-1:0][WalkIdxWidth:0] token_passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_passed_q <= '0;
+    end else begin
+      for (int w = 0; w < NumWalkSlots; w++) begin
+        if (!u_walk.slot_pin[w] || (u_walk.token_valid_q && u_walk.token_slot_q == WalkIdxWidth'(w))) begin
+          token_passed_q[w] <= '0;
+        end else if (u_walk.token_take && u_walk.token_take_slot != WalkIdxWidth'(w)
+                     && (!u_walk.token_valid_q || u_walk.token_take_slot != u_walk.token_slot_q)
+                     && token_passed_q[w] != '1) begin
+          token_passed_q[w] <= token_passed_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !initial_q) begin
+      for (int w = 0; w < NumWalkSlots; w++) begin
+        assert (token_passed_q[w] <= (WalkIdxWidth + 1)'(NumWalkSlots - 1));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni && !initial_q) begin
       cover (hold_seen_q != '0 && blocked_i != '0 && start_i);
