@@ -3516,7 +3516,7 @@ module tb_ang_tree #(
   // admission for each other's lines and are admitted over lines that the
   // other walk has just installed. Evictions of those lines while the later
   // walk installs make it start over.
-  task automatic test_restart_install();
+  task automatic test_restart_install(input int rounds = 6);
     longint base;
     base = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
         | (longint'(2) << 6);
@@ -3526,7 +3526,7 @@ module tb_ang_tree #(
     wait_quiet("restart setup");
     restarts_in_install = 0;
     restarts_after_install = 0;
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       for (int client = 0; client < 24; client++) begin
         fork
           automatic int first = client;
@@ -3693,6 +3693,157 @@ module tb_ang_tree #(
              mac_fetched_dirty, mac_fetched_refused);
   endtask
 
+  // Install token grants. A walk that waits for the token in its pin phase
+  // sees at most NumWalkSlots - 1 other walks take it before it does.
+  longint token_passed[ang_tree_pkg::NumWalkSlots];
+  longint token_passed_worst, token_grants, token_pin_waits;
+  logic [ang_tree_pkg::NumWalkSlots-1:0] walk_pinned;
+
+  for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_pinned
+    assign walk_pinned[w] = (dut.u_walk.gen_slot[w].u_slot.slot_q.phase == 4'd9);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (token_passed[w]) token_passed[w] = 0;
+    end else begin
+      for (int w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin
+        logic pinned, holder;
+        pinned = walk_pinned[w];
+        holder = dut.u_walk.token_valid_q && (int'(dut.u_walk.token_slot_q) == w);
+        if (!pinned || holder) begin
+          token_passed[w] = 0;
+        end else if (dut.u_walk.token_take && (int'(dut.u_walk.token_take_slot) != w)
+                     && (!dut.u_walk.token_valid_q || (dut.u_walk.token_take_slot != dut.u_walk.token_slot_q))) begin
+          token_passed[w]++;
+          if (token_passed[w] == 1) token_pin_waits++;
+          if (token_passed[w] > token_passed_worst) token_passed_worst = token_passed[w];
+        end
+      end
+      if (dut.u_walk.token_take && (!dut.u_walk.token_valid_q
+          || (dut.u_walk.token_take_slot != dut.u_walk.token_slot_q))) begin
+        token_grants++;
+      end
+    end
+  end
+
+  // Twelve pages of one level-3 node in a one-set cache with a 64 GiB range,
+  // read and written by many clients, so that every walk slot has a walk
+  // waiting for the install token most of the time.
+  task automatic test_token_turn();
+    longint base;
+    base = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9);
+    pages_list.delete();
+    for (int k = 0; k < 12; k++) pages_list.push_back(base + longint'(k) * 9);
+    setup_pages(pages_list);
+    wait_quiet("token turn setup");
+    token_passed_worst = 0;
+    token_grants = 0;
+    token_pin_waits = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int client = 0; client < 32; client++) begin
+        fork
+          automatic int first = client;
+          for (int n = 0; n < 10; n++) begin
+            automatic longint page = pages_list[(first * 5 + n * 7 + round) % 12];
+            if ((first + n) % 4 == 0) write_line(layout.data_line(page, (first + n * 9) % 64));
+            else read_line(layout.data_line(page, (first * 3 + n) % 64));
+          end
+        join_none
+      end
+      wait fork;
+    end
+    wait_quiet("token turn traffic");
+    $display("install token grants %0d, waits in the pin phase passed over %0d, most grants to others in one wait %0d",
+             token_grants, token_pin_waits, token_passed_worst);
+    if (token_pin_waits == 0) fail("cover: no walk saw the token go to another walk while it waited");
+    if (token_passed_worst > ang_tree_pkg::NumWalkSlots - 1) begin
+      fail($sformatf("a walk waiting for the install token saw %0d grants to others", token_passed_worst));
+    end
+  endtask
+
+  // The token holder's MAC-line fill in a one-set cache. Eight clients read
+  // the eight MAC lines of page A with retry, so each read refetches its MAC
+  // line and holds it from the fill's install to its replay, while a read of
+  // page B walks B's block and then fills B's first MAC line into the set.
+  longint mac_fill_refused, mac_fill_worst, mac_fill_walks;
+  bit mac_fill_check;
+  bit mac_fill_waiting;
+  longint mac_fill_start;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !mac_fill_check) begin
+      mac_fill_waiting = 1'b0;
+    end else begin
+      ang_tree_pkg::pipe_op_t op;
+      op = dut.u_pipe.u_update.u_exec.op_i;
+      if (dut.u_pipe.u_update.u_exec.valid_i && (op.kind == ang_tree_pkg::PipeMacFill)
+          && (op.owner < ang_tree_pkg::NumWalkSlots)) begin
+        if (dut.u_pipe.u_update.u_exec.result_o.ok) begin
+          mac_fill_walks++;
+          if (mac_fill_waiting && (cycle - mac_fill_start > mac_fill_worst)) begin
+            mac_fill_worst = cycle - mac_fill_start;
+          end
+          mac_fill_waiting = 1'b0;
+        end else if (!mac_fill_waiting) begin
+          mac_fill_waiting = 1'b1;
+          mac_fill_refused++;
+          mac_fill_start = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic test_mac_fill_hold();
+    longint page_a, page_b, started, waited;
+    bit done;
+    page_a = 40;
+    page_b = 41;
+    pages_list.delete();
+    pages_list.push_back(page_b);
+    for (int k = 0; k < 12; k++) pages_list.push_back(page_a + 64 + longint'(k) * 8);
+    pages_list.push_back(page_a);
+    setup_pages(pages_list);
+    for (int m = 0; m < 8; m++) read_line(layout.data_line(page_a, m * 8));
+    wait_quiet("MAC fill hold setup");
+
+    rd_rsp_rate = 20;
+    mac_fill_check = 1'b1;
+    mac_fill_refused = 0;
+    mac_fill_worst = 0;
+    mac_fill_walks = 0;
+    done = 1'b0;
+    started = cycle;
+    waited = 0;
+    fork
+      for (int client = 0; client < 48; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = 0; !done && cycle < started + 8000; n++) begin
+              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
+            end
+          end
+        join_none
+      end
+      begin
+        tick(300);
+        waited = cycle;
+        read_line(layout.data_line(page_b, 0));
+        waited = cycle - waited;
+        done = 1'b1;
+      end
+    join
+    wait fork;
+    mac_fill_check = 1'b0;
+    $display("read of page %0d took %0d cycles beside reads of page %0d; walk MAC-line fills %0d, refused %0d, longest wait %0d cycles",
+             page_b, waited, page_a, mac_fill_walks, mac_fill_refused, mac_fill_worst);
+    if (mac_fill_refused == 0) fail("cover: no walk's MAC-line fill found its set without a way");
+    if (waited > 2000) begin
+      fail($sformatf("read of page %0d took %0d cycles while reads of page %0d went on", page_b, waited, page_a));
+    end
+  endtask
+
   initial begin
     string scenario;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tree-smoke";
@@ -3756,7 +3907,10 @@ module tb_ang_tree #(
       "mac-pin": test_mac_pin();
       "install-hold": test_install_hold();
       "restart-install": test_restart_install();
+      "restart-install-long": test_restart_install(16);
       "init-pair": test_init_pair();
+      "token-turn": test_token_turn();
+      "mac-fill-hold": test_mac_fill_hold();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

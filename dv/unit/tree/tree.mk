@@ -14,6 +14,7 @@ TREE_TESTS += tree-deep-set tree-deep-set-small
 TREE_TESTS += tree-mac-claim tree-mac-claim-heavy
 TREE_TESTS += tree-mac-claim-heavy-seed7
 TREE_TESTS += tree-mac-pin tree-install-hold tree-restart-install tree-init-pair
+TREE_TESTS += tree-token-turn tree-mac-fill-hold tree-restart-install-long
 UNIT_TESTS += $(TREE_TESTS)
 
 .PHONY: tree-tests $(addprefix test-,$(TREE_TESTS))
@@ -27,6 +28,7 @@ TREE_SMALL := tree-random-small tree-dirty-set tree-evict-parent tree-evict-pare
   tree-mac-write-fail
 TREE_SMALL += tree-init-held tree-fwb-tree-room tree-fwb-store tree-replay-turn tree-fwb-retry tree-fwb-retry-busy
 TREE_SMALL += tree-mac-claim tree-mac-claim-heavy tree-mac-claim-heavy-seed7 tree-mac-pin
+TREE_SMALL += tree-mac-fill-hold
 TREE_4K := tree-random-evict tree-sibling-miss tree-init-first tree-write-errors \
   tree-write-errors-full tree-read-errors tree-replay-block tree-replay-node tree-replay-subtree \
   tree-tamper tree-mac-replay tree-attack-random
@@ -43,7 +45,8 @@ $(addprefix test-,$(TREE_SMALL)): TREE_PARAMS = -GMcacheKiB=1
 $(addprefix test-,$(TREE_4K)): TREE_PARAMS = -GMcacheKiB=4
 test-tree-range36 test-tree-range36-seed5: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
 test-tree-deep-set: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=4
-test-tree-deep-set-small test-tree-install-hold test-tree-restart-install: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=1
+test-tree-deep-set-small test-tree-install-hold test-tree-restart-install test-tree-token-turn \
+  test-tree-restart-install-long: TREE_PARAMS = -GRangeLog2=36 -GMcacheKiB=1
 test-tree-range25: TREE_PARAMS = -GRangeLog2=25 -GMcacheKiB=4
 test-tree-random-state: TREE_EXTRA = $(call sim_random_state,3,ang_tree)
 
