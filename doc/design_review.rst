@@ -28,8 +28,12 @@ reviewed before its RTL in the same way, by working the read path's cases
 through the new pipeline (back-to-back beats of different modes and key
 sizes, retried and dropped reads, memory errors, reset in mid-burst), which
 gave rows 58 to 63. Rows 64 to 67 record faults found while checking the
-block's pins and by reading the remaining waits of the metadata cache.
-Every fix below has been adopted in the design, and the rules that can be
+block's pins and by reading the remaining waits of the metadata cache. Rows
+68 and 69 are the last two waits of the metadata cache that had no bound, and
+row 70 records paths found by the unit boundary check of ``ang_tree``. Row
+71 is a fault found by a longer run of an existing test.
+Every fix below has been adopted in the design, except for rows 69 and 71,
+which stay open, and the rules that can be
 seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
 or says that none does yet.
 
@@ -924,3 +928,64 @@ or says that none does yet.
        waits to drop.
      - ``test-tree-init-pair`` (hung before), ``test-tree-random-evict``;
        assertion ``walk_init_token_unblocked``
+   * - 68
+     - Found by reading the install token rule of row 54. The token went to
+       the lowest-numbered walk slot that waited for it in its pin phase.
+       Walks in lower slots that kept finishing their fetches took it each
+       time it freed, so a walk in a higher slot could wait for as long as
+       they went on, and the reads parked on it with it.
+     - medium, wait without a bound
+     - The token passes in round robin over the walk slots, after the slot
+       that held it last, among the walks waiting in their pin phase and the
+       restarted walks that can be admitted in that cycle. A restarted walk
+       that is passed over is not admitted in that cycle. A waiting walk sees
+       at most 3 others take the token before it.
+     - ``test-tree-token-turn`` (failed before, one walk passed over 7
+       times, at most 2 after); assertions ``walk_token_turn_bound`` and
+       ``walk_token_turn_order`` in ``ang_tree_walk``, asserted in every tree
+       unit test and in the walk admission testbench of the formal proofs;
+       ``formal-tree-walk-admit`` proves the bound at 2 walk slots
+   * - 69
+     - Found by reading the rule of row 66. The token holder's fill of its
+       MAC line, after its installs, finds every way of its MAC set held,
+       while reads keep starting MAC-line fills in that set, each of which
+       holds its line from its install until its reads replay. The rule of
+       row 66 stops new holds only while an install into the tree bank
+       waits.
+     - medium, wait without a bound
+     - Open. A trial that extended the rule of row 66 to a refused MAC-line
+       fill of the holder made ``test-tree-write-errors`` fail with fault 2
+       on honest memory (page 7, after its counter block failed its
+       write-back twice). The cause was not traced and may be the fault of
+       row 71, so the trial was not kept.
+     - ``test-tree-mac-fill-hold`` was written for the case but does not
+       reach it (the holder's fill was never refused in its traffic), so it
+       fails its own check and is listed as a known failure
+   * - 70
+     - Found by ``make boundary-ang_tree``. A request's fields reached the
+       other port's ready through the round robin of the issue stage
+       (``mac_store_i`` to ``ctr_req_ready_o``, -309 ps, and ``ctr_req_i`` to
+       ``mac_store_ready_o``, -291 ps), each port's own fields reached its
+       ready through the checks of the issue stage, and ``cfg_i`` reached
+       ``sweep_page_o`` through the range base (-86 ps). No split was listed
+       for any of these paths.
+     - medium, timing
+     - ``ctr_req`` and ``mac_store`` each take a request into a one-entry
+       holding register whenever it is empty, and a request that cannot issue
+       in the cycle of its handshake issues from there, so both readies come
+       from registers. A ``ctr_req`` does not issue while a ``mac_store``
+       waits in its register. The range base is registered with the rest of
+       the layout.
+     - ``make boundary-ang_tree``; every tree unit test and the top-level
+       counter, sweep and tree tests; assertion ``issue_new_after_store`` in
+       ``ang_tree_pipe_issue``
+   * - 71
+     - Found by ``test-tree-restart-install-long``, the traffic of
+       ``test-tree-restart-install`` run for 16 rounds instead of 6. Reads
+       and increments of pages whose walks start over during their installs
+       fail with fault 2 on honest memory (seed 1 on this revision, first at
+       cycle 202,050; seed 4 on the revision before the install token turn).
+     - high, a false integrity fault
+     - Open. The cause was not traced.
+     - ``test-tree-restart-install-long`` fails and is listed as a known
+       failure

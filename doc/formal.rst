@@ -398,6 +398,15 @@ own unit with the other units' signals left free:
      - unbounded
      - pass
      - ``formal-tree-walk-admit``
+   * - A walk that waits for the install token in its pin phase sees at most
+       one grant of the token to the other walk slot before its own
+       (``walk_token_turn_bound`` at 2 slots)
+     - ``ang_tree_walk``
+     - as the admission proof
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-tree-walk-admit``
    * - A walk's held block is reported held on every tree lookup of its set.
        A fill's block and MAC line are reported held from the fill's
        allocation and install while its MSHR is busy or blocked, and the

@@ -633,9 +633,20 @@ Every metadata read has its response room reserved when it is issued, so
 ``meta_rd_rsp_ready_o`` and ``meta_wr_rsp_ready_o`` are held high.
 
 Requests are taken from the second cycle after reset, once the unit has
-registered ``cfg_i``. A CtrRead or CtrIncrement whose counter block (and, for
-a CtrRead, MAC line) is cached answers in cycle c+4 for a handshake in cycle
-c. The unit takes one operation a cycle on hits. An operation that writes a
+registered ``cfg_i``. Each of ``ctr_req`` and ``mac_store`` has a one-entry
+holding register, and its ready is high whenever that register is empty, so
+neither ready depends on an input of the unit. A request that cannot issue in
+the cycle of its handshake waits in the register and issues from it. No
+``ctr_req`` issues while a ``mac_store`` waits there, so a ``ctr_req`` taken
+after a ``mac_store`` never passes it (assertion ``issue_new_after_store`` in
+``ang_tree_pipe_issue``). The unit is not idle while either register holds a
+request. The range base that ``sweep_page_o`` and ``sweep_start`` add to a
+context's page also comes from the registered configuration, so no output
+follows ``cfg_i`` in the same cycle.
+
+A CtrRead or CtrIncrement whose counter block (and, for a CtrRead, MAC line)
+is cached answers in cycle c+4 when it issues in the cycle c of its
+handshake. The unit takes one operation a cycle on hits. An operation that writes a
 bank (CtrIncrement, CtrSetWritten, ``mac_store``) uses that bank's single port
 twice, once to read and once to write, so each bank does at most one such
 operation for every two port cycles of other reads. An operation on the line
@@ -1029,6 +1040,21 @@ free when memory answers or, for a MAC line that failed twice, after one
 restore operation. A line pinned by children unpins when its descendants
 leave, and the unit evicts leaves of every set in turn.
 
+The install token passes in round robin over the 4 walk slots, starting
+after the slot that held it last. It goes to a walk that waits for it in its
+pin phase or to a restarted walk that can be admitted in that cycle, because
+a restarted walk takes the token at its admission. A restarted walk that is
+passed over is not admitted in that cycle. A first initialization takes the
+token only while no other walk holds MSHRs, which a walk in its pin phase
+does, so it never takes the token past such a walk. A walk that waits for the
+token therefore sees at most 3 other walks take it before it does. The bound
+is in grants, not cycles, because each holder keeps the token until its walk
+ends. Before this rule the token went to the lowest-numbered waiting slot, and
+``test-tree-token-turn`` saw one walk passed over 7 times (at most 2 with
+the rule). The assertions ``walk_token_turn_bound`` (at most 3 grants to
+others) and ``walk_token_turn_order`` in ``ang_tree_walk`` check this in
+every tree and top-level test.
+
 From the cycle after an install of the token holder finds no way until one of
 its installs is taken, or until the walk starts over or ends, no hold starts
 anywhere in the cache. The rule covers every set, because a held block in
@@ -1052,7 +1078,9 @@ block kept a walk from installing for as long as they went on
 The assertions ``hold_install_wait_fill`` and ``hold_install_wait_walk`` in
 ``ang_tree_hold`` check that no other hold starts, and
 ``walk_install_wait_token`` in ``ang_tree_walk`` that only the token holder
-waits in this way.
+waits in this way. The rule does not cover the holder's fill of its MAC line,
+after its installs, so that fill can wait while reads keep starting MAC-line
+holds in its set. That wait has no bound.
 
 
 The one hold that lasts until an install is that of a first initialization on
