@@ -976,9 +976,9 @@ or says that none does yet.
        from registers. A ``ctr_req`` does not issue while a ``mac_store``
        waits in its register. The range base is registered with the rest of
        the layout.
-     - ``make boundary-ang_tree``; every tree unit test and the top-level
-       counter, sweep and tree tests; assertion ``issue_new_after_store`` in
-       ``ang_tree_pipe_issue``
+     - ``make boundary-ang_tree`` (no miss after the fix); every tree unit
+       test and the top-level counter, sweep and tree tests; assertion
+       ``issue_new_after_store`` in ``ang_tree_pipe_issue``
    * - 71
      - Found by ``test-tree-restart-install-long``, the traffic of
        ``test-tree-restart-install`` run for 16 rounds instead of 6. Reads

@@ -210,15 +210,20 @@ module ang_tree_walk
   // mshr to fills, which never wait for a way of the tree bank. other walks
   // also leave what the walk with the admission claim needs
   always_comb begin
-    admit = 1'b0;
-    admit_idx = '0;
-    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
+    for (int w = 0; w < NumWalkSlots; w++) begin
       logic claimant;
       claimant = claim_valid_q && (claim_slot_q == WalkIdxWidth'(w));
       admit_ok[w] = slot_admit[w] && !slot_conflict[w]
           && (!slot_restarted[w] || !token_valid_q || init_token[w]) && !init_block[w]
           && (slot_need[w] + AdmitWidth'(hold_waits_i)
               + ((claimant || init_token[w]) ? '0 : claim_keep) <= AdmitWidth'(mshr_free_count_i));
+    end
+  end
+
+  always_comb begin
+    admit = 1'b0;
+    admit_idx = '0;
+    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       if (admit_ok[w] && (!slot_restarted[w] || token_valid_q || (token_turn_slot == WalkIdxWidth'(w)))) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
