@@ -572,6 +572,26 @@ module ang_tree_walk
     end
   end
 
+  // A walk takes its parent counter at its probe. A line of its path that
+  // another walk installs after that can turn dirty and go back to memory
+  // under a newer counter before this walk fetches it, so a check that then
+  // fails starts the walk over instead of counting as a fault.
+  logic [NumWalkSlots-1:0] overtaken;
+  always_comb begin
+    overtaken = '0;
+    if (result_i.valid && (result_i.kind == PipeInstall) && result_i.ok
+        && (result_i.owner < OwnerWidth'(NumWalkSlots))) begin
+      tree_id_t line;
+      line = path_id(page_o[result_i.owner[WalkIdxWidth-1:0]], result_i.level);
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if ((result_i.owner != OwnerWidth'(w)) && (result_i.level >= slot_first[w])
+            && (path_id(page_o[w], result_i.level) == line)) begin
+          overtaken[w] = 1'b1;
+        end
+      end
+    end
+  end
+
   // walk slots
   logic op_taken;
   assign op_taken = load && op_from_slot;
@@ -588,6 +608,7 @@ module ang_tree_walk
       .start_kind_i(start_kind_i),
       .start_page_i(start_page_i),
       .stale_i(stale_i && (stale_walk_i == WalkIdxWidth'(w))),
+      .overtaken_i(overtaken[w]),
       .mac_written_i(mac_written[w]),
       .idle_o(slot_idle[w]),
       .drop_o(slot_drop[w]),

@@ -17,6 +17,7 @@ module ang_tree_walk_slot
   input walk_kind_e                    start_kind_i,
   input logic       [PageRelWidth-1:0] start_page_i,
   input logic                          stale_i,
+  input logic                          overtaken_i,
   input logic                          mac_written_i,
 
   // state seen by the walk's arbiters
@@ -117,6 +118,7 @@ module ang_tree_walk_slot
     logic [MacWidth-1:0] block_mac;
     logic refetched;
     logic stale;
+    logic overtaken;
     logic mac_stale;
     logic refused;
     logic restarted;
@@ -393,7 +395,7 @@ module ang_tree_walk_slot
             retry_pass_o = slot_q.refetched;
             slot_d.phase = PhasePin;
             slot_d.level = (LevelWidth + 1)'(slot_q.top);
-          end else if (slot_q.stale) begin
+          end else if (slot_q.stale || slot_q.overtaken) begin
             slot_d.phase = PhaseRestart;
           end else if (!slot_q.refetched) begin
             // the retry probes again as well, in case a parent counter moved on
@@ -478,6 +480,7 @@ module ang_tree_walk_slot
           slot_d.mac_need = 1'b0;
           slot_d.reserved = 1'b0;
           slot_d.stale = 1'b0;
+          slot_d.overtaken = 1'b0;
           slot_d.mac_stale = 1'b0;
           slot_d.restarted = 1'b1;
           slot_d.delay = 4'(RetryDelay);
@@ -488,6 +491,7 @@ module ang_tree_walk_slot
     endcase
 
     if (stale_i && (slot_q.phase != PhaseIdle)) slot_d.stale = 1'b1;
+    if (overtaken_i && (slot_q.phase != PhaseIdle)) slot_d.overtaken = 1'b1;
 
     // a write of the mac line after the read leaves the fetched fields older
     // than memory, so the fill installs none of them
