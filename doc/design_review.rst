@@ -32,8 +32,8 @@ block's pins and by reading the remaining waits of the metadata cache. Rows
 68 and 69 are the last two waits of the metadata cache that had no bound, and
 row 70 records paths found by the unit boundary check of ``ang_tree``. Row
 71 is a fault found by a longer run of an existing test.
-Every fix below has been adopted in the design, except for rows 69 and 71,
-which stay open, and the rules that can be
+Every fix below has been adopted in the design, except for row 69, which
+stays open, and the rules that can be
 seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
 or says that none does yet.
 
@@ -981,11 +981,22 @@ or says that none does yet.
        ``issue_new_after_store`` in ``ang_tree_pipe_issue``
    * - 71
      - Found by ``test-tree-restart-install-long``, the traffic of
-       ``test-tree-restart-install`` run for 16 rounds instead of 6. Reads
-       and increments of pages whose walks start over during their installs
-       fail with fault 2 on honest memory (seed 1 on this revision, first at
-       cycle 202,050; seed 4 on the revision before the install token turn).
+       ``test-tree-restart-install`` run for 16 rounds instead of 6. A walk
+       takes the counter of its topmost line from the cached parent at its
+       probe. Before it is admitted, another walk can install that line,
+       which can then turn dirty, advancing the counter, leave the cache and
+       be written back under the new counter. The first walk then fetches
+       the new line and checks it under the old counter. In the traced run
+       walk 3 probed the level-1 node of page 0x68868f at cycle 201,117, walk
+       2 installed that node at 201,205, it was evicted at 201,282 and
+       written at 201,390, and walk 3, admitted at 201,423, failed its check
+       at 201,492. The same race before its retry failed the retry, and the
+       read got fault 2 on honest memory.
      - high, a false integrity fault
-     - Open. The cause was not traced.
-     - ``test-tree-restart-install-long`` fails and is listed as a known
-       failure
+     - A walk is marked overtaken when another walk installs a line of its
+       path at or above its first level. A failed check of an overtaken walk
+       starts the walk over, with a new probe, like a check of a stale walk,
+       and does not count toward the fault.
+     - ``test-tree-restart-install-long`` (failed before with seed 1 at
+       cycle 202,050 on the RTL with the token turn, and with seed 4 on the
+       RTL before it)

@@ -1055,6 +1055,14 @@ the rule). The assertions ``walk_token_turn_bound`` (at most 3 grants to
 others) and ``walk_token_turn_order`` in ``ang_tree_walk`` check this in
 every tree and top-level test.
 
+A walk takes the counter of its topmost line from the cached parent at its
+probe. When another walk installs a line of its path at or above its first
+level after that, the line can turn dirty and be written back under a newer
+counter before this walk fetches it. Such a walk is marked overtaken, and a
+check of it that fails starts the walk over with a new probe, as for a walk
+whose line left the cache, instead of counting toward fault 2
+(``test-tree-restart-install-long``).
+
 From the cycle after an install of the token holder finds no way until one of
 its installs is taken, or until the walk starts over or ends, no hold starts
 anywhere in the cache. The rule covers every set, because a held block in
