@@ -578,11 +578,11 @@ module ang_tree_walk
   // fails starts the walk over instead of counting as a fault.
   logic [NumWalkSlots-1:0] overtaken;
   always_comb begin
+    tree_id_t line;
     overtaken = '0;
+    line = path_id(page_o[result_i.owner[WalkIdxWidth-1:0]], result_i.level);
     if (result_i.valid && (result_i.kind == PipeInstall) && result_i.ok
         && (result_i.owner < OwnerWidth'(NumWalkSlots))) begin
-      tree_id_t line;
-      line = path_id(page_o[result_i.owner[WalkIdxWidth-1:0]], result_i.level);
       for (int unsigned w = 0; w < NumWalkSlots; w++) begin
         if ((result_i.owner != OwnerWidth'(w)) && (result_i.level >= slot_first[w])
             && (path_id(page_o[w], result_i.level) == line)) begin
