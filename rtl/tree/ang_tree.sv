@@ -71,6 +71,7 @@ module ang_tree
   level_bases_t bases;
   logic [LevelWidth-1:0] top_level;
   logic [PageRelWidth-1:0] page_mask;
+  logic [PageIdxWidth-1:0] range_page;
 
   ang_tree_layout u_layout (
     .clk_i(clk_i),
@@ -78,7 +79,8 @@ module ang_tree
     .cfg_i(cfg_i),
     .bases_o(bases),
     .top_level_o(top_level),
-    .page_mask_o(page_mask)
+    .page_mask_o(page_mask),
+    .range_page_o(range_page)
   );
 
   // operations are taken from the second cycle after reset, once the layout
@@ -88,6 +90,10 @@ module ang_tree
     if (!rst_ni) started_q <= 1'b0;
     else started_q <= 1'b1;
   end
+
+  logic ctr_req_room, mac_store_room;
+  assign ctr_req_ready_o = ctr_req_room && started_q;
+  assign mac_store_ready_o = mac_store_room && started_q;
 
   // cache wiring
   logic fetch_retry_pass, verify_retry_pass;
@@ -348,7 +354,7 @@ module ang_tree
   ang_tree_ctx u_ctx (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .range_page_i(cfg_i.range_base[AddrWidth-1:PageOffsetWidth]),
+    .range_page_i(range_page),
     .source_take_i(source_take),
     .root_write_i(root_write),
     .root_idx_i(root_idx),
@@ -470,14 +476,14 @@ module ang_tree
     .top_level_i(top_level),
     .page_mask_i(page_mask),
     .ctr_req_valid_i(ctr_req_valid_i && started_q),
-    .ctr_req_ready_o(ctr_req_ready_o),
+    .ctr_req_ready_o(ctr_req_room),
     .ctr_req_i(ctr_req_i),
     .park_free_i(park_free),
     .park_free_idx_i(park_free_idx),
     .park_take_o(park_take),
     .park_take_op_o(pipe_take_op),
     .mac_store_valid_i(mac_store_valid_i && started_q),
-    .mac_store_ready_o(mac_store_ready_o),
+    .mac_store_ready_o(mac_store_room),
     .mac_store_i(mac_store_i),
     .replay_valid_i(replay_valid),
     .replay_ready_o(replay_ready),

@@ -131,6 +131,9 @@ module ang_tree_walk
   logic [NumWalkSlots-1:0][WalkLines-1:0][MshrIdxWidth-1:0] slot_mshr;
   logic token_valid_q;
   logic [WalkIdxWidth-1:0] token_slot_q;
+  logic [NumWalkSlots-1:0] token_ask, restart_admit;
+  logic token_turn;
+  logic [WalkIdxWidth-1:0] token_turn_slot;
 
   // slot bookkeeping seen by the pipeline. a slot whose woken operations
   // have not all replayed keeps its block held and starts no walk
@@ -207,16 +210,21 @@ module ang_tree_walk
   // mshr to fills, which never wait for a way of the tree bank. other walks
   // also leave what the walk with the admission claim needs
   always_comb begin
-    admit = 1'b0;
-    admit_idx = '0;
-    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
+    for (int w = 0; w < NumWalkSlots; w++) begin
       logic claimant;
       claimant = claim_valid_q && (claim_slot_q == WalkIdxWidth'(w));
       admit_ok[w] = slot_admit[w] && !slot_conflict[w]
           && (!slot_restarted[w] || !token_valid_q || init_token[w]) && !init_block[w]
           && (slot_need[w] + AdmitWidth'(hold_waits_i)
               + ((claimant || init_token[w]) ? '0 : claim_keep) <= AdmitWidth'(mshr_free_count_i));
-      if (admit_ok[w]) begin
+    end
+  end
+
+  always_comb begin
+    admit = 1'b0;
+    admit_idx = '0;
+    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
+      if (admit_ok[w] && (!slot_restarted[w] || token_valid_q || (token_turn_slot == WalkIdxWidth'(w)))) begin
         admit = 1'b1;
         admit_idx = WalkIdxWidth'(w);
       end
@@ -312,15 +320,27 @@ module ang_tree_walk
     end
   end
 
+  // The token goes round robin, after the slot that held it last, among the
+  // walks waiting to install and the restarted walks that can be admitted in
+  // this cycle. A restarted walk that is passed over is not admitted.
+  assign restart_admit = admit_ok & slot_restarted & {NumWalkSlots{mshr_alloc_ready_i}};
+  assign token_ask = slot_pin | restart_admit;
   always_comb begin
-    token_take = 1'b0;
-    token_take_slot = '0;
-    for (int w = NumWalkSlots - 1; w >= 0; w--) begin
-      if (slot_pin[w]) begin
-        token_take = !token_valid_q;
-        token_take_slot = WalkIdxWidth'(w);
+    token_turn = 1'b0;
+    token_turn_slot = '0;
+    for (int step = NumWalkSlots; step >= 1; step--) begin
+      logic [WalkIdxWidth-1:0] w;
+      w = token_slot_q + WalkIdxWidth'(step);
+      if (token_ask[w]) begin
+        token_turn = !token_valid_q;
+        token_turn_slot = w;
       end
     end
+  end
+
+  always_comb begin
+    token_take = token_turn && slot_pin[token_turn_slot];
+    token_take_slot = token_turn_slot;
     for (int w = NumWalkSlots - 1; w >= 0; w--) begin
       if (init_pending[w] && group_clear[w] && ((slot_owns & ~(NumWalkSlots'(1) << w)) == '0)) begin
         token_take = !token_valid_q;
@@ -552,6 +572,26 @@ module ang_tree_walk
     end
   end
 
+  // A walk takes its parent counter at its probe. A line of its path that
+  // another walk installs after that can turn dirty and go back to memory
+  // under a newer counter before this walk fetches it, so a check that then
+  // fails starts the walk over instead of counting as a fault.
+  logic [NumWalkSlots-1:0] overtaken;
+  always_comb begin
+    tree_id_t line;
+    overtaken = '0;
+    line = path_id(page_o[result_i.owner[WalkIdxWidth-1:0]], result_i.level);
+    if (result_i.valid && (result_i.kind == PipeInstall) && result_i.ok
+        && (result_i.owner < OwnerWidth'(NumWalkSlots))) begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if ((result_i.owner != OwnerWidth'(w)) && (result_i.level >= slot_first[w])
+            && (path_id(page_o[w], result_i.level) == line)) begin
+          overtaken[w] = 1'b1;
+        end
+      end
+    end
+  end
+
   // walk slots
   logic op_taken;
   assign op_taken = load && op_from_slot;
@@ -568,6 +608,7 @@ module ang_tree_walk
       .start_kind_i(start_kind_i),
       .start_page_i(start_page_i),
       .stale_i(stale_i && (stale_walk_i == WalkIdxWidth'(w))),
+      .overtaken_i(overtaken[w]),
       .mac_written_i(mac_written[w]),
       .idle_o(slot_idle[w]),
       .drop_o(slot_drop[w]),
@@ -657,6 +698,32 @@ module ang_tree_walk
   `ANG_ASSERT(walk_install_wait_token,
               install_wait_o |-> $onehot(slot_install_wait) && token_valid_q
                   && slot_install_wait[token_slot_q])
+  // a walk waiting to install sees at most NumWalkSlots - 1 token grants to
+  // others. a restarted first initialization that takes the token again at
+  // its admission keeps it and is no new grant
+`ifndef ANG_SYNTHESIS
+  logic [NumWalkSlots-1:0][WalkIdxWidth:0] tokens_passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_passed_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWalkSlots; w++) begin
+        if (!slot_pin[w] || (token_valid_q && (token_slot_q == WalkIdxWidth'(w)))) begin
+          tokens_passed_q[w] <= '0;
+        end else if (token_take && (token_take_slot != WalkIdxWidth'(w))
+                     && (!token_valid_q || (token_take_slot != token_slot_q))
+                     && (tokens_passed_q[w] != '1)) begin
+          tokens_passed_q[w] <= tokens_passed_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+  for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_token
+    `ANG_ASSERT(walk_token_turn_bound, tokens_passed_q[w] <= (WalkIdxWidth + 1)'(NumWalkSlots - 1))
+  end
+`endif
+  `ANG_ASSERT(walk_token_turn_order, token_take && slot_pin[token_take_slot] && !token_valid_q
+              |-> token_turn && (token_take_slot == token_turn_slot))
   // a first initialization with the token is the only walk that holds mshrs
   // or can be admitted, and it never gives the token up before it ends
   for (genvar w = 0; w < NumWalkSlots; w++) begin : gen_check_init
