@@ -41,9 +41,14 @@ Verify walks and fills
    has a write-back or masked write in flight. A fill therefore never waits
    for a write once it is issued.
 4. The walk takes the counter of its topmost line from the cached parent at
-   admission. That counter cannot change before the walk ends, because it
-   changes only when the line it counts turns dirty, which needs that line in
-   the cache.
+   admission in the models. That counter cannot change before the walk ends,
+   because it changes only when the line it counts turns dirty, which needs
+   that line in the cache. The RTL takes the counter earlier, at the walk's
+   probe. Another walk can install a line of the path between the probe and
+   the admission, and that line can turn dirty and be written back under a
+   newer counter, so a walk whose check fails after such an install starts
+   over instead of counting a fault (design review, row 71). The models do
+   not hold this case.
 5. A line whose counter in its parent is zero is taken as all zero without a
    fetch, but its walk still holds an MSHR for it until the walk installs it,
    so that a second walk over the same line waits
