@@ -132,6 +132,10 @@ The page is compared against a copy of ``init_hold_page_i`` taken a cycle
 earlier, so the page must be stable from the cycle before the hold rises
 until it falls (assertion ``tracker_hold_page_stable``).
 
+A tracker released while its pool has no free tracker is offered to the
+intake in the next cycle, ahead of the pool's registered free list (assertion
+``alloc_no_head_none_free``).
+
 Launches
 ~~~~~~~~
 
@@ -224,6 +228,11 @@ due. Neither bound gives way to the other, and ``test-top-lane-turn`` runs
 the case in which they meet: an AES-128 XTS read returns while full-line
 AES-256 XTS writes commit in every cycle, beside bursts of counter-mode reads
 that finish one a cycle.
+
+In the minimal build a committed write-once or table line forms its tag at
+the head of the commit queue, and its data write leaves in the cycle its tag
+request is taken, so the queue sends one such line every two cycles with no
+cycle lost to a MAC-line write on the shared write channel.
 
 An AES-128 commit holds the turn only while the commit queue has room. In
 the first cycle in which it holds the turn and the queue is full, it leaves
