@@ -102,8 +102,11 @@ Built and exercised by the top-level tests:
   MSHRs, walk slots, sweep contexts, tree-line write-back slots and the
   issue stage, a claim on the MAC-line write-back slots after a long wait,
   MAC lines kept from eviction while memory answers a walk's fetch of them,
-  an install token that a first initialization holds to its end, with no
-  new hold starting while its holder waits for a way, and a failed-write-back
+  an install token that a first initialization holds to its end and that
+  passes in round robin over the walk slots, with no new hold in the tree
+  bank starting while its holder waits for a way, walks started over when a
+  line of their path was installed by another walk after their probe, and a
+  failed-write-back
   buffer for counter blocks, nodes and MAC lines, whose MAC lines are
   written back again from it;
 - re-encryption sweeps of overflowed pages in two contexts, served against
@@ -149,8 +152,8 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.667 | `make test-top-counter-perf` |
-| write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.486 / 0.502 (write missed, listed failure) | `make test-top-write-once-perf-minimal` |
-| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.527 / 0.501 | `make test-top-write-once-perf` |
+| write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.506 / 0.502 (about 0.49 written over a long stream, `doc/known_issues.rst`) | `make test-top-write-once-perf-minimal` |
+| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.508 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
 | first beat of an AES-128 XTS read beside an AES-256 read stream while the commit queue is full | at most 26 cycles (unit contract) | 23 | `make test-top-commit-turn-full` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 962 / 1,061 cycles | `make test-top-sweep-time` |
