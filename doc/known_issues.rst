@@ -191,6 +191,12 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``377e1a6``
+     - 8, beside the layouts of ``ang_tracker`` and five other units, the
+       equivalence check of the tracker and synthesis of the top, load
+       average 30 to 46
+     - 2,481 s (41 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``553577b``
      - 8, beside ``make synth``, ``make gls`` and ``make boundary-pins``
      - 1,693 s (28 minutes)
@@ -207,6 +213,16 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - ``edadf5e``
      - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
      - 3,952 s (66 minutes)
+
+The run of ``377e1a6`` passed 234 tests with the two listed tests failing
+(``top-block-mac-fill`` and ``tree-mac-fill-hold``), elab, 29 killed mutants
+with one waived, all 34 proofs and all 22 simulator runs of the formal
+properties. Its steps took 124 s (lint), 1,916 s (tests), 10 s (elab), 303 s
+(mutants) and 127 s (proofs). It ran over the limit of 30 minutes, on a
+machine whose other jobs held more than five of its eight cores and, for a
+time, all but 1 GB of its memory, so it does not show the time of a run on
+eight free cores. No run on a quiet machine or on two cores was made on this
+revision.
 
 The run of ``553577b`` passed 227 tests with the two listed tests failing,
 elab, 29 killed mutants with one waived, all 34 proofs and all 22 simulator

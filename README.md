@@ -151,7 +151,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
-| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.667 | `make test-top-counter-perf` |
+| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.671 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.506 / 0.502 (about 0.49 written over a long stream, `doc/known_issues.rst`) | `make test-top-write-once-perf-minimal` |
 | write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.508 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
