@@ -425,6 +425,27 @@ request registers of its entries (-17 ps), and the tree keeps its three
 misses of the table (-339, -323 and -86 ps on this revision). The other units
 were not run on this revision.
 
+The five changed units were then laid out with these constraints
+(``make -k pnr PNR_UNITS="ang_aes ang_front ang_mem ang_reenc ang_regs"
+PNR_THREADS=2``, then ``make eq`` with the same units). Every net was
+routed without a router DRC violation, and the routed netlist of each unit
+was proved equal to its RTL. ``ang_reenc`` and ``ang_regs`` pass the
+sign-off. ``ang_front`` misses setup at ``WC`` by 16.6 ps on the last round
+(``prot_r_valid_i`` into the R merge), ``ang_mem`` by 82.2 ps on the write
+response (its response queues to ``data_wr_rsp_o``), and ``ang_aes``, laid
+out again with the pad share of 27 %, by 50.8 ps on the last round, 49.0 ps
+on the pad ready and 41.4 ps on the read data.
+
+Most of the port misses come from the report, not the layout. The virtual
+clock has one source latency for both corners, the latest arrival of the
+clock at ``WC`` and the earliest at ``BC`` (377 ps and 170 ps in
+``ang_aes``), so a path that ends at an output is captured about 200 ps
+early at ``WC``. Timed one corner at a time, the same layouts give
+``ang_mem`` -6.5 ps, ``ang_front`` -16.6 ps and ``ang_aes`` -41.4 ps at
+``WC``, where only the read data of ``ang_aes`` and the last round of
+``ang_front`` still miss. The read data needs about 68 % of the period in
+``ang_aes``, which would leave the tracker 12 %.
+
 Sign-off checks
 ---------------
 
