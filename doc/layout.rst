@@ -442,8 +442,8 @@ clock at ``WC`` and the earliest at ``BC`` (377 ps and 170 ps in
 ``ang_aes``), so a path that ends at an output is captured about 200 ps
 early at ``WC``. Timed one corner at a time, the same layouts give
 ``ang_mem`` -6.5 ps, ``ang_front`` -16.6 ps and ``ang_aes`` -41.4 ps at
-``WC``, where only the read data of ``ang_aes`` and the last round of
-``ang_front`` still miss. The read data needs about 68 % of the period in
+``WC``, from the read data of ``ang_aes``, the last round of ``ang_front``
+and the write response of ``ang_mem``. The read data needs about 68 % of the period in
 ``ang_aes``, which would leave the tracker 12 %.
 
 Sign-off checks
