@@ -17,32 +17,35 @@ Open items
   been through a full ``make pnr-ang_tracker`` (``doc/layout.rst``,
   Placement of ang_tracker). It has no routed netlist, so no equivalence
   check either.
-- ``make boundary`` fails, with 27 misses on ``9dabdd3``. Each is a path from
-  an input to an output of one unit that has no split yet (``doc/layout.rst``,
-  Unit boundaries): in ``ang_aes`` ``lane_issue_i`` to ``lane_issue_ready_o``
-  (-879 ps, a ready that the tracker now reads only in an assertion) and
-  ``pad_req_i`` to ``pad_req_ready_o`` (-317 ps, through the pad lane's crypto
-  share in the top), in ``ang_front`` ``prot_r_valid_i`` and ``byp_r_valid_i``
-  to ``byp_r_ready_o`` (-848 and -280 ps, the R merge), in ``ang_tree``
-  ``mac_store_i`` to ``ctr_req_ready_o`` and ``ctr_req_i`` to
-  ``mac_store_ready_o`` (-309 and -291 ps) and ``cfg_i`` to ``sweep_page_o``
-  (-86 ps), in ``ang_mem`` ``cfg_i`` to the nine request readies (-206 to -167
-  ps), in ``ang_reenc`` ``sweep_start_i`` to ``sweep_start_ready_o`` (-125 ps)
-  and in ``ang_regs`` ``key_zero_ready_i`` to ``contain_clear_valid_o`` (-75
-  ps). The tracker's misses of that run are covered by the intake, write
-  response and policy request splits, which were added after it and have not
-  been through a full ``make boundary``. On the final RTL the read data split
-  misses by 18 ps in ``ang_aes`` (a rerun of that unit alone), which needs 63
-  % of the period against the 62 % it gets. Hold across a unit boundary has no
-  budget, and the check times without wires. The crypto share and the pad pick
-  in the top hold logic that no unit's layout times.
-- No unit was laid out to the end with the unit boundary budgets. The layout
-  figures of the README and ``doc/layout.rst`` are those of revision
-  ``edadf5e``, with 30 % on every unit port, before the registered read
-  response. ``ang_aes``'s first stage now takes the whitening and round 1 from
-  the ``lane_payload_i`` port: synthesis of the unit gave it +220 ps at the
-  old 30 % input delay, which is about +30 ps at the 38 % that the read data
-  split now gives that port, before wires.
+- ``make boundary`` was not run over every unit as one command on this
+  revision. Run unit by unit on the RTL of this revision, it passes for
+  ``ang_aes``, ``ang_front``, ``ang_mem``, ``ang_reenc`` and ``ang_regs`` (no
+  unlisted and no listed miss) and for ``ang_tree`` (after the request
+  holding registers and the registered range base, review row 70). The
+  netlists of ``ang_tracker`` and ``ang_tree`` synthesized before the pad,
+  memory request and configuration splits were timed again against them
+  and meet them, but the tracker was not synthesized again for the full
+  check. ``ang_mac``, ``ang_policy`` and ``ang_err`` were last checked on
+  ``9dabdd3``, with no miss. Hold across a unit boundary has no budget, and
+  the check times without wires. ``pad_req_ready_o`` of ``ang_aes`` stays
+  combinational through the pad lane's crypto share in the top, because the
+  requesters count on the fixed pad latency, and the crypto share and the pad
+  pick in the top hold logic that no unit's layout times.
+- Laid out under the unit boundary budgets (``make pnr`` of the five units
+  above as one command, then ``make eq``, on this revision's RTL), every
+  unit routed with no router DRC violation and was proved equal to its RTL,
+  and ``ang_reenc`` and ``ang_regs`` pass. ``ang_aes`` (-50.8 ps),
+  ``ang_front`` (-16.6 ps) and ``ang_mem`` (-82.2 ps) miss setup at the slow
+  corner. Most of that comes from the report, which gives the virtual clock
+  of the port delays one source latency over both corners, so that a path
+  to an output at the slow corner is captured with the fast corner's
+  insertion delay, about 200 ps early in ``ang_aes``. Timed one corner at a
+  time by a script that is not part of the project, the misses left are
+  -41.4 ps (``ang_aes``, read data, which needs about 68 % of the period
+  against the 64 % it gets), -16.6 ps (``ang_front``, last round) and -6.5
+  ps (``ang_mem``, write response). The other units' layout figures are
+  those of ``edadf5e``, with 30 % on every unit port
+  (``doc/layout.rst``).
 - ``make eq-ang_tree`` has no answer on the RTL of this revision or the
   last: it had run 1,620 s of its 3,600 s budget without one when it was
   stopped, on ``edadf5e``.
