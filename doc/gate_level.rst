@@ -100,46 +100,49 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured by ``make synth`` and ``make gls`` on the
-RTL of the revision that registered the memory port's responses, on a
-machine that was running continuous integration and other synthesis runs
-beside them, so the run times are an upper bound.
+The figures below were measured by ``make synth`` and ``make gls`` on
+revision ``6738abe``, whose RTL is that of ``377e1a6``, with the unit port
+readies from registers, the tree's request holding registers and the
+walk-slot token turn. The machine ran layouts beside them for part of the
+time.
 
 ======================  ================  ================
 ``make synth``          default           minimal
 ======================  ================  ================
-cells                   1,169,326         733,083
-registers               161,631           93,899
-area (um2)              198,924.0         112,947.6
-setup worst slack       +233 ps           +282 ps
-hold worst slack        -0 ps (rounded)   +7 ps
-synthesis run time      3,400 s           1,377 s
+cells                   1,169,131         732,883
+registers               162,222           94,428
+area (um2)              199,044.1         113,043.9
+setup worst slack       +252 ps           +172 ps
+hold worst slack        -0 ps (rounded)   +5 ps
+synthesis run time      442 s             109 s
 ======================  ================  ================
 
 The worst setup path of the default build runs inside ``ang_tree``, from a
-parked operation's wait register into the MSHR register of a walk slot, and
-that of the minimal build from the tracker's payload select into the first
-cipher stage of ``ang_aes``, which holds the whitening and the first round.
-No path from an ``m_axi`` pin leaves ``ang_mem`` any more. The only hold
-violation of the default build, -0.23 ps, runs from the pipeline register
-of the MAC-bank tag row of the 32 KiB metadata cache straight into the
-write-data pin of its macro, and is left to the hold repair of layout.
-Synthesis also estimates the slack with wires, the clock tree and port
-buffers. By that estimate the default build meets the clock with 51 ps to
-spare, on a path inside the command queue of ``ang_regs``, and the minimal
-build with 54 ps, on a path into the GHASH product register of ``ang_mac``.
-1,484 register bits of the default build and 2,138 of the minimal build
-became constants.
+parked operation's wait register into the MSHR line register, and that of
+the minimal build inside ``ang_tracker``, from the launch choice into the
+commit queue's flight count, which the minimal build's commit of a tag and
+its data write in one cycle lengthened. No path from an ``m_axi`` pin leaves
+``ang_mem``. The only hold violation of the default build, -0.23 ps, runs
+from the pipeline register of the MAC-bank tag row of the 32 KiB metadata
+cache straight into the write-data pin of its macro, and is left to the
+hold repair of layout. The minimal build's worst hold path runs from the pad
+lane's output register into the tracker's tweak macro. Synthesis also
+estimates the slack with wires, the clock tree and port buffers. By that
+estimate the default build meets the clock with 69 ps to spare, on a path
+from the tracker's counter-mode launch into the GHASH product register of
+``ang_mac``, and the minimal build with 87 ps, on a path from the intake's
+holding register into the line-lock candidate. 1,488 register bits of the
+default build and 2,142 of the minimal build became constants.
 
 Every test of ``make gls`` passed. Run times are wall-clock times of one
-test, with up to two tests running side by side on the loaded machine.
+test, with up to three tests running side by side.
 
 ==============================  ============  ===========
 ``make gls``                    default       minimal
 ==============================  ============  ===========
-``gls-reset-<build>``           pass, 6 s     pass, 4 s
-``gls-bypass-smoke-<build>``    pass, 8 s     pass, 5 s
-``gls-xts-random-<build>``      pass, 1198 s  pass, 40 s
+``gls-reset-<build>``           pass, 9 s     pass, 6 s
+``gls-bypass-smoke-<build>``    pass, 10 s    pass, 8 s
+``gls-xts-random-<build>``      pass, 188 s   pass, 65 s
 ==============================  ============  ===========
 
 Each netlist completed the 480 bursts of ``xts_random`` with the same counts

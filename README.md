@@ -196,18 +196,14 @@ congestion in a global route of the placed design alone, but its full run
 did not finish before this revision landed (`doc/layout.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
-on this revision's RTL, the default build has 1,169,326 cells with +233 ps
+on this revision's RTL, the default build has 1,169,131 cells with +252 ps
 setup slack and a hold slack that rounds to 0 ps (-0.23 ps), and the
-minimal build 733,083 cells with +282 ps setup and +7 ps hold slack. The
-worst setup path of the default build now runs inside the tree (a parked
-operation's wait register into a walk slot), and no longer from
-`m_axi_rid_i`; that of the minimal build runs from the tracker's payload
-select into the first cipher stage of `ang_aes`. The hold path runs from
-the MAC-bank tag row register of the 32 KiB cache into its macro's
-write-data pin and is left to the hold repair of layout, where the 8 KiB
-build of the same unit met hold. Both netlists pass `make gls` (reset from
-unknown state, `bypass_smoke` and `xts_random`, whose counts of `m_axi`
-requests by class equal those of the RTL at the same seed),
+minimal build 732,883 cells with +172 ps setup and +5 ps hold slack. The
+hold path runs from the MAC-bank tag row register of the 32 KiB cache into
+its macro's write-data pin and is left to the hold repair of layout, where
+the 8 KiB build of the same unit met hold. Both netlists pass `make gls`
+(reset from unknown state, `bypass_smoke` and `xts_random`, whose counts of
+`m_axi` requests by class equal those of the RTL at the same seed),
 `doc/gate_level.rst`.
 
 `make boundary` fails with 27 unit port paths over their budgets on
