@@ -206,12 +206,15 @@ the 8 KiB build of the same unit met hold. Both netlists pass `make gls`
 `m_axi` requests by class equal those of the RTL at the same seed),
 `doc/gate_level.rst`.
 
-`make boundary` fails with 27 unit port paths over their budgets on
-revision `9dabdd3` (`doc/known_issues.rst`), and `make boundary-pins`
-passes: no input pin of the block reaches a unit other than the one
-that owns its port (1,340 input bits checked on the synthesized default top
-of this revision; only APB select, enable and write reach `apb_pready_o`
-and `apb_pslverr_o`, pin to pin inside `ang_regs`).
+`make boundary-pins` passes on the synthesized default top of this
+revision: no input pin of the block reaches a unit other than the one that
+owns its port (1,340 input bits; only APB select, enable and write reach
+`apb_pready_o` and `apb_pslverr_o`, pin to pin inside `ang_regs`). The unit
+readies that missed their boundary budgets now come from registers, or
+their paths have listed splits, and `make boundary` passes unit by unit for
+the six units changed at their ports (`ang_aes`, `ang_front`, `ang_mem`,
+`ang_reenc`, `ang_regs`, `ang_tree`). It was not run over every unit as one
+command on this revision (`doc/known_issues.rst`).
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
 measured in full on revision `edadf5e`, before this revision's RTL: three
