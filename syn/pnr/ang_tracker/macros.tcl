@@ -1,5 +1,5 @@
-# register file tiles stacked by memory, stacks set back to back in pairs
-# across the core, every pin edge facing a channel of standard cells
+# register file tiles in rows across the core, in pairs whose pin edges face
+# a shared channel, rows spread evenly from the bottom to the top core edge
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set units [$block getDbUnitsPerMicron]
@@ -7,7 +7,8 @@ set core [$block getCoreArea]
 
 # room for rows, taps included, between the core edge and any macro
 set edge_room [expr {round(18.0 * $units)}]
-set stack_gap [expr {round(2.0 * $units)}]
+set pair_gap [expr {round(2.0 * $units)}]
+set channel [expr {round(20.0 * $units)}]
 
 proc track_step {grid} {
   return [list [lindex $grid 0] [expr {[lindex $grid 1] - [lindex $grid 0]}]]
@@ -34,107 +35,85 @@ foreach entry [lsort -dictionary -index 0 $macros] {
   dict lappend memories $memory $inst
 }
 
-proc stack_height {insts gap} {
-  set height [expr {-$gap}]
+# Rows from bottom to top, each a list of memories. The line park, tweak and
+# write buffer feed the lane issue mux, so they share a row.
+set plan {
+  {u_crypto.gen_sweep_store.u_sweep_store.u_sweep_data u_crypto.gen_tag_queue.u_tag_data}
+  {u_crypto.u_commit_data u_rob.u_data}
+  {u_ops.u_lanes.u_buffer u_ops.u_lanes.u_park u_ops.u_lanes.u_tweak}
+  {u_ops.gen_ctr.u_ctr.u_keystream u_ops.gen_ctr.u_ctr.u_pad}
+}
+
+# Tiles go in pairs, the first mirrored (MY) and the second not (R0), so both
+# pin edges face the channel between them. A pair meets the next back to back.
+proc row_width {insts channel gap} {
+  set width 0
+  set index 0
   foreach inst $insts {
-    incr height [expr {[[$inst getMaster] getHeight] + $gap}]
+    incr width [[$inst getMaster] getWidth]
+    if {$index % 2 == 0} {
+      if {$index + 1 < [llength $insts]} {
+        incr width $channel
+      }
+    } elseif {$index + 1 < [llength $insts]} {
+      incr width $gap
+    }
+    incr index
+  }
+  return $width
+}
+
+proc row_height {insts} {
+  set height 0
+  foreach inst $insts {
+    set height [expr {max($height, [[$inst getMaster] getHeight])}]
   }
   return $height
 }
 
-proc stack_width {insts} {
-  set width 0
-  foreach inst $insts {
-    set width [expr {max($width, [[$inst getMaster] getWidth])}]
-  }
-  return $width
-}
-
-# Stacks from left to right, each a list of memories. The line park, tweak
-# and write buffer feed the lane issue mux, so their pin edges face the same
-# channel.
-set plan {
-  {u_crypto.gen_sweep_store.u_sweep_store.u_sweep_data}
-  {u_crypto.gen_tag_queue.u_tag_data}
-  {u_crypto.u_commit_data}
-  {u_ops.u_lanes.u_tweak u_ops.u_lanes.u_park}
-  {u_ops.u_lanes.u_buffer}
-  {u_rob.u_data}
-  {u_ops.gen_ctr.u_ctr.u_keystream u_ops.gen_ctr.u_ctr.u_pad}
-}
-
-set room [expr {[$core dy] - 2 * $edge_room}]
-set stacks {}
-foreach memories_of_stack $plan {
-  set stack {}
-  foreach memory $memories_of_stack {
+set room [expr {[$core dx] - 2 * $edge_room}]
+set rows {}
+set heights 0
+foreach memories_of_row $plan {
+  set row {}
+  foreach memory $memories_of_row {
     if {![dict exists $memories $memory]} {
       error "no macros of memory $memory"
     }
-    lappend stack {*}[dict get $memories $memory]
+    lappend row {*}[dict get $memories $memory]
     dict unset memories $memory
   }
-  if {[stack_height $stack $stack_gap] > $room} {
-    error "macro stack of $memories_of_stack is taller than the core"
+  if {[row_width $row $channel $pair_gap] > $room} {
+    error "macro row of $memories_of_row is wider than the core"
   }
-  lappend stacks $stack
+  lappend rows $row
+  incr heights [row_height $row]
 }
 if {[dict size $memories]} {
-  error "no stack for memories [dict keys $memories]"
+  error "no row for memories [dict keys $memories]"
 }
 
-# pairs of stacks, pins facing out, and a last stack alone facing left
-set groups {}
-for {set index 0} {$index < [llength $stacks]} {incr index 2} {
-  lappend groups [lrange $stacks $index $index+1]
-}
-
-proc group_width {group gap} {
-  set width [expr {-$gap}]
-  foreach stack $group {
-    incr width [expr {[stack_width $stack] + $gap}]
-  }
-  return $width
-}
-
-# An outer channel is fed by one pin edge and an inner one by two, so the
-# outer channels get half the width of the inner ones.
-set free [$core dx]
-foreach group $groups {
-  incr free [expr {-[group_width $group $stack_gap]}]
-}
-set channel [expr {$free / [llength $groups]}]
-if {$channel / 2 < $edge_room} {
-  error "no room for the channels of [llength $stacks] macro stacks"
+# The macros block M1 to M4 only, so a row is crossed on M5 and M7 over the
+# tiles and on M3 through the channels. A column across the core would have
+# left M6 alone to carry the nets from one side to the other.
+set spacing [expr {([$core dy] - 2 * $edge_room - $heights) / ([llength $rows] - 1)}]
+if {$spacing < $edge_room} {
+  error "no room between [llength $rows] macro rows"
 }
 
 set slots {}
-set x [expr {[$core xMin] + $channel / 2}]
-foreach group $groups {
-  set orient R0
-  foreach stack $group {
-    set width [stack_width $stack]
-    # The pairs block M2 to M4, so each stack is split into a lower and an
-    # upper half that leave a corridor across the middle of the core. Whole
-    # stacks left M6 alone to carry the nets between channels, and the
-    # global route ended with congestion along the pair beside the hub.
-    set half [expr {([llength $stack] + 1) / 2}]
-    set lower [lrange $stack 0 $half-1]
-    set upper [lrange $stack $half end]
-    set y_lower [expr {[$core yMin] + $edge_room}]
-    set y_upper [expr {[$core yMax] - $edge_room - [stack_height $upper $stack_gap]}]
-    foreach part [list $lower $upper] y [list $y_lower $y_upper] {
-      foreach inst $part {
-        set inst_width [[$inst getMaster] getWidth]
-        set inst_x [expr {$orient eq {R0} ? $x : $x + $width - $inst_width}]
-        lappend slots [list $inst $inst_x $y $orient]
-        incr y [expr {[[$inst getMaster] getHeight] + $stack_gap}]
-      }
-    }
-    incr x [expr {$width + $stack_gap}]
-    set orient MY
+set y [expr {[$core yMin] + $edge_room}]
+foreach row $rows {
+  set x [expr {[$core xMin] + ([$core dx] - [row_width $row $channel $pair_gap]) / 2}]
+  set index 0
+  foreach inst $row {
+    set orient [expr {$index % 2 == 0 ? {MY} : {R0}}]
+    lappend slots [list $inst $x $y $orient]
+    incr x [[$inst getMaster] getWidth]
+    incr x [expr {$index % 2 == 0 ? $channel : $pair_gap}]
+    incr index
   }
-  incr x [expr {$channel - $stack_gap}]
+  incr y [expr {[row_height $row] + $spacing}]
 }
 
 foreach slot $slots {
