@@ -135,31 +135,40 @@ memory                                              macro                    til
 ``u_rob.u_data``                                    ``fakeregfile_128x64``   8
 ==================================================  =======================  =====
 
-The tiles of a memory are stacked in one column, 2 um apart, so that its
-address and control nets run along a single channel. The script places
-seven stacks from left to right, in the order listed in it, and two of them
-hold two memories each (``u_tweak`` with ``u_park``, and ``u_keystream``
-with ``u_pad``). The stacks are set back to back in pairs with their pin
-edges facing out (the left one ``R0``, the right one ``MY``), and the
-seventh stands alone with its pins facing left. The channels between pin
-edges are all equal, and the two at the core edges are half as wide,
-because each is fed by one pin edge at most. On the die of the tracker the
-inner channels are about 89 um and the outer ones 44 um wide, and the
-shortest row of the floorplan is 42.6 um. Every macro gets the same track
-alignment as in ``ang_policy``.
+The tiles are placed in four rows across the core. The lowest row starts
+18 um above the bottom core edge, the highest ends 18 um below the top one,
+and the rows between are spaced evenly, which leaves about 86 um of standard
+cells between two rows. Each row is centred horizontally. Within a row the
+tiles go in pairs: the first is mirrored (``MY``) and the second is not
+(``R0``), so that both pin edges of a pair face one channel of 20 um between
+them, and a pair stands back to back with the next, 2 um apart. The rows
+hold, from the bottom:
 
-Each stack is split into a lower half, which starts 18 um above the bottom
-core edge, and an upper half, which ends 18 um below the top one. The
-macros block M2 to M4, so a pair that spans the core leaves M6 as the only
-horizontal layer between two channels. The corridors between the halves
-are 33 um high where a stack holds ten ``fakeregfile_128x64`` tiles and up
-to 149 um where it holds eight ``fakeregfile_64x64`` tiles.
+=====  ==============================================================  =====
+row    memories                                                        tiles
+=====  ==============================================================  =====
+1      ``u_sweep_store``, ``u_tag_data``                               19
+2      ``u_commit_data``, ``u_rob.u_data``                             16
+3      ``u_buffer``, ``u_park``, ``u_tweak``                           18
+4      ``u_keystream``, ``u_pad``                                      10
+=====  ==============================================================  =====
 
 The line park, the tweak store and the write buffer all feed the lane issue
-mux, so their pin edges face the same channel. The script stops with an
-error if a macro is not a register file, if a memory has no stack or a
-stack is taller than the core less 18 um at the top and bottom, or if the
-outer channels would be narrower than 18 um.
+mux, so they share a row. A memory's tiles stand side by side, so its
+address and control nets run along the row. Every macro gets the same track
+alignment as in ``ang_policy``.
+
+The macros block M1 to M4 only. A row is therefore crossed on M5 and M7 over
+the tiles and on M3 through the channels, and the nets along a row run in
+the standard cells between rows. The earlier versions of the script stacked
+each memory in a column across the height of the core, which left M6 as the
+only layer for the nets between the two sides of a column, and global
+routing stopped with congestion along the widest pair. A channel of 20 um
+leaves rows of 16 um between the halos, long enough for taps.
+
+The script stops with an error if a macro is not a register file, if a
+memory has no row, if a row is wider than the core less 18 um on each side,
+or if the rows would be less than 18 um apart.
 
 Constraints
 -----------
@@ -684,15 +693,13 @@ congestion in its final report lay on M6. The router found 8,618
 nets across the right edge of the pair of the write buffer and the line
 park, with 7,739 tracks to carry them. The run failed after 97 minutes on
 three threads, on a machine shared with other jobs, and did not reach the
-detailed route. The script was changed to its present form after that run.
-A global route of each placed design alone, outside the make target, left
-congestion with the first version and none with the present one, whose
-worst setup slack after detailed placement was worse (-458.4 ps against
--336.7 ps). A full run of the present script on the same RTL was stopped
-in the repairs after the clock tree, which started from -654.7 ps, when this
-revision landed. A run on this revision's RTL with the unit boundary budgets
-was started with the first version and stopped in global placement for lack
-of time. So the tracker has no layout result on this revision's RTL.
+detailed route. The script was then changed to split every stack into a
+lower and an upper half around a corridor, with the line park and the write
+buffer facing one channel. A global route of each placed design alone,
+outside the make target, left congestion with the first version and none
+with the split stacks, whose worst setup slack after detailed placement was
+worse (-458.4 ps against -336.7 ps). The macros were then placed in rows,
+as described in Macro placement of ang_tracker.
 
 Equivalence
 -----------
