@@ -11,3 +11,6 @@ export CORE_MARGIN = 15
 # register files, so each memory's tiles are stacked with their pin edges
 # facing wide channels and their pins off the M5 tracks.
 export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)ang_tracker/macros.tcl
+
+# faulty nets of the detailed route are routed again
+export POST_DETAIL_ROUTE_TCL = $(PNR_SOURCE_DIR)ang_tracker/route_again.tcl
