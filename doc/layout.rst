@@ -61,6 +61,8 @@ macro placement             automatic, but ``ang_policy`` is placed by
                             ``syn/pnr/ang_mcache/macros.tcl``, and
                             ``ang_tracker`` by
                             ``syn/pnr/ang_tracker/macros.tcl``
+second detailed route       ``ang_tracker`` only, for the nets left with
+                            violations (``syn/pnr/ang_tracker/route_again.tcl``)
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
@@ -700,6 +702,59 @@ outside the make target, left congestion with the first version and none
 with the split stacks, whose worst setup slack after detailed placement was
 worse (-458.4 ps against -336.7 ps). The macros were then placed in rows,
 as described in Macro placement of ang_tracker.
+
+``make pnr-ang_tracker`` was run with the macro rows on the RTL of revision
+``fb6bafa``, with the unit boundary budgets, on two threads. Synthesis gave
+443,405 cells. The worst setup slack at the slow corner was -539.5 ps after
+detailed placement and -512.3 ps after the clock tree and its repairs.
+Global routing finished without congestion, with 6,077 gcell edges over the
+derated capacity by 6,341 tracks, all of them with free tracks. The detailed
+route took 13.5 minutes and left 43 violations, all at the pin edges of nine
+register file tiles, where wires came within spacing of the power bars of
+the macro or shorted to them. Extraction then stopped on 13 nets that touched
+others, and the run failed after about 75 minutes. A run of the split stacks beside
+it on the same RTL needed 2.7 times the extra tracks in its global route
+(15,576 gcell edges over by 16,816 tracks), and after the repairs that follow
+global routing its worst setup slack was -539.0 ps, against -516.0 ps for
+the rows. It was stopped in the detailed route, because the two routes
+together would have run the machine out of memory.
+
+Routing the 27 nets of that report again from scratch, with another seed,
+cleared every violation in a trial on the routed design. The unit's layout
+settings therefore name a hook after the detailed route: the nets named in
+the violation report lose their wires and are routed again, for up to three
+rounds. The flow was resumed from the detailed route of the failed run,
+with its placed and globally routed design, and the report and summary
+steps of the target were run after it. The first round left 26 violations
+and the second none. The resumed steps took about 24 minutes.
+
+======================  ==========
+check                   result
+======================  ==========
+cells after layout      644,007
+area (um²)              97,416
+nets not routed         0
+router DRC violations   0
+antenna violations      0
+setup WC (ps)           -449.0
+hold WC (ps)            +1.5
+setup BC (ps)           -156.2
+hold BC (ps)            +0.5
+======================  ==========
+
+The tracker fails only the setup checks. At the slow corner, 5,464 endpoints
+fail with -635 ns in total. The worst paths run from the entries'
+``ctr_request_q`` through the counter request pick to ``ctr_req_o``
+(-449.0 ps), from ``cfg_i`` through the intake to ``wr_beat_ready_o``
+(-433.8 ps), and from ``mac_rsp_i`` and ``pad_rsp_i`` into the entries'
+``ctr_request_q`` (-341.1 ps). At the fast corner the failing paths cross
+the unit from port to port: ``cfg_i`` to ``wr_beat_ready_o`` (-156.2 ps)
+and ``sweep_req_ready_o`` (-145.7 ps), and ``lane_result_i`` to ``prot_r_o``
+(-151.0 ps). ``cfg_i`` has the ordinary budget of 50 %, and the readies of
+the intake have the 32 % of their split, so a path between them has 18 % of
+the period less the uncertainty. The router times the ports against one
+latency of the virtual clock at both corners, and it warns that the ports
+then read worse than they are.
 
 Equivalence
 -----------
