@@ -797,11 +797,17 @@ ang_mcache  0            9
 ang_reenc   0            1
 ==========  ===========  ==========
 
+``make eq-ang_tracker EQ_THREADS=2 EQ_BUDGET_S=4500`` was run on the routed
+netlist of the tracker's macro rows (revision ``fb6bafa``, the resumed route
+of Placement of ang_tracker). It ran out of its budget of 4,500 s without an
+answer (exit status 2), so the tracker's layout is not proved equal to its
+RTL.
+
 Not run
 -------
 
-``ang_tracker`` has not been laid out without faults, so it has no
-equivalence result. ``ang_tree`` and ``ang_mcache`` have been laid out at a
+``ang_tracker`` has no equivalence result: its proof ran out of its budget
+(see Equivalence), and its layout fails the setup checks. ``ang_tree`` and ``ang_mcache`` have been laid out at a
 cache size of 8 KiB only, not at the default of 32 KiB, where the tag rows
 map to macros as well.
 
