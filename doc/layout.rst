@@ -61,6 +61,8 @@ macro placement             automatic, but ``ang_policy`` is placed by
                             ``syn/pnr/ang_mcache/macros.tcl``, and
                             ``ang_tracker`` by
                             ``syn/pnr/ang_tracker/macros.tcl``
+second detailed route       ``ang_tracker`` only, for the nets left with
+                            violations (``syn/pnr/ang_tracker/route_again.tcl``)
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
@@ -135,31 +137,40 @@ memory                                              macro                    til
 ``u_rob.u_data``                                    ``fakeregfile_128x64``   8
 ==================================================  =======================  =====
 
-The tiles of a memory are stacked in one column, 2 um apart, so that its
-address and control nets run along a single channel. The script places
-seven stacks from left to right, in the order listed in it, and two of them
-hold two memories each (``u_tweak`` with ``u_park``, and ``u_keystream``
-with ``u_pad``). The stacks are set back to back in pairs with their pin
-edges facing out (the left one ``R0``, the right one ``MY``), and the
-seventh stands alone with its pins facing left. The channels between pin
-edges are all equal, and the two at the core edges are half as wide,
-because each is fed by one pin edge at most. On the die of the tracker the
-inner channels are about 89 um and the outer ones 44 um wide, and the
-shortest row of the floorplan is 42.6 um. Every macro gets the same track
-alignment as in ``ang_policy``.
+The tiles are placed in four rows across the core. The lowest row starts
+18 um above the bottom core edge, the highest ends 18 um below the top one,
+and the rows between are spaced evenly, which leaves about 86 um of standard
+cells between two rows. Each row is centred horizontally. Within a row the
+tiles go in pairs: the first is mirrored (``MY``) and the second is not
+(``R0``), so that both pin edges of a pair face one channel of 20 um between
+them, and a pair stands back to back with the next, 2 um apart. The rows
+hold, from the bottom:
 
-Each stack is split into a lower half, which starts 18 um above the bottom
-core edge, and an upper half, which ends 18 um below the top one. The
-macros block M2 to M4, so a pair that spans the core leaves M6 as the only
-horizontal layer between two channels. The corridors between the halves
-are 33 um high where a stack holds ten ``fakeregfile_128x64`` tiles and up
-to 149 um where it holds eight ``fakeregfile_64x64`` tiles.
+=====  ==============================================================  =====
+row    memories                                                        tiles
+=====  ==============================================================  =====
+1      ``u_sweep_store``, ``u_tag_data``                               19
+2      ``u_commit_data``, ``u_rob.u_data``                             16
+3      ``u_buffer``, ``u_park``, ``u_tweak``                           18
+4      ``u_keystream``, ``u_pad``                                      10
+=====  ==============================================================  =====
 
 The line park, the tweak store and the write buffer all feed the lane issue
-mux, so their pin edges face the same channel. The script stops with an
-error if a macro is not a register file, if a memory has no stack or a
-stack is taller than the core less 18 um at the top and bottom, or if the
-outer channels would be narrower than 18 um.
+mux, so they share a row. A memory's tiles stand side by side, so its
+address and control nets run along the row. Every macro gets the same track
+alignment as in ``ang_policy``.
+
+The macros block M1 to M4 only. A row is therefore crossed on M5 and M7 over
+the tiles and on M3 through the channels, and the nets along a row run in
+the standard cells between rows. The earlier versions of the script stacked
+each memory in a column across the height of the core, which left M6 as the
+only layer for the nets between the two sides of a column, and global
+routing stopped with congestion along the widest pair. A channel of 20 um
+leaves rows of 16 um between the halos, long enough for taps.
+
+The script stops with an error if a macro is not a register file, if a
+memory has no row, if a row is wider than the core less 18 um on each side,
+or if the rows would be less than 18 um apart.
 
 Constraints
 -----------
@@ -782,15 +793,66 @@ congestion in its final report lay on M6. The router found 8,618
 nets across the right edge of the pair of the write buffer and the line
 park, with 7,739 tracks to carry them. The run failed after 97 minutes on
 three threads, on a machine shared with other jobs, and did not reach the
-detailed route. The script was changed to its present form after that run.
-A global route of each placed design alone, outside the make target, left
-congestion with the first version and none with the present one, whose
-worst setup slack after detailed placement was worse (-458.4 ps against
--336.7 ps). A full run of the present script on the same RTL was stopped
-in the repairs after the clock tree, which started from -654.7 ps, when this
-revision landed. A run on this revision's RTL with the unit boundary budgets
-was started with the first version and stopped in global placement for lack
-of time. So the tracker has no layout result on this revision's RTL.
+detailed route. The script was then changed to split every stack into a
+lower and an upper half around a corridor, with the line park and the write
+buffer facing one channel. A global route of each placed design alone,
+outside the make target, left congestion with the first version and none
+with the split stacks, whose worst setup slack after detailed placement was
+worse (-458.4 ps against -336.7 ps). The macros were then placed in rows,
+as described in Macro placement of ang_tracker.
+
+``make pnr-ang_tracker`` was run with the macro rows on the RTL of revision
+``fb6bafa``, with the unit boundary budgets, on two threads. Synthesis gave
+443,405 cells. The worst setup slack at the slow corner was -539.5 ps after
+detailed placement and -512.3 ps after the clock tree and its repairs.
+Global routing finished without congestion, with 6,077 gcell edges over the
+derated capacity by 6,341 tracks, all of them with free tracks. The detailed
+route took 13.5 minutes and left 43 violations, all at the pin edges of nine
+register file tiles, where wires came within spacing of the power bars of
+the macro or shorted to them. Extraction then stopped on 13 nets that touched
+others, and the run failed after about 75 minutes. A run of the split stacks beside
+it on the same RTL needed 2.7 times the extra tracks in its global route
+(15,576 gcell edges over by 16,816 tracks), and after the repairs that follow
+global routing its worst setup slack was -539.0 ps, against -516.0 ps for
+the rows. It was stopped in the detailed route, because the two routes
+together would have run the machine out of memory.
+
+Routing the 27 nets of that report again from scratch, with another seed,
+cleared every violation in a trial on the routed design. The unit's layout
+settings therefore name a hook after the detailed route: the nets named in
+the violation report lose their wires and are routed again, for up to three
+rounds. The flow was resumed from the detailed route of the failed run,
+with its placed and globally routed design, and the report and summary
+steps of the target were run after it. The first round left 26 violations
+and the second none. The resumed steps took about 24 minutes.
+
+======================  ==========
+check                   result
+======================  ==========
+cells after layout      644,007
+area (um²)              97,416
+nets not routed         0
+router DRC violations   0
+antenna violations      0
+setup WC (ps)           -449.0
+hold WC (ps)            +1.5
+setup BC (ps)           -156.2
+hold BC (ps)            +0.5
+======================  ==========
+
+The tracker fails only the setup checks. At the slow corner, 5,464 endpoints
+fail with -635 ns in total. The worst paths run from the entries'
+``ctr_request_q`` through the counter request pick to ``ctr_req_o``
+(-449.0 ps), from ``cfg_i`` through the intake to ``wr_beat_ready_o``
+(-433.8 ps), and from ``mac_rsp_i`` and ``pad_rsp_i`` into the entries'
+``ctr_request_q`` (-341.1 ps). At the fast corner the failing paths cross
+the unit from port to port: ``cfg_i`` to ``wr_beat_ready_o`` (-156.2 ps)
+and ``sweep_req_ready_o`` (-145.7 ps), and ``lane_result_i`` to ``prot_r_o``
+(-151.0 ps). ``cfg_i`` has the ordinary budget of 50 %, and the readies of
+the intake have the 32 % of their split, so a path between them has 18 % of
+the period less the uncertainty. The router times the ports against one
+latency of the virtual clock at both corners, and it warns that the ports
+then read worse than they are.
 
 Equivalence
 -----------
@@ -833,11 +895,17 @@ ang_mcache  0            9
 ang_reenc   0            1
 ==========  ===========  ==========
 
+``make eq-ang_tracker EQ_THREADS=2 EQ_BUDGET_S=4500`` was run on the routed
+netlist of the tracker's macro rows (revision ``fb6bafa``, the resumed route
+of Placement of ang_tracker). It ran out of its budget of 4,500 s without an
+answer (exit status 2), so the tracker's layout is not proved equal to its
+RTL.
+
 Not run
 -------
 
-``ang_tracker`` has not been laid out without faults, so it has no
-equivalence result. ``ang_tree`` and ``ang_mcache`` have been laid out at a
+``ang_tracker`` has no equivalence result: its proof ran out of its budget
+(see Equivalence), and its layout fails the setup checks. ``ang_tree`` and ``ang_mcache`` have been laid out at a
 cache size of 8 KiB only, not at the default of 32 KiB, where the tag rows
 map to macros as well.
 
