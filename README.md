@@ -161,39 +161,42 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | pad lane, AES-128 / AES-256 | 11 / 15 cycles | 11 / 15 | `make test-aes-seed1` |
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
 
-Layout at 425 MHz on ASAP7, unit by unit, every net routed, no router DRC
-violation, worst slack after extraction at the slow (WC) and fast (BC)
-corners. These figures come from one `make pnr` run on revision `edadf5e`,
-with 30 % of the period on every unit port and before the memory port
-registered its responses; each unit but `ang_tree` was proved equal to its
-RTL by `make eq-<unit>` in the same run (`doc/layout.rst`). No unit was
-laid out to the end on this revision's RTL or under the unit boundary
-budgets of `doc/layout.rst`.
+Layout at 425 MHz on ASAP7, unit by unit, worst slack after extraction at
+the slow (WC) and fast (BC) corners (`doc/layout.rst`). The five units that
+this revision changed at their ports were laid out again on its RTL under
+the unit boundary budgets, in one `make pnr` run followed by `make eq`, which
+proved each equal to its RTL. The other rows come from one `make pnr` run on
+revision `edadf5e`, with 30 % of the period on every unit port and before
+the memory port registered its responses, in which each unit but `ang_tree`
+was proved equal to its RTL. Every unit below routed every net with no
+router DRC violation. Three of the new layouts miss setup at the slow
+corner, most of it because the report gives the clock of the port delays
+one latency over both corners (`doc/known_issues.rst`).
 
-| unit | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
-|---|---|---|---|
-| ang_aes | 375,851 | 78.4 / 395.3 | 45.4 / 7.5 |
-| ang_mac | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 |
-| ang_front | 35,334 | 400.5 / 674.8 | 23.0 / 9.3 |
-| ang_mem | 43,774 | 201.5 / 506.4 | 20.1 / 8.5 |
-| ang_policy | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
-| ang_regs | 21,453 | 251.3 / 597.8 | 34.5 / 9.4 |
-| ang_err | 6,143 | 938.5 / 1,233.3 | 34.2 / 9.4 |
-| ang_tree | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 |
-| ang_mcache | 76,048 | 43.1 / 415.0 | 30.5 / 9.1 |
-| ang_reenc | 2,625 | 444.8 / 774.5 | 49.4 / 8.7 |
+| unit | RTL | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
+|---|---|---|---|---|
+| ang_aes | this revision | 384,354 | -50.8 / 109.7 (fails) | 24.9 / 4.3 |
+| ang_front | this revision | 44,986 | -16.6 / 77.8 (fails) | 14.7 / 9.2 |
+| ang_mem | this revision | 46,773 | -82.2 / 82.5 (fails) | 21.4 / 6.5 |
+| ang_reenc | this revision | 2,674 | 58.9 / 408.2 | 53.2 / 9.5 |
+| ang_regs | this revision | 21,492 | 48.2 / 198.2 | 26.8 / 8.3 |
+| ang_mac | `edadf5e` | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 |
+| ang_policy | `edadf5e` | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
+| ang_err | `edadf5e` | 6,143 | 938.5 / 1,233.3 | 34.2 / 9.4 |
+| ang_tree | `edadf5e` | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 |
+| ang_mcache | `edadf5e` | 76,048 | 43.1 / 415.0 | 30.5 / 9.1 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout
-and has no layout result on this revision's RTL. With a macro placement of
-its own (`syn/pnr/ang_tracker/macros.tcl`, first version) on the RTL of
-revision `1e06bf0` and 30 % on every unit port, `make pnr-ang_tracker`
-reached -44.1 ps setup at the slow corner after the clock tree and its
-repairs (the automatic placement had -174 ps at that stage), and global
-routing stopped on congestion between two back-to-back macro stacks. The
-present placement, with corridors through the stacks, routed without
-congestion in a global route of the placed design alone, but its full run
-did not finish before this revision landed (`doc/layout.rst`).
+an 8 KiB metadata cache (`McacheKiB` 8); their RTL has changed since that
+run. `ang_tracker` does not pass layout. With its register files placed in
+rows across the core (`syn/pnr/ang_tracker/macros.tcl`) and its faulty nets
+routed again after the detailed route, on the RTL of revision `fb6bafa`
+(before this revision's tracker changes and the configuration split), it
+routed every net with no DRC violation and met hold (+1.5 / +0.5 ps), but
+missed setup by -449.0 ps at the slow corner and -156.2 ps at the fast one,
+and `make eq-ang_tracker` gave no answer in 4,500 s. These figures come from
+the flow resumed at the detailed route of a `make pnr-ang_tracker` run, not
+from one make call.
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on this revision's RTL, the default build has 1,169,131 cells with +252 ps
