@@ -10,13 +10,21 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``ang_tracker`` has not passed layout, and no layout of it ran to the end
-  on this revision's RTL. Its first macro placement, on the RTL before the
-  registered read response, reached -44.1 ps setup after the clock tree and
-  stopped in global routing on congestion. The present placement has not
-  been through a full ``make pnr-ang_tracker`` (``doc/layout.rst``,
-  Placement of ang_tracker). It has no routed netlist, so no equivalence
-  check either.
+- ``ang_tracker`` does not pass layout. Its best result, after two
+  attempts with three macro placements, comes from the placement in rows
+  on the RTL of ``fb6bafa``: every net routed, no DRC violation, hold met at
+  both corners, and setup missed by -449.0 ps at the slow corner (5,464
+  endpoints, from the counter request pick to ``ctr_req_o``, from ``cfg_i``
+  through the intake to ``wr_beat_ready_o`` and from ``mac_rsp_i`` into the
+  counter request) and by -156.2 ps at the fast corner (``doc/layout.rst``,
+  Placement of ang_tracker). The run was resumed by hand at the detailed
+  route, so no single ``make pnr-ang_tracker`` call has given these figures.
+  Its detailed route leaves violations at the pin edges of the register
+  files, which the flow clears by routing those nets again with another
+  seed. ``make eq-ang_tracker`` had no answer after 4,500 s at about 8 GB.
+  The configuration split and this revision's tracker changes came after
+  that run. The fix is in the tracker's RTL (pipelining the request picks
+  and the intake readies).
 - ``make boundary`` was not run over every unit as one command on this
   revision. Run unit by unit on the RTL of this revision, it passes for
   ``ang_aes``, ``ang_front``, ``ang_mem``, ``ang_reenc`` and ``ang_regs`` (no
@@ -46,9 +54,9 @@ Open items
   ps (``ang_mem``, write response). The other units' layout figures are
   those of ``edadf5e``, with 30 % on every unit port
   (``doc/layout.rst``).
-- ``make eq-ang_tree`` has no answer on the RTL of this revision or the
-  last: it had run 1,620 s of its 3,600 s budget without one when it was
-  stopped, on ``edadf5e``.
+- ``make eq-ang_tree`` has no answer on any recent RTL: it had run 1,620 s
+  of its 3,600 s budget without one when it was stopped, on ``edadf5e``, and
+  ``ang_tree`` was not laid out again on this revision.
 - A counter-mode read with counter and MAC hits returns its first beat
   exactly at the limit of 8 cycles over memory latency
   (``make test-top-counter-perf``), because the memory port's register
