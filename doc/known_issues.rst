@@ -180,10 +180,11 @@ Open items
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
-- ``ang_tree`` (925 lines) and ``ang_tracker_ops`` (795) are over 600
-  lines, but what they hold beyond about 100 and 350 lines of logic is
-  ports, declarations and instance wiring. ``ang_tree_walk`` has 670 lines
-  with its ports and assertions.
+- ``ang_tree`` (931 lines), ``ang_tracker_ops`` (795), ``ang_mem`` (745)
+  and ``ang_tree_walk`` (737) are over 600 lines with their ports,
+  declarations, instance wiring and assertions, and were not split. Without
+  those, about 90, 220, 400 and 340 lines of logic are left, counted by a
+  line filter that was not committed.
 - The simulator's threaded mode at times restarts itself under heavy machine
   load and then runs far slower or stalls, so every run uses one thread
   (``SIM_THREADS``).
