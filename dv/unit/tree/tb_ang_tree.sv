@@ -3565,13 +3565,44 @@ module tb_ang_tree #(
     end
   endtask
 
+  // a read of page B's first line, 300 cycles into reads of page A's lines
+  // with retry by the given number of clients, which stop once it returns
+  task automatic read_beside_reads(input longint page_a, input longint page_b, input int clients,
+                                   output longint waited);
+    longint started, begun, took;
+    bit done;
+    done = 1'b0;
+    started = cycle;
+    took = 0;
+    fork
+      for (int client = 0; client < clients; client++) begin
+        fork
+          automatic int first = client;
+          begin
+            for (int n = 0; !done && cycle < started + 8000; n++) begin
+              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
+            end
+          end
+        join_none
+      end
+      begin
+        tick(300);
+        begun = cycle;
+        read_line(layout.data_line(page_b, 0));
+        took = cycle - begun;
+        done = 1'b1;
+      end
+    join
+    wait fork;
+    waited = took;
+  endtask
+
   // A one-set cache with a 64 GiB range, where the path of one page takes
   // every way. Eight clients read page A with retry, so each read starts a
   // fill that holds A's counter block, while a read of its sibling B walks
   // B's block into the set. The only way B can take is A's block.
   task automatic test_install_hold();
-    longint page_a, page_b, started, waited;
-    bit done;
+    longint page_a, page_b, waited;
     page_a = (longint'(3) << 21) | (longint'(2) << 18) | (longint'(1) << 15) | (longint'(3) << 9)
         | (longint'(2) << 6) | (longint'(1) << 3);
     page_b = page_a + 1;
@@ -3587,29 +3618,7 @@ module tb_ang_tree #(
     install_worst = 0;
     install_waits = 0;
     install_new_holds = 0;
-    done = 1'b0;
-    started = cycle;
-    waited = 0;
-    fork
-      for (int client = 0; client < 8; client++) begin
-        fork
-          automatic int first = client;
-          begin
-            for (int n = 0; !done && cycle < started + 8000; n++) begin
-              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
-            end
-          end
-        join_none
-      end
-      begin
-        tick(300);
-        waited = cycle;
-        read_line(layout.data_line(page_b, 0));
-        waited = cycle - waited;
-        done = 1'b1;
-      end
-    join
-    wait fork;
+    read_beside_reads(page_a, page_b, 8, waited);
     install_check = 1'b0;
     $display("read of page %0d took %0d cycles beside reads of page %0d; installs that found no way %0d, longest wait %0d cycles, holds started meanwhile %0d",
              page_b, waited, page_a, install_waits, install_worst, install_new_holds);
@@ -3795,8 +3804,7 @@ module tb_ang_tree #(
   end
 
   task automatic test_mac_fill_hold();
-    longint page_a, page_b, started, waited;
-    bit done;
+    longint page_a, page_b, waited;
     page_a = 40;
     page_b = 41;
     pages_list.delete();
@@ -3812,29 +3820,7 @@ module tb_ang_tree #(
     mac_fill_refused = 0;
     mac_fill_worst = 0;
     mac_fill_walks = 0;
-    done = 1'b0;
-    started = cycle;
-    waited = 0;
-    fork
-      for (int client = 0; client < 48; client++) begin
-        fork
-          automatic int first = client;
-          begin
-            for (int n = 0; !done && cycle < started + 8000; n++) begin
-              read_line(layout.data_line(page_a, ((first + n) % 8) * 8 + n % 8), 1'b1);
-            end
-          end
-        join_none
-      end
-      begin
-        tick(300);
-        waited = cycle;
-        read_line(layout.data_line(page_b, 0));
-        waited = cycle - waited;
-        done = 1'b1;
-      end
-    join
-    wait fork;
+    read_beside_reads(page_a, page_b, 48, waited);
     mac_fill_check = 1'b0;
     $display("read of page %0d took %0d cycles beside reads of page %0d; walk MAC-line fills %0d, refused %0d, longest wait %0d cycles",
              page_b, waited, page_a, mac_fill_walks, mac_fill_refused, mac_fill_worst);
