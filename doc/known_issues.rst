@@ -234,7 +234,10 @@ properties. Its steps took 124 s (lint), 1,916 s (tests), 10 s (elab), 303 s
 machine whose other jobs held more than five of its eight cores and, for a
 time, all but 1 GB of its memory, so it does not show the time of a run on
 eight free cores. No run on a quiet machine or on two cores was made on this
-revision.
+revision. Commits after ``377e1a6`` change documents, the tracker's layout
+scripts and one shared task of two tree unit tests, which were run again
+after it (``test-tree-install-hold`` passes and ``test-tree-mac-fill-hold``
+fails as listed, each with the figures of the CI run).
 
 The run of ``553577b`` passed 227 tests with the two listed tests failing,
 elab, 29 killed mutants with one waived, all 34 proofs and all 22 simulator
