@@ -25,20 +25,20 @@ Open items
   The configuration split and this revision's tracker changes came after
   that run. The fix is in the tracker's RTL (pipelining the request picks
   and the intake readies).
-- ``make boundary`` was not run over every unit as one command on this
-  revision. Run unit by unit on the RTL of this revision, it passes for
-  ``ang_aes``, ``ang_front``, ``ang_mem``, ``ang_reenc`` and ``ang_regs`` (no
-  unlisted and no listed miss) and for ``ang_tree`` (after the request
-  holding registers and the registered range base, review row 70). The
-  netlists of ``ang_tracker`` and ``ang_tree`` synthesized before the pad,
-  memory request and configuration splits were timed again against them
-  and meet them, but the tracker was not synthesized again for the full
-  check. ``ang_mac``, ``ang_policy`` and ``ang_err`` were last checked on
-  ``9dabdd3``, with no miss. Hold across a unit boundary has no budget, and
-  the check times without wires. ``pad_req_ready_o`` of ``ang_aes`` stays
-  combinational through the pad lane's crypto share in the top, because the
-  requesters count on the fixed pad latency, and the crypto share and the pad
-  pick in the top hold logic that no unit's layout times.
+- ``make boundary`` fails on this revision's RTL (one run over all ten
+  units, 254 s on a quiet machine) with no unlisted path and one listed
+  split missed: in ``ang_tracker`` the memory request's ready
+  ``reenc_wr_req_ready_i`` reaches the sweep store's pick mask with -74 ps
+  against the 40 % of the period that the split leaves the requester. The
+  split leaves ``ang_mem`` +114 ps and the tracker's request valids +97 ps,
+  so the three shares can be balanced to fit, but that was not done because
+  ``ang_mem`` was laid out under the present shares. Every other split and
+  unit port meets its budget (least +20 ps, ``ang_front``, last round).
+  Hold across a unit boundary has no budget, and the check times without
+  wires. ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the
+  pad lane's crypto share in the top, because the requesters count on the
+  fixed pad latency, and the crypto share and the pad pick in the top hold
+  logic that no unit's layout times.
 - Laid out under the unit boundary budgets (``make pnr`` of the five units
   above as one command, then ``make eq``, on this revision's RTL), every
   unit routed with no router DRC violation and was proved equal to its RTL,

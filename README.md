@@ -214,10 +214,9 @@ revision: no input pin of the block reaches a unit other than the one that
 owns its port (1,340 input bits; only APB select, enable and write reach
 `apb_pready_o` and `apb_pslverr_o`, pin to pin inside `ang_regs`). The unit
 readies that missed their boundary budgets now come from registers, or
-their paths have listed splits, and `make boundary` passes unit by unit for
-the six units changed at their ports (`ang_aes`, `ang_front`, `ang_mem`,
-`ang_reenc`, `ang_regs`, `ang_tree`). It was not run over every unit as one
-command on this revision (`doc/known_issues.rst`).
+their paths have listed splits. `make boundary` over all ten units finds
+no unlisted path, but fails on one listed split: a memory request ready of
+`ang_tracker` misses its share by 74 ps (`doc/known_issues.rst`).
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
 measured in full on revision `edadf5e`, before this revision's RTL: three
