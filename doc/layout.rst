@@ -296,8 +296,8 @@ that run, timed again with the new shares: the front's ``rd_line_valid_o``
 takes 844 ps, the tracker's intake 473 ps, ``ang_reenc``'s
 ``sweep_req_ready_i`` 650 ps, and every other side less. The tracker then
 meets every port path of that netlist with +21 ps. On the present revision
-``make boundary-ang_tracker`` meets every side of the three (least +24 ps),
-but the full ``make boundary`` has not been run.
+``make boundary-ang_tracker`` met every side of the three (least +24 ps)
+before the splits below were added.
 
 The pad request runs from the request register of the tracker or the tree
 through the pad pick of ``ang_crypto_share`` into ``ang_aes``, whose ready
@@ -432,9 +432,20 @@ new splits without a new synthesis, meet both new splits on their sides, with
 the least slack +69 ps (the tracker's ``reenc_wr_req_ready_i``) and +147 ps
 (the tree's ``pad_req_o``), and +215 ps for the tracker's
 ``pad_req_ready_i`` at 33 %. The tracker misses only at ``cfg_i`` into the
-request registers of its entries (-17 ps), and the tree keeps its three
-misses of the table (-339, -323 and -86 ps on this revision). The other units
-were not run on this revision.
+request registers of its entries (-17 ps), and the tree kept its three
+misses of the table (-339, -323 and -86 ps), which its request holding
+registers and registered range base then removed (design review, row 70).
+
+``make boundary`` over all ten units on the RTL of ``377e1a6`` (254 s on a
+quiet machine, five units at a time) found no unlisted path and one listed
+split missed: ``reenc_wr_req_ready_i`` of ``ang_tracker`` reaches the pick
+mask of the sweep store with -74 ps against the 40 % of the memory request
+that the requester gets. In the same run ``ang_mem`` has +114 ps on its 15 %
+and the tracker's request valids +97 ps on their 45 %, so the shares can be
+balanced to fit. They were left as they are because ``ang_mem`` was laid
+out with them. Every other split meets its budget, the least being +20 ps
+(``ang_front``, last round), +61 ps (``ang_mem``, write response) and +79 ps
+(the tracker's intake).
 
 The five changed units were then laid out with these constraints
 (``make -k pnr PNR_UNITS="ang_aes ang_front ang_mem ang_reenc ang_regs"
