@@ -110,7 +110,7 @@ module ang_front_rmerge
   assign load_bypass = accept && grant[SourceBypass];
   assign load_refused = accept && grant[SourceRefused];
   assign spare_fill = prot_in && !load_prot;
-  assign byp_spare_fill = byp_in && !(load_bypass && !byp_spare_valid_q);
+  assign byp_spare_fill = byp_in && !load_bypass;
   assign byp_beat = byp_spare_valid_q ? byp_spare_q : byp_r_i;
 
   assign prot_r_ready_o = prot_ready_q;
