@@ -415,7 +415,8 @@ The decode uses the range registers as they currently read. Let
      - Enabled
      - Disabled
    * - protected range
-     - ``PBASE`` to ``PBASE + P - 1``, less the table region
+     - The P-aligned block that holds ``PBASE`` (``PBASE`` to
+       ``PBASE + P - 1`` once ``LOCK`` is set), less the table region
      - Line operations by page mode
      - SLVERR, not logged
    * - table region
@@ -1016,7 +1017,8 @@ beat or its B has been sent.
    * - Writes to one protected line, any IDs
      - Take effect in the order their AWs were accepted, and within a burst in
        beat order. Each write operation replaces its bytes of the line as a
-       whole
+       whole. A line's memory write can already carry the bytes of later
+       writes to the line
    * - Reads and writes of one protected line
      - The engine orders them in one sequence per line that keeps writes in AW
        order. A read is placed after every write that completed before the
@@ -1038,7 +1040,8 @@ beat or its B has been sent.
        and its address channel stalls behind it, until those responses have
        been sent. AR and AW IDs are counted separately. Each address channel
        follows up to 32 IDs with up to 255 requests each, and a request
-       beyond either limit waits in the same way
+       beyond either limit waits in the same way. The request stage holds up
+       to two such requests before the channel stalls
    * - R beats
      - Beats of one burst in order, bursts of one ID in AR order. Beats of
        different IDs can interleave at any beat boundary. The engine never
@@ -1155,7 +1158,8 @@ to a full command queue.
      - Writing 1 sets the bit, writing 0 has no effect, and only reset clears
        it
    * - WC
-     - Read only, and any write clears the value to zero. Events that the
+     - Read only, and any write clears the value to zero, whatever its
+       strobes. Events that the
        counter takes in the access phase of the write are kept and counted
        from zero, so a clear that meets an increment loses no event
 
@@ -1320,7 +1324,8 @@ Register map
      - ``RETRY_COUNT``
      - WC
      - 0
-     - Checks and fetches that passed on their retry, bits 15:0, saturating
+     - Checks, fetches and sweep reads and writes that passed on their
+       retry, bits 15:0, saturating
    * - 0x100
      - ``CMD_ADDR_LO``
      - RW
@@ -1481,7 +1486,9 @@ the first cycle after reset.
        `Address decode`_). It can be set in the same write as ``ENABLE``
 
 A refused write sets ``STATUS.CFG_ERROR``, and the next write to ``CTRL``
-that is not refused clears it.
+that is not refused clears it. A write counts as refused when any field of it
+is refused, and its other fields still take effect. A write with lane 0
+unstrobed changes neither ``CTRL`` nor ``CFG_ERROR``.
 
 .. list-table:: ``STATUS``
    :header-rows: 1
@@ -1886,8 +1893,9 @@ Opcodes 0 and 8 to 15 complete at once with ``BAD_ARG``.
        valid
    * - 2
      - ``BAD_ARG``
-     - Unknown opcode, a ``PAGE_INIT`` or ``INVALIDATE_PAGES`` address outside
-       the protected range, a ``TABLE_*`` address outside the page and policy
+     - Unknown opcode, a ``PAGE_INIT`` address outside the protected range,
+       an ``INVALIDATE_PAGES`` address outside the protected range while
+       ``ALL`` is 0, a ``TABLE_*`` address outside the page and policy
        tables, or a ``TABLE_WRITE`` with a zero mask
    * - 3
      - ``REFUSED``
@@ -1906,14 +1914,18 @@ Opcodes 0 and 8 to 15 complete at once with ``BAD_ARG``.
      - ``TABLE_READ`` or ``TABLE_WRITE`` on a table page that is not
        initialized (default build)
 
-The code follows the error type of the command's first failure: types 1, 2
-and 13 give ``INTEGRITY``, 3 to 6 give ``MEMORY``, 7 to 11 and 14 give
-``REFUSED``, and 12 gives ``UNINIT``.
+``NOT_READY`` is checked before ``BAD_ARG``. The code follows the error type
+of the command's first failure: types 1, 2 and 13 give ``INTEGRITY``, except
+that a memory error response on the command's own table line gives
+``MEMORY``, logged as type 13. Types 3 to 6 give ``MEMORY``, 7 to 11 and 14
+give ``REFUSED``, and 12 gives ``UNINIT``.
 
 An ``INTEGRITY`` or ``MEMORY`` result is also logged, with the type a user
 access would get (13 for a table line, 2 or 4 for tree metadata, 5 for a line
 write), the command's line, and the cause write for ``PAGE_INIT`` and
-``TABLE_WRITE`` and read for ``TABLE_READ``. Other results are not logged. A
+``TABLE_WRITE`` and read for ``TABLE_READ``. For ``PAGE_INIT`` this is the
+page's first line, except that each failed line write is logged at its own
+line as type 5, one entry each. Other results are not logged. A
 failed command never contains a key ID.
 
 Bring-up
@@ -2140,7 +2152,8 @@ advances ``RETRY_COUNT``.
 Failed write-backs
 ~~~~~~~~~~~~~~~~~~
 
-A metadata write-back that gets an error B is issued once more. If that fails
+A metadata write-back that gets an error B is issued once more. A write-back
+that passes on its second issue is not counted in ``RETRY_COUNT``. If that fails
 too, type 6 is logged with the metadata line's address and no key ID. The line
 then moves to a four-entry failed-write-back buffer on chip, in which MAC
 lines can take at most two entries, so that two always remain for counter
