@@ -253,6 +253,9 @@ if {[dict exists $block_pins $design]} {
   port_delays [ports_of_direction $pins output] output $pin_share
 }
 
+# rst_ni reaches every unit straight from the pin of the block
+port_delays [get_ports rst_ni] input $pin_share
+
 # listed paths
 dict for {path units} $port_splits {
   if {[dict exists $units $design]} {
@@ -262,7 +265,10 @@ dict for {path units} $port_splits {
   }
 }
 
-# the asynchronous reset is released through a synchronizer outside the block
-set_false_path -from [get_ports rst_ni]
+# rst_ni is asserted asynchronously but released on a clock edge by the
+# synchronizer outside the block. only the assertion is false, so the release
+# keeps the port delays above and is timed as recovery and removal at every
+# reset pin and as setup and hold where the reset gates a ready.
+set_false_path -fall_from [get_ports rst_ni]
 
 set_load 2.0 [all_outputs]

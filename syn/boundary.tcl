@@ -1,6 +1,7 @@
 # port paths of one synthesized unit that miss their budget
 source [file join [file dirname [info script]] sta_load.tcl]
 read_sdc $::env(STA_SDC)
+source [file join [file dirname [info script]] reset_checks.tcl]
 
 # ports with a split of their own
 set split_names {}
@@ -135,6 +136,13 @@ foreach line [lsort -real -index 0 $lines] {
 }
 foreach line $splits {
   puts $channel $line
+}
+
+# release of rst_ni, met or not; removal and hold are not among the misses
+set release [release_slacks]
+foreach check {recovery removal release_setup release_hold} {
+  puts $channel [format "%s reset %s %s %d %d" $top [slack_ps [dict get $release $check]] $check \
+    [dict get $release reset_pins] [dict get $release async_pins]]
 }
 puts $channel "# end of $top"
 close $channel

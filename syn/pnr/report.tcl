@@ -14,14 +14,17 @@ read_sdc $results/6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
-# worst slack per corner, in ps
+source [file join [file dirname [info script]] .. reset_checks.tcl]
+
+# worst slack per corner and kind of check, in ps
 set channel [open $report w]
 foreach corner {WC BC} {
-  foreach {check limit} {setup max hold min} {
-    set slack [worst_slack -$limit -corner $corner]
-    puts $channel "$corner $check [format %.1f $slack]"
+  set slacks [release_slacks -corner $corner]
+  foreach check {setup hold recovery removal release_setup release_hold} {
+    puts $channel "$corner $check [slack_ps [dict get $slacks $check]]"
   }
 }
+puts $channel "reset_pins [dict get $slacks reset_pins] [dict get $slacks async_pins]"
 
 # signal nets with more than one pin and no wire
 set unrouted 0
@@ -43,4 +46,8 @@ close $channel
 foreach corner {WC BC} {
   report_checks -corner $corner -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1
   report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1
+  report_checks -corner $corner -path_group asynchronous -path_delay min_max -group_path_count 3 \
+    -fields {fanout cap slew} -digits 1
+  report_checks -corner $corner -rise_from [get_ports rst_ni] -path_delay min_max -group_path_count 3 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
 }

@@ -6,13 +6,19 @@ Usage: summary.py UNIT WORK_DIR LOG_DIR RESULTS_DIR
 WORK_DIR holds the synthesis statistics and the slack file written by
 report.tcl, LOG_DIR the flow's metrics and RESULTS_DIR its layouts. Any
 missing figure fails the unit, as do a router DRC or antenna violation, an
-unrouted net, negative slack and a missing GDS.
+unrouted net, negative slack of any check (recovery and removal included),
+a reset pin left untimed and a missing GDS.
 """
 
 import json
 import pathlib
 import re
 import sys
+
+
+# checks of the slack file; the release checks time the rising edge of rst_ni,
+# as recovery and removal at reset pins and as setup and hold where it is logic
+CHECKS = ("setup", "hold", "recovery", "removal", "release_setup", "release_hold")
 
 
 def read_metrics(path):
@@ -66,17 +72,29 @@ def main():
     if slack_file.is_file():
         for line in slack_file.read_text().splitlines():
             fields = line.split()
-            if len(fields) == 3 and fields[1] in ("setup", "hold"):
-                figures[f"{fields[0]} {fields[1]}"] = float(fields[2])
+            if len(fields) == 3 and fields[1] in CHECKS:
+                figures[f"{fields[0]} {fields[1]}"] = None if fields[2] == "none" else float(fields[2])
             elif len(fields) == 2 and fields[0] == "unrouted":
                 row["unrouted"] = int(fields[1])
+            elif len(fields) == 3 and fields[0] == "reset_pins":
+                row["reset_pins"] = f"{fields[1]}/{fields[2]}"
+                if fields[1] != fields[2]:
+                    failures.append(f"{fields[1]} of {fields[2]} reset pins timed")
             else:
                 failures.append(f"unparsed line in slack file: {line!r}")
-    for key in ("WC setup", "WC hold", "BC setup", "BC hold"):
-        if key not in figures:
-            failures.append(f"no {key} slack")
-        elif figures[key] < 0:
-            failures.append(f"{key} slack {figures[key]:.1f} ps")
+    for corner in ("WC", "BC"):
+        for check in CHECKS:
+            key = f"{corner} {check}"
+            if key not in figures:
+                failures.append(f"no {key} slack")
+            elif figures[key] is None:
+                # only where the reset gates logic
+                if check not in ("release_setup", "release_hold"):
+                    failures.append(f"no {key} path")
+            elif figures[key] < 0:
+                failures.append(f"{key} slack {figures[key]:.1f} ps")
+    if "reset_pins" not in row:
+        failures.append("no reset pin count")
     if "unrouted" not in row:
         failures.append("no unrouted-net count")
     elif row["unrouted"] != 0:
@@ -96,6 +114,13 @@ def main():
         f"wc_hold_ps={shown('WC hold', '{:.1f}')}",
         f"bc_setup_ps={shown('BC setup', '{:.1f}')}",
         f"bc_hold_ps={shown('BC hold', '{:.1f}')}",
+        f"wc_recovery_ps={shown('WC recovery', '{:.1f}')}",
+        f"wc_removal_ps={shown('WC removal', '{:.1f}')}",
+        f"bc_recovery_ps={shown('BC recovery', '{:.1f}')}",
+        f"bc_removal_ps={shown('BC removal', '{:.1f}')}",
+        f"wc_release_ps={shown('WC release_setup', '{:.1f}')}/{shown('WC release_hold', '{:.1f}')}",
+        f"bc_release_ps={shown('BC release_setup', '{:.1f}')}/{shown('BC release_hold', '{:.1f}')}",
+        f"reset_pins={shown('reset_pins')}",
         f"drc={shown('drc')}",
         f"antenna={shown('antenna')}",
         f"unrouted={shown('unrouted')}",
