@@ -179,9 +179,24 @@ The clock ``clk`` on ``clk_i`` has a period of 2,353 ps (425 MHz) and 50 ps of
 uncertainty for setup and hold. Every pin of the block other than ``clk_i``
 has a maximum delay of 30 % and a minimum delay of 5 % of the period, and
 outputs have a load of 2 fF. The ports of a unit get the maximum delays of
-Unit boundaries below and the same minimum delay. The asynchronous reset
-``rst_ni`` is released by a synchronizer outside the block, so paths from it
-are false. Resets are not buffered in synthesis, and no reset pin is timed.
+Unit boundaries below and the same minimum delay.
+
+The reset ``rst_ni`` is asserted asynchronously and released on a rising edge
+of ``clk_i`` by the SoC's reset synchronizer. Only its assertion, the falling
+edge, is a false path. Its release is timed as recovery and removal at every
+reset pin, and as setup and hold where it is logic: in the readies of
+``ang_front``, ``ang_mem``, ``ang_tree`` and ``ang_reenc``, and in the APB
+access of ``ang_regs``. The pin drives every unit directly, so ``rst_ni`` keeps
+the delays of a block pin (30 % and 5 %) in every unit. Under the unit rule of
+50 % the sweep start ready of ``ang_reenc``, which is ``rst_ni`` itself, would
+have had no time left.
+
+Synthesis leaves the reset net unbuffered, together with the logic that reads
+it, and the router buffers it in its repair after placement. Timed before
+layout, the reset is therefore an ideal net from the pin, and the recovery
+slack of a synthesized netlist is the time left for the buffers that layout
+adds. The release paths through logic are timed on the gates that synthesis
+built.
 
 The port delays refer to a virtual clock, ``clk_ports``. From the floorplan
 on, the router gives the virtual clock the earliest and latest arrival of the
@@ -485,22 +500,130 @@ merged GDS                ``6_final.gds`` is written
 setup slack not negative  worst setup slack at ``WC`` and ``BC``, with
                           parasitics extracted from the routed layout
 hold slack not negative   worst hold slack at ``WC`` and ``BC``, likewise
+recovery and removal      worst recovery and removal slack at every reset
+slack not negative        pin, at ``WC`` and ``BC``, likewise
+release slack not         worst setup and hold slack of the paths from the
+negative                  rising edge of ``rst_ni`` through logic, at ``WC``
+                          and ``BC``, where the unit has such paths
+every reset pin timed     the reset pins that ``rst_ni`` reaches all have a
+                          recovery check
 ========================  ====================================================
 
-``syn/pnr/summary.py`` checks these and writes the summary. The report step
-also writes the three worst setup and hold paths at each corner to
-``timing.log`` in the unit's folder.
+``syn/pnr/summary.py`` checks these and writes the summary. Setup and hold
+there leave out recovery and removal, which have columns of their own. The
+report step also writes the three worst paths of each kind at each corner,
+and those from the rising edge of ``rst_ni``, to ``timing.log`` in the unit's
+folder.
+
+The timing of a synthesized netlist (``make synth`` and
+``make synth-unit``) and ``make boundary`` give the same reset figures at the
+slow corner and fail when one is negative or a reset pin is left untimed.
 
 Equivalence is checked by its own target, described below. The gate-level
 test of the synthesized netlist is not part of ``make pnr``.
 
+Reset release
+-------------
+
+Every figure of this section was measured on the RTL of revision
+``965b135`` with the constraints and scripts of revision ``40982e9``, which
+time the release of ``rst_ni``. Slack is in ps.
+
+Synthesized and timed at the slow corner (``make synth-default``,
+``SYN_THREADS=2``), the default top has 1,171,110 cells and 45,864 reset
+pins, every one of them timed. The reset net is ideal there, so the recovery
+slack is the time left for the buffers that layout adds to it.
+
+==============================  =======
+check                           slack
+==============================  =======
+setup                           +238.4
+hold                            -0.2
+recovery                        +1609.6
+removal                         +24.8
+release through logic, setup    +666.5
+release through logic, hold     +114.4
+==============================  =======
+
+The latest release path runs from ``rst_ni`` through the write ready of
+``ang_front`` into its write credit counter (``u_front.w_credit_q``). The
+hold path runs from a tag row register of the MAC bank of the 32 KiB
+metadata cache into its macro (``u_mac_bank.tag_row4_q``) and does not
+involve the reset. ``make boundary-<unit>`` for the units below but
+``ang_mcache`` found no port path over budget and no missed reset check.
+
+The units below were laid out one at a time (``make pnr-<unit>
+PNR_THREADS=2``), and each routed netlist was proved equal to its RTL
+(``make eq-<unit> EQ_THREADS=2``). ``ang_mcache`` took four threads and
+has an 8 KiB cache. ``ang_regs`` and ``ang_mem`` were laid out on their
+present RTL, which changes in this round. In each unit the router
+buffered the reset net from the input buffer of ``rst_ni`` in its repair
+after placement.
+
+==========  ======  ======  ===  ===========
+unit        cells   reset   DRC  result
+            after   pins
+            layout
+==========  ======  ======  ===  ===========
+ang_reenc   2,669   46      0    pass
+ang_err     6,136   190     0    pass
+ang_regs    21,505  2,379   0    pass
+ang_policy  31,189  1,124   0    pass
+ang_front   43,056  751     0    fails setup
+ang_mem     47,040  232     0    fails setup
+ang_mcache  71,228  2,586   0    pass
+==========  ======  ======  ===  ===========
+
+==========  ======  ======  =====  ========  =======  =======  =======
+unit        corner  setup   hold   recovery  removal  release  release
+                                                      setup    hold
+==========  ======  ======  =====  ========  =======  =======  =======
+ang_reenc   WC      102.9   53.6   1408.1    50.1     254.1    225.6
+ang_reenc   BC      324.6   9.9    1464.8    77.3     324.6    162.2
+ang_err     WC      468.9   34.1   1491.5    67.1     none     none
+ang_err     BC      771.6   9.3    1492.2    93.2     none     none
+ang_regs    WC      69.0    39.8   1024.2    80.8     575.9    248.7
+ang_regs    BC      213.1   8.3    1263.8    102.9    704.0    181.6
+ang_policy  WC      226.9   20.1   1285.5    78.4     none     none
+ang_policy  BC      431.9   8.7    1363.5    110.6    none     none
+ang_front   WC      -10.7   18.8   1273.3    59.9     359.8    171.3
+ang_front   BC      102.5   9.3    1368.1    98.6     641.1    148.4
+ang_mem     WC      -81.5   24.3   1274.4    95.8     301.1    86.4
+ang_mem     BC      89.1    9.2    1363.4    115.2    438.5    112.7
+ang_mcache  WC      36.2    25.8   800.4     210.9    none     none
+ang_mcache  BC      414.1   9.0    1107.4    182.4    none     none
+==========  ======  ======  =====  ========  =======  =======  =======
+
+Every unit routed every net, with no antenna violation, and every reset pin
+that ``rst_ni`` reaches was timed. ``ang_err``, ``ang_policy`` and
+``ang_mcache`` use ``rst_ni`` only at reset pins. The proofs took 1 s
+(``ang_reenc``, ``ang_err``), 4 s (``ang_regs``), 6 s (``ang_policy``), 7 s
+(``ang_front``, ``ang_mem``) and 10 s (``ang_mcache``), each with exit
+status 0.
+
+Every reset check is met at both corners. The least margins are the
+removal of ``ang_reenc`` at ``WC`` (+50.1 ps) and the release hold of
+``ang_mem`` at ``WC`` (+86.4 ps). The router builds the reset net as chains
+of buffers that repair slew and load, not as a balanced tree, so its delay
+grows with the die. At ``WC`` it takes about 190 ps in ``ang_reenc``,
+600 ps in ``ang_regs`` and 820 ps in ``ang_mcache`` (18 buffers across a die
+of 35,000 um²), against a recovery budget of about 1,600 ps in every unit.
+
+The two setup misses are the port paths given in Unit boundaries and do
+not involve the reset: in ``ang_front`` the last round
+from ``prot_r_valid_i`` into the R merge (``u_rmerge.hold_q``), and in
+``ang_mem`` the read beat from the response queue counts to
+``data_rd_rsp_o``, which is captured with the fast corner's latency of the
+virtual clock.
+
 Results
 -------
 
-Every figure in the table below was measured by one run of ``make pnr``
-on the final RTL of this revision (``edadf5e``), on the default build at
-425 MHz, with the tracker laid out first (``make -k pnr-ang_tracker pnr
-eq``). Cells after synthesis are those of the synthesized netlist. Cells
+The figures of this section were measured while ``rst_ni`` was a false
+path, so no reset check was made. Every figure in the table below was
+measured by one run of ``make pnr`` on the RTL of revision ``edadf5e``, on
+the default build at 425 MHz, with the tracker laid out first
+(``make -k pnr-ang_tracker pnr eq``). Cells after synthesis are those of the synthesized netlist. Cells
 after layout are the standard cells of the finished layout without taps and
 fillers, so they include clock, repair and hold buffers. Area is that of the
 cells and macros, and slack is the worst at each corner after extraction.
@@ -915,10 +1038,17 @@ RTL.
 Not run
 -------
 
+``ang_tracker``, ``ang_aes``, ``ang_tree`` and ``ang_mac`` have not been
+laid out with the release of ``rst_ni`` timed, so their recovery and removal
+are unchecked after layout. Their reset nets cross the largest dies, where
+the chains of Reset release are longest. The default top is timed with the
+reset as an ideal net only (Reset release), and the wiring of ``rst_ni``
+from the pin of the block to the units is timed by no layout.
+
 ``ang_tracker`` has no equivalence result: its proof ran out of its budget
-(see Equivalence), and its layout fails the setup checks. ``ang_tree`` and ``ang_mcache`` have been laid out at a
-cache size of 8 KiB only, not at the default of 32 KiB, where the tag rows
-map to macros as well.
+(see Equivalence), and its layout fails the setup checks. ``ang_tree`` and
+``ang_mcache`` have been laid out at a cache size of 8 KiB only, not at the
+default of 32 KiB, where the tag rows map to macros as well.
 
 Macro models
 ------------
