@@ -545,12 +545,34 @@ release through logic, setup    +666.5
 release through logic, hold     +114.4
 ==============================  =======
 
+``make synth-minimal`` gives the minimal build 732,612 cells and 24,676
+reset pins, all timed, with +263.4 ps setup, +8.5 ps hold, +1,609.6 ps
+recovery, +24.8 ps removal and +657.6 ps and +151.4 ps on the release paths.
+
 The latest release path runs from ``rst_ni`` through the write ready of
 ``ang_front`` into its write credit counter (``u_front.w_credit_q``). The
 hold path runs from a tag row register of the MAC bank of the 32 KiB
 metadata cache into its macro (``u_mac_bank.tag_row4_q``) and does not
 involve the reset. ``make boundary-<unit>`` for the units below but
 ``ang_mcache`` found no port path over budget and no missed reset check.
+
+The units that were not laid out meet every reset check of
+``make boundary-<unit>``, with the reset net ideal. Their reset pins are
+these, and the release paths through logic of ``ang_tree`` are its response
+readies, which are ``rst_ni`` itself.
+
+===========  ==========  ========  =======  =============  ============
+unit         reset pins  recovery  removal  release setup  release hold
+===========  ==========  ========  =======  =============  ============
+ang_mac      6           +1612.9   +39.4    none           none
+ang_aes      382         +1609.6   +24.8    none           none
+ang_tree     11,955      +1609.6   +24.8    +396.0         +209.9
+ang_tracker  23,351      +1609.6   +24.8    none           none
+===========  ==========  ========  =======  =============  ============
+
+The same run of ``make boundary-ang_tracker`` misses its listed split of the
+memory request at ``reenc_wr_req_ready_i`` by 74 ps, as given in Unit
+boundaries.
 
 The units below were laid out one at a time (``make pnr-<unit>
 PNR_THREADS=2``), and each routed netlist was proved equal to its RTL
