@@ -103,6 +103,11 @@ TOP_BASE += read-burst-mix:read_burst_mix:1
 TOP_BASE += write-once-race:write_once_race:1
 TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reuse:1
 
+# plain completions beside a full-rate read stream, B order per ID while a
+# write waits, and line locks under page-strided traffic
+TOP_BASE += lock-stride:lock_stride:1
+TOP_MINIMAL_ONLY := plain-stream-walk:plain_stream_walk:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
@@ -131,6 +136,7 @@ $(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call
 # the minimal build; the notree runs keep the tree off with AES-256 on
 $(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 $(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))-minimal$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_minimal),TOP_MINIMAL_TESTS))))
+$(foreach t,$(TOP_MINIMAL_ONLY),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
