@@ -188,19 +188,39 @@ Lines complete one a cycle through a timeline of 15 places. A lane operation
 takes its place at issue, 9 places from the end for an AES-128 key and 13
 for AES-256, and its result returns as it leaves. A keystream takes a lane
 result cycle but no place, because its result goes to the tracker's keystream
-store. A finished counter-mode check or commit enters at the end, behind the
-place about to leave, when that place is empty. Finished counter-mode lines
-wait there oldest first. A lane operation issued every cycle leaves no place
-empty, so once the oldest line has waited 2 cycles (``CompletionWaitLimit``),
-the step's lane launches and the returning data are turned away until the
-AES-128 issue position is free (no AES-256 operation was issued 4 cycles
-before). That cycle issues nothing into the timeline, and the
-empty place it leaves reaches the end 9 cycles later. No other gap is made
-while one travels, and the next oldest line starts its count of 2 only after
-the line before has entered. Keystreams are not turned away. The oldest line
-therefore completes at most 15 cycles (``CompletionWaitMax``) after it became
-the oldest, which the assertion ``ops_completion_wait_bound`` checks. Plain
-completions wait while a counter-mode line waits.
+store. A completion that needs no lane enters at the end, behind the place
+about to leave, when that place is empty. Such completions are finished
+counter-mode checks and commits, which wait oldest first, and plain
+deliveries, merges, commits and failures, which launch through the step
+choice. A counter-mode line goes first when both are ready. A lane operation
+issued every cycle leaves no place empty, and counter-mode lines finishing
+every cycle leave no end place to plain steps, so both kinds have a bounded
+wait. For counter-mode lines the oldest line waits. For plain steps a plain
+turn waits, which passes round robin over the trackers that have a plain step
+due with its room (commit queue room for a commit, error queue room for a
+failure). The turn ends when its step launches or loses its room, and passes
+on 2 cycles later.
+
+Once the oldest counter-mode line or the plain turn has waited 2 cycles
+(``CompletionWaitLimit``), the step's lane launches and the returning data are
+turned away until the AES-128 issue position holds no lane operation (no
+AES-256 operation was issued 4 cycles before). That cycle issues nothing into
+the timeline, and the empty place it leaves reaches the end 9 cycles later.
+Keystreams are not turned away. When both kinds wait, the gap goes to the kind
+that did not have the last one. A counter-mode line takes its gap as it
+arrives. The plain turn's step is chosen in the cycle before, ahead of the
+AES-128 turn, and counter-mode lines leave it the gap. No other gap is made
+while one travels, nor in the 10 cycles after a plain step's gap has arrived.
+
+From the start of the hold to the arrival of the gap takes at most 13 cycles.
+A waiting line or turn may first see such a round for the other kind and the
+10 cycles after it, so it completes at most 38 cycles (``CompletionWaitMax``)
+after it became the oldest line or took the turn. The assertions
+``ops_completion_wait_bound`` and ``ops_plain_wait_bound`` in
+``ang_tracker_launch`` check the 38 cycles for each kind, and
+``ops_plain_turn_launch`` checks that the turn's step launches into its gap.
+While k trackers have a plain step due, each launches within 40k cycles of
+becoming due, as long as every one of them keeps its room.
 
 A lane step or returning data of an AES-128 key cannot issue exactly 4 cycles
 after an AES-256 operation, keystreams included, because the two results would
@@ -210,16 +230,18 @@ trackers that have one due. A tracker takes the turn in the cycle after its
 step becomes due, unless another holds it, and keeps it until the step
 launches or is no longer due. From the fifth cycle of the turn (after
 ``ShortWaitLimit``, 4 cycles), the step is the step choice in every cycle in
-which it could launch, and no AES-256 operation issues on the lanes except a
+which it could launch, except the cycle in which a plain turn's step is
+chosen for its gap, and no AES-256 operation issues on the lanes except a
 keystream choice at its own limit. Returning AES-256 read data is parked
 meanwhile.
 
 A completion hold and the turn's step need the same free AES-128 issue
 position. The hold wins that cycle, and the step launches in a later cycle
-in which the position is free, because no other hold follows for 9 cycles.
-The AES-256 results issued before the turn take up to 4 more cycles to pass,
-the choice ahead of the launch takes one, and keystream choices at their
-limit and one completion gap take at most 3, so the step launches at most 12
+in which the position is free, because neither another hold nor a plain step
+launched into a gap follows for 8 cycles. The AES-256 results issued before
+the turn take up to 4 more cycles to pass, the choice ahead of the launch
+takes one, and keystream choices at their limit and one completion gap or
+plain step in a gap take at most 3, so the step launches at most 12
 cycles (``ShortWaitMax``) after it took the turn. The assertion
 ``ops_short_wait_bound`` checks the 12 cycles. The next tracker takes the turn
 2 cycles after the launch, so while k trackers have an AES-128 lane step due,

@@ -39,6 +39,8 @@ module ang_tracker_lanes
     output logic short_free_o,
     output logic long_free_o,
     output logic plain_free_o,
+    output logic short_place_free_o,
+    input  logic plain_turn_i,
     output logic lanes_up_o,
     input  logic keys_ready_i,
 
@@ -109,11 +111,13 @@ module ang_tracker_lanes
   logic [TrackerIdxWidth-1:0] keystream_idx_q[SlotDepth];
   logic [TrackerIdxWidth-1:0] keystream_idx_d[SlotDepth];
 
-  // timeline slots free for a new completion, counter-mode checks first
+  // timeline slots free for a new completion, counter-mode checks first but
+  // in the plain turn's gap
   assign short_free_o = (slot_q[ShortSlot].kind == EvNone) && !keystream_valid_q[ShortSlot];
-  assign long_free_o  = (slot_q[LongSlot].kind == EvNone) && !keystream_valid_q[LongSlot];
-  assign ctr_free_o   = (slot_q[1].kind == EvNone);
-  assign plain_free_o = (slot_q[1].kind == EvNone) && !ctr_want_i;
+  assign long_free_o = (slot_q[LongSlot].kind == EvNone) && !keystream_valid_q[LongSlot];
+  assign short_place_free_o = (slot_q[ShortSlot].kind == EvNone);
+  assign ctr_free_o = (slot_q[1].kind == EvNone) && !plain_turn_i;
+  assign plain_free_o = (slot_q[1].kind == EvNone) && (!ctr_want_i || plain_turn_i);
 
   // the lanes wait for the key-slot sweep after reset, then never stall a
   // request whose result slot is free. The flag follows the cipher's sweep
@@ -379,6 +383,7 @@ module ang_tracker_lanes
       lanes_long_slot_free,
       (port_lane_i && !port_short_i) || (act_lane_i && !act_short_i) || (keystream_i && !keystream_short_i) |-> long_free_o)
   `ANG_ASSERT(lanes_plain_slot_free, port_plain_i || act_plain_i |-> plain_free_o)
+  `ANG_ASSERT(lanes_plain_turn_slot, plain_turn_i |-> slot_q[1].kind == EvNone && act_plain_i)
   `ANG_ASSERT(lanes_beat_merge_apart, !(buffer_busy_o && beat_take_o))
 
 endmodule

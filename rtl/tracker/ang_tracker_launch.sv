@@ -19,6 +19,7 @@ module ang_tracker_launch
     input logic short_free_i,
     input logic long_free_i,
     input logic plain_free_i,
+    input logic short_place_free_i,
     input logic commit_room_i,
     input logic commit_spare_i,
     input logic err_room_i,
@@ -44,7 +45,8 @@ module ang_tracker_launch
     output logic    [TrackerIdxWidth-1:0] keystream_idx_o,
     output logic                          keystream_short_o,
     output logic                          lanes_held_o,
-    output logic                          long_open_o
+    output logic                          long_open_o,
+    output logic                          plain_turn_o
 );
 
   localparam int unsigned Num = NumTrackers;
@@ -71,8 +73,10 @@ module ang_tracker_launch
   // lane, slot or queue room is checked again. a launch owns its lane or slot,
   // and returning data that meets it is parked.
   logic [TrackerIdxWidth-1:0] next_act_idx;
-  logic pick_valid_q, pick_short_q, pick_feasible;
+  logic pick_valid_q, pick_short_q, pick_feasible, pick_plain_room;
   action_e pick_kind_q;
+  logic plain_pick, plain_turn;
+  logic [TrackerIdxWidth-1:0] plain_owner_q;
 
   ang_tracker_arb #(
       .Num(Num)
@@ -80,7 +84,7 @@ module ang_tracker_launch
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(act_request_i),
-      .accept_i(act_grant_valid && !short_pick),
+      .accept_i(act_grant_valid && !short_pick && !plain_pick),
       .grant_idx_o(next_act_idx),
       .grant_valid_o(act_grant_valid)
   );
@@ -91,6 +95,11 @@ module ang_tracker_launch
       pick_kind_q <= ActNone;
       pick_short_q <= 1'b0;
       act_idx <= '0;
+    end else if (plain_pick) begin
+      pick_valid_q <= 1'b1;
+      pick_kind_q <= act_kind_i[plain_owner_q];
+      pick_short_q <= short_i[plain_owner_q];
+      act_idx <= plain_owner_q;
     end else if (short_pick) begin
       pick_valid_q <= 1'b1;
       pick_kind_q <= act_kind_i[short_owner_q];
@@ -114,13 +123,22 @@ module ang_tracker_launch
         pick_feasible = lanes_up_i && !lanes_held && (pick_short_q ? short_free_i : long_open)
                         && commit_room_i && !commit_reserved;
       end
-      ActDeliverPlain, ActMergePlain: pick_feasible = plain_free_i;
-      ActCommitPlain: pick_feasible = plain_free_i && commit_room_i && !commit_reserved;
-      ActFail: pick_feasible = plain_free_i && err_room_i;
+      ActDeliverPlain, ActMergePlain, ActCommitPlain, ActFail: begin
+        pick_feasible = plain_free_i && pick_plain_room;
+      end
       ActCheck: pick_feasible = check_room_i;
       ActCtrCheck: pick_feasible = ctr_room_i;
       ActCommitCtr: pick_feasible = ctr_room_i && commit_room_i && !commit_reserved;
       default: pick_feasible = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (pick_kind_q)
+      ActDeliverPlain, ActMergePlain: pick_plain_room = 1'b1;
+      ActCommitPlain: pick_plain_room = commit_room_i && !commit_reserved;
+      ActFail: pick_plain_room = err_room_i;
+      default: pick_plain_room = 1'b0;
     endcase
   end
 
@@ -284,40 +302,114 @@ module ang_tracker_launch
                         && (keystream_short_q ? short_free_i
                                               : (long_free_i && (!short_turn || keystream_first_q)));
 
-  // a finished counter-mode line enters slot 0 of the timeline only when slot
-  // 1 is empty, which lane issues in every cycle never leave. one that has
-  // waited CompletionWaitLimit cycles holds the step's and the port's lane
-  // issues off, the aes-128 turn's step included, until the aes-128 result
-  // place is free, so that this place comes down the timeline empty.
-  // keystreams take no place and still issue. no other gap is made while it
-  // travels, so the turn's step loses at most one cycle to it
-  logic [CompletionWaitWidth-1:0] completion_wait_q;
+  // a completion that takes no lane (a finished counter-mode line, or a plain
+  // delivery, merge, commit or failure) enters slot 0 of the timeline only
+  // when slot 1 is empty, which lane issues in every cycle never leave. one
+  // that has waited CompletionWaitLimit cycles holds the step's and the port's
+  // lane issues off, the aes-128 turn's step included, until the aes-128
+  // result place is free, so that this place comes down the timeline empty.
+  // keystreams take no place and still issue. the gap goes to the kind that
+  // did not have the last one when both wait. no other gap is made while one
+  // travels, nor for one more travel time after a gap that carried a plain
+  // step, so the turn's step loses at most one cycle in that time
+  logic [CompletionWaitWidth-1:0] ctr_wait_q, plain_wait_q;
   logic [GapTravelWidth-1:0] gap_travel_q;
-  logic completion_first_q, completion_hold, gap_made;
+  logic ctr_first_q, plain_first_q, gap_plain_q, plain_last_q;
+  logic completion_hold, gap_made, gap_plain;
 
+  // oldest finished counter-mode line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      completion_wait_q  <= '0;
-      completion_first_q <= 1'b0;
+      ctr_wait_q  <= '0;
+      ctr_first_q <= 1'b0;
     end else if (!ctr_want_i || ctr_insert_i) begin
-      completion_wait_q  <= '0;
-      completion_first_q <= 1'b0;
+      ctr_wait_q  <= '0;
+      ctr_first_q <= 1'b0;
     end else begin
-      if (completion_wait_q != '1) completion_wait_q <= completion_wait_q + 1'b1;
-      if (completion_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) begin
-        completion_first_q <= 1'b1;
-      end
+      if (ctr_wait_q != '1) ctr_wait_q <= ctr_wait_q + 1'b1;
+      if (ctr_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) ctr_first_q <= 1'b1;
     end
   end
 
-  assign completion_hold = completion_first_q && (gap_travel_q == '0);
-  assign gap_made = completion_hold && short_free_i;
+  // plain steps take a turn of their own, round robin over the trackers that
+  // have one due with its queue room. a plain commit is never the commit of
+  // the aes-128 turn or the claim, so it is held back while theirs is reserved
+  logic [Num-1:0] plain_ready;
+  logic [TrackerIdxWidth-1:0] next_plain_owner;
+  logic plain_grant_valid, plain_owner_valid_q, plain_release, commit_kept;
+
+  assign commit_kept = !commit_spare_i
+                       && ((short_turn_q && short_commit_q) || (claim_valid_q && claim_turn_q));
+
+  always_comb begin
+    for (int unsigned i = 0; i < Num; i++) begin
+      unique case (act_kind_i[i])
+        ActDeliverPlain, ActMergePlain: plain_ready[i] = 1'b1;
+        ActCommitPlain: plain_ready[i] = commit_room_i && !commit_kept;
+        ActFail: plain_ready[i] = err_room_i;
+        default: plain_ready[i] = 1'b0;
+      endcase
+    end
+  end
+
+  ang_tracker_arb #(
+      .Num(Num)
+  ) u_plain_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(plain_ready),
+      .accept_i(!plain_owner_valid_q),
+      .grant_idx_o(next_plain_owner),
+      .grant_valid_o(plain_grant_valid)
+  );
+
+  assign plain_release = (act_go && act_idx == plain_owner_q) || !plain_ready[plain_owner_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) gap_travel_q <= '0;
-    else if (gap_made) gap_travel_q <= GapTravelWidth'(GapTravel);
-    else if (gap_travel_q != '0) gap_travel_q <= gap_travel_q - 1'b1;
+    if (!rst_ni) begin
+      plain_owner_valid_q <= 1'b0;
+      plain_owner_q <= '0;
+      plain_wait_q <= '0;
+      plain_first_q <= 1'b0;
+    end else if (!plain_owner_valid_q || plain_release) begin
+      plain_owner_valid_q <= !plain_owner_valid_q && plain_grant_valid;
+      if (!plain_owner_valid_q) plain_owner_q <= next_plain_owner;
+      plain_wait_q  <= '0;
+      plain_first_q <= 1'b0;
+    end else begin
+      if (plain_wait_q != '1) plain_wait_q <= plain_wait_q + 1'b1;
+      if (plain_wait_q >= CompletionWaitWidth'(CompletionWaitLimit - 1)) plain_first_q <= 1'b1;
+    end
   end
+
+  // completion gap
+  assign completion_hold = (ctr_first_q || plain_first_q) && (gap_travel_q == '0);
+  assign gap_made = completion_hold && short_place_free_i;
+  assign gap_plain = plain_first_q && (!ctr_first_q || !plain_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_travel_q <= '0;
+      gap_plain_q  <= 1'b0;
+      plain_last_q <= 1'b0;
+    end else if (gap_made) begin
+      gap_travel_q <= GapTravelWidth'(GapTravel);
+      gap_plain_q  <= gap_plain;
+      plain_last_q <= gap_plain;
+    end else if (gap_plain_q && gap_travel_q == GapTravelWidth'(1)) begin
+      gap_travel_q <= GapTravelWidth'(GapTravel);
+      gap_plain_q  <= 1'b0;
+    end else if (gap_travel_q != '0) begin
+      gap_travel_q <= gap_travel_q - 1'b1;
+    end
+  end
+
+  // the plain turn's step is chosen in the cycle before its gap reaches slot
+  // 1, ahead of the aes-128 turn, and the counter-mode lines leave it the gap
+  assign plain_pick = gap_plain_q && (gap_travel_q == GapTravelWidth'(2)) && plain_owner_valid_q
+                      && plain_ready[plain_owner_q] && !(act_go && act_idx == plain_owner_q);
+  assign plain_turn = gap_plain_q && (gap_travel_q == GapTravelWidth'(1)) && pick_valid_q
+                      && pick_plain_room;
 
   assign lanes_held = keystream_first_q || completion_hold;
 
@@ -334,14 +426,16 @@ module ang_tracker_launch
   assign keystream_short_o = keystream_short_q;
   assign lanes_held_o = lanes_held;
   assign long_open_o = long_open;
+  assign plain_turn_o = plain_turn;
 
   `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind_i[act_idx] == pick_kind_q)
   `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due_i[keystream_idx])
   `ANG_ASSERT(ops_keystream_pick_due, keystream_pick_valid_q |-> keystream_due_i[keystream_idx])
   `ANG_ASSERT(ops_keystream_first, keystream_first_q |-> !act_lane && !port_lane_i)
   `ANG_ASSERT(ops_completion_hold, completion_hold |-> !act_lane && !port_lane_i)
-  `ANG_ASSERT(ops_completion_wait_bound,
-              completion_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
+  `ANG_ASSERT(ops_completion_wait_bound, ctr_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
+  `ANG_ASSERT(ops_plain_wait_bound, plain_wait_q <= CompletionWaitWidth'(CompletionWaitMax))
+  `ANG_ASSERT(ops_plain_turn_launch, plain_turn |-> act_go && act_plain)
   `ANG_ASSERT(ops_keystream_wait_bound, keystream_wait_q <= KeystreamWaitWidth'(KeystreamWaitMax))
   `ANG_ASSERT(
       ops_short_wait_bound,

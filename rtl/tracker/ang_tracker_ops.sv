@@ -132,7 +132,7 @@ module ang_tracker_ops
   logic [StrbWidth-1:0] entry_strb[Num];
 
   // timeline
-  logic lanes_up, short_free, long_free, long_open, plain_free;
+  logic lanes_up, short_free, long_free, long_open, plain_free, short_place_free, plain_turn;
 
   // channel pickers
   logic pol_from_hold, pol_fire;
@@ -423,6 +423,7 @@ module ang_tracker_ops
       .short_free_i(short_free),
       .long_free_i(long_free),
       .plain_free_i(plain_free),
+      .short_place_free_i(short_place_free),
       .commit_room_i(commit_room_i),
       .commit_spare_i(commit_spare_i),
       .err_room_i(err_room_i),
@@ -445,7 +446,8 @@ module ang_tracker_ops
       .keystream_idx_o(keystream_idx),
       .keystream_short_o(keystream_short),
       .lanes_held_o(lanes_held),
-      .long_open_o(long_open)
+      .long_open_o(long_open),
+      .plain_turn_o(plain_turn)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,6 +566,8 @@ module ang_tracker_ops
       .short_free_o(short_free),
       .long_free_o(long_free),
       .plain_free_o(plain_free),
+      .short_place_free_o(short_place_free),
+      .plain_turn_i(plain_turn),
       .lanes_up_o(lanes_up),
       .keys_ready_i(keys_ready_i),
       .lane_issue_valid_o(lane_issue_valid_o),

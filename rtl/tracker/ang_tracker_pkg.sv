@@ -50,11 +50,15 @@ package ang_tracker_pkg;
   localparam int unsigned CommitWaitMax = ShortWaitMax + ShortWaitMax + 2;
   localparam int unsigned ShortWaitWidth = $clog2(CommitWaitMax + 2);
 
-  // a counter-mode line that has waited this many cycles for its completion
-  // slot leaves one lane issue cycle empty, and then waits only for that gap
-  // to reach the end of the timeline
+  // a completion without a lane that has waited this many cycles for its
+  // slot leaves one lane issue cycle empty. a round is the wait for aes-256
+  // results issued before and the gap's travel to the end of the timeline.
+  // it may first wait out a round of the other kind and the travel time kept
+  // clear after a plain step's gap
   localparam int unsigned CompletionWaitLimit = 2;
-  localparam int unsigned CompletionWaitMax = CompletionWaitLimit + lane_latency(1'b1) - 1;
+  localparam int unsigned CompletionRound = lane_latency(1'b1) - 1;
+  localparam int unsigned CompletionWaitMax =
+      CompletionWaitLimit + CompletionRound + lane_latency(1'b0) + CompletionRound;
   localparam int unsigned CompletionWaitWidth = $clog2(CompletionWaitMax + 2);
   localparam int unsigned GapTravel = lane_latency(1'b0) - 1;
   localparam int unsigned GapTravelWidth = $clog2(GapTravel + 1);
