@@ -105,7 +105,8 @@ TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reus
 
 # plain completions beside a full-rate read stream, B order per ID while a
 # write waits, and line locks under page-strided traffic
-TOP_BASE += lock-stride:lock_stride:1
+TOP_BASE += lock-stride:lock_stride:1 b-order-held:b_order_held:1
+TOP_TREE += plain-stream-init:plain_stream_init:1 b-order-sweep:b_order_sweep:1
 TOP_MINIMAL_ONLY := plain-stream-walk:plain_stream_walk:1
 
 # random tests of the seeded regression, outside the per-landing run, as
