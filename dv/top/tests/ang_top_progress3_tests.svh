@@ -13,9 +13,15 @@ localparam real StarveRate = 0.95;
 localparam int StarvePage = 72;
 
 bit starve_streaming;
+bit starve_counting;
 real starve_before;
+real starve_waiting;
 int starve_beats;
 longint starve_since;
+int starve_memory_beats;
+int starve_wait_beats;
+longint starve_wait_since;
+ang_axi_txn starve_offered[$];
 longint starve_table_reads[$];
 addr_t starve_table_line;
 
@@ -29,11 +35,20 @@ task starve_stream(addr_t lines[$]);
       txn = make_txn(0, 1'b0, lines[turn % lines.size()], 0, 6, BurstIncr);
       txn.id = TbIdWidth'(turn % StarveIds);
       port.push(txn);
+      starve_offered.push_back(txn);
       turn++;
     end
+    while (starve_offered.size() > 0 && starve_offered[0].done_time >= 0) void'(starve_offered.pop_front());
     @(posedge ctl.clk);
   end
   active_generators--;
+endtask
+
+task starve_count_memory();
+  forever begin
+    @(posedge ctl.clk);
+    if (m_vif.rvalid && m_vif.rready) starve_memory_beats++;
+  end
 endtask
 
 task starve_start(addr_t lines[$]);
@@ -42,6 +57,12 @@ task starve_start(addr_t lines[$]);
   fork
     starve_stream(lines);
   join_none
+  if (!starve_counting) begin
+    starve_counting = 1'b1;
+    fork
+      starve_count_memory();
+    join_none
+  end
 endtask
 
 task starve_mark();
@@ -49,9 +70,11 @@ task starve_mark();
   starve_since = ctl.cycle;
 endtask
 
-// The stream's rate is taken over a window before the waiting operations
-// start and over one after they are judged. While they run, their own lane
-// work (the line writes of a page initialization) may slow the stream.
+// The stream's R beats on s_axi are counted over a window before the
+// operations start and over one after they are judged. While they wait,
+// their own lane work and the lines it turns away, which are parked and
+// delivered later, can slow s_axi R, so that span counts m_axi R instead. It
+// is judged only where that work is a few lines, not a page's 64 line writes.
 task starve_rate_before();
   cycles(50);
   starve_mark();
@@ -62,6 +85,25 @@ endtask
 function real starve_rate();
   return real'(port.r_beats - starve_beats) / real'(ctl.cycle - starve_since);
 endfunction
+
+task starve_mark_wait();
+  starve_wait_beats = starve_memory_beats;
+  starve_wait_since = ctl.cycle;
+endtask
+
+// every stream read accepted by now has its R
+task starve_drain(longint limit);
+  ang_axi_txn queued[$];
+  longint start;
+  bit open;
+  start = ctl.cycle;
+  foreach (starve_offered[n]) if (starve_offered[n].accept_time >= 0) queued.push_back(starve_offered[n]);
+  do begin
+    open = 1'b0;
+    foreach (queued[n]) if (queued[n].done_time < 0) open = 1'b1;
+    if (open) @(posedge ctl.clk);
+  end while (open && ctl.cycle - start < limit);
+endtask
 
 task starve_watch_table();
   forever begin
@@ -78,8 +120,9 @@ function bit starve_table_read_since(longint since);
 endfunction
 
 // Waits beside the stream until the read (if any) and the command are done
-// or past their limits, then keeps the stream running for a window, so that
-// the waits are judged while it still runs at full rate.
+// or past their limits. The stream keeps running until the reads accepted
+// by then have answered, and then for a window, so that the waits are judged
+// while it still runs at full rate.
 task starve_wait(ang_axi_txn txn, longint pushed, longint limit, output longint done);
   bit [31:0] status;
   longint deadline;
@@ -94,24 +137,30 @@ task starve_wait(ang_axi_txn txn, longint pushed, longint limit, output longint 
       @(posedge ctl.clk);
     end
   end
+  starve_waiting = real'(starve_memory_beats - starve_wait_beats) /
+                   real'(ctl.cycle - starve_wait_since);
+  starve_drain(limit);
   starve_mark();
   cycles(StarveWindow);
 endtask
 
 task starve_judge(ang_axi_txn txn, longint pushed, longint done, longint limit, string command,
-                  string what);
+                  bit judge_waiting, string what);
   real rate;
+  bit slow;
   rate = starve_rate();
-  $display("measure: %s, stream %0.3f R beats per cycle before and %0.3f from cycle %0d to %0d, %s done after %0d cycles (limit %0d)",
-           what, starve_before, rate, starve_since, ctl.cycle, command,
-           done < 0 ? -1 : done - pushed, limit);
+  slow = starve_before < StarveRate || rate < StarveRate;
+  if (judge_waiting && starve_waiting < StarveRate) slow = 1'b1;
+  $display("measure: %s, stream %0.3f R beats per cycle before, %0.3f m_axi R beats per cycle from cycle %0d while waiting and %0.3f from cycle %0d to %0d, %s done after %0d cycles (limit %0d)",
+           what, starve_before, starve_waiting, starve_wait_since, rate, starve_since, ctl.cycle,
+           command, done < 0 ? -1 : done - pushed, limit);
   if (txn != null) begin
     $display("measure: %s, read done after %0d cycles (limit %0d)", what,
              txn.done_time < 0 ? -1 : txn.done_time - txn.accept_time, limit);
   end
-  if (starve_before < StarveRate || rate < StarveRate) begin
-    report.fail($sformatf("%s: the stream ran at %0.3f and %0.3f R beats per cycle, below %0.2f, so the lanes were not full",
-                          what, starve_before, rate, StarveRate));
+  if (slow) begin
+    report.fail($sformatf("%s: the stream ran at %0.3f, %0.3f (m_axi) and %0.3f R beats per cycle, below %0.2f, so the lanes were not full",
+                          what, starve_before, starve_waiting, rate, StarveRate));
   end
   if (txn != null && (txn.done_time < 0 || txn.done_time - txn.accept_time > limit)) begin
     report.fail($sformatf("%s: %s accepted at %0d not completed within %0d cycles beside the stream",
@@ -196,6 +245,7 @@ task test_plain_stream_walk();
   waiting.id = 8'h33;
   port.push(waiting);
   pushed = ctl.cycle;
+  starve_mark_wait();
   while (waiting.accept_time < 0 && ctl.cycle - pushed < 100) @(posedge ctl.clk);
   if (waiting.accept_time < 0) begin
     report.fail($sformatf("%s: the read of page B was not accepted within 100 cycles", what));
@@ -210,7 +260,7 @@ task test_plain_stream_walk();
   pushed = ctl.cycle;
   if (slverr) report.fail($sformatf("%s: TABLE_READ push got PSLVERR", what));
   starve_wait(waiting, pushed, StarveWaitLimit, done);
-  starve_judge(waiting, pushed, done, StarveWaitLimit, "TABLE_READ", what);
+  starve_judge(waiting, pushed, done, StarveWaitLimit, "TABLE_READ", 1'b1, what);
   starve_stop();
   starve_result(CmdTableRead, model.table_read(entry), what);
 
@@ -248,9 +298,10 @@ task starve_init_round(int stream_page, int lines, int init_page, string label);
   starve_rate_before();
   push_raw(CmdPageInitNext, target, '0, '0, 0, 1'b0, slverr);
   pushed = ctl.cycle;
+  starve_mark_wait();
   if (slverr) report.fail($sformatf("%s: PAGE_INIT_NEXT push got PSLVERR", what));
   starve_wait(null, pushed, StarveInitLimit, done);
-  starve_judge(null, pushed, done, StarveInitLimit, "PAGE_INIT_NEXT", what);
+  starve_judge(null, pushed, done, StarveInitLimit, "PAGE_INIT_NEXT", 1'b0, what);
   starve_stop();
   starve_result(CmdPageInitNext, '0, what);
   model.page_init(target, 1'b0);
