@@ -1695,6 +1695,7 @@ package ang_top_tb_pkg;
           if (!found) run_progress2_case(name, found);
           if (!found) run_read_mix_case(name, found);
           if (!found) run_gap_case(name, found);
+          if (!found) run_port_rules_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -3831,6 +3832,7 @@ package ang_top_tb_pkg;
     `include "tests/ang_top_progress2_tests.svh"
     `include "tests/ang_top_read_mix_tests.svh"
     `include "tests/ang_top_gap_tests.svh"
+    `include "tests/ang_top_port_rules_tests.svh"
   endclass
 
 endpackage

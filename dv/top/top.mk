@@ -103,6 +103,12 @@ TOP_BASE += read-burst-mix:read_burst_mix:1
 TOP_BASE += write-once-race:write_once_race:1
 TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reuse:1
 
+# write-once lines after a failed data write or an empty write, and a page
+# initialization whose walk fails; the failed data write is a rule of the
+# minimal build alone
+TOP_BASE += write-once-no-strobe:write_once_no_strobe:1 page-init-walk-fail:page_init_walk_fail:1
+TOP_MINIMAL_ONLY := write-once-failed-data:write_once_failed_data:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
@@ -135,6 +141,7 @@ $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),T
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
+$(foreach t,$(TOP_MINIMAL_ONLY),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 
 top_build = $(word 3,$(subst :, ,$(1)))
 top_seeds = $($(word 4,$(subst :, ,$(1))))

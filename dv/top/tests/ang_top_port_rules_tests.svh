@@ -1,0 +1,216 @@
+function void expect_bresp(ang_axi_txn txn, bit [1:0] expected, string what);
+  if (txn.bresp != expected) begin
+    report.fail($sformatf("%s: write of %0h answered %0d, expected %0d", what, txn.addr,
+                          txn.bresp, expected));
+  end
+endfunction
+
+// Memory answers the data write of a write-once line with SLVERR and its
+// MAC-line write with OKAY. The line does not count as written, so the next
+// full-line write is taken.
+task test_write_once_failed_data();
+  addr_t page;
+  addr_t line;
+  ang_axi_txn first;
+  ang_axi_txn second;
+  ang_axi_txn third;
+  ang_axi_txn reader;
+  int data_writes;
+  int meta_writes;
+  bring_up();
+  check_log("bring-up");
+  page = page_addr(PageWriteOnce);
+  page_init(page, 1'b0);
+  line = page + 12'h0c0;
+
+  data_writes = ddr.aw_count[1];
+  meta_writes = ddr.aw_count[2];
+  model.write_error[line_idx_t'(line >> 6)] = 1'b1;
+  first = full_write(0, line, 1);
+  send_and_wait(first);
+  wait_idle();
+  model.write_error.delete();
+  expect_bresp(first, RespSlvErr, "first write");
+  if (ddr.aw_count[1] == data_writes || ddr.aw_count[2] == meta_writes) begin
+    report.fail($sformatf("first write: %0d data and %0d MAC-line writes at m_axi, expected both",
+                          ddr.aw_count[1] - data_writes, ddr.aw_count[2] - meta_writes));
+  end
+  check_log("failed data write");
+
+  second = full_write(1, line, 1);
+  send_and_wait(second);
+  expect_bresp(second, RespOkay, "second write");
+  reader = make_txn(2, 1'b0, line, 0, 6, BurstIncr);
+  send_and_wait(reader);
+  expect_line(reader, second.wdata[0], "after the second write");
+  check_log("second write");
+
+  // the line now counts as written
+  third = full_write(3, line, 1);
+  send_and_wait(third);
+  expect_bresp(third, RespSlvErr, "third write");
+  check_log("third write");
+  check_image("write-once failed data write");
+endtask
+
+// Writes whose merged strobes are empty on written and unwritten
+// write-once lines, next to a partial write that the written line refuses.
+task test_write_once_no_strobe();
+  addr_t page;
+  addr_t written;
+  addr_t fresh;
+  ang_axi_txn full;
+  ang_axi_txn txn;
+  ang_axi_txn reader;
+  bring_up();
+  check_log("bring-up");
+  page = page_addr(PageWriteOnce);
+  page_init(page, 1'b0);
+  written = page + 12'h080;
+  fresh = page + 12'h140;
+
+  full = full_write(0, written, 1);
+  send_and_wait(full);
+  expect_bresp(full, RespOkay, "full-line write");
+  check_log("full-line write");
+
+  // one beat with WSTRB 0
+  txn = make_txn(1, 1'b1, written, 0, 6, BurstIncr);
+  txn.wstrb[0] = '0;
+  send_and_wait(txn);
+  expect_bresp(txn, RespOkay, "empty beat on a written line");
+  check_log("empty beat on a written line");
+
+  // narrow beats whose strobes lie outside their active lanes
+  txn = make_txn(2, 1'b1, written + 12'h010, 0, 2, BurstIncr);
+  txn.wstrb[0] = ~beat_lanes(written + 12'h010, 2);
+  send_and_wait(txn);
+  expect_bresp(txn, RespOkay, "narrow beat outside its lanes");
+  txn = make_txn(3, 1'b1, written + 12'h020, 3, 3, BurstIncr);
+  foreach (txn.wstrb[beat]) begin
+    txn.wstrb[beat] = ~beat_lanes(beat_address(txn.addr, 3, 3, BurstIncr, beat), 3);
+  end
+  send_and_wait(txn);
+  expect_bresp(txn, RespOkay, "narrow burst outside its lanes");
+  check_log("narrow writes outside their lanes");
+
+  // a strobe on an active lane is a second write
+  txn = make_txn(1, 1'b1, written + 12'h010, 0, 2, BurstIncr);
+  txn.wstrb[0] = beat_lanes(written + 12'h010, 2) & 64'h0001_0000;
+  send_and_wait(txn);
+  expect_bresp(txn, RespSlvErr, "second write with one strobe");
+  check_log("second write with one strobe");
+  reader = make_txn(0, 1'b0, written, 0, 6, BurstIncr);
+  send_and_wait(reader);
+  expect_line(reader, full.wdata[0], "written line");
+
+  // an empty write is not the line's one write
+  txn = make_txn(2, 1'b1, fresh, 0, 6, BurstIncr);
+  txn.wstrb[0] = '0;
+  send_and_wait(txn);
+  expect_bresp(txn, RespOkay, "empty beat on an unwritten line");
+  full = full_write(3, fresh, 1);
+  send_and_wait(full);
+  expect_bresp(full, RespOkay, "full-line write after an empty one");
+  reader = make_txn(0, 1'b0, fresh, 0, 6, BurstIncr);
+  send_and_wait(reader);
+  expect_line(reader, full.wdata[0], "line written after an empty write");
+  check_log("unwritten line");
+  check_image("write-once empty writes");
+endtask
+
+// 32 MiB range whose second page-table page is never initialized. A
+// PAGE_INIT_NEXT of a page with its entry there fails its walk once.
+task test_page_init_walk_fail();
+  bit [BlockWidth-1:0] ki;
+  bit [31:0] overflow_before;
+  bit [31:0] overflow_after;
+  bit [63:0] unused;
+  addr_t page;
+  addr_t entry;
+  prot_log2 = 25;
+  meta_base = 48'h1_0200_0000;
+  poll(RegStatus, 32'h1, 32'h0, 100, "STATUS.KEY_SWEEP");
+  configure_range(1'b1);
+  ki = random_block();
+  for (int w = 0; w < 4; w++) apb.write(RegIkey + 4 * w, ki[32*w+:32]);
+  apb.write(RegIkeyCtrl, 32'h8000_0000);
+  poll(RegKeyStatus, 32'h100, 32'h100, 200, "KEY_STATUS.IKEY_VALID");
+  model.load_integrity_key(ki);
+  load_key(1, 1'b0);
+
+  // table pages 0 and 2 only; page 2 holds the policies
+  page_init(table_base, 1'b1);
+  page_init(table_base + 48'h2000, 1'b0);
+  set_policy(1, 1'b1, 1'b0, 1'b0, 4'b0010);
+  apb.write(RegCtrl, 32'h3);
+  model.enable = 1'b1;
+  check_log("bring-up at 32 MiB");
+
+  page = prot_base + 48'h100_5000;
+  entry = model.page_entry_addr(page);
+  if ((entry & ~addr_t'(4095)) != table_base + 48'h1000) begin
+    report.fail($sformatf("page %0h has its entry at %0h, outside the second table page", page,
+                          entry));
+  end
+  apb.read(RegErrOverflow, overflow_before);
+  start_page_watch(page, entry);
+  command(CmdPageInitNext, page, '0, '0, 0, 1'b0, CodeIntegrity, unused);
+  wait_idle();
+  cycles(200);
+  $display("measure: page init walk failure, %0d reads of the entry's table line and %0d data-class writes to the page at m_axi",
+           rules_entry_reads, rules_page_writes);
+
+  model.expect_log(ErrTableWalk, 1'b1, 1'b0, 0, page);
+  apb.read(RegErrOverflow, overflow_after);
+  if (overflow_after[15:0] != overflow_before[15:0]) begin
+    report.fail($sformatf("page init walk failure: ERR_OVERFLOW went from %0d to %0d",
+                          overflow_before[15:0], overflow_after[15:0]));
+  end
+  check_log("page init walk failure");
+endtask
+
+// m_axi reads of one table line and data-class writes to one page
+int rules_entry_reads;
+int rules_page_writes;
+addr_t rules_watch_page;
+addr_t rules_watch_entry;
+bit rules_watch_running;
+
+task rules_page_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.arvalid && m_vif.arready &&
+        (m_vif.araddr & ~addr_t'(63)) == (rules_watch_entry & ~addr_t'(63))) begin
+      rules_entry_reads++;
+    end
+    if (m_vif.awvalid && m_vif.awready && ((m_vif.awid >> sid_width) & 3) == 1 &&
+        (m_vif.awaddr & ~addr_t'(4095)) == rules_watch_page) begin
+      rules_page_writes++;
+    end
+  end
+endtask
+
+task start_page_watch(addr_t page, addr_t entry);
+  rules_watch_page = page;
+  rules_watch_entry = entry;
+  rules_entry_reads = 0;
+  rules_page_writes = 0;
+  if (!rules_watch_running) begin
+    rules_watch_running = 1'b1;
+    fork
+      rules_page_monitor();
+    join_none
+  end
+endtask
+
+task run_port_rules_case(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "write_once_failed_data": test_write_once_failed_data();
+    "write_once_no_strobe": test_write_once_no_strobe();
+    "page_init_walk_fail": test_page_init_walk_fail();
+    default: found = 1'b0;
+  endcase
+endtask
