@@ -109,6 +109,9 @@ TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reus
 TOP_BASE += write-once-no-strobe:write_once_no_strobe:1 page-init-walk-fail:page_init_walk_fail:1
 TOP_MINIMAL_ONLY := write-once-failed-data:write_once_failed_data:1
 
+# m_axi B under write traffic that mostly needs a walk
+TOP_BASE += write-walks-b-ready:write_walks_b_ready:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)

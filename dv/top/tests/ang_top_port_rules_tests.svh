@@ -205,12 +205,108 @@ task start_page_watch(addr_t page, addr_t entry);
   end
 endtask
 
+// m_axi B offered while BREADY is low, and data-class reads of table lines
+longint bready_low_cycles;
+longint bready_first_low;
+longint bvalid_cycles;
+int table_line_reads;
+bit b_watch_running;
+
+task b_ready_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.bvalid) begin
+      bvalid_cycles++;
+      if (!m_vif.bready) begin
+        if (bready_low_cycles == 0) bready_first_low = ctl.cycle;
+        bready_low_cycles++;
+      end
+    end
+    if (m_vif.arvalid && m_vif.arready && ((m_vif.arid >> sid_width) & 3) == 1 &&
+        model.region_of(m_vif.araddr) == RegionTable) begin
+      table_line_reads++;
+    end
+  end
+endtask
+
+// XTS writes that mostly need a walk, with memory answering every B a few
+// cycles after the last W. Without bypass traffic no queue of the memory
+// port may hold m_axi B.
+localparam int WalkPages = 70;
+localparam int WalkKeys = 18;
+localparam int WalkFirstKey = 20;
+
+task test_write_walks_b_ready();
+  addr_t pages[$];
+  int page;
+  int lines;
+  int first;
+  ang_axi_txn txn;
+  longint start;
+  prot_log2 = 28;
+  meta_base = 48'h1_1000_0000;
+  bring_up();
+  check_log("bring-up at 256 MiB");
+
+  // 70 pages over 68 table lines, 18 key IDs
+  for (int key = WalkFirstKey; key < WalkFirstKey + WalkKeys; key++) begin
+    load_key(key, 1'b0);
+    set_policy(key, 1'b1, 1'b0, 1'b0, 4'b0010);
+  end
+  for (int k = 0; k < WalkPages; k++) begin
+    page = k < 68 ? k * 64 + 48 + k % 16 : (k - 67) * 64 + 40;
+    set_page_entry(page, 1, WalkFirstKey + k % WalkKeys);
+    pages.push_back(page_addr(page));
+  end
+  check_log("page entries");
+
+  ddr.set_ideal();
+  ddr.latency = 7;
+  ddr.jitter = 2;
+  port.set_ideal();
+  max_outstanding = 32;
+  bready_low_cycles = 0;
+  bvalid_cycles = 0;
+  table_line_reads = 0;
+  if (!b_watch_running) begin
+    b_watch_running = 1'b1;
+    fork
+      b_ready_monitor();
+    join_none
+  end
+  start = ctl.cycle;
+  for (int n = 0; n < 250; n++) begin
+    lines = $urandom_range(8, 1);
+    first = $urandom_range(64 - lines, 0);
+    txn = make_txn(n % 8, 1'b1, pages[$urandom_range(WalkPages - 1, 0)] + addr_t'(first) * 64,
+                   lines - 1, 6, BurstIncr);
+    txn.id = TbIdWidth'(n % 8);
+    send(txn);
+  end
+  wait_idle();
+  $display("measure: write walks, %0d bursts in %0d cycles, %0d data-class table-line reads, m_axi B offered %0d cycles, BREADY low in %0d of them",
+           port.completed, ctl.cycle - start, table_line_reads, bvalid_cycles,
+           bready_low_cycles);
+  if (bready_low_cycles != 0) begin
+    report.fail($sformatf("write walks: m_axi BREADY low in %0d cycles with a B offered and no bypass traffic, first at cycle %0d",
+                          bready_low_cycles, bready_first_low));
+  end
+  if (table_line_reads < 60) begin
+    report.fail($sformatf("write walks: only %0d table-line reads for 250 bursts, too few walks",
+                          table_line_reads));
+  end
+  check_log("write walks");
+  check_image("write walks");
+endtask
+
 task run_port_rules_case(string name, output bit found);
   found = 1'b1;
   case (name)
     "write_once_failed_data": test_write_once_failed_data();
     "write_once_no_strobe": test_write_once_no_strobe();
     "page_init_walk_fail": test_page_init_walk_fail();
+    "write_walks_b_ready": test_write_walks_b_ready();
     default: found = 1'b0;
   endcase
 endtask
