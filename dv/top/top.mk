@@ -112,6 +112,9 @@ TOP_MINIMAL_ONLY := write-once-failed-data:write_once_failed_data:1
 # m_axi B under write traffic that mostly needs a walk
 TOP_BASE += write-walks-b-ready:write_walks_b_ready:1
 
+# the metadata and re-encryption classes taking turns at m_axi AR
+TOP_TREE_SMALL += capped-turns:capped_turns:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)

@@ -300,6 +300,199 @@ task test_write_walks_b_ready();
   check_image("write walks");
 endtask
 
+// Metadata and sweep reads at m_axi AR. A sweep read is counted as able to
+// wait at the port while its page is under sweep and fewer than TurnTags
+// sweep lines are between their AR and their B, so a tag is free.
+localparam int TurnTags = 12;
+localparam int TurnBound = 16;
+localparam int TurnPages = 20;
+localparam int TurnFirst = 64;
+
+addr_t turn_pages[$];
+bit turn_read[line_idx_t];
+bit turn_open[line_idx_t];
+line_idx_t turn_write_line[int];
+int turn_run;
+int turn_longest;
+longint turn_longest_at;
+int turn_counted;
+int turn_meta;
+int turn_sweep;
+bit turn_stop;
+int turn_busy;
+bit turn_watch_running;
+
+function bit turn_sweep_open();
+  int count;
+  foreach (turn_pages[p]) begin
+    count = 0;
+    for (int k = 0; k < 64; k++) count += turn_read.exists(line_idx_t'((turn_pages[p] >> 6) + k));
+    if (count > 0 && count < 63) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task turn_monitor();
+  int tag;
+  line_idx_t line;
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.arvalid && m_vif.arready) begin
+      tag = int'((m_vif.arid >> sid_width) & 3);
+      line = line_idx_t'(m_vif.araddr >> 6);
+      if (tag == 3) begin
+        turn_read[line] = 1'b1;
+        turn_open[line] = 1'b1;
+        turn_sweep++;
+        turn_run = 0;
+      end else if (tag == 2) begin
+        turn_meta++;
+        if (turn_sweep_open() && turn_open.size() < TurnTags) begin
+          turn_counted++;
+          turn_run++;
+          if (turn_run > turn_longest) begin
+            turn_longest = turn_run;
+            turn_longest_at = ctl.cycle;
+          end
+        end else begin
+          turn_run = 0;
+        end
+      end
+    end
+    if (m_vif.awvalid && m_vif.awready && ((m_vif.awid >> sid_width) & 3) == 3) begin
+      turn_write_line[int'(m_vif.awid)] = line_idx_t'(m_vif.awaddr >> 6);
+    end
+    if (m_vif.bvalid && m_vif.bready && turn_write_line.exists(int'(m_vif.bid))) begin
+      turn_open.delete(turn_write_line[int'(m_vif.bid)]);
+      turn_write_line.delete(int'(m_vif.bid));
+    end
+  end
+endtask
+
+// full-line writes over the pages whose metadata share cache sets
+task turn_counter_writes(int initiator);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  while (!turn_stop) begin
+    for (int k = txns.size() - 1; k >= 0; k--) if (txns[k].done_time >= 0) txns.delete(k);
+    if (txns.size() < 6) begin
+      txn = full_write(initiator, counter_line(TurnFirst + 32 * $urandom_range(TurnPages - 1, 0),
+                                               $urandom_range(63, 0)), 1);
+      port.push(txn);
+      txns.push_back(txn);
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    if (txns[0].done_time >= 0) void'(txns.pop_front());
+    else @(posedge ctl.clk);
+  end
+  turn_busy--;
+endtask
+
+task turn_bypass_reads(int initiator);
+  ang_axi_txn txns[$];
+  ang_axi_txn txn;
+  int n;
+  n = 0;
+  while (!turn_stop) begin
+    for (int k = txns.size() - 1; k >= 0; k--) if (txns[k].done_time >= 0) txns.delete(k);
+    if (txns.size() < 24) begin
+      txn = make_txn(initiator, 1'b0, BypassBase + addr_t'(initiator) * 48'h1_0000 +
+                     addr_t'(n % 256) * 64, 0, 6, BurstIncr);
+      port.push(txn);
+      txns.push_back(txn);
+      n++;
+    end
+    @(posedge ctl.clk);
+  end
+  while (txns.size() > 0) begin
+    if (txns[0].done_time >= 0) void'(txns.pop_front());
+    else @(posedge ctl.clk);
+  end
+  turn_busy--;
+endtask
+
+// MDCAP.SHARE 2 with two pages under sweep, counter-mode writes whose
+// metadata misses keep the metadata class requesting, and bypass reads
+// waiting at an AR port that is ready one cycle in four. The two capped
+// classes must take turns, so a sweep read that waits sees at most one
+// metadata read before its own; TurnBound leaves room for the sweep line's
+// path from a free tag to the port.
+task test_capped_turns();
+  addr_t hots[$];
+  longint start;
+  longint span;
+  require_tree();
+  bring_up();
+  for (int k = 0; k < TurnPages; k++) set_page_entry(TurnFirst + 32 * k, 2, KeyCounter);
+  for (int k = 0; k < TurnPages; k++) page_init(page_addr(TurnFirst + 32 * k), 1'b1);
+  check_log("bring-up");
+  ddr.set_ideal();
+  port.set_ideal();
+  max_outstanding = 128;
+  turn_pages = '{page_addr(PageCounter + 5), page_addr(PageCounter + 7)};
+  hots = '{turn_pages[0] + 12'h140, turn_pages[1] + 12'h2c0};
+  foreach (turn_pages[p]) send(full_write(p, turn_pages[p], 64));
+  wait_idle();
+  raise_minors(hots);
+  start_watch(turn_pages);
+
+  apb.write(RegMdcap, 2);
+  ddr.ar_ready_percent = 25;
+  turn_read.delete();
+  turn_open.delete();
+  turn_write_line.delete();
+  turn_run = 0;
+  turn_longest = 0;
+  turn_counted = 0;
+  turn_meta = 0;
+  turn_sweep = 0;
+  if (!turn_watch_running) begin
+    turn_watch_running = 1'b1;
+    fork
+      turn_monitor();
+    join_none
+  end
+  turn_stop = 1'b0;
+  turn_busy = 5;
+  fork
+    turn_counter_writes(2);
+    turn_counter_writes(3);
+    turn_counter_writes(5);
+    turn_bypass_reads(0);
+    turn_bypass_reads(1);
+  join_none
+
+  // both pages overflow once the queues have filled
+  cycles(600);
+  start = ctl.cycle;
+  $display("capped turns: both pages overflow from cycle %0d", start);
+  foreach (hots[p]) send(full_write(p, hots[p], 1));
+  foreach (turn_pages[p]) wait_moved(turn_pages[p], 64, "capped turns");
+  span = ctl.cycle - start;
+  turn_stop = 1'b1;
+  while (turn_busy > 0) @(posedge ctl.clk);
+  wait_idle();
+  ddr.ar_ready_percent = 100;
+  watching = 1'b0;
+
+  $display("measure: capped turns, SHARE 2, sweeps of two pages took %0d cycles, %0d sweep and %0d metadata reads at m_axi AR, %0d metadata reads while a sweep read could wait, at most %0d of them in a row (bound %0d) at cycle %0d",
+           span, turn_sweep, turn_meta, turn_counted, turn_longest, TurnBound, turn_longest_at);
+  if (turn_counted < 20) begin
+    report.fail($sformatf("capped turns: only %0d metadata reads while a sweep read could wait",
+                          turn_counted));
+  end
+  if (turn_longest > TurnBound) begin
+    report.fail($sformatf("capped turns: %0d metadata reads in a row at m_axi AR while a sweep read could wait, bound %0d, at cycle %0d",
+                          turn_longest, TurnBound, turn_longest_at));
+  end
+  check_log("capped turns");
+  check_image("capped turns");
+  monitor_summary("capped turns");
+endtask
+
 task run_port_rules_case(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -307,6 +500,7 @@ task run_port_rules_case(string name, output bit found);
     "write_once_no_strobe": test_write_once_no_strobe();
     "page_init_walk_fail": test_page_init_walk_fail();
     "write_walks_b_ready": test_write_walks_b_ready();
+    "capped_turns": test_capped_turns();
     default: found = 1'b0;
   endcase
 endtask
