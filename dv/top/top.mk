@@ -109,6 +109,18 @@ TOP_BASE += lock-stride:lock_stride:1 b-order-held:b_order_held:1
 TOP_TREE += plain-stream-init:plain_stream_init:1 b-order-sweep:b_order_sweep:1
 TOP_MINIMAL_ONLY := plain-stream-walk:plain_stream_walk:1
 
+# write-once lines after a failed data write or an empty write, and a page
+# initialization whose walk fails; the failed data write is a rule of the
+# minimal build alone
+TOP_BASE += write-once-no-strobe:write_once_no_strobe:1 page-init-walk-fail:page_init_walk_fail:1
+TOP_MINIMAL_ONLY += write-once-failed-data:write_once_failed_data:1
+
+# m_axi B under write traffic that mostly needs a walk
+TOP_BASE += write-walks-b-ready:write_walks_b_ready:1
+
+# the metadata and re-encryption classes taking turns at m_axi AR
+TOP_TREE_SMALL += capped-turns:capped_turns:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
@@ -142,6 +154,7 @@ $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),T
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
+$(foreach t,$(TOP_MINIMAL_ONLY),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 
 top_build = $(word 3,$(subst :, ,$(1)))
 top_seeds = $($(word 4,$(subst :, ,$(1))))
