@@ -107,7 +107,7 @@ TOP_TREE += retry-pass-pair:retry_pass_pair:1 retired-key-reuse:retired_key_reus
 # write waits, and line locks under page-strided traffic
 TOP_BASE += lock-stride:lock_stride:1 b-order-held:b_order_held:1
 TOP_TREE += plain-stream-init:plain_stream_init:1 b-order-sweep:b_order_sweep:1
-TOP_MINIMAL_ONLY := plain-stream-walk:plain_stream_walk:1
+TOP_MINIMAL_ONLY += plain-stream-walk:plain_stream_walk:1
 
 # write-once lines after a failed data write or an empty write, and a page
 # initialization whose walk fails; the failed data write is a rule of the
@@ -154,7 +154,6 @@ $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),T
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-hot-read-aes256-notree,hot_read,1,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-long-bursts-notree,long_bursts,1,$(top_notree),TOP_MINIMAL_TESTS))
-$(foreach t,$(TOP_MINIMAL_ONLY),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 
 top_build = $(word 3,$(subst :, ,$(1)))
 top_seeds = $($(word 4,$(subst :, ,$(1))))
