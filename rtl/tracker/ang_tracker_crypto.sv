@@ -338,6 +338,8 @@ module ang_tracker_crypto
   logic [NumLocks-1:0] flags_valid_q, written_q;
   logic store_fire;
   logic [LockIdxWidth-1:0] store_lock;
+  logic pick_valid, pick_clear, pick_finish, clear_ready;
+  logic [LockIdxWidth-1:0] pick_lock;
 
   ang_tracker_tag #(
       .EnableTree(EnableTree)
@@ -381,6 +383,10 @@ module ang_tracker_crypto
       .mac_store_o(mac_store_o),
       .store_fire_o(store_fire),
       .store_lock_o(store_lock),
+      .clear_valid_i(pick_clear),
+      .clear_ready_o(clear_ready),
+      .clear_lock_i(pick_lock),
+      .clear_line_i(info_line_i[1]),
       .meta_wr_req_valid_o(meta_wr_req_valid_o),
       .meta_wr_req_ready_i(meta_wr_req_ready_i),
       .meta_wr_req_o(meta_wr_req_o)
@@ -394,7 +400,7 @@ module ang_tracker_crypto
   logic [IntTagWidth-1:0] int_tag_q[NumLocks];
   logic [BurstIdxWidth-1:0] burst_q[NumLocks];
   logic [KeyIdWidth-1:0] key_q[NumLocks];
-  logic [NumLocks-1:0] epoch_q, fenced_q, key_valid_q, store_due_q;
+  logic [NumLocks-1:0] epoch_q, fenced_q, key_valid_q, store_due_q, cleared_q;
 
   // memory responses of committed lines
 
@@ -404,15 +410,14 @@ module ang_tracker_crypto
   logic err_push, err_room;
   err_event_t err_in;
 
-  // one B a cycle, data first. the data and sweep queues of the memory port
-  // take at most one B a cycle between them, so neither fills while this
-  // drains one a cycle
+  // every B is taken in the cycle it is offered, data first. the port hands
+  // at most one B a cycle to the engine queues together, so a sweep or
+  // mac-line B waits only behind a data B and no queue fills
   logic rsp_sweep;
 
-  assign data_wr_rsp_ready_o = err_room && !slot_internal_i;
-  assign reenc_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i;
-  assign meta_wr_rsp_ready_o = err_room && !slot_internal_i && !data_wr_rsp_valid_i
-                               && !reenc_wr_rsp_valid_i;
+  assign data_wr_rsp_ready_o = 1'b1;
+  assign reenc_wr_rsp_ready_o = !data_wr_rsp_valid_i;
+  assign meta_wr_rsp_ready_o = !data_wr_rsp_valid_i && !reenc_wr_rsp_valid_i;
   assign rsp_sweep = !data_wr_rsp_valid_i && reenc_wr_rsp_valid_i;
   assign rsp_meta = !data_wr_rsp_valid_i && !reenc_wr_rsp_valid_i;
   assign rsp_take = (data_wr_rsp_valid_i && data_wr_rsp_ready_o)
@@ -425,7 +430,7 @@ module ang_tracker_crypto
                  : rsp_sweep ? reenc_wr_rsp_i.err : data_wr_rsp_i.err;
   assign rsp_last = rsp_take && !rsp_retry && (pending_q[rsp_lock] == 2'd1);
 
-  // a line's tag is in the tree until its lock is released
+  // a line's tag is in the tree until its last B
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_q <= '0;
@@ -442,40 +447,103 @@ module ang_tracker_crypto
     if (rsp_fault == ErrNone && rsp_err) rsp_fault = ErrDataWrite;
   end
 
-  assign info_entry_o[1] = rsp_lock;
+  // finishing a line
 
-  // the lock is released a cycle after the last write response, which keeps
-  // the response select off the lock table's reader counts and wait masks
+  // a line finishes with its last B unless the error queue is full, the
+  // result slot holds an internal line this cycle, or a write-once line that
+  // failed must have its written flag cleared first. such a line waits, with
+  // its lock and record, among the waiting lines, which finish round robin
+  // and go ahead of a new last B. a failed write-once line sends one more
+  // mac-line write with its flag cleared, because either of its two writes
+  // may have failed after the other carried the flag to memory
+  logic [NumLocks-1:0] wait_q, wait_clear_q, wait_fault_q, wait_internal_q, pick_request;
+  logic rsp_clear, rsp_internal, finish, finish_direct;
+  logic [LockIdxWidth-1:0] finish_lock;
+  err_type_e finish_fault;
+
+  assign rsp_clear = !EnableTree && flags_valid_q[rsp_lock] && written_q[rsp_lock]
+                     && !cleared_q[rsp_lock] && (rsp_fault != ErrNone);
+  assign rsp_internal = (client_q[rsp_lock] != ClientUser);
+  assign finish_direct = rsp_last && !rsp_clear && !pick_valid
+                         && (rsp_fault == ErrNone || err_room)
+                         && (!rsp_internal || !slot_internal_i);
+
+  assign pick_request = (wait_q & wait_clear_q & {NumLocks{clear_ready}})
+                        | (wait_q & ~wait_clear_q & ~(wait_fault_q & {NumLocks{!err_room}})
+                           & ~(wait_internal_q & {NumLocks{slot_internal_i}}));
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ang_rr_arb #(
+      .Num(NumLocks)
+  ) u_finish_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_i(pick_request),
+      .accept_i(1'b1),
+      .grant_o(),
+      .grant_idx_o(pick_lock),
+      .grant_valid_o(pick_valid)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pick_clear = pick_valid && wait_clear_q[pick_lock];
+  assign pick_finish = pick_valid && !wait_clear_q[pick_lock];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      wait_clear_q <= '0;
+      wait_fault_q <= '0;
+      wait_internal_q <= '0;
+    end else begin
+      if (pick_valid) wait_q[pick_lock] <= 1'b0;
+      if (rsp_last && !finish_direct) begin
+        wait_q[rsp_lock] <= 1'b1;
+        wait_clear_q[rsp_lock] <= rsp_clear;
+        wait_fault_q[rsp_lock] <= (rsp_fault != ErrNone);
+        wait_internal_q[rsp_lock] <= rsp_internal;
+      end
+    end
+  end
+
+  assign finish = finish_direct || pick_finish;
+  assign finish_lock = pick_valid ? pick_lock : rsp_lock;
+  assign finish_fault = pick_valid ? fault_q[pick_lock] : rsp_fault;
+
+  assign info_entry_o[1] = finish_lock;
+
+  // the lock is released a cycle after the line finishes, which keeps the
+  // response select off the lock table's reader counts and wait masks
   logic release_q;
   logic [LockIdxWidth-1:0] release_lock_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) release_q <= 1'b0;
-    else release_q <= rsp_last;
+    else release_q <= finish;
   end
 
   always_ff @(posedge clk_i) begin
-    release_lock_q <= rsp_lock;
+    release_lock_q <= finish_lock;
   end
 
   assign release_valid_o = release_q;
   assign release_set_o = release_lock_q[LockIdxWidth-1:LockWayWidth];
   assign release_way_o = release_lock_q[LockWayWidth-1:0];
-  assign burst_done_valid_o = rsp_last && (client_q[rsp_lock] == ClientUser);
-  assign burst_done_idx_o = burst_q[rsp_lock];
-  assign burst_done_err_o = (rsp_fault != ErrNone);
-  assign int_done_valid_o = rsp_last && (client_q[rsp_lock] != ClientUser);
-  assign int_done_client_o = client_q[rsp_lock];
-  assign int_done_tag_o = int_tag_q[rsp_lock];
-  assign int_done_fault_o = rsp_fault;
+  assign burst_done_valid_o = finish && (client_q[finish_lock] == ClientUser);
+  assign burst_done_idx_o = burst_q[finish_lock];
+  assign burst_done_err_o = (finish_fault != ErrNone);
+  assign int_done_valid_o = finish && (client_q[finish_lock] != ClientUser);
+  assign int_done_client_o = client_q[finish_lock];
+  assign int_done_tag_o = int_tag_q[finish_lock];
+  assign int_done_fault_o = finish_fault;
 
-  assign err_push = rsp_last && (rsp_fault != ErrNone);
+  assign err_push = finish && (finish_fault != ErrNone);
   assign err_in = '{
-          err_type: rsp_fault,
+          err_type: finish_fault,
           write: 1'b1,
           addr: line_addr(info_line_i[1]),
-          key_valid: key_valid_q[rsp_lock],
-          key_id: key_q[rsp_lock],
+          key_valid: key_valid_q[finish_lock],
+          key_id: key_q[finish_lock],
           contain: 1'b0
       };
 
@@ -499,10 +567,12 @@ module ang_tracker_crypto
 
   for (genvar lock = 0; lock < NumLocks; lock++) begin : gen_record
     localparam logic [LockIdxWidth-1:0] Lock = LockIdxWidth'(lock);
-    logic open, respond;
+    logic open, respond, clear_sent, finish_here;
 
     assign open = commit_push && slot_i.lock == Lock;
     assign respond = rsp_take && !rsp_retry && rsp_lock == Lock;
+    assign clear_sent = pick_clear && pick_lock == Lock;
+    assign finish_here = finish && finish_lock == Lock;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -514,19 +584,26 @@ module ang_tracker_crypto
         fenced_q[lock] <= 1'b0;
         flags_valid_q[lock] <= 1'b0;
         store_due_q[lock] <= 1'b0;
-      end else if (open) begin
-        active_q[lock] <= 1'b1;
-        pending_q[lock] <= (slot_i.mac && !EnableTree) ? 2'd2 : 2'd1;
-        fault_q[lock] <= ErrNone;
-        client_q[lock] <= slot_i.client;
-        epoch_q[lock] <= slot_i.epoch;
-        fenced_q[lock] <= fenced(slot_i.client, slot_i.table_line);
-        flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
-        store_due_q[lock] <= commit_in.stored || (EnableTree && slot_i.mac);
-      end else if (respond) begin
-        pending_q[lock] <= pending_q[lock] - 2'd1;
-        fault_q[lock]   <= rsp_fault;
-        if (pending_q[lock] == 2'd1) active_q[lock] <= 1'b0;
+        cleared_q[lock] <= 1'b0;
+      end else begin
+        if (open) begin
+          active_q[lock] <= 1'b1;
+          pending_q[lock] <= (slot_i.mac && !EnableTree) ? 2'd2 : 2'd1;
+          fault_q[lock] <= ErrNone;
+          client_q[lock] <= slot_i.client;
+          epoch_q[lock] <= slot_i.epoch;
+          fenced_q[lock] <= fenced(slot_i.client, slot_i.table_line);
+          flags_valid_q[lock] <= slot_i.mac && slot_i.flags_valid;
+          store_due_q[lock] <= commit_in.stored || (EnableTree && slot_i.mac);
+          cleared_q[lock] <= 1'b0;
+        end else if (respond) begin
+          pending_q[lock] <= pending_q[lock] - 2'd1;
+          fault_q[lock]   <= rsp_fault;
+        end else if (clear_sent) begin
+          pending_q[lock] <= 2'd1;
+          cleared_q[lock] <= 1'b1;
+        end
+        if (finish_here) active_q[lock] <= 1'b0;
       end
     end
 
@@ -542,6 +619,9 @@ module ang_tracker_crypto
 
     `ANG_ASSERT(crypto_open_free, open |-> !active_q[lock])
     `ANG_ASSERT(crypto_respond_active, respond |-> active_q[lock] && pending_q[lock] != '0)
+    `ANG_ASSERT(crypto_wait_idle, wait_q[lock] |-> active_q[lock] && pending_q[lock] == '0)
+    `ANG_ASSERT(crypto_finish_idle, finish_here |-> active_q[lock] && (pending_q[lock] == '0
+                || (respond && pending_q[lock] == 2'd1)))
   end
 
   // sweep writes. a line keeps its slot from its commit to its last B, so an
@@ -588,6 +668,10 @@ module ang_tracker_crypto
   `ANG_ASSERT(crypto_commit_no_overflow,
               user_push |-> commit_count < CommitCountWidth'(CommitFifoDepth))
   `ANG_ASSERT(crypto_err_has_room, err_push |-> err_room)
+  `ANG_ASSERT(crypto_wr_rsp_taken,
+              data_wr_rsp_valid_i || reenc_wr_rsp_valid_i || meta_wr_rsp_valid_i |-> rsp_take)
+  `ANG_ASSERT(crypto_int_done_free, int_done_valid_o |-> !slot_internal_i)
+  `ANG_ASSERT(crypto_clear_once, pick_clear |-> !cleared_q[pick_lock] && clear_ready)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_reenc_wr_req, reenc_wr_req_valid_o, reenc_wr_req_ready_i,
                         reenc_wr_req_o)

@@ -64,6 +64,12 @@ module ang_tracker_tag
     output logic                          store_fire_o,
     output logic       [LockIdxWidth-1:0] store_lock_o,
 
+    // written flags to clear, of write-once lines whose line write failed
+    input  logic                    clear_valid_i,
+    output logic                    clear_ready_o,
+    input  logic [LockIdxWidth-1:0] clear_lock_i,
+    input  logic [LineIdxWidth-1:0] clear_line_i,
+
     output logic        meta_wr_req_valid_o,
     input  logic        meta_wr_req_ready_i,
     output mem_wr_req_t meta_wr_req_o
@@ -314,20 +320,55 @@ module ang_tracker_tag
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  logic [2:0] meta_k;
+  // flag clears wait in a register and go ahead of the tag writes, except
+  // behind a tag write that was shown and not taken
+  logic clear_valid_q, clear_show, clear_held_q, meta_held_q;
+  logic [LockIdxWidth-1:0] clear_lock_q;
+  logic [LineIdxWidth-1:0] clear_line_q;
+  logic [2:0] meta_k, clear_k;
+
+  assign clear_ready_o = !clear_valid_q;
+  assign clear_show = !EnableTree && clear_valid_q && (clear_held_q || !meta_held_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_valid_q <= 1'b0;
+      clear_held_q  <= 1'b0;
+      meta_held_q   <= 1'b0;
+    end else begin
+      if (clear_valid_i) clear_valid_q <= 1'b1;
+      else if (clear_show && meta_wr_req_ready_i) clear_valid_q <= 1'b0;
+      clear_held_q <= clear_show && !meta_wr_req_ready_i;
+      meta_held_q  <= !EnableTree && meta_fifo_valid && !clear_show && !meta_wr_req_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clear_valid_i) begin
+      clear_lock_q <= clear_lock_i;
+      clear_line_q <= clear_line_i;
+    end
+  end
 
   assign meta_k = meta_fifo_head.slot;
+  assign clear_k = clear_line_q[2:0];
 
   always_comb begin
-    meta_wr_req_o.tag = EngineTagWidth'(meta_fifo_head.lock);
-    meta_wr_req_o.line = meta_fifo_head.mac_line;
     meta_wr_req_o.data = '0;
     meta_wr_req_o.strb = '0;
-    meta_wr_req_o.data[MacWidth*meta_k+:MacWidth] = meta_fifo_head.tag56;
-    meta_wr_req_o.strb[7*meta_k+:7] = '1;
-    if (flags_valid_i[meta_fifo_head.lock]) begin
-      meta_wr_req_o.data[8*(FlagByte+32'(meta_k))] = written_i[meta_fifo_head.lock];
-      meta_wr_req_o.strb[FlagByte+32'(meta_k)] = 1'b1;
+    if (clear_show) begin
+      meta_wr_req_o.tag = EngineTagWidth'(clear_lock_q);
+      meta_wr_req_o.line = mac_line(cfg_i, clear_line_q);
+      meta_wr_req_o.strb[FlagByte+32'(clear_k)] = 1'b1;
+    end else begin
+      meta_wr_req_o.tag = EngineTagWidth'(meta_fifo_head.lock);
+      meta_wr_req_o.line = meta_fifo_head.mac_line;
+      meta_wr_req_o.data[MacWidth*meta_k+:MacWidth] = meta_fifo_head.tag56;
+      meta_wr_req_o.strb[7*meta_k+:7] = '1;
+      if (flags_valid_i[meta_fifo_head.lock]) begin
+        meta_wr_req_o.data[8*(FlagByte+32'(meta_k))] = written_i[meta_fifo_head.lock];
+        meta_wr_req_o.strb[FlagByte+32'(meta_k)] = 1'b1;
+      end
     end
   end
 
@@ -335,7 +376,7 @@ module ang_tracker_tag
   // lines are never written here
   logic store_held_q, store_pick_ctr;
 
-  assign meta_wr_req_valid_o = !EnableTree && meta_fifo_valid;
+  assign meta_wr_req_valid_o = !EnableTree && (meta_fifo_valid || clear_show);
   assign store_pick_ctr = ctr_store_valid_i && !store_held_q;
   assign mac_store_valid_o = store_pick_ctr || (EnableTree && meta_fifo_valid);
   assign mac_store_o = store_pick_ctr ? ctr_store_i : '{
@@ -347,7 +388,7 @@ module ang_tracker_tag
   assign store_lock_o = store_pick_ctr ? ctr_store_lock_i : meta_fifo_head.lock;
   assign meta_fifo_pop = meta_fifo_valid
                          && (EnableTree ? (mac_store_ready_i && !store_pick_ctr)
-                                        : meta_wr_req_ready_i);
+                                        : (meta_wr_req_ready_i && !clear_show));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) store_held_q <= 1'b0;
@@ -370,5 +411,6 @@ module ang_tracker_tag
   `ANG_ASSERT_HANDSHAKE(crypto_mac_req, mac_req_valid_o, mac_req_ready_i, mac_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_mac_store, mac_store_valid_o, mac_store_ready_i, mac_store_o)
   `ANG_ASSERT(crypto_no_meta_write_with_tree, !EnableTree || !meta_wr_req_valid_o)
+  `ANG_ASSERT(crypto_clear_register_free, clear_valid_i |-> clear_ready_o)
 
 endmodule
