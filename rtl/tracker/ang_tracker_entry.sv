@@ -443,6 +443,8 @@ module ang_tracker_entry
       .lock_release_way_i(lock_release_way_i),
       .flags_i(flags_q),
       .written_seen_i(written_seen_q),
+      .beats_done_next_i(beats_done_next),
+      .none_next_i(none_next),
       .lock_set_i(lock_set_q),
       .counter_only_i(counter_only),
       .sweep_i(sweep),

@@ -75,6 +75,8 @@ module ang_tracker_entry_next
     // state, and the conditions the step logic finds in it
     input entry_flags_t                    flags_i,
     input logic                            written_seen_i,
+    input logic                            beats_done_next_i,
+    input logic                            none_next_i,
     input logic         [LockSetWidth-1:0] lock_set_i,
     input logic                            counter_only_i,
     input logic                            sweep_i,
@@ -103,7 +105,7 @@ module ang_tracker_entry_next
   logic port_drop, port_err;
   logic [LockWays-1:0] wait_release;
   err_type_e pol_fault;
-  logic written_early;
+  logic meta_fresh, written_known;
 
   assign claim = claim_valid_i && claim_i.idx == Self;
   assign init = init_valid_i && init_i.idx == Self;
@@ -126,9 +128,7 @@ module ang_tracker_entry_next
   assign port_drop = flags_i.discard || flags_i.fail;
   assign port_err = port_err_i && !port_drop;
 
-  // the flag of a mac line read ahead of the policy is judged when the policy returns
-  assign written_early = (flags_i.ml_done && written_seen_i)
-                         || (meta_rsp && !flags_i.ml_stale && !meta_err_i && meta_own_flag_i);
+  assign meta_fresh = meta_rsp && !flags_i.ml_stale && !meta_err_i;
 
   always_comb begin
     wait_release = '0;
@@ -137,6 +137,11 @@ module ang_tracker_entry_next
         wait_release[lock_release_way_i[port]] = 1'b1;
       end
     end
+  end
+
+  // written flag of the line's own mac line, as the next state holds it
+  always_comb begin
+    written_known = meta_fresh ? meta_own_flag_i : (flags_i.ml_done && written_seen_i);
   end
 
   // refusals found on the policy response, first in the specified order
@@ -226,10 +231,6 @@ module ang_tracker_entry_next
         if (pol_fault != ErrNone && (!flags_i.fail || flags_i.fault == ErrDataRead)) begin
           flags_o.fail  = 1'b1;
           flags_o.fault = pol_fault;
-        end else if (IsWrite && !flags_i.zero_fill && pol_rsp_i.mode == ModeWriteOnce && written_early
-                     && !flags_i.fail) begin
-          flags_o.fail  = 1'b1;
-          flags_o.fault = ErrWriteOnce;
         end
       end
 
@@ -328,10 +329,6 @@ module ang_tracker_entry_next
           end
         end else begin
           flags_o.ml_done = 1'b1;
-          if (IsWrite && is_write_once_i && !flags_i.zero_fill && meta_own_flag_i && !flags_i.fail) begin
-            flags_o.fail  = 1'b1;
-            flags_o.fault = ErrWriteOnce;
-          end
         end
       end
 
@@ -377,6 +374,17 @@ module ang_tracker_entry_next
       if (port_rsp && port_done_i) begin
         flags_o.valid = 1'b0;
         flags_o.live  = 1'b0;
+      end
+
+      // a second write of a write-once line is refused once its policy, its
+      // mac line and all its beats are in, and only if a strobe is set. it is
+      // judged on the next state, so no step is chosen before the refusal
+      if (IsWrite && flags_o.ml_done && written_known && beats_done_next_i && !none_next_i
+          && flags_o.live
+          && !flags_o.zero_fill && !flags_o.table_line && flags_o.pol_done
+          && flags_o.mode == ModeWriteOnce && !flags_o.fail) begin
+        flags_o.fail  = 1'b1;
+        flags_o.fault = ErrWriteOnce;
       end
     end
 
