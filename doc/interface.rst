@@ -997,7 +997,9 @@ received its ``m_axi`` B or has been refused or dropped. It is OKAY if every
 line was written with an OKAY response, and SLVERR otherwise. Lines that
 succeeded stay written when another line of the burst fails. In the minimal
 build a write-once line's write also writes its MAC line, and the line counts
-as written only when both have an OKAY B. In the default build the MAC and
+as written only when both have an OKAY B. If either fails, the engine writes
+the MAC line once more, after both B responses, with the line's flag byte
+cleared, and the burst's B waits for that write. In the default build the MAC and
 counters go to the metadata cache, and their later write-back is not covered
 by the B.
 

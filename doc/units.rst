@@ -338,6 +338,39 @@ memory latency (``make test-top-perf``). A counter-mode read whose counters
 and MAC line are cached pays the port cycle as well and returns its first
 beat 8 cycles over memory latency (``make test-top-counter-perf``).
 
+Write responses
+~~~~~~~~~~~~~~~
+
+A committed line keeps a record under its line lock from its commit until it
+finishes. It finishes after its last ``m_axi`` B: its lock is released one
+cycle later, and its burst, its internal client and, if it failed, the error
+queue are told. The tracker takes a B in every cycle in which one is offered,
+from the data, re-encryption and metadata classes in that order (assertion
+``crypto_wr_rsp_taken``). The memory port hands at most one B a cycle to
+those queues together, so a re-encryption or metadata B waits only behind a
+data B, and no engine B queue fills (``engine_b_room`` in ``ang_mem``).
+
+A line does not finish with its last B when it failed and the 4-entry error
+queue is full, when it is an internal line and the result slot holds an
+internal line in that cycle, or when its written flag must be cleared (see
+below). It then waits with its lock and record, so waiting lines need no
+storage beyond the records that the line locks already hold. Waiting lines
+finish round robin, one a cycle, ahead of a new last B, which then waits in
+turn. The error queue drains to ``err_event`` whatever memory does, so a
+failed line waits only for the log.
+
+In the minimal build the data write and the MAC-line write of a write-once
+line leave independently, and the MAC-line write carries the line's written
+flag. If either gets an error B, the line sends one more MAC-line write once
+both Bs are in, with only its flag byte strobed and cleared, and finishes on
+that write's B. The line then counts as unwritten. If the clearing write
+fails as well, the flag stays as memory holds it.
+
+A write to a written write-once line is refused with type 9 in the minimal
+build once its policy, its MAC line and every beat are in, and only if a
+strobe is set. The refusal is made on the tracker's next state, so no step is
+chosen ahead of it.
+
 Command fence
 ~~~~~~~~~~~~~
 
