@@ -101,6 +101,20 @@ a cover task, which passed, that reaches the case the property is about.
      - unbounded
      - pass
      - ``formal-rr-arb-num3``
+   * - At most one grant, only to a requester, and a grant whenever any
+       request is up. A bypass or data request that stays up sees at most 2
+       accepted grants to others before its own, and a metadata or
+       re-encryption request at most 33, with any share and with the share
+       changing. The capped class granted last is not granted while the other
+       one requests, so a capped class sees the other granted at most once
+       while it waits. No capped grant is made while a bypass or data request
+       waits and the share of such grants is among the last 15
+     - ``ang_mem_arb``
+     - as shipped
+     - abc pdr
+     - unbounded
+     - pass
+     - ``formal-mem-arb``
    * - The head is never an ID that is out. The head is empty only while
        every ID is out or came back in the previous cycle, so no ID is lost.
        A freed ID returns the tag given at its allocation
@@ -145,10 +159,12 @@ a cover task, which passed, that reaches the case the property is about.
      - ``formal-tracker-rob``
 
 The cover tasks are ``formal-fifo-cover``, ``formal-skid-cover``,
-``formal-rr-arb-cover``, ``formal-mem-id-pool-cover``,
+``formal-rr-arb-cover``, ``formal-mem-arb-cover``, ``formal-mem-id-pool-cover``,
 ``formal-front-order-cover``, ``formal-tracker-lock-cover`` and
 ``formal-tracker-rob-cover``. They are bounded searches of 10 to 14 cycles
-from reset.
+from reset, except ``formal-mem-arb-cover``, which searches 40 cycles and
+reaches a wait of 33 grants for both capped classes at cycle 37, so that
+bound is exact.
 
 On the RTL of revision ``e174dc3``, run one proof at a time (``make formal
 FORMAL_JOBS=1``) on a machine shared with other jobs, ``make formal`` took
@@ -170,6 +186,7 @@ unit                   assumed
 ``ang_fifo``           nothing beyond reset in the first cycle
 ``ang_skid``           nothing beyond reset in the first cycle
 ``ang_rr_arb``         nothing beyond reset in the first cycle
+``ang_mem_arb``        nothing beyond reset in the first cycle
 ``ang_mem_id_pool``    an allocation only while the head is valid, and a free
                        only of an ID that is out, as the memory returns B IDs
 ``ang_front_order``    a commit only when the check passed, and a release only

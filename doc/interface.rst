@@ -942,9 +942,10 @@ write is forwarded only when its first W beat is next on ``s_axi`` W, and its
 beats then go to ``m_axi`` without any engine beat between them. On
 ``m_axi`` WLAST marks the beat that AWLEN gives, whatever the initiator drove.
 No AW of any class is issued while the port has no room for its first W beat,
-and the address channels are granted round robin over the four classes. A
-bypass AW that waits at the port, for room or for its turn, is therefore
-issued after at most three other AWs. The bypass and protected paths share
+and each address channel is granted round robin over bypass, data, and the
+metadata and re-encryption classes together. A bypass AW that waits at the
+port, for room or for its turn, is therefore issued after at most two other
+AWs. The bypass and protected paths share
 one AW path in the engine, so a bypass AW accepted after a protected AW, and
 its W beats, wait until the protected AW has been taken by a write tracker.
 While every write tracker is busy, such a bypass write does not reach the

@@ -1273,12 +1273,38 @@ the write ID and every client see the registered beat one cycle after it was
 on the pins. The readies of ``m_axi`` AR, AW and W reach only registers in
 the unit's output slices, so no ``m_axi`` input has a combinational path into
 another unit. The metadata and re-encryption classes share the cap of
-``MDCAP.SHARE``, counted against waiting bypass and data requests, and take
-turns with each other under round robin. The arbiters take the share from a
-register, one cycle after ``cfg_i`` changes, so no request ready depends on
-``cfg_i``. Every request ready follows the arbitration of its cycle and
-depends on the valids of all classes, a path with a split of its own
-(Layout, Unit boundaries).
+``MDCAP.SHARE``, counted against waiting bypass and data requests. Each
+address channel has its own arbiter (``u_ar_arb``, ``u_aw_arb``), a round
+robin over three slots: bypass, data, and one slot for both capped classes.
+Inside their slot the two capped classes take turns, whatever is granted to
+the other classes in between. The arbiters take the share from a register,
+one cycle after ``cfg_i`` changes, so no request ready depends on ``cfg_i``.
+Every request ready follows the arbitration of its cycle and depends on the
+valids of all classes, a path with a split of its own (Layout, Unit
+boundaries).
+
+A request that stays up is granted within a bound of accepted grants to
+other classes, at every share and on both channels. The cap holds the capped
+slot back for at most 15 grants, and the round robin then passes it over at
+most once more. A capped class that has lost its turn waits for this twice,
+around one grant to the other capped class.
+
+==========================  ===================================================
+assertion                   check
+==========================  ===================================================
+``arb_wait_bounded``        a bypass or data request sees at most 2 grants to
+                            other classes before its own
+``arb_meta_wait_bounded``   a metadata or re-encryption request sees at most
+                            33 grants to other classes before its own
+``arb_capped_turns``        a capped class that keeps requesting sees the
+                            other capped class granted at most once
+``arb_share_kept``          no capped grant while a bypass or data request
+                            waits and ``SHARE`` such grants are among the last
+                            15
+==========================  ===================================================
+
+The bounds and the turns are proved by ``formal-mem-arb`` (Formal proofs),
+and the bound of 33 is reached by its cover task.
 
 The tracker is the client of both the data and the re-encryption class. It
 sends sweep reads from a one-line register, which takes a read in a cycle in

@@ -17,6 +17,8 @@ FORMAL_RUNS := \
   rr-arb-num4:arb/arb.sby:num4 \
   rr-arb-num3:arb/arb.sby:num3 \
   rr-arb-cover:arb/arb.sby:cover \
+  mem-arb:arb/arb.sby:mem \
+  mem-arb-cover:arb/arb.sby:mem_cover \
   mem-id-pool:id_pool/id_pool.sby:prove \
   mem-id-pool-cover:id_pool/id_pool.sby:cover \
   front-order:front_order/front_order.sby:prove \
@@ -84,6 +86,7 @@ FORMAL_BENCHES := \
   fifo:fifo/sim.f:tb_fifo \
   skid:skid/sim.f:tb_skid \
   rr-arb:arb/sim.f:tb_rr_arb \
+  mem-arb:arb/mem_sim.f:tb_mem_arb \
   mem-id-pool:id_pool/sim.f:tb_mem_id_pool \
   front-order:front_order/sim.f:tb_front_order \
   tracker-lock:tracker_lock/sim.f:tb_tracker_lock \
