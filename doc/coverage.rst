@@ -549,10 +549,9 @@ delivered from the data lanes (two arms), the ``else`` arm of the MAC-line
 pick and the ``default`` arm of the lock's class decode. Which of them the
 default build hits was not measured on this revision.
 
-Two arms that the minimal build can never enter after reset are hit from the
-random initial state before it, and stay counted: the ``if`` arm of
-``EngInitCounter`` in ``ang_regs_cmd`` and the keystream write-back arm of
-``ang_tracker_entry_next``.
+One arm that the minimal build can never enter after reset is hit from the
+random initial state before it, and stays counted: the keystream write-back
+arm of ``ang_tracker_entry_next``.
 
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,

@@ -1829,8 +1829,10 @@ not the engine is enabled.
      - Walks the page entry, gives the page a new major with cleared minors
        (reading and verifying its level-1 node to do so), and writes every
        line of the page with zeros under the page's mode. In the minimal build
-       both opcodes do the same and also clear the page's written flags.
-       Completes when every line's ``m_axi`` B has returned
+       both opcodes do the same and also clear the page's written flags. The
+       walk is made once, for the page's first line, and if it fails or the
+       policy refuses, no line is written. Completes when every line's
+       ``m_axi`` B has returned
    * - 3
      - ``TABLE_READ``
      - ``CMD_ADDR``

@@ -78,8 +78,8 @@ module ang_regs_cmd
     EngPrepare,
     EngCheck,
     EngFence,
-    EngInitCounter,
-    EngInitCounterWait,
+    EngInitFirstLine,
+    EngInitFirstLineWait,
     EngInitIssue,
     EngTableRequest,
     EngTableResponse,
@@ -170,7 +170,7 @@ module ang_regs_cmd
   logic [LineCountWidth-1:0] issued_q, returned_q;
   logic [NumTags-1:0] tag_busy_q;
   logic [IntTagWidth-1:0] issue_tag;
-  logic init_issue_open, init_drained, init_waiting;
+  logic init_issue_open, init_drained, init_waiting, first_line_written;
   err_type_e fault_q;
   logic fault_seen_q;
 
@@ -179,6 +179,7 @@ module ang_regs_cmd
       !tag_busy_q[issue_tag];
   assign init_drained = (returned_q == LineCountWidth'(LinesPerPage));
   assign init_waiting = (state_q == EngInitIssue) && (issued_q != returned_q);
+  assign first_line_written = !EnableTree && (cmd_rsp_i.fault inside {ErrDataWrite, ErrMetaWrite});
 
   // a table line operation
   logic [DwordIdxWidth-1:0] dword;
@@ -200,10 +201,11 @@ module ang_regs_cmd
     };
     if (state_q == EngInitIssue) begin
       cmd_req_valid_o = init_issue_open;
-    end else if (state_q == EngInitCounter) begin
-      // the page's new major, installed on its first line before the zero fill
+    end else if (state_q == EngInitFirstLine) begin
+      // the page's new major, installed on its first line before the zero
+      // fill. without the tree the first line's own zero fill goes ahead
       cmd_req_valid_o = 1'b1;
-      cmd_req_o.op = (cmd_q.opcode == CmdPageInitFirst) ? IntInitFirst : IntInitNext;
+      if (EnableTree) cmd_req_o.op = (cmd_q.opcode == CmdPageInitFirst) ? IntInitFirst : IntInitNext;
       cmd_req_o.line = {init_hold_page_o, LinesPerPageWidth'(0)};
       cmd_req_o.tag = '0;
     end else if (state_q == EngTableRequest) begin
@@ -310,24 +312,24 @@ module ang_regs_cmd
       EngFence: begin
         if (fence_clear) begin
           unique case (cmd_q.opcode)
-            CmdPageInitFirst, CmdPageInitNext: begin
-              if (!EnableTree) state_d = EngInitIssue;
-              else if (!sweep_on_page) state_d = EngInitCounter;
-            end
+            CmdPageInitFirst, CmdPageInitNext: if (!sweep_on_page) state_d = EngInitFirstLine;
             CmdKeyRetire: if (!sweep_on_key) state_d = EngKeyZero;
             default: state_d = EngFinish;
           endcase
         end
       end
 
-      EngInitCounter: begin
-        if (req_fire) state_d = EngInitCounterWait;
+      EngInitFirstLine: begin
+        if (req_fire) state_d = EngInitFirstLineWait;
       end
 
-      // a refused or failed counter install ends the command without the fill
-      EngInitCounterWait: begin
+      // the first step walks the page entry for the whole page, so a refused
+      // or failed first step ends the command without the fill. without the
+      // tree the step is the first line's zero fill, and an error response
+      // to its write is no failure of the walk, so the fill goes on
+      EngInitFirstLineWait: begin
         if (cmd_rsp_valid_i) begin
-          if (cmd_rsp_i.fault != ErrNone) begin
+          if (cmd_rsp_i.fault != ErrNone && !first_line_written) begin
             hold_d = 1'b0;
             result_d = fault_code(cmd_rsp_i.fault);
             state_d = EngFinish;
@@ -451,6 +453,13 @@ module ang_regs_cmd
         fault_q <= ErrNone;
         fault_seen_q <= 1'b0;
       end
+      // without the tree the fill goes on from the second line
+      if (!EnableTree && (state_q == EngInitFirstLineWait) && cmd_rsp_valid_i) begin
+        issued_q <= LineCountWidth'(1);
+        returned_q <= LineCountWidth'(1);
+        fault_q <= cmd_rsp_i.fault;
+        fault_seen_q <= (cmd_rsp_i.fault != ErrNone);
+      end
       if ((state_q == EngInitIssue) && req_fire) issued_q <= issued_q + 1'b1;
       if ((state_q == EngInitIssue) && cmd_rsp_valid_i) begin
         returned_q <= returned_q + 1'b1;
@@ -521,9 +530,8 @@ module ang_regs_cmd
   `ANG_ASSERT_HANDSHAKE(inval, inval_valid_o, inval_ready_i, inval_o)
   `ANG_ASSERT_HANDSHAKE(key_zero, key_zero_valid_o, key_zero_ready_i, key_zero_id_o)
   `ANG_ASSERT(cmd_rsp_expected, cmd_rsp_valid_i |-> (state_q == EngTableResponse) || init_waiting
-                                                    || (state_q == EngInitCounterWait))
-  `ANG_ASSERT(init_counter_with_tree,
-              EnableTree || (state_q != EngInitCounter && state_q != EngInitCounterWait))
+                                                    || (state_q == EngInitFirstLineWait))
+  `ANG_ASSERT(init_first_line_once, EnableTree || (state_q != EngInitIssue) || (issued_q != '0))
   `ANG_ASSERT(cmd_rsp_tag_busy,
               cmd_rsp_valid_i && (state_q == EngInitIssue) |-> tag_busy_q[cmd_rsp_i.tag])
   `ANG_ASSERT(inval_done_expected,
