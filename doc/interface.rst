@@ -1044,7 +1044,9 @@ beat or its B has been sent.
        different IDs can interleave at any beat boundary. The engine never
        holds a burst open to keep its beats together
    * - B responses
-     - In AW order per ID, across both paths
+     - In AW order per ID, across both paths. B responses of different IDs
+       are in no fixed order, so a write that waits holds back only the B
+       responses of later writes of its own ID
    * - A page under initialization
      - Accesses accepted before the ``PAGE_INIT`` command was pushed are
        overwritten by the clearing, because the command first waits until

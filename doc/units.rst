@@ -44,7 +44,8 @@ arbitration waits in a spare register of its own, because ``prot_r_ready_o``
 is a flop that promises room for one line. A bypass beat that loses waits
 likewise in a spare of its own behind ``byp_r_ready_o``. B takes ``prot_b`` and ``byp_b``
 through register slices and merges them with refused writes into one output
-register.
+register. The merge keeps no order between its sources, because the
+order table lets an ID have responses outstanding on one path only.
 
 Every ``s_axi`` input ends in a register of the front before it can reach
 another unit, and no ready or valid toward ``ang_mem`` or ``ang_tracker``
@@ -337,6 +338,39 @@ XTS read's first beat comes 14 cycles (AES-128) or 18 cycles (AES-256) over
 memory latency (``make test-top-perf``). A counter-mode read whose counters
 and MAC line are cached pays the port cycle as well and returns its first
 beat 8 cycles over memory latency (``make test-top-counter-perf``).
+
+Write responses
+~~~~~~~~~~~~~~~
+
+Every protected write burst takes one of 128 entries of the B list with its
+first line and keeps it until its B has left on ``prot_b``. The entry counts
+the burst's lines that are accepted and not yet answered by memory or
+dropped, and it collects their errors. A memory response or drop is counted
+one cycle after it is reported.
+
+The bursts of one ID form a chain in AW order. A burst is linked to the
+youngest older burst of its ID in the cycle after its first line, and it
+waits until that burst has been picked. A burst whose lines are all answered
+and that waits for no older burst is picked round robin from registered
+state, one a cycle, into the output register that drives ``prot_b``. A pick
+releases the next burst of its ID for the following cycle, so one ID can
+send a B every cycle, and a burst that waits (for a sweep context, for
+example) holds back only the later bursts of its own ID. A finished burst is
+picked before 128 other picks have passed (``border_pick_wait_bounded``), and
+its B is offered three cycles after its last line's response at the
+earliest.
+
+============================  ====================================================
+assertion                     checks
+============================  ====================================================
+``border_id_order``           no older burst of the same ID, by acceptance, waits
+                              when a burst is picked
+``border_entry_accounted``    every entry is in use, free or released in the last
+                              cycle
+``border_open_unused``        a burst never takes an entry in use
+``border_send_of_picked``     a B leaves only from a picked entry still in use
+``border_pick_wait_bounded``  at most 127 picks of others while a burst is ready
+============================  ====================================================
 
 Command fence
 ~~~~~~~~~~~~~
