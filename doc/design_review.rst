@@ -31,7 +31,11 @@ gave rows 58 to 63. Rows 64 to 67 record faults found while checking the
 block's pins and by reading the remaining waits of the metadata cache. Rows
 68 and 69 are the last two waits of the metadata cache that had no bound, and
 row 70 records paths found by the unit boundary check of ``ang_tree``. Row
-71 is a fault found by a longer run of an existing test.
+71 is a fault found by a longer run of an existing test. Rows 72 to 79
+record faults found later by top-level cases worked at the ports, and row 80
+one found by reading the constraints. Their fixes were checked by the tests
+named in the last column and by the unit contracts' assertions, and were not
+given the reviewers' reading from the contracts alone.
 Every fix below has been adopted in the design, except for row 69, which
 stays open, and the rules that can be
 seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
@@ -1000,3 +1004,120 @@ or says that none does yet.
      - ``test-tree-restart-install-long`` (failed before with seed 1 at
        cycle 202,050 on the RTL with the token turn, and with seed 4 on the
        RTL before it)
+   * - 72
+     - One initiator reads six lines of an XTS page at one line a cycle, so
+       read data is issued into the data lanes every cycle and fills every
+       slot of the tracker's completion timeline. An operation whose result
+       needs no lane (a walk's table line in the minimal build, a
+       ``TABLE_READ``, the counter step of a page initialization, a failed
+       line returning its error) launches only into an empty slot 1 and
+       waits as long as the stream lasts (seen for 20,000 cycles).
+     - high, starvation
+     - Steps that need no lane take a round-robin turn of their own. Once the
+       turn or the oldest counter-mode line has waited 2 cycles, the
+       completion hold turns lane issues away and makes a gap, which goes to
+       the two kinds in turn. Both enter the timeline within 38 cycles
+       (``CompletionWaitMax``). No new hold starts for 10 cycles after a
+       plain gap, so the AES-128 lane turn keeps its bound of row 52.
+     - ``test-top-plain-stream-walk-minimal``, ``test-top-plain-stream-init``;
+       assertions ``ops_completion_wait_bound``, ``ops_plain_wait_bound``,
+       ``ops_plain_turn_launch`` and ``lanes_plain_turn_slot``
+   * - 73
+     - Counter-mode writes of pages A and B overflow and take both sweep
+       contexts, and a third overflowing write (ID 0x23) waits for a
+       context. Writes of IDs 0x30 to 0x3B to other pages get their counters
+       and reach memory at once, but their B responses wait 8,300 to 12,300
+       cycles, because protected B responses leave from one list in AW order
+       over every ID.
+     - high, progress of unrelated IDs
+     - The B list links the bursts of each ID in AW order and picks finished
+       bursts with no older burst of their ID waiting, round robin from
+       registered state. A waiting write holds back only later writes of its
+       own ID.
+     - ``test-top-b-order-sweep``, ``test-top-b-order-held`` (also
+       ``-minimal``); assertions ``border_id_order`` and
+       ``border_pick_wait_bounded``
+   * - 74
+     - One-line reads of line k of 64 XTS pages in turn run at 0.084 beats
+       per cycle, one-line writes at a 4 KiB stride at 0.056, and 64 reads of
+       line 0 of 64 pages reach 5 in flight. The line-lock set is taken from
+       line-address bits 4:0 alone, so lines 2 KiB or 4 KiB apart share one
+       set, user operations get five of its ways, and one operation that
+       finds its set full waits in the user holding register in front of all
+       later user operations.
+     - high, throughput and in-flight targets missed
+     - Higher line-address bits, the page number bit-reversed, are folded
+       into the set index, and the tag keeps the whole line, so a set and
+       tag still name one line. A user operation that finds its set full
+       moves to a 4-entry park with its own lookup, kept in order per set.
+     - ``test-top-lock-stride`` (also ``-minimal``), ``formal-tracker-lock``
+   * - 75
+     - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
+       traffic and bypass reads, and an AR port ready one cycle in four, the
+       re-encryption class is granted only when the metadata class happens
+       not to request. The capped classes shared the round-robin pointer of
+       the bypass and data classes, which always left the metadata class
+       ahead when the cap opened, and ``arb_meta_wait_bounded`` fired.
+     - high, starvation of sweeps
+     - Each address-channel arbiter takes turns over three slots (bypass,
+       data, and one for both capped classes). Inside their slot the capped
+       classes alternate on every capped grant, whatever is granted between
+       them. The wait bound is 33 grants to other classes.
+     - ``formal-mem-arb`` and its cover, ``formal-sim-mem-arb``,
+       ``test-top-capped-turns``, ``test-top-mdcap-share``
+   * - 76
+     - 250 random write bursts to 70 XTS pages over 68 page-table lines, so
+       that many writes walk, with memory answering each B 7 to 9 cycles
+       after the last W. The tracker took no data write response while its
+       result slot held an internal read or its error queue was full, the
+       class-1 B queue of the memory port filled, ``m_axi_bready_o`` fell and
+       ``engine_b_room`` fired.
+     - high, a port rule broken
+     - The tracker takes every B in the cycle it is offered. A line that
+       cannot finish on its last B keeps its lock and record, and waiting
+       lines finish from their records round robin, one a cycle.
+     - ``test-top-write-walks-b-ready`` (also ``-minimal``); assertion
+       ``crypto_wr_rsp_taken``
+   * - 77
+     - Minimal build: the data write of a write-once line gets SLVERR and its
+       MAC-line write OKAY. The MAC line carries the written flag set at
+       commit, so a second full-line write is refused with type 9 and the
+       line then fails its check.
+     - medium, a line lost after one memory error
+     - After either B is an error, the line sends one more MAC-line write
+       with only its flag byte strobed and cleared, and finishes on its B.
+     - ``test-top-write-once-failed-data-minimal``
+   * - 78
+     - Minimal build: a write with no strobe set, or a narrow write whose
+       strobes all lie outside its active lanes, to a written write-once
+       line is answered SLVERR and logged as type 9. The written flag was
+       judged at the policy response, before the beats had arrived.
+     - low, a false error
+     - The refusal is judged on the tracker's next state once the policy,
+       the MAC line and every beat are in, and only if a strobe is set.
+     - ``test-top-write-once-no-strobe-minimal`` (and the default build)
+   * - 79
+     - Minimal build: ``PAGE_INIT_NEXT`` of a page whose page-table page is
+       not initialized logs 64 type-13 entries, 16 in the log and 48 in
+       ``ERR_OVERFLOW``, because each of the 64 line writes walks the page
+       entry and fails on its own.
+     - low, the log flooded
+     - The command's first line goes alone as its first step in both builds,
+       and a refusal or failed walk there ends the command with one entry at
+       the page's first line.
+     - ``test-top-page-init-walk-fail-minimal`` (and the default build);
+       assertion ``init_first_line_once``
+   * - 80
+     - The constraints made every path from ``rst_ni`` false, so neither
+       recovery and removal at the reset pins nor the paths where the reset
+       gates a port ready were timed. A release that reaches a ready in time
+       but misses recovery at the register behind it would acknowledge and
+       lose a handshake in the first cycle after reset.
+     - high, a sign-off check missing
+     - Only the assertion (the falling edge) is false. The release keeps the
+       port delays of a block pin, recovery and removal are timed at both
+       corners, and synthesis, the boundary check and the layout report fail
+       on a miss or on an untimed reset pin.
+     - ``make synth``, ``make boundary`` and ``make pnr`` of seven units
+       (``doc/layout.rst``, Reset release); the four largest units are not
+       yet laid out with it (known issues)
