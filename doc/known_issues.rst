@@ -177,6 +177,38 @@ Open items
 - ``make gls`` runs the 32 KiB cache only and without cell or wire delays.
   Register bits that synthesis turned into constants are not checked from
   unknown state.
+- A completion that needs no lane enters the completion timeline within 38
+  cycles of its turn (review row 72), and a plain step waiting behind k
+  others launches within about 40k cycles while each keeps its queue room.
+  Each gap costs a full-rate read stream one lane slot, and the returning
+  lines that the gap turns away are delivered later through the AES-128
+  turns: beside a stream of one line a cycle, a ``TABLE_READ`` cost 12
+  R beats over about 100 cycles and a walk 7
+  (``test-top-plain-stream-walk-minimal``, whose stream measures 0.960 after
+  the operations against the 0.95 it checks). The specification sets no
+  limit on that cost. The bound is checked by assertions in simulation only.
+- The B list picks a finished burst before 128 other picks have passed
+  (review row 73), a bound in picks because each pick waits for the
+  initiator to take its B. The per-ID order of the B list has no formal
+  proof, only the simulation assertion ``border_id_order``.
+- The lock-set index folds the page number into the set (review row 74).
+  Lines 256 to 512 bytes apart can still put three or four lines into one
+  set, within the five user ways. Past five user operations in flight on
+  one set and four parked, or with the park full, later user operations of
+  every set wait in the user holding register as before. A parked read takes
+  its own lock entry and does not join the shared entry of its line. The
+  fold is proved only at two sets, where it reduces to the parity of the
+  line index; at 32 sets it is checked by assertion.
+- In the minimal build, if the MAC-line write that clears a write-once line's
+  flag after a failed write gets an error B too, the flag stays as memory
+  holds it (review row 77). The line then counts as written after its failed
+  write, with one type-5 entry logged. This needs two write errors on one
+  line.
+- ``dv/coverage/exclusions_minimal.txt`` has about twenty rows (tracker
+  lanes, ops and crypto, AES keys and pipeline) whose lines no longer hold
+  the excluded code, so ``make coverage`` of the minimal build stops at the
+  first stale row until they are mended. Coverage was not run on this
+  revision.
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
