@@ -338,8 +338,8 @@ module ang_tracker_crypto
   logic [NumLocks-1:0] flags_valid_q, written_q;
   logic store_fire;
   logic [LockIdxWidth-1:0] store_lock;
-  logic pick_valid, pick_clear, pick_finish, clear_ready;
-  logic [LockIdxWidth-1:0] pick_lock;
+  logic pick_go, pick_clear, pick_finish, clear_ready;
+  logic [LockIdxWidth-1:0] pick_lock_q;
 
   ang_tracker_tag #(
       .EnableTree(EnableTree)
@@ -385,7 +385,7 @@ module ang_tracker_crypto
       .store_lock_o(store_lock),
       .clear_valid_i(pick_clear),
       .clear_ready_o(clear_ready),
-      .clear_lock_i(pick_lock),
+      .clear_lock_i(pick_lock_q),
       .clear_line_i(info_line_i[1]),
       .meta_wr_req_valid_o(meta_wr_req_valid_o),
       .meta_wr_req_ready_i(meta_wr_req_ready_i),
@@ -452,11 +452,10 @@ module ang_tracker_crypto
   // a line finishes with its last B unless the error queue is full, the
   // result slot holds an internal line this cycle, or a write-once line that
   // failed must have its written flag cleared first. such a line waits, with
-  // its lock and record, among the waiting lines, which finish round robin
-  // and go ahead of a new last B. a failed write-once line sends one more
-  // mac-line write with its flag cleared, because either of its two writes
-  // may have failed after the other carried the flag to memory
-  logic [NumLocks-1:0] wait_q, wait_clear_q, wait_fault_q, wait_internal_q, pick_request;
+  // its lock and record, among the waiting lines. a failed write-once line
+  // sends one more mac-line write with its flag cleared, because either of
+  // its two writes may have failed after the other carried the flag to memory
+  logic [NumLocks-1:0] wait_q, wait_d, wait_clear_q, wait_internal_q, pick_grant;
   logic rsp_clear, rsp_internal, finish, finish_direct;
   logic [LockIdxWidth-1:0] finish_lock;
   err_type_e finish_fault;
@@ -464,13 +463,18 @@ module ang_tracker_crypto
   assign rsp_clear = !EnableTree && flags_valid_q[rsp_lock] && written_q[rsp_lock]
                      && !cleared_q[rsp_lock] && (rsp_fault != ErrNone);
   assign rsp_internal = (client_q[rsp_lock] != ClientUser);
-  assign finish_direct = rsp_last && !rsp_clear && !pick_valid
+  assign finish_direct = rsp_last && !rsp_clear && !pick_go
                          && (rsp_fault == ErrNone || err_room)
                          && (!rsp_internal || !slot_internal_i);
 
-  assign pick_request = (wait_q & wait_clear_q & {NumLocks{clear_ready}})
-                        | (wait_q & ~wait_clear_q & ~(wait_fault_q & {NumLocks{!err_room}})
-                           & ~(wait_internal_q & {NumLocks{slot_internal_i}}));
+  // waiting lines are picked round robin a cycle ahead, which keeps the
+  // 256-way pick off the lock table's lookup and the error queue. the pick is
+  // checked again in its register and goes ahead of a new last B, or returns
+  // to the waiting lines if it cannot finish or send its clear yet
+  logic pick_next_valid, pick_q, pick_clear_q, pick_internal_q;
+  logic [LockIdxWidth-1:0] pick_next_lock;
+  logic [$bits(err_type_e)-1:0] pick_next_fault;
+  err_type_e pick_fault_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ang_rr_arb #(
@@ -478,37 +482,62 @@ module ang_tracker_crypto
   ) u_finish_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(pick_request),
+      .request_i(wait_q),
       .accept_i(1'b1),
-      .grant_o(),
-      .grant_idx_o(pick_lock),
-      .grant_valid_o(pick_valid)
+      .grant_o(pick_grant),
+      .grant_idx_o(pick_next_lock),
+      .grant_valid_o(pick_next_valid)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pick_clear = pick_valid && wait_clear_q[pick_lock];
-  assign pick_finish = pick_valid && !wait_clear_q[pick_lock];
+  always_comb begin
+    pick_next_fault = '0;
+    for (int unsigned lock = 0; lock < NumLocks; lock++) begin
+      if (pick_grant[lock]) pick_next_fault |= fault_q[lock];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pick_q <= 1'b0;
+    else pick_q <= pick_next_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_lock_q <= pick_next_lock;
+    pick_clear_q <= |(pick_grant & wait_clear_q);
+    pick_internal_q <= |(pick_grant & wait_internal_q);
+    pick_fault_q <= err_type_e'(pick_next_fault);
+  end
+
+  assign pick_go = pick_q && (pick_clear_q ? clear_ready
+                              : ((pick_fault_q == ErrNone || err_room)
+                                 && (!pick_internal_q || !slot_internal_i)));
+  assign pick_clear = pick_go && pick_clear_q;
+  assign pick_finish = pick_go && !pick_clear_q;
+
+  always_comb begin
+    wait_d = wait_q & ~pick_grant;
+    if (pick_q && !pick_go) wait_d[pick_lock_q] = 1'b1;
+    if (rsp_last && !finish_direct) wait_d[rsp_lock] = 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
       wait_clear_q <= '0;
-      wait_fault_q <= '0;
       wait_internal_q <= '0;
     end else begin
-      if (pick_valid) wait_q[pick_lock] <= 1'b0;
+      wait_q <= wait_d;
       if (rsp_last && !finish_direct) begin
-        wait_q[rsp_lock] <= 1'b1;
         wait_clear_q[rsp_lock] <= rsp_clear;
-        wait_fault_q[rsp_lock] <= (rsp_fault != ErrNone);
         wait_internal_q[rsp_lock] <= rsp_internal;
       end
     end
   end
 
   assign finish = finish_direct || pick_finish;
-  assign finish_lock = pick_valid ? pick_lock : rsp_lock;
-  assign finish_fault = pick_valid ? fault_q[pick_lock] : rsp_fault;
+  assign finish_lock = pick_go ? pick_lock_q : rsp_lock;
+  assign finish_fault = pick_go ? pick_fault_q : rsp_fault;
 
   assign info_entry_o[1] = finish_lock;
 
@@ -571,7 +600,7 @@ module ang_tracker_crypto
 
     assign open = commit_push && slot_i.lock == Lock;
     assign respond = rsp_take && !rsp_retry && rsp_lock == Lock;
-    assign clear_sent = pick_clear && pick_lock == Lock;
+    assign clear_sent = pick_clear && pick_lock_q == Lock;
     assign finish_here = finish && finish_lock == Lock;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -620,6 +649,8 @@ module ang_tracker_crypto
     `ANG_ASSERT(crypto_open_free, open |-> !active_q[lock])
     `ANG_ASSERT(crypto_respond_active, respond |-> active_q[lock] && pending_q[lock] != '0)
     `ANG_ASSERT(crypto_wait_idle, wait_q[lock] |-> active_q[lock] && pending_q[lock] == '0)
+    `ANG_ASSERT(crypto_pick_idle, pick_q && pick_lock_q == Lock |-> !wait_q[lock]
+                && active_q[lock] && pending_q[lock] == '0)
     `ANG_ASSERT(crypto_finish_idle, finish_here |-> active_q[lock] && (pending_q[lock] == '0
                 || (respond && pending_q[lock] == 2'd1)))
   end
@@ -671,7 +702,7 @@ module ang_tracker_crypto
   `ANG_ASSERT(crypto_wr_rsp_taken,
               data_wr_rsp_valid_i || reenc_wr_rsp_valid_i || meta_wr_rsp_valid_i |-> rsp_take)
   `ANG_ASSERT(crypto_int_done_free, int_done_valid_o |-> !slot_internal_i)
-  `ANG_ASSERT(crypto_clear_once, pick_clear |-> !cleared_q[pick_lock] && clear_ready)
+  `ANG_ASSERT(crypto_clear_once, pick_clear |-> !cleared_q[pick_lock_q] && clear_ready)
   `ANG_ASSERT_HANDSHAKE(crypto_data_wr_req, data_wr_req_valid_o, data_wr_req_ready_i, data_wr_req_o)
   `ANG_ASSERT_HANDSHAKE(crypto_reenc_wr_req, reenc_wr_req_valid_o, reenc_wr_req_ready_i,
                         reenc_wr_req_o)
