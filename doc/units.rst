@@ -411,10 +411,13 @@ A line does not finish with its last B when it failed and the 4-entry error
 queue is full, when it is an internal line and the result slot holds an
 internal line in that cycle, or when its written flag must be cleared (see
 below). It then waits with its lock and record, so waiting lines need no
-storage beyond the records that the line locks already hold. Waiting lines
-finish round robin, one a cycle, ahead of a new last B, which then waits in
-turn. The error queue drains to ``err_event`` whatever memory does, so a
-failed line waits only for the log.
+storage beyond the records that the line locks already hold. A waiting line
+is picked round robin into a pick register a cycle ahead, and it is checked
+again there with the error queue, the result slot and the clearing write of
+that cycle. If it may go, it finishes (or sends its clearing write) ahead of a
+new last B, which then waits in turn, and otherwise it returns to the waiting
+lines. At most one line finishes in a cycle. The error queue drains to
+``err_event`` whatever memory does, so a failed line waits only for the log.
 
 In the minimal build the data write and the MAC-line write of a write-once
 line leave independently, and the MAC-line write carries the line's written
