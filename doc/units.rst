@@ -244,8 +244,10 @@ the timeline, and the empty place it leaves reaches the end 9 cycles later.
 Keystreams are not turned away. When both kinds wait, the gap goes to the kind
 that did not have the last one. A counter-mode line takes its gap as it
 arrives. The plain turn's step is chosen in the cycle before, ahead of the
-AES-128 turn, and counter-mode lines leave it the gap. No other gap is made
-while one travels, nor in the 10 cycles after a plain step's gap has arrived.
+AES-128 turn. Counter-mode lines leave a plain step's gap to plain
+completions, and if the turn has ended meanwhile, another plain step or
+returning data can take it. No other gap is made while one travels, nor in the
+10 cycles after a plain step's gap has arrived.
 
 From the start of the hold to the arrival of the gap takes at most 13 cycles.
 A waiting line or turn may first see such a round for the other kind and the

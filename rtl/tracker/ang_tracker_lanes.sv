@@ -40,7 +40,7 @@ module ang_tracker_lanes
     output logic long_free_o,
     output logic plain_free_o,
     output logic short_place_free_o,
-    input  logic plain_turn_i,
+    input  logic plain_gap_i,
     output logic lanes_up_o,
     input  logic keys_ready_i,
 
@@ -112,12 +112,12 @@ module ang_tracker_lanes
   logic [TrackerIdxWidth-1:0] keystream_idx_d[SlotDepth];
 
   // timeline slots free for a new completion, counter-mode checks first but
-  // in the plain turn's gap
+  // in a plain step's gap
   assign short_free_o = (slot_q[ShortSlot].kind == EvNone) && !keystream_valid_q[ShortSlot];
   assign long_free_o = (slot_q[LongSlot].kind == EvNone) && !keystream_valid_q[LongSlot];
   assign short_place_free_o = (slot_q[ShortSlot].kind == EvNone);
-  assign ctr_free_o = (slot_q[1].kind == EvNone) && !plain_turn_i;
-  assign plain_free_o = (slot_q[1].kind == EvNone) && (!ctr_want_i || plain_turn_i);
+  assign ctr_free_o = (slot_q[1].kind == EvNone) && !plain_gap_i;
+  assign plain_free_o = (slot_q[1].kind == EvNone) && (!ctr_want_i || plain_gap_i);
 
   // the lanes wait for the key-slot sweep after reset, then never stall a
   // request whose result slot is free. The flag follows the cipher's sweep
@@ -383,7 +383,7 @@ module ang_tracker_lanes
       lanes_long_slot_free,
       (port_lane_i && !port_short_i) || (act_lane_i && !act_short_i) || (keystream_i && !keystream_short_i) |-> long_free_o)
   `ANG_ASSERT(lanes_plain_slot_free, port_plain_i || act_plain_i |-> plain_free_o)
-  `ANG_ASSERT(lanes_plain_turn_slot, plain_turn_i |-> slot_q[1].kind == EvNone && act_plain_i)
+  `ANG_ASSERT(lanes_plain_gap_slot, plain_gap_i |-> slot_q[1].kind == EvNone)
   `ANG_ASSERT(lanes_beat_merge_apart, !(buffer_busy_o && beat_take_o))
 
 endmodule

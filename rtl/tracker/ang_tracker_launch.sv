@@ -46,7 +46,7 @@ module ang_tracker_launch
     output logic                          keystream_short_o,
     output logic                          lanes_held_o,
     output logic                          long_open_o,
-    output logic                          plain_turn_o
+    output logic                          plain_gap_o
 );
 
   localparam int unsigned Num = NumTrackers;
@@ -75,7 +75,7 @@ module ang_tracker_launch
   logic [TrackerIdxWidth-1:0] next_act_idx;
   logic pick_valid_q, pick_short_q, pick_feasible, pick_plain_room;
   action_e pick_kind_q;
-  logic plain_pick, plain_turn;
+  logic plain_pick, plain_turn, plain_gap;
   logic [TrackerIdxWidth-1:0] plain_owner_q;
 
   ang_tracker_arb #(
@@ -405,11 +405,13 @@ module ang_tracker_launch
   end
 
   // the plain turn's step is chosen in the cycle before its gap reaches slot
-  // 1, ahead of the aes-128 turn, and the counter-mode lines leave it the gap
+  // 1, ahead of the aes-128 turn. the counter-mode lines leave the gap to
+  // plain completions whether or not the turn's step still launches, because
+  // every step request hangs on it and must not wait for the launch checks
   assign plain_pick = gap_plain_q && (gap_travel_q == GapTravelWidth'(2)) && plain_owner_valid_q
                       && plain_ready[plain_owner_q] && !(act_go && act_idx == plain_owner_q);
-  assign plain_turn = gap_plain_q && (gap_travel_q == GapTravelWidth'(1)) && pick_valid_q
-                      && pick_plain_room;
+  assign plain_gap = gap_plain_q && (gap_travel_q == GapTravelWidth'(1));
+  assign plain_turn = plain_gap && pick_valid_q && pick_plain_room;
 
   assign lanes_held = keystream_first_q || completion_hold;
 
@@ -426,7 +428,7 @@ module ang_tracker_launch
   assign keystream_short_o = keystream_short_q;
   assign lanes_held_o = lanes_held;
   assign long_open_o = long_open;
-  assign plain_turn_o = plain_turn;
+  assign plain_gap_o = plain_gap;
 
   `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind_i[act_idx] == pick_kind_q)
   `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due_i[keystream_idx])

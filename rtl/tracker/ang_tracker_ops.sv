@@ -132,7 +132,7 @@ module ang_tracker_ops
   logic [StrbWidth-1:0] entry_strb[Num];
 
   // timeline
-  logic lanes_up, short_free, long_free, long_open, plain_free, short_place_free, plain_turn;
+  logic lanes_up, short_free, long_free, long_open, plain_free, short_place_free, plain_gap;
 
   // channel pickers
   logic pol_from_hold, pol_fire;
@@ -447,7 +447,7 @@ module ang_tracker_ops
       .keystream_short_o(keystream_short),
       .lanes_held_o(lanes_held),
       .long_open_o(long_open),
-      .plain_turn_o(plain_turn)
+      .plain_gap_o(plain_gap)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,7 +567,7 @@ module ang_tracker_ops
       .long_free_o(long_free),
       .plain_free_o(plain_free),
       .short_place_free_o(short_place_free),
-      .plain_turn_i(plain_turn),
+      .plain_gap_i(plain_gap),
       .lanes_up_o(lanes_up),
       .keys_ready_i(keys_ready_i),
       .lane_issue_valid_o(lane_issue_valid_o),
