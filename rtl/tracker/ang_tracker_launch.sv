@@ -201,7 +201,7 @@ module ang_tracker_launch
       short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
       if (!short_owner_valid_q) short_owner_q <= next_short_owner;
       short_commit_q <= !short_owner_valid_q && short_grant_valid
-                        && (act_kind_i[next_short_owner] == ActCommitLane);
+                        && short_commit_lane[next_short_owner];
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
     end else begin
@@ -253,7 +253,7 @@ module ang_tracker_launch
   // stream of xts commits would otherwise keep a counter-mode line waiting
   // for as long as the stream lasts
   logic [TrackerIdxWidth-1:0] next_keystream_idx;
-  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short_q, keystream_load;
+  logic keystream_grant_valid, keystream_pick_valid_q, keystream_short, keystream_load;
   logic [KeystreamWaitWidth-1:0] keystream_wait_q;
 
   ang_tracker_arb #(
@@ -268,16 +268,16 @@ module ang_tracker_launch
   );
 
   assign keystream_load = !keystream_pick_valid_q || keystream_go;
+  assign keystream_short = short_i[keystream_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       keystream_pick_valid_q <= 1'b0;
-      keystream_short_q <= 1'b0;
       keystream_idx <= '0;
     end else if (keystream_load) begin
       keystream_pick_valid_q <= keystream_grant_valid
-                                && !(keystream_go && next_keystream_idx == keystream_idx);
-      keystream_short_q <= short_i[next_keystream_idx];
+                                && !(keystream_go
+                                     && next_keystream_idx == keystream_idx);
       keystream_idx <= next_keystream_idx;
     end
   end
@@ -299,7 +299,7 @@ module ang_tracker_launch
   end
 
   assign keystream_go = keystream_pick_valid_q && lanes_up_i && !act_lane
-                        && (keystream_short_q ? short_free_i
+                        && (keystream_short ? short_free_i
                                               : (long_free_i && (!short_turn || keystream_first_q)));
 
   // a completion that takes no lane (a finished counter-mode line, or a plain
@@ -425,7 +425,7 @@ module ang_tracker_launch
   assign park_read_o = park_read;
   assign keystream_go_o = keystream_go;
   assign keystream_idx_o = keystream_idx;
-  assign keystream_short_o = keystream_short_q;
+  assign keystream_short_o = keystream_short;
   assign lanes_held_o = lanes_held;
   assign long_open_o = long_open;
   assign plain_gap_o = plain_gap;
@@ -450,7 +450,7 @@ module ang_tracker_launch
   `ANG_ASSERT(ops_claim_apart, claim_valid_q && short_owner_valid_q |-> !short_commit_q)
   `ANG_ASSERT(
       ops_short_turn,
-      short_turn |-> !(act_lane && !pick_short_q) && !(port_lane_i && !port_short_i) && !(keystream_go && !keystream_short_q && !keystream_first_q))
+      short_turn |-> !(act_lane && !pick_short_q) && !(port_lane_i && !port_short_i) && !(keystream_go && !keystream_short && !keystream_first_q))
   `ANG_ASSERT(ops_short_owner_due, short_turn_q |-> short_owner_valid_q)
   `ANG_ASSERT(
       ops_short_commit_kind,
