@@ -577,8 +577,7 @@ boundaries.
 The units below were laid out one at a time (``make pnr-<unit>
 PNR_THREADS=2``), and each routed netlist was proved equal to its RTL
 (``make eq-<unit> EQ_THREADS=2``). ``ang_mcache`` took four threads and
-has an 8 KiB cache. ``ang_regs`` and ``ang_mem`` were laid out on their
-present RTL, which changes in this round. In each unit the router
+has an 8 KiB cache. In each unit the router
 buffered the reset net from the input buffer of ``rst_ni`` in its repair
 after placement.
 
@@ -622,6 +621,24 @@ that ``rst_ni`` reaches was timed. ``ang_err``, ``ang_policy`` and
 (``ang_reenc``, ``ang_err``), 4 s (``ang_regs``), 6 s (``ang_policy``), 7 s
 (``ang_front``, ``ang_mem``) and 10 s (``ang_mcache``), each with exit
 status 0.
+
+The RTL of ``ang_mem`` (its address arbiters) and of ``ang_regs`` (its
+command engine) changed after the run above. Both were laid out again on
+revision ``2bc54b9``, whose two units equal this revision's, and each routed
+netlist was proved equal to its RTL. For ``ang_regs`` synthesis gave the same
+netlist as before, because the change reaches only the minimal build, so its
+figures above stand. ``ang_mem`` gave these.
+
+==========  ======  ======  =====  ========  =======  =======  =======
+unit        corner  setup   hold   recovery  removal  release  release
+                                                      setup    hold
+==========  ======  ======  =====  ========  =======  =======  =======
+ang_mem     WC      -75.0   17.8   1383.4    80.2     277.0    135.4
+ang_mem     BC      95.2    9.5    1409.1    107.2    427.1    132.1
+==========  ======  ======  =====  ========  =======  =======  =======
+
+It has 47,043 cells after layout, 230 reset pins, no DRC violation and no
+antenna violation, and misses setup at ``WC`` on the same read beat path.
 
 Every reset check is met at both corners. The least margins are the
 removal of ``ang_reenc`` at ``WC`` (+50.1 ps) and the release hold of
