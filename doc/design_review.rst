@@ -36,8 +36,8 @@ record faults found later by top-level cases worked at the ports, and row 80
 one found by reading the constraints. Their fixes were checked by the tests
 named in the last column and by the unit contracts' assertions, and were not
 given the reviewers' reading from the contracts alone.
-Every fix below has been adopted in the design, except for row 69, which
-stays open, and the rules that can be
+Every fix below has been adopted in the design, except for rows 69 and 74,
+which stay open, and the rules that can be
 seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
 or says that none does yet.
 
@@ -366,8 +366,8 @@ or says that none does yet.
        read data, so it launches within 8 cycles of being chosen, and
        choices rotate among the keystreams that are due. A finished line that
        has waited 2 cycles holds off lane issues until a completion slot is
-       free, so it completes within 15 cycles (16 before the first round
-       took the whitening, row 57). Assertions
+       free. Row 72 later gave completions that need no lane a turn of
+       their own, and both kinds now complete within 38 cycles. Assertions
        ``ops_keystream_wait_bound`` and ``ops_completion_wait_bound`` check
        both bounds.
      - ``test-top-keystream-bound``
@@ -1046,11 +1046,12 @@ or says that none does yet.
        finds its set full waits in the user holding register in front of all
        later user operations.
      - high, throughput and in-flight targets missed
-     - Higher line-address bits, the page number bit-reversed, are folded
-       into the set index, and the tag keeps the whole line, so a set and
-       tag still name one line. A user operation that finds its set full
-       moves to a 4-entry park with its own lookup, kept in order per set.
-     - ``test-top-lock-stride`` (also ``-minimal``), ``formal-tracker-lock``
+     - Open. A fix that folded the page number into the set index and moved
+       user operations of a full set to a 4-entry park reached 0.998 to
+       1.000 beats per cycle and 64 reads in flight, but let so many
+       operations queue at the tree's counter port that reads under MAC-line
+       write-back pressure took over 20,000 cycles, so it was not adopted.
+     - ``test-top-lock-stride`` (also ``-minimal``), failing and listed
    * - 75
      - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
        traffic and bypass reads, and an AR port ready one cycle in four, the
