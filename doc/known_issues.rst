@@ -22,38 +22,62 @@ Open items
   Its detailed route leaves violations at the pin edges of the register
   files, which the flow clears by routing those nets again with another
   seed. ``make eq-ang_tracker`` had no answer after 4,500 s at about 8 GB.
-  The configuration split and this revision's tracker changes came after
-  that run. The fix is in the tracker's RTL (pipelining the request picks
-  and the intake readies).
-- ``make boundary`` fails on this revision's RTL (one run over all ten
-  units, 254 s on a quiet machine) with no unlisted path and one listed
+  The configuration split and the tracker changes of later revisions came
+  after that run, and the tracker was not laid out on this revision's RTL,
+  so its recovery and removal after layout are unchecked too. Synthesized
+  alone at the slow corner (``make synth-unit UNIT=ang_tracker``), this
+  revision's tracker has a worst setup slack of -17.7 ps (total -18 ps), from
+  the launch pick to the lane issue port ``lane_issue_o`` against its port
+  budget, where the RTL of ``965b135`` gave -74 ps on the listed split of
+  the memory request. The fix is in
+  the tracker's RTL (pipelining the request picks and the intake readies).
+- ``make boundary`` failed on the RTL of ``965b135`` (each unit run on its
+  own, with the reset release timed) with no unlisted path and one listed
   split missed: in ``ang_tracker`` the memory request's ready
   ``reenc_wr_req_ready_i`` reaches the sweep store's pick mask with -74 ps
   against the 40 % of the period that the split leaves the requester. The
   split leaves ``ang_mem`` +114 ps and the tracker's request valids +97 ps,
   so the three shares can be balanced to fit, but that was not done because
   ``ang_mem`` was laid out under the present shares. Every other split and
-  unit port meets its budget (least +20 ps, ``ang_front``, last round).
+  unit port met its budget. The check was not run again on this revision's
+  tracker, memory port and register RTL.
   Hold across a unit boundary has no budget, and the check times without
   wires. ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the
   pad lane's crypto share in the top, because the requesters count on the
   fixed pad latency, and the crypto share and the pad pick in the top hold
   logic that no unit's layout times.
-- Laid out under the unit boundary budgets (``make pnr`` of the five units
-  above as one command, then ``make eq``, on this revision's RTL), every
-  unit routed with no router DRC violation and was proved equal to its RTL,
-  and ``ang_reenc`` and ``ang_regs`` pass. ``ang_aes`` (-50.8 ps),
-  ``ang_front`` (-16.6 ps) and ``ang_mem`` (-82.2 ps) miss setup at the slow
-  corner. Most of that comes from the report, which gives the virtual clock
+- The release of ``rst_ni`` is timed as recovery and removal at every reset
+  pin and as setup and hold where it gates a ready (review row 80).
+  ``ang_reenc``, ``ang_err``, ``ang_regs``, ``ang_policy``, ``ang_front``,
+  ``ang_mem`` and ``ang_mcache`` (8 KiB) were laid out with it timed, each
+  routed every net with no router DRC violation and was proved equal to its
+  RTL, and every reset check is met at both corners (least margins: removal
+  +50.1 ps in ``ang_reenc``, recovery +800.4 ps in ``ang_mcache``, both at
+  ``WC``). ``ang_tracker``, ``ang_aes``, ``ang_tree`` and ``ang_mac`` have
+  not been laid out with it timed, so their recovery and removal after
+  layout are a missed sign-off check. Synthesized, both tops meet every
+  reset check at the slow corner with the reset net ideal (default build:
+  recovery +1,609.6 ps, removal +24.8 ps, release paths +666.5 / +114.4 ps,
+  on the RTL of ``965b135``). No layout times the wiring of ``rst_ni`` from
+  the pin of the block to the units. The router builds the reset net as
+  chains of buffers, about 820 ps in ``ang_mcache``, against about 1,600 ps
+  of recovery budget, which the larger units may not fit.
+- Of the units laid out with the reset release timed, ``ang_front``
+  (-10.7 ps) and ``ang_mem`` (-75.0 ps, on this revision's RTL) miss setup
+  at the slow corner on their known port paths (the last round of the
+  front, the read beat of the memory port). ``ang_aes`` (-50.8 ps) was last
+  laid out with the reset untimed, on RTL that this revision does not
+  change. Most of that comes
+  from the report, which gives the virtual clock
   of the port delays one source latency over both corners, so that a path
   to an output at the slow corner is captured with the fast corner's
   insertion delay, about 200 ps early in ``ang_aes``. Timed one corner at a
   time by a script that is not part of the project, the misses left are
   -41.4 ps (``ang_aes``, read data, which needs about 68 % of the period
   against the 64 % it gets), -16.6 ps (``ang_front``, last round) and -6.5
-  ps (``ang_mem``, write response). The other units' layout figures are
-  those of ``edadf5e``, with 30 % on every unit port
-  (``doc/layout.rst``).
+  ps (``ang_mem``, write response), on the RTL of those runs. ``ang_mac``
+  and ``ang_tree`` keep the layout figures of ``edadf5e``, with 30 % on
+  every unit port and the reset untimed (``doc/layout.rst``).
 - ``make eq-ang_tree`` has no answer on any recent RTL: it had run 1,620 s
   of its 3,600 s budget without one when it was stopped, on ``edadf5e``, and
   ``ang_tree`` was not laid out again on this revision.
@@ -191,14 +215,26 @@ Open items
   (review row 73), a bound in picks because each pick waits for the
   initiator to take its B. The per-ID order of the B list has no formal
   proof, only the simulation assertion ``border_id_order``.
-- The lock-set index folds the page number into the set (review row 74).
-  Lines 256 to 512 bytes apart can still put three or four lines into one
-  set, within the five user ways. Past five user operations in flight on
-  one set and four parked, or with the park full, later user operations of
-  every set wait in the user holding register as before. A parked read takes
-  its own lock entry and does not join the shared entry of its line. The
-  fold is proved only at two sets, where it reduces to the parity of the
-  line index; at 32 sets it is checked by assertion.
+- Lines 2 KiB or 4 KiB apart share one of the 32 line-lock sets, whose index
+  is line-address bits 4:0, and user operations get five of a set's eight
+  ways. Page-strided one-line reads and writes therefore run at 0.06 to 0.33
+  beats per cycle against the 0.95 target, and 64 reads of line 0 of 64
+  pages reach 5 in flight against 64, and a user operation that finds its
+  set full holds every later user operation in the one user holding
+  register (review row 74, ``test-top-lock-stride`` and ``-minimal``,
+  listed). A fix that folded the page number into the index and parked the
+  operations of full sets met the targets, but let reads queue so long at
+  the tree's counter port under MAC-line write-back pressure that
+  ``test-top-mac-wb-pressure`` and ``test-top-mac-wb-fail-pressure`` passed
+  their 20,000-cycle limit, and it was taken out. A sound fix also has to
+  bound the counter-port wait and keep sweep lines of both contexts out of
+  one set's single sweep way.
+- ``test-top-capped-turns`` fails (listed). The capped classes take turns at
+  the memory port (review row 75, assertion and proof), but the test sees up
+  to 24 metadata reads in a row while, judged from the ports, a sweep read
+  could wait. Traced runs found the sweep's next line held in the tracker for
+  its line lock, so no re-encryption request was at the port. The
+  specification gives no bound on a sweep line's wait for its lock.
 - In the minimal build, if the MAC-line write that clears a write-once line's
   flag after a failed write gets an error B too, the flag stays as memory
   holds it (review row 77). The line then counts as written after its failed
