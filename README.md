@@ -149,6 +149,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
 | first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
+| XTS lines at a 4 KiB stride over 64 pages, one-line reads / one-line writes / four-line reads / 16-line writes, beats per cycle | at least 0.95 | 0.084 / 0.056 / 0.332 / 0.850 (fails, `doc/known_issues.rst`) | `make test-top-lock-stride` (also `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.671 | `make test-top-counter-perf` |
@@ -162,61 +163,68 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
 
 Layout at 425 MHz on ASAP7, unit by unit, worst slack after extraction at
-the slow (WC) and fast (BC) corners (`doc/layout.rst`). The five units that
-this revision changed at their ports were laid out again on its RTL under
-the unit boundary budgets, in one `make pnr` run followed by `make eq`, which
-proved each equal to its RTL. The other rows come from one `make pnr` run on
-revision `edadf5e`, with 30 % of the period on every unit port and before
-the memory port registered its responses, in which each unit but `ang_tree`
-was proved equal to its RTL. Every unit below routed every net with no
-router DRC violation. Three of the new layouts miss setup at the slow
-corner, most of it because the report gives the clock of the port delays
-one latency over both corners (`doc/known_issues.rst`).
+the slow (WC) and fast (BC) corners (`doc/layout.rst`). The release of
+`rst_ni` is timed as recovery and removal at every reset pin, and as setup
+and hold where it gates a ready. The rows marked "timed" were laid out under
+that constraint, one unit at a time with `make pnr-<unit>` and then
+`make eq-<unit>`, which proved each equal to its RTL. `ang_mem` ran on this
+revision's RTL, and the other timed units on the RTL of `965b135`, which
+this revision does not change for them (`ang_regs` synthesizes to the same
+netlist). The other rows come from earlier runs with the reset untimed:
+`ang_aes` on RTL that this revision does not change, `ang_mac` and
+`ang_tree` on revision `edadf5e`, with 30 % of the period on every unit
+port. Every unit below routed every net with no router DRC violation.
 
-| unit | RTL | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) |
-|---|---|---|---|---|
-| ang_aes | this revision | 384,354 | -50.8 / 109.7 (fails) | 24.9 / 4.3 |
-| ang_front | this revision | 44,986 | -16.6 / 77.8 (fails) | 14.7 / 9.2 |
-| ang_mem | this revision | 46,773 | -82.2 / 82.5 (fails) | 21.4 / 6.5 |
-| ang_reenc | this revision | 2,674 | 58.9 / 408.2 | 53.2 / 9.5 |
-| ang_regs | this revision | 21,492 | 48.2 / 198.2 | 26.8 / 8.3 |
-| ang_mac | `edadf5e` | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 |
-| ang_policy | `edadf5e` | 31,256 | 309.1 / 1,158.4 | 18.3 / 9.8 |
-| ang_err | `edadf5e` | 6,143 | 938.5 / 1,233.3 | 34.2 / 9.4 |
-| ang_tree | `edadf5e` | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 |
-| ang_mcache | `edadf5e` | 76,048 | 43.1 / 415.0 | 30.5 / 9.1 |
+| unit | RTL | reset | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) | recovery / removal WC (ps) |
+|---|---|---|---|---|---|---|
+| ang_mem | this revision | timed | 47,043 | -75.0 / 95.2 (fails) | 17.8 / 9.5 | 1,383.4 / 80.2 |
+| ang_regs | `965b135` | timed | 21,505 | 69.0 / 213.1 | 39.8 / 8.3 | 1,024.2 / 80.8 |
+| ang_front | `965b135` | timed | 43,056 | -10.7 / 102.5 (fails) | 18.8 / 9.3 | 1,273.3 / 59.9 |
+| ang_reenc | `965b135` | timed | 2,669 | 102.9 / 324.6 | 53.6 / 9.9 | 1,408.1 / 50.1 |
+| ang_err | `965b135` | timed | 6,136 | 468.9 / 771.6 | 34.1 / 9.3 | 1,491.5 / 67.1 |
+| ang_policy | `965b135` | timed | 31,189 | 226.9 / 431.9 | 20.1 / 8.7 | 1,285.5 / 78.4 |
+| ang_mcache | `965b135` | timed | 71,228 | 36.2 / 414.1 | 25.8 / 9.0 | 800.4 / 210.9 |
+| ang_aes | unchanged | untimed | 384,354 | -50.8 / 109.7 (fails) | 24.9 / 4.3 | not timed |
+| ang_mac | `edadf5e` | untimed | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 | not timed |
+| ang_tree | `edadf5e` | untimed | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 | not timed |
 
-`ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8); their RTL has changed since that
-run. `ang_tracker` does not pass layout. With its register files placed in
-rows across the core (`syn/pnr/ang_tracker/macros.tcl`) and its faulty nets
-routed again after the detailed route, on the RTL of revision `fb6bafa`
-(before this revision's tracker changes and the configuration split), it
-routed every net with no DRC violation and met hold (+1.5 / +0.5 ps), but
-missed setup by -449.0 ps at the slow corner and -156.2 ps at the fast one,
-and `make eq-ang_tracker` gave no answer in 4,500 s. These figures come from
-the flow resumed at the detailed route of a `make pnr-ang_tracker` run, not
-from one make call.
+The two timed misses are port paths that do not involve the reset (the
+front's last round and the memory port's read beat). `ang_tree` (which
+contains `ang_mcache`) and `ang_mcache` are laid out with an 8 KiB metadata
+cache (`McacheKiB` 8). `ang_tracker` does not pass layout and was not laid
+out on this revision's RTL. Its best layout, on the RTL of revision
+`fb6bafa` with its register files placed in rows
+(`syn/pnr/ang_tracker/macros.tcl`) and its faulty nets routed again after
+the detailed route, routed every net with no DRC violation and met hold
+(+1.5 / +0.5 ps), but missed setup by -449.0 ps at the slow corner and
+-156.2 ps at the fast one, and `make eq-ang_tracker` gave no answer in
+4,500 s. Synthesized alone at the slow corner
+(`make synth-unit UNIT=ang_tracker`), this revision's tracker misses by
+-17.7 ps, on one path from its launch pick to the lane issue port.
 
 Synthesized against the slow corner and timed before layout (`make synth`)
-on this revision's RTL, the default build has 1,169,131 cells with +252 ps
-setup slack and a hold slack that rounds to 0 ps (-0.23 ps), and the
-minimal build 732,883 cells with +172 ps setup and +5 ps hold slack. The
+on the RTL of `965b135`, before this revision's tracker, memory port and
+register changes, with the reset release timed, the default build has
+1,171,110 cells with +238.4 ps setup slack, a hold slack of -0.2 ps,
+recovery +1,609.6 ps and removal +24.8 ps, and the minimal build 732,612
+cells with +263.4 ps setup and +8.5 ps hold slack. `make synth` was not run
+on this revision's RTL. The
 hold path runs from the MAC-bank tag row register of the 32 KiB cache into
 its macro's write-data pin and is left to the hold repair of layout, where
 the 8 KiB build of the same unit met hold. Both netlists pass `make gls`
 (reset from unknown state, `bypass_smoke` and `xts_random`, whose counts of
 `m_axi` requests by class equal those of the RTL at the same seed),
-`doc/gate_level.rst`.
+`doc/gate_level.rst`. `make gls` was last run on an earlier revision.
 
-`make boundary-pins` passes on the synthesized default top of this
+`make boundary-pins` passed on the synthesized default top of an earlier
 revision: no input pin of the block reaches a unit other than the one that
 owns its port (1,340 input bits; only APB select, enable and write reach
 `apb_pready_o` and `apb_pslverr_o`, pin to pin inside `ang_regs`). The unit
 readies that missed their boundary budgets now come from registers, or
-their paths have listed splits. `make boundary` over all ten units finds
-no unlisted path, but fails on one listed split: a memory request ready of
-`ang_tracker` misses its share by 74 ps (`doc/known_issues.rst`).
+their paths have listed splits. `make boundary` over the units, on the RTL
+of `965b135` with the reset release timed, found no unlisted path and no
+missed reset check, but failed on one listed split: a memory request ready
+of `ang_tracker` missed its share by 74 ps (`doc/known_issues.rst`).
 
 Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
 measured in full on revision `edadf5e`, before this revision's RTL: three
