@@ -828,17 +828,82 @@ task large_block_pass(addr_t block[$], int round);
   wait_idle();
 endtask
 
+// metadata lines whose last m_axi access was a write-back; a same-cycle
+// fetch counts as the later access
+bit written_last[addr_t];
+bit written_last_started;
+
+task written_last_monitor();
+  forever begin
+    @(posedge ctl.clk);
+    if (!ctl.rst_n) continue;
+    if (m_vif.awvalid && m_vif.awready && ((m_vif.awid >> sid_width) & 3) == 2) begin
+      written_last[m_vif.awaddr] = 1'b1;
+    end
+    if (m_vif.arvalid && m_vif.arready && ((m_vif.arid >> sid_width) & 3) == 2) begin
+      written_last.delete(m_vif.araddr);
+    end
+  end
+endtask
+
+task start_written_last_watch();
+  written_last.delete();
+  if (written_last_started) return;
+  written_last_started = 1'b1;
+  fork
+    written_last_monitor();
+  join_none
+endtask
+
+function bit off_chip(addr_t node);
+  return written_last.exists(node);
+endfunction
+
+// A node leaves the cache only after its cached children, and a dirty one
+// only once its set has no empty or clean way, so two passes are not always
+// enough. A write-back after the node's last fetch shows that the node and
+// every line under it are off chip. A clean node leaves unseen, so the caller
+// first writes under each node to dirty its path.
+localparam int LargeEvictPasses = 12;
+
+task large_evict_nodes(addr_t block[$], addr_t nodes[$], ref int round);
+  bit all_off;
+  int passes;
+  for (passes = 0; passes < LargeEvictPasses; passes++) begin
+    all_off = 1'b1;
+    foreach (nodes[n]) all_off &= off_chip(nodes[n]);
+    if (all_off) break;
+    large_block_pass(block, round++);
+  end
+  $display("measure: large range node evictions, %0d further block passes", passes);
+  foreach (nodes[n]) begin
+    if (!off_chip(nodes[n])) begin
+      report.fail($sformatf("large range: node %0h not written back after its last fetch within %0d block passes",
+                            nodes[n], LargeEvictPasses));
+    end
+  end
+endtask
+
+function void expect_off_chip(addr_t node, string what);
+  if (!off_chip(node)) begin
+    report.fail($sformatf("%s: node %0h fetched again before the flip, so it may be on chip", what, node));
+  end
+endfunction
+
 task test_large_range_evict();
   addr_t pages[$];
   addr_t block[$];
   addr_t target;
+  addr_t targets[$];
   int earlier;
+  int round;
   require_tree();
   watchdog_cycles = LongWatchdog;
   large_range_setup(pages, block);
   check_log("bring-up at 64 GiB");
   start_fill_watch();
   start_meta_monitor();
+  start_written_last_watch();
   ddr.set_stress();
   port.set_stress();
   max_outstanding = 48;
@@ -857,16 +922,23 @@ task test_large_range_evict();
   end
   check_log("large range evictions");
 
-  // flips in a top-level node and a level-5 node
+  // flips in a top-level node and a level-5 node, each made off chip
+  targets = '{model.node_addr(pages[3], model.node_levels()), model.node_addr(pages[6], 5)};
+  send_and_wait(full_write(1, pages[3] + 12'h400, 1));
+  send_and_wait(full_write(2, pages[6] + 12'h400, 1));
   large_block_pass(block, 5);
   large_block_pass(block, 6);
-  target = model.node_addr(pages[3], model.node_levels());
+  round = 7;
+  large_evict_nodes(block, targets, round);
+  target = targets[0];
+  expect_off_chip(target, "large range, top-level node");
   attacker.flip_bit(target, 56 * 2 + 11);
   model.meta_fail[pages[3] >> 12] = ErrTree;
   earlier = fetches_of(target);
   access_line(1'b0, pages[3] + 12'h240);
   expect_fetched(target, earlier, "large range, top-level node");
-  target = model.node_addr(pages[6], 5);
+  target = targets[1];
+  expect_off_chip(target, "large range, level-5 node");
   attacker.flip_bit(target, 8 * 56 + 30);
   model.meta_fail[pages[6] >> 12] = ErrTree;
   earlier = fetches_of(target);
