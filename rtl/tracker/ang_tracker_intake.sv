@@ -51,19 +51,18 @@ module ang_tracker_intake
     output claim_t   claim_o,
 
     // line locks of the holding registers
-    output logic   [        LockLookups-1:0][LockSetWidth-1:0] lookup_set_o,
-    output logic   [        LockLookups-1:0][             1:0] lookup_class_o,
-    input  logic   [        LockLookups-1:0]                   way_available_i,
-    input  logic   [        LockLookups-1:0][LockWayWidth-1:0] lock_way_i,
-    input  logic   [           LockWays-1:0]                   wait_mask_i,
-    output logic                                               stage_read_o,
-    output logic   [       LockSetWidth-1:0]                   stage_set_o,
-    output logic   [       LockTagWidth-1:0]                   stage_tag_o,
-    output logic                                               insert_o,
-    output logic   [$clog2(LockLookups)-1:0]                   insert_port_o,
-    output logic   [       LockTagWidth-1:0]                   insert_tag_o,
-    output logic                                               insert_write_o,
-    output start_t                                             start_o,
+    output logic   [                          1:0][LockSetWidth-1:0] lookup_set_o,
+    output logic   [                          1:0][             1:0] lookup_class_o,
+    input  logic   [                          1:0]                   way_available_i,
+    input  logic   [                          1:0][LockWayWidth-1:0] lock_way_i,
+    input  logic   [                 LockWays-1:0]                   wait_mask_i,
+    output logic                                                     stage_read_o,
+    output logic   [             LineIdxWidth-1:0]                   stage_line_o,
+    output logic                                                     insert_o,
+    output logic                                                     insert_port_o,
+    output logic   [LineIdxWidth-LockSetWidth-1:0]                   insert_tag_o,
+    output logic                                                     insert_write_o,
+    output start_t                                                   start_o,
 
     output logic [1:0] epoch_busy_o
 );
@@ -183,23 +182,11 @@ module ang_tracker_intake
   // walk or the command it waits for
   localparam int unsigned HoldUser = 0;
   localparam int unsigned HoldInt = 1;
-  localparam int unsigned HoldPark = 2;
-  localparam int unsigned HoldPortWidth = $clog2(LockLookups);
 
-  logic [1:0] hold_valid_q, hold_free;
-  logic [LockLookups-1:0] hold_leave, hold_can_leave;
+  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave;
   hold_t hold_q[2];
-  logic [1:0][LockSetWidth-1:0] hold_set_q;
   hold_t hold_in, hold_out;
-  logic [LockSetWidth-1:0] hold_in_set, hold_out_set;
-  logic [LockWayWidth-1:0] hold_out_way;
-  logic [HoldPortWidth-1:0] hold_out_port;
-
-  // user operations whose set was full, oldest first
-  logic [LockParkDepth-1:0] park_valid_q, park_kept, park_slot;
-  hold_t park_q[LockParkDepth];
-  logic [LockParkDepth-1:0][LockSetWidth-1:0] park_set_q;
-  logic park_match, park_push, park_pop;
+  logic hold_out_port;
 
   logic [NumSources-1:0] source_request, source_grant;
   logic source_valid, intake;
@@ -212,12 +199,10 @@ module ang_tracker_intake
   rd_line_t read_q[2];
   logic read_valid, read_accept;
   rd_line_t read_line;
-  logic [LockSetWidth-1:0] read_set;
 
   assign rd_line_ready_o = !read_valid_q[1];
   assign read_valid = read_valid_q[0] || rd_line_valid_i;
   assign read_line = read_valid_q[0] ? read_q[0] : rd_line_i;
-  assign read_set = lock_set(read_line.line);
   assign read_accept = rd_line_valid_i && rd_line_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,19 +334,14 @@ module ang_tracker_intake
   logic [TrackerIdxWidth-1:0] claim_idx;
   int_req_t claim_int;
   logic [IntLocalWidth-1:0] claim_local;
-  logic [LockSetWidth-1:0] claim_int_set;
 
-  // the grant is one-hot, so the claim is an and-or select of the sources.
-  // each source folds its own lock set, which keeps the fold off the grant
+  // the grant is one-hot, so the claim is an and-or select of the sources
   always_comb begin
-    claim_int     = '0;
-    claim_local   = '0;
-    claim_int_set = '0;
+    claim_int   = '0;
+    claim_local = '0;
     for (int unsigned client = 0; client < NumIntClients; client++) begin
       claim_int   = claim_int | (int_req[client] & {$bits(int_req_t) {int_take[client]}});
       claim_local = claim_local | (int_local[client] & {IntLocalWidth{int_take[client]}});
-      claim_int_set = claim_int_set
-                    | (lock_set(int_req[client].line) & {LockSetWidth{int_take[client]}});
     end
   end
 
@@ -418,111 +398,36 @@ module ang_tracker_intake
     hold_in.burst = border_burst_i;
   end
 
-  assign hold_in_set = ({LockSetWidth{source_grant[SrcRead]}} & read_set)
-                     | ({LockSetWidth{source_grant[SrcWrite]}} & lock_set(write_q.line))
-                     | claim_int_set;
-
-  // holding registers
+  // holding registers, the internal one first into the lock table
   for (genvar h = 0; h < 2; h++) begin : gen_hold
     logic enter;
 
-    assign lookup_set_o[h] = hold_set_q[h];
+    assign lookup_set_o[h] = hold_q[h].line[LockSetWidth-1:0];
     assign lookup_class_o[h] = hold_q[h].client;
+    assign hold_can_leave[h] = hold_valid_q[h] && way_available_i[h];
+    assign hold_free[h] = !hold_valid_q[h] || hold_leave[h];
     assign enter = intake && ((h == HoldInt) == (int_take != '0));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q[h] <= 1'b0;
         hold_q[h] <= '0;
-        hold_set_q[h] <= '0;
       end else if (hold_free[h]) begin
         hold_valid_q[h] <= enter;
-        if (enter) begin
-          hold_q[h] <= hold_in;
-          hold_set_q[h] <= hold_in_set;
-        end
+        if (enter) hold_q[h] <= hold_in;
       end
     end
   end
-
-  // park of user operations
-  //
-  // a user operation that finds no way in its set moves on to the park, so
-  // later user operations of other sets still reach the lock table. one whose
-  // set has an operation parked parks behind it, which keeps the operations
-  // of a line, and of a set, in order. only the oldest parked operation looks
-  // up its set, and it never joins a shared read entry
-  always_comb begin
-    park_match = 1'b0;
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      if (park_valid_q[slot] && park_set_q[slot] == hold_set_q[HoldUser]) park_match = 1'b1;
-    end
-  end
-
-  assign lookup_set_o[HoldPark] = park_set_q[0];
-  assign lookup_class_o[HoldPark] = ClientUser;
-
-  assign park_push = hold_valid_q[HoldUser] && !hold_can_leave[HoldUser]
-                     && !park_valid_q[LockParkDepth-1];
-  assign park_pop = hold_leave[HoldPark];
-  assign park_kept = park_pop ? (park_valid_q >> 1) : park_valid_q;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      park_slot[slot] = !park_kept[slot] && (slot == 0 || park_kept[slot-1]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_valid_q <= '0;
-      park_set_q <= '0;
-      for (int unsigned slot = 0; slot < LockParkDepth; slot++) park_q[slot] <= '0;
-    end else begin
-      park_valid_q <= park_kept | (park_slot & {LockParkDepth{park_push}});
-      for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-        if (park_push && park_slot[slot]) begin
-          park_q[slot] <= hold_q[HoldUser];
-          park_set_q[slot] <= hold_set_q[HoldUser];
-        end else if (park_pop && slot + 1 < LockParkDepth) begin
-          park_q[slot] <= park_q[slot+1];
-          park_set_q[slot] <= park_set_q[slot+1];
-        end
-      end
-    end
-  end
-
-  // into the lock table: the internal register, then the park, then the
-  // user register
-  assign hold_can_leave[HoldInt] = hold_valid_q[HoldInt] && way_available_i[HoldInt];
-  assign hold_can_leave[HoldPark] = park_valid_q[0] && way_available_i[HoldPark];
-  assign hold_can_leave[HoldUser] = hold_valid_q[HoldUser] && way_available_i[HoldUser]
-                                    && !park_match;
 
   assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
-  assign hold_leave[HoldPark] = hold_can_leave[HoldPark] && !hold_can_leave[HoldInt];
-  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt]
-                                && !hold_can_leave[HoldPark];
-
-  assign hold_free[HoldInt] = !hold_valid_q[HoldInt] || hold_leave[HoldInt];
-  assign hold_free[HoldUser] = !hold_valid_q[HoldUser] || hold_leave[HoldUser] || park_push;
-
-  assign hold_out_port = hold_can_leave[HoldInt] ? HoldPortWidth'(HoldInt)
-                       : hold_can_leave[HoldPark] ? HoldPortWidth'(HoldPark)
-                       : HoldPortWidth'(HoldUser);
-  assign hold_out = hold_can_leave[HoldInt] ? hold_q[HoldInt]
-                  : hold_can_leave[HoldPark] ? park_q[0] : hold_q[HoldUser];
-  assign hold_out_set = hold_can_leave[HoldInt] ? hold_set_q[HoldInt]
-                      : hold_can_leave[HoldPark] ? park_set_q[0] : hold_set_q[HoldUser];
-  assign hold_out_way = hold_can_leave[HoldInt] ? lock_way_i[HoldInt]
-                      : hold_can_leave[HoldPark] ? lock_way_i[HoldPark] : lock_way_i[HoldUser];
+  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt];
+  assign hold_out_port = hold_can_leave[HoldInt];
+  assign hold_out = hold_q[hold_out_port];
 
   // the user register's next read, whose shared lock is looked up a cycle ahead
   assign stage_read_o = hold_free[HoldUser] ? source_grant[SrcRead]
                                             : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
-  assign stage_set_o = hold_free[HoldUser] ? read_set : hold_set_q[HoldUser];
-  assign stage_tag_o = hold_free[HoldUser] ? read_line.line[LineIdxWidth-1:LockSetWidth]
-                                           : hold_q[HoldUser].line[LineIdxWidth-1:LockSetWidth];
+  assign stage_line_o = hold_free[HoldUser] ? read_line.line : hold_q[HoldUser].line;
 
   assign insert_o = hold_leave != '0;
   assign insert_port_o = hold_out_port;
@@ -558,8 +463,8 @@ module ang_tracker_intake
           rob: hold_out.rob,
           burst: hold_out.burst,
           epoch: hold_out.epoch,
-          lock_set: hold_out_set,
-          lock_way: hold_out_way,
+          lock_set: hold_out.line[LockSetWidth-1:0],
+          lock_way: lock_way_i[hold_out_port],
           wait_ways: wait_mask_i
       };
 
@@ -577,9 +482,6 @@ module ang_tracker_intake
         epoch_busy_o[hold_q[h].epoch] = 1'b1;
       end
     end
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      if (park_valid_q[slot]) epoch_busy_o[park_q[slot].epoch] = 1'b1;
-    end
   end
 
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
@@ -595,29 +497,7 @@ module ang_tracker_intake
                 && (hold_q[h].client != ClientSweep)
                 && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
                 |-> (hold_q[h].epoch != epoch_i))
-    `ANG_ASSERT(tracker_hold_set_matches,
-                hold_valid_q[h] |-> hold_set_q[h] == lock_set(hold_q[h].line))
   end
-  for (genvar slot = 0; slot < LockParkDepth; slot++) begin : gen_park_checks
-    `ANG_ASSERT(tracker_park_user_only, park_valid_q[slot] |-> park_q[slot].client == ClientUser)
-    `ANG_ASSERT(tracker_park_set_matches,
-                park_valid_q[slot] |-> park_set_q[slot] == lock_set(park_q[slot].line))
-    `ANG_ASSERT(tracker_park_not_under_init,
-                init_hold_valid_i && park_valid_q[slot]
-                && (park_q[slot].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
-                |-> (park_q[slot].epoch != epoch_i))
-    if (slot + 1 < LockParkDepth) begin : gen_next
-      `ANG_ASSERT(tracker_park_packed, park_valid_q[slot+1] |-> park_valid_q[slot])
-    end
-  end
-  // a user operation never passes a parked one of its set, and waits in the
-  // user register only while the park is full or another register takes the
-  // lock table
-  `ANG_ASSERT(tracker_park_keeps_set_order, hold_leave[HoldUser] |-> !park_match)
-  `ANG_ASSERT(tracker_user_hold_waits_for_slot,
-              hold_valid_q[HoldUser] && !hold_free[HoldUser]
-              |-> park_valid_q[LockParkDepth-1] || hold_can_leave[HoldInt]
-                  || hold_can_leave[HoldPark])
   `ANG_ASSERT(intake_walk_reads_only, walk_req_valid_i |-> walk_req_i.op == IntRead)
   `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, walk_req_valid_i,
                                            cmd_req_valid_i, sweep_req_valid_i})

@@ -7,8 +7,6 @@ module tb_tracker_lock;
   localparam int unsigned SetWidth = LockSetWidth;
   localparam int unsigned WayWidth = LockWayWidth;
   localparam int unsigned TagWidth = LockTagWidth;
-  localparam int unsigned EntryWidth = LockIdxWidth;
-  localparam int unsigned PortWidth = $clog2(LockLookups);
   localparam int unsigned MaxOps = NumUserReads + 8;
 
   logic clk = 1'b0;
@@ -25,21 +23,19 @@ module tb_tracker_lock;
     logic [TagWidth-1:0] tag;
   } op_t;
 
-  logic [LockLookups-1:0][SetWidth-1:0] lookup_set;
-  logic [LockLookups-1:0][1:0] lookup_class;
-  logic [LockLookups-1:0] way_available;
-  logic [LockLookups-1:0][WayWidth-1:0] way;
+  logic [1:0][SetWidth-1:0] lookup_set;
+  logic [1:0][1:0] lookup_class;
+  logic [1:0] way_available;
+  logic [1:0][WayWidth-1:0] way;
   logic stage_read;
   logic [SetWidth-1:0] stage_set;
   logic [TagWidth-1:0] stage_tag;
-  logic insert, insert_write;
-  logic [PortWidth-1:0] insert_port;
+  logic insert, insert_port, insert_write;
   logic [TagWidth-1:0] insert_tag;
   logic [LockWays-1:0] wait_mask;
   logic [NumRelease-1:0] release_valid, freed;
   logic [NumRelease-1:0][SetWidth-1:0] release_set;
   logic [NumRelease-1:0][WayWidth-1:0] release_way;
-  logic [1:0][EntryWidth-1:0] info_entry;
   logic [1:0][LineIdxWidth-1:0] info_line;
 
   ang_tracker_lock #(
@@ -63,7 +59,7 @@ module tb_tracker_lock;
       .release_set_i  (release_set),
       .release_way_i  (release_way),
       .freed_o        (freed),
-      .info_entry_i   (info_entry),
+      .info_entry_i   ('0),
       .info_line_o    (info_line)
   );
 
@@ -103,33 +99,27 @@ module tb_tracker_lock;
     return op;
   endfunction
 
-  // the user holding register and the operation offered after it, the
-  // internal register, and a parked user operation on the third lookup
-  op_t user_q, user_next_q, internal_q, park_q;
-  logic user_take, internal_take, park_take, user_first_q;
+  // the user holding register and the operation offered after it
+  op_t user_q, user_next_q, internal_q;
+  logic user_take, internal_take, user_first_q;
   int unsigned insert_roll_q;
 
-  assign lookup_set   = {park_q.set, internal_q.set, user_q.set};
-  assign lookup_class = {2'd0, internal_q.client, 2'd0};
+  assign lookup_set   = {internal_q.set, user_q.set};
+  assign lookup_class = {internal_q.client, 2'd0};
 
   always_comb begin
     user_take = user_q.valid && way_available[0] && (insert_roll_q % 4 != 0)
                 && (user_ops < NumUserReads);
     internal_take = internal_q.valid && way_available[1] && (insert_roll_q % 3 != 0)
                     && (internal_q.client != 2'd0 || user_ops < NumUserReads);
-    park_take = park_q.valid && way_available[2] && (insert_roll_q % 5 != 0)
-                && (user_ops < NumUserReads);
-    if (internal_take) begin
-      user_take = 1'b0;
-      park_take = 1'b0;
-    end else if (park_take && user_take) begin
-      if (user_first_q) park_take = 1'b0;
+    if (user_take && internal_take) begin
+      if (user_first_q) internal_take = 1'b0;
       else user_take = 1'b0;
     end
-    insert = user_take || internal_take || park_take;
-    insert_port = internal_take ? PortWidth'(1) : park_take ? PortWidth'(2) : PortWidth'(0);
-    insert_tag = internal_take ? internal_q.tag : park_take ? park_q.tag : user_q.tag;
-    insert_write = internal_take ? internal_q.write : park_take ? park_q.write : user_q.write;
+    insert = user_take || internal_take;
+    insert_port = internal_take;
+    insert_tag = internal_take ? internal_q.tag : user_q.tag;
+    insert_write = internal_take ? internal_q.write : user_q.write;
   end
 
   op_t staged;
@@ -145,7 +135,6 @@ module tb_tracker_lock;
       user_q <= '0;
       user_next_q <= '0;
       internal_q <= '0;
-      park_q <= '0;
       user_first_q <= 1'b0;
       insert_roll_q <= 0;
     end else begin
@@ -154,7 +143,6 @@ module tb_tracker_lock;
         user_next_q <= random_op(1'b1);
       end
       if (internal_take || !internal_q.valid) internal_q <= random_op(1'b0);
-      if (park_take || !park_q.valid) park_q <= random_op(1'b1);
       user_first_q  <= $urandom_range(1, 0);
       insert_roll_q <= $urandom;
     end
@@ -257,20 +245,6 @@ module tb_tracker_lock;
 
   lock_exclusive_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !conflict);
-
-  // a held entry gives its line back from its set and tag
-  holder_t info_holder;
-
-  always_comb begin
-    info_holder = holders_q[insert_roll_q % MaxOps];
-    info_entry[0] = {info_holder.set, info_holder.way};
-    info_entry[1] = EntryWidth'(insert_roll_q >> 8);
-  end
-
-  lock_info_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    info_holder.valid |-> lock_set(info_line[0]) == info_holder.set
-      && info_line[0][LineIdxWidth-1:SetWidth] == info_holder.tag);
 
   // ways free for each lookup, and the ways of the inserting class
   logic [LockWays-1:0] user_free, internal_free, insert_ways;
