@@ -229,11 +229,14 @@ endtask
 // which m_axi W still owes beats, so that the report shows how far the port
 // is from the rule.
 localparam int WsMargins = 9;
+localparam int WsExtraRounds = 6;
 
 int ws_limit;
 bit ws_running;
 bit ws_saturated;
 bit ws_stop;
+bit ws_xts_hold;
+int ws_extra;
 int ws_busy;
 longint ws_latency = -1;
 longint ws_fastest;
@@ -441,7 +444,7 @@ task ws_xts_writes(int initiator, int first_page);
   n = 0;
   while (!ws_stop) begin
     share_prune(txns);
-    if (txns.size() < 16) begin
+    if (txns.size() < 16 && !ws_xts_hold) begin
       txn = full_write(initiator, page_addr(first_page + (n / 64) % 4) + addr_t'(n % 64) * 64, 1);
       port.push(txn);
       txns.push_back(txn);
@@ -459,10 +462,19 @@ endtask
 // Counter-mode writes dirty the metadata of half the thrash pages, and
 // reads of every thrash page then evict it from the 8 KiB cache, so that
 // write-backs also leave on AW while no counter-mode write is in flight.
+// A bypass AW counts as waiting only once every older protected write has
+// left on m_axi AW, and with 32 XTS writes in flight there is nearly always
+// one still inside. Up to WsExtraRounds more rounds therefore run with the
+// XTS writers held, until a metadata AW has met a waiting bypass AW.
 task ws_counter_rounds(int rounds);
   ang_axi_txn txns[$];
   int half;
-  for (int round = 0; round < rounds; round++) begin
+  for (int round = 0; round < rounds + WsExtraRounds; round++) begin
+    if (round >= rounds) begin
+      if (ws_capped > 0) break;
+      ws_xts_hold = 1'b1;
+      ws_extra++;
+    end
     half = (ThrashPages / 2) * (round % 2);
     for (int k = 0; k < ThrashPages / 2; k++) begin
       while (txns.size() >= 16) begin
@@ -502,6 +514,8 @@ task ws_phase(int share, int rounds);
   ws_running = 1'b1;
   ws_saturated = 1'b1;
   ws_stop = 1'b0;
+  ws_xts_hold = 1'b0;
+  ws_extra = 0;
   share_stop = 1'b0;
   share_busy = 2;
   ws_busy = 1;
@@ -521,6 +535,7 @@ task ws_phase(int share, int rounds);
   while (share_busy > 0 || ws_busy > 0) @(posedge ctl.clk);
   wait_idle();
   ws_running = 1'b0;
+  ws_xts_hold = 1'b0;
 
   $display("measure: write share at m_axi AW, %s: AWs by class %0d/%0d/%0d/%0d, while the counter traffic ran %0d/%0d/%0d/%0d, %0d metadata AWs issued while a bypass AW waited, at most %0d of those in any 16 (limit %0d), at most %0d AWs passed a waiting bypass AW",
            label, ws_tags[0], ws_tags[1], ws_tags[2], ws_tags[3], ws_saturated_tags[0],
@@ -535,6 +550,8 @@ task ws_phase(int share, int rounds);
   end
   $display("measure: write share at m_axi AW, %s: longest run of %0d AWs without a metadata AW while the counter traffic ran, slowest bypass AW %0d cycles from s_axi to m_axi",
            label, ws_meta_gap, ws_bypass_slowest);
+  $display("measure: write share at m_axi AW, %s: %0d counter rounds, %0d more with the XTS writers held (at most %0d)",
+           label, rounds, ws_extra, WsExtraRounds);
 
   // every class progressed while AW was saturated
   for (int tag = 0; tag < 3; tag++) begin
