@@ -1008,6 +1008,8 @@ package ang_top_tb_pkg;
     int active_generators;
     int max_outstanding = 24;
     bit stop_generators;
+    bit keep_sent;
+    ang_axi_txn sent[$];
     ang_axi_txn bypass_writes[$];
     addr_t hot_offsets[$];
     bit pausing;
@@ -1263,7 +1265,10 @@ package ang_top_tb_pkg;
 
     task send(ang_axi_txn txn);
       while (port.pending() >= max_outstanding) @(posedge ctl.clk);
-      if (!stop_generators) port.push(txn);
+      if (!stop_generators) begin
+        port.push(txn);
+        if (keep_sent) sent.push_back(txn);
+      end
     endtask
 
     task send_and_wait(ang_axi_txn txn);
@@ -2810,6 +2815,182 @@ package ang_top_tb_pkg;
       model.log_emptied();
     endtask
 
+    // KEY_RETIRE with the cycles of the last poll that found it running and
+    // of the first that found it done
+    task retire_timed(int key_id, output longint running, output longint done);
+      bit [31:0] value;
+      int tries;
+      apb.write(RegCmdAddrLo, 32'h0);
+      apb.write(RegCmdAddrHi, 32'h0);
+      apb.write(RegCmdDataLo, 32'h0);
+      apb.write(RegCmdDataHi, 32'h0);
+      apb.write(RegCmdArg, {15'h0, 1'b0, 2'b00, 6'(key_id), 8'h00});
+      apb.write(RegCmdPush, 32'(CmdKeyRetire));
+      running = ctl.cycle;
+      tries = 0;
+      forever begin
+        apb.read(RegCmdStatus, value);
+        if (value[9]) break;
+        running = ctl.cycle;
+        tries++;
+        if (tries >= 2000) begin
+          report.fail($sformatf("KEY_RETIRE of key %0d: not done after %0d polls", key_id, tries));
+          break;
+        end
+      end
+      done = ctl.cycle;
+      apb.read(RegCmdResult, value);
+      if (value[3:0] != CmdKeyRetire || value[11:8] != CodeOk) begin
+        report.fail($sformatf("KEY_RETIRE of key %0d: result opcode %0d code %0d", key_id,
+                              value[3:0], value[11:8]));
+      end
+      apb.write(RegCmdPop, 32'h1);
+    endtask
+
+    function bit under_key(addr_t addr, int key_id);
+      int mode;
+      key_id_t page_key;
+      model.page_entry(addr, mode, page_key);
+      return page_key == key_id;
+    endfunction
+
+    // a sent request under the key that got an error response, on the line
+    // of addr unless any_line is set
+    function bit failed_under(ang_axi_txn txn, int key_id, addr_t addr, bit any_line);
+      line_idx_t line;
+      line = line_idx_t'(addr >> 6);
+      if (txn.region != RegionProtected || txn.decerr || txn.done_time < 0) return 1'b0;
+      if (txn.write) begin
+        if (txn.bresp != RespSlvErr) return 1'b0;
+        foreach (txn.ops[i]) begin
+          if (under_key(addr_t'(txn.ops[i].line) << 6, key_id) &&
+              (any_line || txn.ops[i].line == line)) return 1'b1;
+        end
+      end else begin
+        foreach (txn.rresp[beat]) begin
+          if (txn.rresp[beat] == RespSlvErr &&
+              under_key(addr_t'(txn.ops[txn.beat_op[beat]].line) << 6, key_id) &&
+              (any_line || txn.ops[txn.beat_op[beat]].line == line)) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Log of a retirement that raced traffic, matched to the requests in
+    // sent. The first fail fast before completion is logged, and so is the
+    // first after it, which can come from a request accepted before
+    // completion and checked after it. Completion lies between the polls at
+    // running and done, so a response two cycles before running was judged
+    // before it.
+    task drain_retire_log(int key_id, longint running, longint done);
+      bit [31:0] count;
+      bit [31:0] info;
+      bit [31:0] addr_lo;
+      bit [31:0] addr_hi;
+      addr_t addrs[$];
+      bit failed_before;
+      bit logged_after;
+      bit only_after;
+      bit found;
+      ang_axi_txn first_fail;
+      ang_axi_txn match;
+
+      apb.read(RegErrStatus, count);
+      for (int n = 0; n < int'(count[4:0]); n++) begin
+        apb.read(RegErrInfo, info);
+        apb.read(RegErrAddrLo, addr_lo);
+        apb.read(RegErrAddrHi, addr_hi);
+        if (info[3:0] != ErrKeyInvalid || info[13:8] != key_id) begin
+          report.fail($sformatf("retire: log entry type %0d key %0d while key %0d retired",
+                                info[3:0], info[13:8], key_id));
+        end
+        addrs.push_back({addr_hi[15:0], addr_lo});
+        apb.write(RegErrPop, 32'h1);
+      end
+
+      failed_before = 1'b0;
+      foreach (sent[i]) begin
+        if (sent[i].done_time < running - 2 && failed_under(sent[i], key_id, '0, 1'b1)) begin
+          failed_before = 1'b1;
+          first_fail = sent[i];
+          break;
+        end
+      end
+
+      // a lone entry belongs after completion only if no response showed a
+      // fail fast before it and every request failed on its line came later
+      logged_after = addrs.size() == 2;
+      if (addrs.size() == 1 && !failed_before) begin
+        only_after = 1'b1;
+        found = 1'b0;
+        foreach (sent[i]) begin
+          if (failed_under(sent[i], key_id, addrs[0], 1'b0)) begin
+            found = 1'b1;
+            if (sent[i].accept_time <= done + 1) only_after = 1'b0;
+          end
+        end
+        if (!found || !only_after) begin
+          report.fail($sformatf("retire: one entry at %0h, and the ports cannot tell whether it was logged before or after KEY_RETIRE completed (polls at %0d and %0d)",
+                                addrs[0], running, done));
+        end
+        logged_after = 1'b1;
+      end
+      if (addrs.size() > 2) begin
+        report.fail($sformatf("retire: %0d entries for key %0d, expected the first fail fast before KEY_RETIRE completed and the first after",
+                              addrs.size(), key_id));
+      end
+      if (failed_before && addrs.size() == 0) begin
+        report.fail($sformatf("retire: %s answered at %0d failed fast before KEY_RETIRE completed, and nothing was logged",
+                              first_fail.describe(), first_fail.done_time));
+      end
+
+      // the entry after completion comes from a request answered after it
+      match = null;
+      if (logged_after && addrs.size() > 0) begin
+        foreach (sent[i]) begin
+          if (failed_under(sent[i], key_id, addrs[$], 1'b0) && sent[i].done_time >= running - 2 &&
+              (match == null || sent[i].accept_time < match.accept_time)) begin
+            match = sent[i];
+          end
+        end
+        if (match == null) begin
+          report.fail($sformatf("retire: last entry at %0h matches no request under key %0d that failed fast after KEY_RETIRE completed",
+                                addrs[$], key_id));
+        end
+      end
+      if (addrs.size() > 0 && (failed_before || addrs.size() == 2)) begin
+        found = 1'b0;
+        foreach (sent[i]) begin
+          if (failed_under(sent[i], key_id, addrs[0], 1'b0) && sent[i].accept_time <= done + 1)
+          begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          report.fail($sformatf("retire: first entry at %0h matches no request under key %0d that failed fast before KEY_RETIRE completed",
+                                addrs[0], key_id));
+        end
+      end
+
+      // requests accepted after completion failed fast in the model too
+      if (model.failfast_logged[key_id] && !logged_after) begin
+        report.fail($sformatf("retire: a request under key %0d accepted after KEY_RETIRE completed failed fast, and the log holds no entry after completion",
+                              key_id));
+      end
+      $display("key retire: %0d entries, %0s before completion, %0s after it (polls at %0d and %0d, %0s accepted after completion), %0s",
+               addrs.size(), failed_before || addrs.size() == 2 ? "one" : "none",
+               logged_after ? "one" : "none", running, done,
+               model.failfast_logged[key_id] ? "requests" : "no request",
+               match == null ? "later accesses log the entry after completion"
+                             : $sformatf("that entry from %s accepted %0s at %0d, answered at %0d",
+                                         match.describe(),
+                                         match.accept_time <= done ? "before completion"
+                                                                   : "after completion",
+                                         match.accept_time, match.done_time));
+      model.log_emptied();
+      model.failfast_logged[key_id] = logged_after;
+    endtask
+
     // write-once pages 24 to 31 (key 3, initialized), 21 (key 3, never
     // initialized) and 18 (XTS, key 1)
     task add_write_once_pages();
@@ -3503,8 +3684,8 @@ package ang_top_tb_pkg;
     task test_key_retire_reload();
       addr_t retired_pages[$];
       addr_t other_pages[$];
-      bit [63:0] unused;
-      bit [31:0] value;
+      longint running;
+      longint done;
       bring_up();
       ddr.set_stress();
       port.set_stress();
@@ -3520,6 +3701,7 @@ package ang_top_tb_pkg;
 
       retired_pages = '{page_addr(PageRetire), page_addr(PageRetire + 1)};
       other_pages = '{page_addr(PageXts128), page_addr(PageXts128 + 1)};
+      keep_sent = 1'b1;
       active_generators = 4;
       fork
         generate_traffic(0, 50, retired_pages, 50, 0);
@@ -3529,16 +3711,18 @@ package ang_top_tb_pkg;
       join_none
       cycles(400);
       start_retire(10);
-      command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
+      retire_timed(10, running, done);
       model.retire_key(10);
       model.retiring[10] = 1'b0;
       while (active_generators > 0) @(posedge ctl.clk);
       wait_idle();
+      keep_sent = 1'b0;
       apb.expect_read(RegKeyValidLo, 32'h1 << 1, 32'h1 << 10 | 32'h1 << 1,
                       "KEY_VALID after retirement");
       apb.expect_read(RegRetiredLo, 32'h1 << 10, 32'hffff_ffff, "RETIRED_LO after retirement");
       apb.expect_read(RegContainedLo, 32'h0, 32'hffff_ffff, "CONTAINED_LO after retirement");
-      drain_log_type(ErrKeyInvalid, 10);
+      drain_retire_log(10, running, done);
+      sent.delete();
 
       // later accesses under key 10 fail fast while key 1 goes on
       apb.write(RegFailfastCount, 32'h0);
