@@ -240,6 +240,16 @@ Open items
   holds it (review row 77). The line then counts as written after its failed
   write, with one type-5 entry logged. This needs two write errors on one
   line.
+- ``test-top-key-retire`` drains every type-8 entry of the retired key
+  after the retirement, as ``test-top-key-retire-reload`` did before its
+  model split the log at the command's completion. A request accepted before
+  completion and answered after it could make it expect an entry that the
+  block correctly leaves out. Its three seeds pass, and the other seeds were
+  not run.
+- An install writes a metadata-cache line's state one cycle before its tag,
+  so for one cycle the way reads as valid with the tag of the line it
+  replaces. No trace showed a tag read of that set in that cycle, and no
+  check was made that the tree pipeline rules it out.
 - ``dv/coverage/exclusions_minimal.txt`` has about twenty rows (tracker
   lanes, ops and crypto, AES keys and pipeline) whose lines no longer hold
   the excluded code, so ``make coverage`` of the minimal build stops at the
