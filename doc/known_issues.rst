@@ -281,6 +281,10 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``e3405a4``
+     - 8, with no layout or synthesis beside it
+     - 1,605 s (27 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``377e1a6``
      - 8, beside the layouts of ``ang_tracker`` and five other units, the
        equivalence check of the tracker and synthesis of the top, load
@@ -303,6 +307,14 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - ``edadf5e``
      - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
      - 3,952 s (66 minutes)
+
+The run of ``e3405a4`` passed 246 tests with the five listed tests failing
+(``tree-mac-fill-hold``, ``top-block-mac-fill``, ``top-capped-turns``,
+``top-lock-stride`` and ``top-lock-stride-minimal``), elab, 29 killed mutants
+with one waived, all 36 proofs and the simulator runs of the formal
+properties. Its steps took 104 s (lint), 1,208 s (tests), 12 s (elab), 177 s
+(mutants) and 104 s (proofs). No two-core run was made on this revision.
+Later commits change only documents.
 
 The run of ``377e1a6`` passed 234 tests with the two listed tests failing
 (``top-block-mac-fill`` and ``tree-mac-fill-hold``), elab, 29 killed mutants
