@@ -311,7 +311,7 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
 The run of ``e3405a4`` passed 246 tests with the five listed tests failing
 (``tree-mac-fill-hold``, ``top-block-mac-fill``, ``top-capped-turns``,
 ``top-lock-stride`` and ``top-lock-stride-minimal``), elab, 29 killed mutants
-with one waived, all 36 proofs and the simulator runs of the formal
+with one waived, all 36 proofs and all 24 simulator runs of the formal
 properties. Its steps took 104 s (lint), 1,208 s (tests), 12 s (elab), 177 s
 (mutants) and 104 s (proofs). No two-core run was made on this revision.
 Later commits change only documents.
