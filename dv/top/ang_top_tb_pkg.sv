@@ -1702,6 +1702,7 @@ package ang_top_tb_pkg;
           if (!found) run_gap_case(name, found);
           if (!found) run_progress3_case(name, found);
           if (!found) run_port_rules_case(name, found);
+          if (!found) run_lock_pressure_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -4019,6 +4020,7 @@ package ang_top_tb_pkg;
     `include "tests/ang_top_gap_tests.svh"
     `include "tests/ang_top_progress3_tests.svh"
     `include "tests/ang_top_port_rules_tests.svh"
+    `include "tests/ang_top_lock_pressure_tests.svh"
   endclass
 
 endpackage

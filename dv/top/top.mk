@@ -121,6 +121,13 @@ TOP_BASE += write-walks-b-ready:write_walks_b_ready:1
 # the metadata and re-encryption classes taking turns at m_axi AR
 TOP_TREE_SMALL += capped-turns:capped_turns:1
 
+# line locks under page-strided traffic with metadata write-back pressure,
+# failing write-backs and two sweeps at once, and full tracker pools
+TOP_TREE_SMALL += stride-pressure:stride_pressure:1 stride-fail-pressure:stride_fail_pressure:1 \
+  stride-sweeps:stride_sweeps:1
+TOP_MINIMAL_ONLY += stride-pressure:stride_pressure:1
+TOP_BASE += full-in-flight:full_in_flight:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
