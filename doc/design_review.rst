@@ -1051,7 +1051,10 @@ or says that none does yet.
        1.000 beats per cycle and 64 reads in flight, but let so many
        operations queue at the tree's counter port that reads under MAC-line
        write-back pressure took over 20,000 cycles, so it was not adopted.
-     - ``test-top-lock-stride`` (also ``-minimal``), failing and listed
+     - ``test-top-lock-stride`` and ``test-top-full-in-flight`` (both also
+       ``-minimal``), failing and listed; ``test-top-stride-pressure``
+       (also ``-minimal``), ``test-top-stride-fail-pressure`` and
+       ``test-top-stride-sweeps`` for the waits a fix must bound
    * - 75
      - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
        traffic and bypass reads, and an AR port ready one cycle in four, the

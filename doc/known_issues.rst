@@ -228,7 +228,16 @@ Open items
   ``test-top-mac-wb-pressure`` and ``test-top-mac-wb-fail-pressure`` passed
   their 20,000-cycle limit, and it was taken out. A sound fix also has to
   bound the counter-port wait and keep sweep lines of both contexts out of
-  one set's single sweep way.
+  one set's single sweep way. With 64 reads and 32 writes of random lines
+  of 32 warm XTS pages held by memory, 20 to 46 reads and 19 to 32 writes
+  reach ``m_axi`` against 64 and 32 (``test-top-full-in-flight``, 23 to 53
+  and 22 to 32 in ``-minimal``, both listed). Strided reads and writes from
+  eight IDs over 96 counter-mode pages with the 8 KiB metadata cache and
+  slow memory, also with failing metadata write-backs and with two pages
+  under sweep at once, pass on the present RTL and are there to catch a fix
+  that trades these waits for others (``test-top-stride-pressure``,
+  ``test-top-stride-fail-pressure`` and ``test-top-stride-sweeps``, and on
+  XTS and write-once pages ``test-top-stride-pressure-minimal``).
 - ``test-top-capped-turns`` fails (listed). The capped classes take turns at
   the memory port (review row 75, assertion and proof), but the test sees up
   to 24 metadata reads in a row while, judged from the ports, a sweep read

@@ -150,6 +150,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
 | first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
 | XTS lines at a 4 KiB stride over 64 pages, one-line reads / one-line writes / four-line reads / 16-line writes, beats per cycle | at least 0.95 | 0.084 / 0.056 / 0.332 / 0.850 (fails, `doc/known_issues.rst`) | `make test-top-lock-stride` (also `-minimal`) |
+| XTS line operations in flight at random lines of 32 warm pages, memory holding every response, reads / writes | 64 / 32 (sizes driven to full, stated by the specification) | 20 to 46 / 19 to 32 over four rounds (fails, see Known issues) | `make test-top-full-in-flight` (23 to 53 / 22 to 32 in `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.671 | `make test-top-counter-perf` |
