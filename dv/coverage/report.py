@@ -35,8 +35,13 @@ def span(text, first):
     return lines
 
 
-def read_exclusions(path):
+def read_exclusions(path, moved, faults):
+    # A row whose first line no longer holds its text follows the text to the
+    # one line of its file that holds it, and its range moves with it. A row
+    # whose text is gone or on several lines cannot be placed, so it is
+    # collected as a fault and fails the report.
     exclusions = []
+    sources = {}
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
@@ -45,19 +50,33 @@ def read_exclusions(path):
             match = re.match(r'(rtl/[^\s:]+):(\d+)(?:-(\d+))?(?::(\w+))?\s+"([^"]+)"\s+(\S.*)$', text)
             if not match:
                 sys.exit(f'{path}:{number}: expected file:line[-line][:arm], "text of the first line" and a reason')
-            if match.group(4) and match.group(4) not in ARMS:
-                sys.exit(f"{path}:{number}: unknown arm {match.group(4)}, expected one of {', '.join(sorted(ARMS))}")
+            name, quoted, arm = match.group(1), match.group(5), match.group(4)
+            if arm and arm not in ARMS:
+                sys.exit(f"{path}:{number}: unknown arm {arm}, expected one of {', '.join(sorted(ARMS))}")
             first = int(match.group(2))
             last = int(match.group(3) or first)
-            # a row whose first line no longer holds its text has moved with the rtl
-            try:
-                with open(match.group(1), encoding="utf-8") as source:
-                    lines = source.read().splitlines()
-            except OSError:
-                sys.exit(f"{path}:{number}: cannot read {match.group(1)}")
-            if first > len(lines) or match.group(5) not in lines[first - 1]:
-                sys.exit(f'{path}:{number}: {match.group(1)}:{first} no longer holds "{match.group(5)}"')
-            exclusions.append([match.group(1), first, last, match.group(6), 0, match.group(4)])
+            if last < first:
+                sys.exit(f"{path}:{number}: range {first}-{last} ends before it starts")
+            if name not in sources:
+                try:
+                    with open(name, encoding="utf-8") as source:
+                        sources[name] = source.read().splitlines()
+                except OSError:
+                    sys.exit(f"{path}:{number}: cannot read {name}")
+            lines = sources[name]
+            if first > len(lines) or quoted not in lines[first - 1]:
+                places = [index for index, line in enumerate(lines, 1) if quoted in line]
+                if not places:
+                    faults.append(f'{path}:{number}: stale, {name} no longer holds "{quoted}"')
+                    continue
+                if len(places) > 1:
+                    faults.append(f'{path}:{number}: ambiguous, {name}:{first} no longer holds "{quoted}"'
+                                  f" and lines {', '.join(map(str, places))} do")
+                    continue
+                shift = places[0] - first
+                moved.append(f"{path}:{number}: {name}:{first}-{last} moved to {first + shift}-{last + shift}")
+                first, last = first + shift, last + shift
+            exclusions.append([name, first, last, match.group(6), 0, arm])
     return exclusions
 
 
@@ -173,11 +192,18 @@ def main():
     parser.add_argument("--not-hit", required=True, help="document listing the points allowed to miss")
     args = parser.parse_args()
 
-    exclusions = read_exclusions(args.exclusions)
+    moved = []
+    faults = []
+    exclusions = read_exclusions(args.exclusions, moved, faults)
     own_exclusions = {}
     for entry in args.build_exclusions:
         label, _, path = entry.partition("=")
-        own_exclusions[label] = (path, read_exclusions(path))
+        own_exclusions[label] = (path, read_exclusions(path, moved, faults))
+    if faults:
+        print(f"EXCLUSIONS STALE OR AMBIGUOUS: {len(faults)} rows cannot be placed on their code")
+        for fault in faults:
+            print(f"  {fault}")
+        sys.exit(1)
     build_exclusions = read_build_exclusions(args.config)
 
     # a line or branch counts as hit in any module specialization
@@ -206,6 +232,9 @@ def main():
     print(f"excluded from the builds: {len(build_exclusions)} ranges")
     for name, first, last, reason in build_exclusions:
         print(f"  {name}:{first}-{last} {reason}")
+    print(f"exclusions moved with their code: {len(moved)}")
+    for note in moved:
+        print(f"  {note}")
     unused = [entry for entry in exclusions if entry[4] == 0]
     print(f"exclusions: {len(exclusions)} ranges, {len(unused)} matching no point")
     for entry in unused:
