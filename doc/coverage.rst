@@ -180,11 +180,19 @@ Exclusions
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines a
 row, as ``<file>:<first>[-<last>]``, the text of the first line in double
 quotes, and the reason. A row without the text or a reason, or naming a whole
-file, is refused, and so is a row whose first line no longer holds its text,
-because the RTL has moved under it. Every line and branch point in
-the range, and every line of a branch arm that starts in it, is left out of
-both counts. The report lists rows that no longer
-match any point, so a stale row is seen after the RTL moves.
+file, is refused. Every line and branch point in the range, and every line of
+a branch arm that starts in it, is left out of both counts. The report lists
+rows that match no point.
+
+A row follows its code when the RTL moves. If its first line no longer holds
+the quoted text, the row is placed on the one line of its file that does, and
+its last line moves by the same number of lines. The report lists every row
+moved this way, so that the file can be brought up to date. A row whose text
+is no longer in its file is stale, and a row whose text is on several lines of
+its file is ambiguous. Both are named with their row number, and the report
+fails before it prints any figure, because a row that cannot be placed is
+never dropped. The text is matched as a substring of the line, so a row must
+quote enough of its line to be unique once it moves.
 
 Exclusions of one build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,16 +226,19 @@ only before the first reset, from the random initial state, count as hit.
 Such an arm cannot be excluded, and it counts as hit although it is never
 entered after reset (two are named under Results).
 
-When the RTL moves under a row, the report stops with the row's number and
-text. The row is moved by searching the RTL for its quoted text and writing
-the new first line, and the last line, so that the range covers the same
-arm and no more. Where the branch itself has changed, the reason is checked
-again against the new code, and the new range is checked against
+The rule moves a range as a whole, so it cannot see an arm that has grown or
+shrunk. A moved row is therefore written back by hand with the first and last
+line of its arm, so that the range covers the same arm and no more. Where the
+branch itself has changed, the reason is checked again against the new code,
+and the new range is checked against
 ``holes-minimal.txt`` in the build folder, which lists every line and branch
 that the minimal build misses after its exclusions. A range that takes in a
 reached point is refused by the check above. Rows are kept on the line of
 the ``if``, ``case`` item or ``?:`` of the excluded arm, because those lines
-move least.
+move least. Two rows stand on a line whose text appears twice in its file
+(``end else if (keystream_load) begin`` in ``ang_tracker_launch`` and
+``if (keystream_i) begin`` in ``ang_tracker_lanes``). They hold while their
+line stays put, and are reported ambiguous as soon as it moves.
 
 Ranges of the RTL can also be kept out of the builds by ``coverage_off``
 lines in ``dv/coverage/coverage.vlt``. Each one needs its lines and a comment
