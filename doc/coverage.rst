@@ -147,9 +147,11 @@ point that is hit is reported so that the table can be corrected.
 The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
 which run in the small-cache build only, so the two shipped builds need not
 hit them.
-The table holds the points that the two builds of revision ``105fb9e`` did
-not hit (see Results). A listed point that a later run hits is reported as
-listed but hit, so that its row can be removed.
+The table holds the points that the two shipped builds of revision
+``7df6522`` did not hit (see Results). The report judges a listed point over
+all three builds, so it prints each of these points as listed but hit
+whenever the small-cache build reaches it, as it did in that run. A row is
+removed once a case of a shipped build reaches its point.
 
 .. list-table:: Cover points not hit in the shipped builds
    :header-rows: 1
@@ -381,7 +383,8 @@ ran at normal priority for its first 32 minutes and was stopped after 56
 minutes, with lint passed in 174 s, 103 of 195 tests done, and 49 of 257
 (default) and 139 of 220 (minimal) objects of the coverage builds compiled.
 
-The runs of the full pass (see Results) took these processor times:
+The runs of the full pass of revision ``7df6522`` (see Results) took these
+processor times:
 
 .. list-table::
    :header-rows: 1
@@ -392,17 +395,28 @@ The runs of the full pass (see Results) took these processor times:
      - Processor time, all runs
      - Longest run
    * - ``default``
-     - 37
-     - 1,299 s
-     - 189 s
+     - 46
+     - 3,935 s
+     - 413 s (``top-sweep-init-first``)
    * - ``minimal``
-     - 30
-     - 231 s
-     - 44 s
+     - 41
+     - 736 s
+     - 63 s (``top-table-race-minimal``)
    * - ``small_cache``
-     - 25
-     - 2,824 s
-     - 163 s
+     - 35
+     - 12,088 s
+     - 900 s (``top-mac-wb-fail-pressure``)
+
+The pass of revision ``edadf5e`` had 37, 30 and 25 runs, which took 1,299 s,
+231 s and 2,824 s of processor time. The cases run on both revisions also
+took longer in this pass (``counter_smoke`` took 24.7 s in the measurement
+under Build time and 46.6 s here).
+Whether this comes from the RTL or from the load of the machine was not
+measured. The projection below is that of revision ``edadf5e``. With the run
+times of ``7df6522`` the runs of the two shipped builds alone would take
+about 580 s on eight cores and 2,340 s on two, against 191 s and 765 s, so
+the projection is now low. Builds were not measured in processor time on
+``7df6522``.
 
 On an idle machine every part except the Verilator passes scales with the
 cores, so the two shipped builds with all their cases take about 640 s on
@@ -421,15 +435,33 @@ pinned.
 Results
 -------
 
-The full pass of ``make coverage`` ran on the final RTL of this revision
-(``edadf5e``) with ``COV_PARALLEL_BUILDS=3 COV_JOBS=3 COV_RUN_JOBS=6``, on a
-machine that ran continuous integration, a layout run and synthesis beside
-it at a load average of 14 to 54. The three builds took 2,041 s (minimal),
-2,198 s (small cache) and 2,200 s (default) side by side, of which
-Verilator's own passes took 85 to 158 s and the C++ compile the rest. The
-112 runs took 2,302 s with six jobs and all passed. The one listed test,
-``top-block-mac-fill`` of the small-cache build, was left out as a known
-failure. The whole target took 4,542 s.
+The full pass of ``make coverage BUILD_DIR=build COV_JOBS=3`` ran on the RTL
+of revision ``7df6522``, with one build at a time over three jobs and then
+three runs at a time. The load average of the machine was about 4 when the
+runs started, and other work raised it to between 17 and 57 during the
+small-cache runs.
+
+.. list-table:: Wall time of the full pass
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - ``default``
+     - ``minimal``
+     - ``small_cache``
+   * - Build (Verilator's own passes)
+     - 672 s (123 s)
+     - 455 s (102 s)
+     - 522 s (109 s)
+   * - Runs, sum of their wall times
+     - 46 runs, 4,009 s
+     - 41 runs, 797 s
+     - 35 runs, 14,580 s
+
+The 122 runs took 6,751 s over three jobs and all passed. The whole target
+took 8,481 s (2 hours 21 minutes). Three runs were left out as known failures
+(``top-lock-stride-minimal``, ``top-block-mac-fill`` and
+``top-capped-turns``), so their paths are not in the figures.
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -438,22 +470,40 @@ failure. The whole target took 4,542 s.
    * - Build
      - Lines
      - Branches
-   * - ``default``
-     - 98.6 % (2926/2967)
-     - 95.9 % (2442/2546)
+   * - ``default``, with the small-cache runs
+     - 98.6 % (3027/3069)
+     - 96.1 % (2579/2685)
    * - ``minimal``, with its own exclusions
-     - 99.7 % (1509/1513)
-     - 98.1 % (1410/1437)
+     - 99.8 % (1599/1603)
+     - 97.8 % (1534/1568)
    * - ``minimal``, ``exclusions.txt`` only
-     - 97.2 % (1509/1552)
-     - 91.6 % (1410/1540)
+     - 97.5 % (1599/1640)
+     - 92.4 % (1534/1661)
 
-Every build meets the target. All 40 cover points were hit. Eight of them
-(``failed_write_back_dropped``, ``failed_write_back_hit``,
-``logged_meta_write``, ``logged_tree``, ``metadata_read_error``,
-``metadata_refetch``, ``metadata_retry_passed`` and
-``write_back_failed_twice``) are hit only by cases of the small-cache build,
-as the table of cover points above lists.
+Every build meets the target, and no row of ``exclusions_minimal.txt`` takes
+in a point that the minimal build hit. All 40 cover points were hit. The
+points that each build missed are these:
+
+.. list-table:: Cover points missed by one build
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Build
+     - Points not hit
+   * - ``default``
+     - ``command_queue_full``, ``failed_write_back_dropped``,
+       ``failed_write_back_hit``, ``logged_meta_read``,
+       ``logged_meta_write``, ``logged_tree``, ``metadata_read_error``,
+       ``metadata_refetch``, ``metadata_retry_passed``,
+       ``write_back_failed_twice``
+   * - ``minimal``
+     - ``logged_meta_write``, ``logged_tree``, ``logged_uninitialized``,
+       beside the nine points of the tree that the build does not contain
+
+Eight of them are hit by neither shipped build and only by cases of the
+small-cache build, as the table of cover points above lists.
+``command_queue_full`` is hit only in the minimal build and
+``logged_meta_read`` only in the minimal and small-cache builds.
 
 .. list-table:: Lines and branches hit in the three builds together, after exclusions
    :header-rows: 1
@@ -463,8 +513,8 @@ as the table of cover points above lists.
      - Lines
      - Branches
    * - ``rtl/aes``
-     - 100.0 % (103/103)
-     - 100.0 % (114/114)
+     - 100.0 % (107/107)
+     - 100.0 % (121/121)
    * - ``rtl/common``
      - 100.0 % (23/23)
      - 97.8 % (44/45)
@@ -472,8 +522,8 @@ as the table of cover points above lists.
      - 100.0 % (9/9)
      - 100.0 % (20/20)
    * - ``rtl/front``
-     - 100.0 % (124/124)
-     - 100.0 % (101/101)
+     - 100.0 % (118/118)
+     - 100.0 % (118/118)
    * - ``rtl/mac``
      - 100.0 % (42/42)
      - 100.0 % (27/27)
@@ -481,84 +531,88 @@ as the table of cover points above lists.
      - 100.0 % (89/89)
      - 100.0 % (81/81)
    * - ``rtl/mem``
-     - 100.0 % (87/87)
-     - 98.9 % (87/88)
+     - 100.0 % (100/100)
+     - 100.0 % (102/102)
    * - ``rtl/policy``
      - 100.0 % (167/167)
-     - 97.0 % (159/164)
+     - 97.6 % (160/164)
    * - ``rtl/reenc``
      - 100.0 % (31/31)
      - 100.0 % (26/26)
    * - ``rtl/regs``
-     - 99.0 % (288/291)
-     - 98.4 % (308/313)
+     - 99.0 % (287/290)
+     - 98.1 % (312/318)
    * - ``rtl/top``
      - 100.0 % (8/8)
      - 100.0 % (24/24)
    * - ``rtl/tracker``
-     - 100.0 % (737/737)
-     - 98.4 % (721/733)
+     - 100.0 % (815/815)
+     - 98.5 % (797/809)
    * - ``rtl/tree``
-     - 99.0 % (1243/1256)
-     - 95.2 % (771/810)
+     - 98.9 % (1256/1270)
+     - 96.0 % (797/830)
    * - total
-     - 99.5 % (2951/2967)
-     - 97.5 % (2483/2546)
+     - 99.4 % (3052/3069)
+     - 97.9 % (2629/2685)
 
-The list of points that no build hits was not read point by point for this
-revision. The earlier passes found such misses in the command engine's
-refusals and fault endings, the tracker's early failures and saturated wait
-counters, the policy unit's aborted installs and ``default`` arms of state
-machines.
+The default build misses 42 lines and 106 branches, and the three builds
+together 17 lines and 56 branches, most of them in ``rtl/tree``. These lists
+were not read point by point on this revision. The earlier passes found such
+misses in the command engine's refusals and fault endings, the tracker's
+early failures and saturated wait counters, the policy unit's aborted
+installs and ``default`` arms of state machines.
+
+The figures are those of revision ``7df6522``. The lock table and launch
+timing of ``rtl/tracker``, and parts of ``rtl/front`` and ``rtl/mem``, were
+being changed at the time, so coverage is to be measured again once those
+changes are in.
 
 Exclusions of the minimal build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The minimal build was measured again with the rows of
-``dv/coverage/exclusions_minimal.txt``, on the RTL of ``main`` after the
-tracker was split into its step, next-state, request, launch, tag and intake
-modules. Its build and its 32 runs were made with ``make coverage
-COV_BUILDS=minimal COV_JOBS=2 COV_RUN_JOBS=2``, and every run passed. The
-target then stopped on four cover points of the tree (``minor_overflow``,
-``sweep_contexts_busy``, ``mshrs_full``, ``logged_uninitialized``), which
-only the default build hits, because the minimal build ran alone. The
-default build was not run on this revision.
+Before the pass, 24 of the 56 rows of ``exclusions_minimal.txt`` no longer
+stood on their code, because the tracker, AES key and AES pipeline files had
+moved. Each quoted text was found on exactly one line of its file, and each
+arm had kept its length, so the report could place every row by its text.
+The rows were then written back with their new lines, and each reason was
+read again against the present RTL and still holds. In the pass the rows
+left out 37 lines and 93 branches of the minimal build, none of them hit,
+and every row matched at least one point.
 
-.. list-table:: Minimal build, lines and branches hit
-   :header-rows: 1
-   :widths: 40 30 30
+The minimal build misses 4 lines and 34 branches after its exclusions, and
+the list was read point by point. Of these, 17 are hit by the default build.
+Eight branches lie on paths that a parameter or a tie-off of the minimal
+build rules out, as read in the RTL, but no row covers them yet:
 
-   * - Exclusions
-     - Lines
-     - Branches
-   * - ``exclusions.txt`` only
-     - 97.1 % (1462/1505)
-     - 91.5 % (1389/1518)
-   * - with the 61 rows of ``exclusions_minimal.txt``
-     - 99.7 % (1462/1466)
-     - 98.2 % (1389/1415)
+* the AES-256 arm of the first round constant in ``ang_aes_pipeline`` and
+  both arms of its ``?:`` (``start_long`` is ANDed with ``EnableAes256``),
+* both arms of the ``?:`` in the ``EnableTree`` arm that sends the first
+  line of a page initialization in ``ang_regs_cmd``, whose row names only the
+  ``if`` arm,
+* the ``else`` arm of the sweep-on-page wait of a page initialization in
+  ``ang_regs_cmd`` (``sweep_busy`` is tied to 0 without the tree),
+* the two ``port_ctr`` arms that pick the counter path's start index and
+  slot in ``ang_tracker_ops`` (``port_ctr`` needs a Carter-Wegman line).
 
-The rows leave out 39 lines and 103 branches, none of them hit. The 26
-branches still missed are not excluded. The default build of revision
-``105fb9e`` hit four of them, and no row could be shown to hold for them in
-the minimal build:
+The other misses are not excluded:
 
-* the arm of ``ang_tracker_entry_step`` in which a read-modify-write of an
-  XTS line waits for its tweak before the merge,
-* the ``ready`` arm of the sweep read register in ``ang_tracker_requests``,
-* the two arms of ``ang_tracker_tag`` that hold a pad request while the pad
-  lane is busy.
-
-The other 22 lie on paths that do not depend on the tree or on AES-256:
-eight in ``rtl/common``, ``rtl/mem`` and ``rtl/policy``,
-in ``rtl/regs`` the wait of a table command's request, the wait of key
-retirement for the zeroization, the Ki hash request held back and three
-``default`` arms, and in ``rtl/tracker`` a write-once line found written
-when its policy answers, the ``else`` arms of two checks that an entry has
-not failed yet, the saturated short-turn wait counter, the internal read
-delivered from the data lanes (two arms), the ``else`` arm of the MAC-line
-pick and the ``default`` arm of the lock's class decode. Which of them the
-default build hits was not measured on this revision.
+* the ``default`` arms of three state machines in ``rtl/regs`` and of the
+  lock's class decode, each one line and one branch,
+* the clear of ``ang_fifo``, and in ``ang_mem_arb`` the metadata cap of 0
+  and the count of grants to the other capped class,
+* the page cache's install that is aborted or finds its page present, and
+  the covered-slot arm of the walker's serve state with both arms of its
+  ``?:``,
+* in ``rtl/regs`` the waits of the first initialization line's request, of a
+  table command's request, of key retirement for the zeroization and of the
+  Ki hash request,
+* in ``rtl/tracker`` the ``else`` arms of two checks that an entry has not
+  failed yet, the saturated short-turn and plain wait counters, the internal
+  read delivered from the data lanes and the plain delivery of a user read,
+  the line read register held without a valid read, the ``ready`` arm of the
+  sweep read register, the ``else`` arm of the MAC-line pick and the two
+  arms of ``ang_tracker_tag`` that hold a pad request while the pad lane is
+  busy.
 
 One arm that the minimal build can never enter after reset is hit from the
 random initial state before it, and stays counted: the keystream write-back
@@ -567,9 +621,3 @@ arm of ``ang_tracker_entry_next``.
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,
 because they are few and no build falls below the target with them counted.
-
-An earlier full pass of ``make coverage`` with the small-cache build, on
-the RTL of commit ``c68c86f``, ran 92 cases (37 default, 30 minimal, 25
-small cache) in 4,370 s with four jobs. The default build with the
-small-cache runs reached 98.0 % of lines and 95.9 % of branches, and the
-minimal build 96.0 % and 90.2 %.

@@ -89,10 +89,19 @@ Open items
 - ERR_POP is decoded in the APB setup phase, so the log pop relies on the
   APB rule that an access phase follows its setup phase with the same
   signals. Two assertions check the rule in simulation.
-- ``make regress``, ``make coverage`` and ``make model`` were not run on
-  this revision's RTL. On revision ``edadf5e`` coverage gave 98.6 % of
-  lines and 95.9 % of branches in the default build and 99.7 % and 98.1 %
-  in the minimal build with its own exclusions, and ``make model`` passed.
+- ``make regress`` and ``make model`` were not run on this revision's RTL.
+  ``make model`` passed on revision ``edadf5e``.
+- ``make coverage`` ran on the RTL of revision ``7df6522`` and met the
+  target, with 98.6 % of lines and 96.1 % of branches in the default build
+  and 99.8 % and 97.8 % in the minimal build with its own exclusions. The
+  runs of three known failures were left out, and the changes to the
+  tracker's lock table and launch timing and to ``rtl/front`` and
+  ``rtl/mem`` that were in progress are not in these figures.
+- Eight branches of the minimal build lie on paths that ``EnableTree`` or
+  ``EnableAes256`` at 0 rules out but have no row in
+  ``exclusions_minimal.txt``, so they count as missed. The list of points
+  that the default build misses (42 lines, 106 branches) was not read point
+  by point.
 - Write-once lines of the minimal build are written at about 0.49 lines
   per cycle over a long stream, because each of the 32 write trackers is
   held for about 65 cycles over its MAC-line read.
@@ -250,11 +259,11 @@ Open items
   so for one cycle the way reads as valid with the tag of the line it
   replaces. No trace showed a tag read of that set in that cycle, and no
   check was made that the tree pipeline rules it out.
-- ``dv/coverage/exclusions_minimal.txt`` has about twenty rows (tracker
-  lanes, ops and crypto, AES keys and pipeline) whose lines no longer hold
-  the excluded code, so ``make coverage`` of the minimal build stops at the
-  first stale row until they are mended. Coverage was not run on this
-  revision.
+- Two rows of ``dv/coverage/exclusions_minimal.txt`` quote a line whose text
+  appears twice in its file (in ``ang_tracker_launch`` and
+  ``ang_tracker_lanes``), so the report cannot place them by their text and
+  fails on them as ambiguous once their line moves. They must then be moved
+  by hand.
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
@@ -345,7 +354,9 @@ the same revision, pinned to two cores from its start while every other job
 of the machine was kept on the other six, took 126 s (lint), 3,331 s
 (tests), 8 s (elab), 378 s (mutants) and 109 s (proofs).
 
-Coverage is not part of ``make ci``. By its measured build and run times it
-would add about 11 minutes on 8 cores and 32 on 2 for the two shipped
-builds, which would take the two-core run from 66 to about 98 minutes, over
-the limit of 90 (``doc/coverage.rst``, Place in CI).
+Coverage is not part of ``make ci``. By the build and run times measured on
+revision ``edadf5e`` it would add about 11 minutes on 8 cores and 32 on 2 for
+the two shipped builds, which would take the two-core run from 66 to about
+98 minutes, over the limit of 90 (Coverage, Place in CI). The runs of
+revision ``7df6522`` took three to four times the processor time of those of
+``edadf5e``, so the addition is now larger.

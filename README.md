@@ -226,20 +226,19 @@ of `965b135` with the reset release timed, found no unlisted path and no
 missed reset check, but failed on one listed split: a memory request ready
 of `ang_tracker` missed its share by 74 ps (`doc/known_issues.rst`).
 
-Line and branch coverage (`make coverage`, `doc/coverage.rst`) was last
-measured in full on revision `edadf5e`, before this revision's RTL: three
-Verilator builds and 112 runs, all passed, with `top-block-mac-fill` left
-out as a known failure.
+Line and branch coverage was measured in full with `make coverage` on the
+RTL of revision `7df6522`, in three Verilator builds and 122 runs. Every run
+passed, and three known failures were left out.
 
 | build | lines | branches | target |
 |---|---|---|---|
-| default | 98.6 % | 95.9 % | 90 % each |
-| minimal, with its own exclusions | 99.7 % | 98.1 % | 90 % each |
-| minimal, without them | 97.2 % | 91.6 % | 90 % each |
-| all three builds together | 99.5 % | 97.5 % | none stated |
+| default | 98.6 % | 96.1 % | 90 % each |
+| minimal, with its own exclusions | 99.8 % | 97.8 % | 90 % each |
+| minimal, without them | 97.5 % | 92.4 % | 90 % each |
+| all three builds together | 99.4 % | 97.9 % | none stated |
 
-All 40 cover points were hit there, 8 of them only by cases of the 8 KiB
-cache build (`doc/coverage.rst`).
+All 40 cover points were hit, 8 of them only by cases of the 8 KiB cache
+build (Coverage, Results).
 
 ## Known issues
 
