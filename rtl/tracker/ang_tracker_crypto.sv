@@ -476,19 +476,20 @@ module ang_tracker_crypto
   logic [$bits(err_type_e)-1:0] pick_next_fault;
   err_type_e pick_fault_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_rr_arb #(
+  // the two-level pick, because the common arbiter's carry chain over 256
+  // waiting lines took most of the cycle
+  ang_tracker_arb #(
       .Num(NumLocks)
   ) u_finish_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(wait_q),
       .accept_i(1'b1),
-      .grant_o(pick_grant),
       .grant_idx_o(pick_next_lock),
       .grant_valid_o(pick_next_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pick_grant = pick_next_valid ? (NumLocks'(1) << pick_next_lock) : '0;
 
   always_comb begin
     pick_next_fault = '0;

@@ -62,7 +62,7 @@ module ang_tracker_entry_next
     input logic                                             meta_err_i,
     input logic                                             meta_own_flag_i,
     input logic                                             act_go_i,
-    input logic     [TrackerIdxWidth-1:0]                   act_idx_i,
+    input logic                                             act_self_i,
     input action_e                                          act_i,
     input logic                                             keystream_go_i,
     input logic     [TrackerIdxWidth-1:0]                   keystream_idx_i,
@@ -122,7 +122,7 @@ module ang_tracker_entry_next
   assign ctr_rsp = ctr_rsp_valid_i && ctr_rsp_i.tag == TrackerTagWidth'(Idx);
   assign keystream_rsp = keystream_write_i && keystream_write_idx_i == Self;
   assign result = result_valid_i && result_idx_i == Self;
-  assign launch = act_go_i && act_idx_i == Self;
+  assign launch = act_go_i && act_self_i;
   assign keystream_launch = keystream_go_i && keystream_idx_i == Self;
   assign merged_now = merge_done_i && merge_idx_i == Self;
   assign port_drop = flags_i.discard || flags_i.fail;

@@ -31,6 +31,7 @@ module ang_tracker_lanes
 
     // keystream launch, beside the step above
     input logic                       keystream_i,
+    input logic                       keystream_open_i,
     input logic [TrackerIdxWidth-1:0] keystream_idx_i,
     input logic                       keystream_short_i,
     input logic [      DataWidth-1:0] keystream_input_i,
@@ -170,13 +171,15 @@ module ang_tracker_lanes
   assign lane_idx = port_lane_i ? port_idx_i : act_idx_i;
   assign lane_issue_valid_o = port_lane_i || act_lane_i || keystream_i;
   // the port's issue is the default, chosen by the launches that exclude it,
-  // so the returning tag reaches the lanes through its key read alone
+  // so the returning tag reaches the lanes through its key read alone. a
+  // keystream that is open issues unless the step takes the lanes, so the
+  // step's launch is the only late select
   always_comb begin
     if (act_lane_i) lane_issue_o.key_id = act_key_i;
-    else if (keystream_i) lane_issue_o.key_id = keystream_key_i;
+    else if (keystream_open_i) lane_issue_o.key_id = keystream_key_i;
     else lane_issue_o.key_id = port_key_i;
     if (act_lane_i) lane_issue_o.op = act_encrypt_i ? LaneXtsEncrypt : LaneXtsDecrypt;
-    else if (keystream_i) lane_issue_o.op = LaneEcbEncrypt;
+    else if (keystream_open_i) lane_issue_o.op = LaneEcbEncrypt;
     else lane_issue_o.op = LaneXtsDecrypt;
   end
 
@@ -364,6 +367,7 @@ module ang_tracker_lanes
 
   `ANG_ASSERT(lanes_issue_taken, lane_issue_valid_o |-> lane_issue_ready_i)
   `ANG_ASSERT(lanes_one_issue, $onehot0({port_lane_i, act_lane_i, keystream_i}))
+  `ANG_ASSERT(lanes_keystream_open, keystream_i == (keystream_open_i && !act_lane_i))
   `ANG_ASSERT(lanes_one_plain, !(port_plain_i && act_plain_i))
   logic slot_lane_result;
   assign slot_lane_result = (slot_q[0].kind != EvNone) && (slot_q[0].source == SrcLane);

@@ -3,7 +3,9 @@
 module ang_tracker_launch
   import ang_pkg::*;
   import ang_tracker_pkg::*;
-(
+#(
+    localparam int unsigned Num = NumTrackers
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,6 +36,7 @@ module ang_tracker_launch
 
     output logic                          act_go_o,
     output logic    [TrackerIdxWidth-1:0] act_idx_o,
+    output logic    [            Num-1:0] act_select_o,
     output action_e                       act_o,
     output logic                          act_short_o,
     output logic                          act_lane_o,
@@ -42,14 +45,13 @@ module ang_tracker_launch
     output logic                          park_read_o,
     output logic                          commit_launch_o,
     output logic                          keystream_go_o,
+    output logic                          keystream_open_o,
     output logic    [TrackerIdxWidth-1:0] keystream_idx_o,
     output logic                          keystream_short_o,
     output logic                          lanes_held_o,
     output logic                          long_open_o,
     output logic                          plain_gap_o
 );
-
-  localparam int unsigned Num = NumTrackers;
 
   function automatic logic [ShortWaitWidth-1:0] wait_step(logic [ShortWaitWidth-1:0] count);
     return (count == '1) ? count : count + 1'b1;
@@ -78,6 +80,13 @@ module ang_tracker_launch
   logic plain_pick, plain_turn, plain_gap;
   logic [TrackerIdxWidth-1:0] plain_owner_q;
 
+  // the pick is also kept one-hot, and compared with the owners of the turns
+  // a cycle ahead, because the index fans out to every wide select of the
+  // entries and a compare behind it would put that load in front of the launch
+  logic [TrackerIdxWidth-1:0] act_idx_d, short_owner_d, claim_idx_d, plain_owner_d;
+  logic [Num-1:0] act_select_q;
+  logic pick_short_owner_q, pick_claim_owner_q, pick_plain_owner_q;
+
   ang_tracker_arb #(
       .Num(Num)
   ) u_act_arb (
@@ -89,28 +98,46 @@ module ang_tracker_launch
       .grant_valid_o(act_grant_valid)
   );
 
+  always_comb begin
+    if (plain_pick) act_idx_d = plain_owner_q;
+    else if (short_pick) act_idx_d = short_owner_q;
+    else act_idx_d = next_act_idx;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
-      pick_kind_q <= ActNone;
+      pick_kind_q  <= ActNone;
       pick_short_q <= 1'b0;
-      act_idx <= '0;
     end else if (plain_pick) begin
       pick_valid_q <= 1'b1;
-      pick_kind_q <= act_kind_i[plain_owner_q];
+      pick_kind_q  <= act_kind_i[plain_owner_q];
       pick_short_q <= short_i[plain_owner_q];
-      act_idx <= plain_owner_q;
     end else if (short_pick) begin
       pick_valid_q <= 1'b1;
-      pick_kind_q <= act_kind_i[short_owner_q];
+      pick_kind_q  <= act_kind_i[short_owner_q];
       pick_short_q <= 1'b1;
-      act_idx <= short_owner_q;
     end else begin
       // a choice of the entry launching now is dropped, it is no longer due
       pick_valid_q <= act_grant_valid && !(act_go && next_act_idx == act_idx);
-      pick_kind_q <= act_kind_i[next_act_idx];
+      pick_kind_q  <= act_kind_i[next_act_idx];
       pick_short_q <= short_i[next_act_idx];
-      act_idx <= next_act_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_idx <= '0;
+      act_select_q <= Num'(1);
+      pick_short_owner_q <= 1'b1;
+      pick_claim_owner_q <= 1'b1;
+      pick_plain_owner_q <= 1'b1;
+    end else begin
+      act_idx <= act_idx_d;
+      act_select_q <= Num'(1) << act_idx_d;
+      pick_short_owner_q <= (act_idx_d == short_owner_d);
+      pick_claim_owner_q <= (act_idx_d == claim_idx_d);
+      pick_plain_owner_q <= (act_idx_d == plain_owner_d);
     end
   end
 
@@ -167,7 +194,7 @@ module ang_tracker_launch
 
   assign commit_held = short_owner_valid_q && short_commit_q && !commit_room_i;
   assign claim_take = commit_held && !short_release;
-  assign claim_release = (act_go && act_idx == claim_idx_q) || !short_lane_i[claim_idx_q];
+  assign claim_release = (act_go && pick_claim_owner_q) || !short_lane_i[claim_idx_q];
   assign claim_return = claim_valid_q && !claim_release && !short_owner_valid_q && commit_room_i;
   assign short_request = claim_valid_q ? (short_lane_i & ~short_commit_lane) : short_lane_i;
 
@@ -182,24 +209,34 @@ module ang_tracker_launch
       .grant_valid_o(short_grant_valid)
   );
 
-  assign short_release = (act_go && act_idx == short_owner_q) || !short_lane_i[short_owner_q];
+  assign short_release = (act_go && pick_short_owner_q) || !short_lane_i[short_owner_q];
+
+  always_comb begin
+    if (claim_return) short_owner_d = claim_idx_q;
+    else if (!short_owner_valid_q) short_owner_d = next_short_owner;
+    else short_owner_d = short_owner_q;
+  end
+
+  assign claim_idx_d = claim_take ? short_owner_q : claim_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) short_owner_q <= '0;
+    else short_owner_q <= short_owner_d;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       short_owner_valid_q <= 1'b0;
-      short_owner_q <= '0;
       short_commit_q <= 1'b0;
       short_wait_q <= '0;
       short_turn_q <= 1'b0;
     end else if (claim_return) begin
       short_owner_valid_q <= 1'b1;
-      short_owner_q <= claim_idx_q;
       short_commit_q <= 1'b1;
       short_wait_q <= wait_step(claim_wait_q);
       short_turn_q <= claim_turn_q || (claim_wait_q >= ShortWaitWidth'(ShortWaitLimit - 1));
     end else if (!short_owner_valid_q || short_release || claim_take) begin
       short_owner_valid_q <= !short_owner_valid_q && short_grant_valid;
-      if (!short_owner_valid_q) short_owner_q <= next_short_owner;
       short_commit_q <= !short_owner_valid_q && short_grant_valid
                         && short_commit_lane[next_short_owner];
       short_wait_q <= '0;
@@ -212,14 +249,17 @@ module ang_tracker_launch
 
   // queue claim
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) claim_idx_q <= '0;
+    else claim_idx_q <= claim_idx_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_valid_q <= 1'b0;
-      claim_idx_q   <= '0;
       claim_wait_q  <= '0;
       claim_turn_q  <= 1'b0;
     end else if (claim_take) begin
       claim_valid_q <= 1'b1;
-      claim_idx_q   <= short_owner_q;
       claim_wait_q  <= short_wait_q;
       claim_turn_q  <= short_turn_q;
     end else if (claim_release || claim_return) begin
@@ -236,13 +276,13 @@ module ang_tracker_launch
   // the last place in the queue to it
   assign short_turn = short_turn_q && !commit_held;
   assign commit_reserved = !commit_spare_i
-                           && ((short_turn_q && short_commit_q && (act_idx != short_owner_q))
-                               || (claim_valid_q && claim_turn_q && (act_idx != claim_idx_q)));
+                           && ((short_turn_q && short_commit_q && !pick_short_owner_q)
+                               || (claim_valid_q && claim_turn_q && !pick_claim_owner_q));
 
   // the turn's step is chosen whenever it could launch, and the round robin
   // choice fills the other cycles
   assign short_pick = short_turn_q && act_request_i[short_owner_q]
-                      && !(act_go && act_idx == short_owner_q);
+                      && !(act_go && pick_short_owner_q);
   assign long_open = long_free_i && !short_turn;
 
   // keystreams launch on a path of their own, beside the step above, because
@@ -254,6 +294,7 @@ module ang_tracker_launch
   // for as long as the stream lasts
   logic [TrackerIdxWidth-1:0] next_keystream_idx;
   logic keystream_grant_valid, keystream_pick_valid_q, keystream_short, keystream_load;
+  logic keystream_open;
   logic [KeystreamWaitWidth-1:0] keystream_wait_q;
 
   ang_tracker_arb #(
@@ -267,7 +308,7 @@ module ang_tracker_launch
       .grant_valid_o(keystream_grant_valid)
   );
 
-  assign keystream_load = !keystream_pick_valid_q || keystream_go;
+  assign keystream_load  = !keystream_pick_valid_q || keystream_go;
   assign keystream_short = short_i[keystream_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,9 +339,12 @@ module ang_tracker_launch
     end
   end
 
-  assign keystream_go = keystream_pick_valid_q && lanes_up_i && !act_lane
-                        && (keystream_short ? short_free_i
-                                              : (long_free_i && (!short_turn || keystream_first_q)));
+  // the lane issue selects its key by keystream_open, which does not wait for
+  // the step's launch checks
+  assign keystream_open = keystream_pick_valid_q && lanes_up_i
+                          && (keystream_short ? short_free_i
+                                                : (long_free_i && (!short_turn || keystream_first_q)));
+  assign keystream_go = keystream_open && !act_lane;
 
   // a completion that takes no lane (a finished counter-mode line, or a plain
   // delivery, merge, commit or failure) enters slot 0 of the timeline only
@@ -363,18 +407,22 @@ module ang_tracker_launch
       .grant_valid_o(plain_grant_valid)
   );
 
-  assign plain_release = (act_go && act_idx == plain_owner_q) || !plain_ready[plain_owner_q];
+  assign plain_release = (act_go && pick_plain_owner_q) || !plain_ready[plain_owner_q];
+  assign plain_owner_d = plain_owner_valid_q ? plain_owner_q : next_plain_owner;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) plain_owner_q <= '0;
+    else plain_owner_q <= plain_owner_d;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plain_owner_valid_q <= 1'b0;
-      plain_owner_q <= '0;
       plain_wait_q <= '0;
       plain_first_q <= 1'b0;
     end else if (!plain_owner_valid_q || plain_release) begin
       plain_owner_valid_q <= !plain_owner_valid_q && plain_grant_valid;
-      if (!plain_owner_valid_q) plain_owner_q <= next_plain_owner;
-      plain_wait_q  <= '0;
+      plain_wait_q <= '0;
       plain_first_q <= 1'b0;
     end else begin
       if (plain_wait_q != '1) plain_wait_q <= plain_wait_q + 1'b1;
@@ -409,7 +457,7 @@ module ang_tracker_launch
   // plain completions whether or not the turn's step still launches, because
   // every step request hangs on it and must not wait for the launch checks
   assign plain_pick = gap_plain_q && (gap_travel_q == GapTravelWidth'(2)) && plain_owner_valid_q
-                      && plain_ready[plain_owner_q] && !(act_go && act_idx == plain_owner_q);
+                      && plain_ready[plain_owner_q] && !(act_go && pick_plain_owner_q);
   assign plain_gap = gap_plain_q && (gap_travel_q == GapTravelWidth'(1));
   assign plain_turn = plain_gap && pick_valid_q && pick_plain_room;
 
@@ -417,6 +465,7 @@ module ang_tracker_launch
 
   assign act_go_o = act_go;
   assign act_idx_o = act_idx;
+  assign act_select_o = act_select_q;
   assign act_o = act;
   assign act_short_o = pick_short_q;
   assign act_lane_o = act_lane;
@@ -424,6 +473,7 @@ module ang_tracker_launch
   assign act_ctr_start_o = act_ctr_start;
   assign park_read_o = park_read;
   assign keystream_go_o = keystream_go;
+  assign keystream_open_o = keystream_open;
   assign keystream_idx_o = keystream_idx;
   assign keystream_short_o = keystream_short;
   assign lanes_held_o = lanes_held;
@@ -431,6 +481,10 @@ module ang_tracker_launch
   assign plain_gap_o = plain_gap;
 
   `ANG_ASSERT(ops_launch_still_due, act_go |-> act_kind_i[act_idx] == pick_kind_q)
+  `ANG_ASSERT(ops_launch_select, act_select_q == (Num'(1) << act_idx))
+  `ANG_ASSERT(ops_launch_short_owner, pick_short_owner_q == (act_idx == short_owner_q))
+  `ANG_ASSERT(ops_launch_claim_owner, pick_claim_owner_q == (act_idx == claim_idx_q))
+  `ANG_ASSERT(ops_launch_plain_owner, pick_plain_owner_q == (act_idx == plain_owner_q))
   `ANG_ASSERT(ops_keystream_still_due, keystream_go |-> keystream_due_i[keystream_idx])
   `ANG_ASSERT(ops_keystream_pick_due, keystream_pick_valid_q |-> keystream_due_i[keystream_idx])
   `ANG_ASSERT(ops_keystream_first, keystream_first_q |-> !act_lane && !port_lane_i)

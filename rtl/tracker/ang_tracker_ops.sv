@@ -119,7 +119,7 @@ module ang_tracker_ops
   logic [Num-1:0] entry_epoch;
   logic [Num-1:0][LineIdxWidth-1:0] line;
   logic [Num-1:0][KeyIdWidth-1:0] key;
-  logic [MacWidth-1:0] mac_expected[Num];
+  logic [Num-1:0][MacWidth-1:0] mac_expected;
   logic [Num-1:0] pol_request, rd_request, ml_request, tweak_request;
   logic [Num-1:0] port_lane_ok, port_plain_ok, port_ctr_ok, act_request;
   logic [Num-1:0] keystream_due, short_lane;
@@ -128,7 +128,7 @@ module ang_tracker_ops
   logic [Num-1:0][MajorWidth-1:0] major;
   logic [Num-1:0][MinorWidth-1:0] minor;
   action_e [Num-1:0] act_kind;
-  slot_t entry_slot[Num];
+  slot_t [Num-1:0] entry_slot;
   logic [StrbWidth-1:0] entry_strb[Num];
 
   // timeline
@@ -147,8 +147,9 @@ module ang_tracker_ops
   logic [TrackerIdxWidth-1:0] tweak_idx;
   logic act_go, act_short;
   logic [TrackerIdxWidth-1:0] act_idx;
+  logic [Num-1:0] act_select;
   action_e act;
-  logic keystream_go, keystream_short, lanes_held;
+  logic keystream_go, keystream_open, keystream_short, lanes_held;
   logic [TrackerIdxWidth-1:0] keystream_idx;
 
   // port
@@ -257,7 +258,7 @@ module ang_tracker_ops
         .meta_mac_i(meta_rd_rsp_i.data[MacWidth*meta_k+:MacWidth]),
         .meta_own_flag_i(meta_rd_rsp_i.data[8*(FlagByte+32'(meta_k))]),
         .act_go_i(act_go),
-        .act_idx_i(act_idx),
+        .act_self_i(act_select[i]),
         .act_i(act),
         .keystream_go_i(keystream_go),
         .keystream_idx_i(keystream_idx),
@@ -435,6 +436,7 @@ module ang_tracker_ops
       .port_short_i(short[port_idx]),
       .act_go_o(act_go),
       .act_idx_o(act_idx),
+      .act_select_o(act_select),
       .act_o(act),
       .act_short_o(act_short),
       .act_lane_o(act_lane),
@@ -443,6 +445,7 @@ module ang_tracker_ops
       .park_read_o(park_read),
       .commit_launch_o(commit_launch_o),
       .keystream_go_o(keystream_go),
+      .keystream_open_o(keystream_open),
       .keystream_idx_o(keystream_idx),
       .keystream_short_o(keystream_short),
       .lanes_held_o(lanes_held),
@@ -477,6 +480,49 @@ module ang_tracker_ops
           tag: {MacKindCheck, (MacTagWidth - 2)'(check_idx_q)}
       };
 
+  // fields of the launching entry, read through the one-hot pick
+
+  slot_t act_entry;
+  logic [KeyIdWidth-1:0] act_key;
+  logic [LineIdxWidth-1:0] act_line;
+  logic act_entry_table, act_entry_contain;
+
+  ang_tracker_select #(
+      .Num  (Num),
+      .Width($bits(slot_t))
+  ) u_act_slot (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .select_i(act_select),
+      .data_i(entry_slot),
+      .data_o(act_entry)
+  );
+
+  ang_tracker_select #(
+      .Num  (Num),
+      .Width(KeyIdWidth)
+  ) u_act_key (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .select_i(act_select),
+      .data_i(key),
+      .data_o(act_key)
+  );
+
+  ang_tracker_select #(
+      .Num  (Num),
+      .Width(LineIdxWidth)
+  ) u_act_line (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .select_i(act_select),
+      .data_i(line),
+      .data_o(act_line)
+  );
+
+  assign act_entry_table   = |(act_select & table_line);
+  assign act_entry_contain = |(act_select & contain);
+
   // timeline entries
 
 
@@ -490,11 +536,11 @@ module ang_tracker_ops
     port_slot.source = port_lane ? SrcLane : SrcPort;
   end
 
-  assign act_internal = (entry_slot[act_idx].client != ClientUser);
+  assign act_internal = (act_entry.client != ClientUser);
   assign act_is_write = (act_idx >= TrackerIdxWidth'(FirstWrite));
 
   always_comb begin
-    act_slot = entry_slot[act_idx];
+    act_slot = act_entry;
     unique case (act)
       ActDeliverLane: begin
         act_slot.kind   = act_internal ? EvIntRead : EvRead;
@@ -552,6 +598,7 @@ module ang_tracker_ops
       .act_short_i(act_short),
       .act_encrypt_i(act == ActCommitLane),
       .keystream_i(keystream_go),
+      .keystream_open_i(keystream_open),
       .keystream_idx_i(keystream_idx),
       .keystream_short_i(keystream_short),
       .keystream_input_i(keystream_input(
@@ -562,7 +609,7 @@ module ang_tracker_ops
       .act_buffer_read_i(act inside {ActCommitLane, ActCommitPlain, ActCommitCtr}),
       .act_slot_i(act_slot),
       .port_key_i(key[TrackerIdxWidth'(lane_rd_tag_i)]),
-      .act_key_i(key[act_idx]),
+      .act_key_i(act_key),
       .short_free_o(short_free),
       .long_free_o(long_free),
       .plain_free_o(plain_free),
@@ -626,6 +673,22 @@ module ang_tracker_ops
   assign ctr_start_slot = port_ctr ? port_ctr_slot : act_slot;
 
   if (EnableTree) begin : gen_ctr
+    logic [MacWidth-1:0] act_expected;
+    logic act_entry_plain;
+
+    ang_tracker_select #(
+        .Num  (Num),
+        .Width(MacWidth)
+    ) u_act_expected (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .select_i(act_select),
+        .data_i(mac_expected),
+        .data_o(act_expected)
+    );
+
+    assign act_entry_plain = |(act_select & plain);
+
     ang_tracker_ctr u_ctr (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -640,8 +703,8 @@ module ang_tracker_ops
         .start_idx_i(ctr_start_idx),
         .start_source_i(port_ctr ? SrcPort : (act == ActCommitCtr ? SrcBuffer : SrcPark)),
         .start_commit_i(!port_ctr && act == ActCommitCtr),
-        .start_plain_i(port_ctr ? plain[port_idx] : plain[act_idx]),
-        .start_expected_i(port_ctr ? mac_expected[port_idx] : mac_expected[act_idx]),
+        .start_plain_i(port_ctr ? plain[port_idx] : act_entry_plain),
+        .start_expected_i(port_ctr ? mac_expected[port_idx] : act_expected),
         .start_slot_i(ctr_start_slot),
         .port_data_i(port_data_q),
         .park_data_i(park_read_data),
@@ -722,8 +785,8 @@ module ang_tracker_ops
   always_ff @(posedge clk_i) begin
     port_release_set_q <= entry_slot[port_idx].lock[LockIdxWidth-1:LockWayWidth];
     port_release_way_q <= entry_slot[port_idx].lock[LockWayWidth-1:0];
-    act_release_set_q  <= entry_slot[act_idx].lock[LockIdxWidth-1:LockWayWidth];
-    act_release_way_q  <= entry_slot[act_idx].lock[LockWayWidth-1:0];
+    act_release_set_q  <= act_entry.lock[LockIdxWidth-1:LockWayWidth];
+    act_release_way_q  <= act_entry.lock[LockWayWidth-1:0];
   end
 
   assign release_valid_o = {ctr_release_valid, act_release_q, port_release_q};
@@ -738,8 +801,8 @@ module ang_tracker_ops
   client_e act_client;
   logic act_logged;
 
-  assign act_fault = entry_slot[act_idx].fault;
-  assign act_client = entry_slot[act_idx].client;
+  assign act_fault = act_entry.fault;
+  assign act_client = act_entry.client;
   assign act_logged = (act_client == ClientUser) || (act_client == ClientSweep)
                       || (act_client == ClientCmd && command_logged(
       act_fault
@@ -747,12 +810,12 @@ module ang_tracker_ops
 
   assign err_valid_o = (act == ActFail) && (act_fault != ErrNone) && act_logged;
   assign err_o = '{
-          err_type: logged_type(act_fault, table_line[act_idx]),
+          err_type: logged_type(act_fault, act_entry_table),
           write: act_is_write,
-          addr: line_addr(line[act_idx]),
-          key_valid: entry_slot[act_idx].key_valid,
-          key_id: key[act_idx],
-          contain: contains(act_fault) && contain[act_idx] && (act_client != ClientCmd)
+          addr: line_addr(act_line),
+          key_valid: act_entry.key_valid,
+          key_id: act_key,
+          contain: contains(act_fault) && act_entry_contain && (act_client != ClientCmd)
       };
 
   // passes on a retry, up to five a cycle and rare, so they leave one a cycle

@@ -78,6 +78,7 @@ module ang_tracker_requests
 );
 
   localparam int unsigned Num = NumTrackers;
+  localparam int unsigned CtrPayloadWidth = $bits(ctr_op_e) + LineIdxWidth + KeyIdWidth + 4;
 
   logic pol_valid, pol_from_hold, pol_fire;
   logic [TrackerIdxWidth-1:0] pol_idx;
@@ -236,43 +237,78 @@ module ang_tracker_requests
   assign reenc_rd_req_valid_o = sweep_rd_valid_q;
   assign reenc_rd_req_o = sweep_rd_q;
 
-  // counter operations, after the line lock and the policy
+  // counter operations, after the line lock and the policy. they leave from a
+  // register loaded by the pick, and the request is read from its tracker
+  // through the register's one-hot index, so neither the pick nor a wide
+  // select lies between the trackers and the port. a loaded request is shown
+  // only while its tracker still asks for it, and once shown it stays until
+  // taken
+  logic ctr_out_valid_q, ctr_out_shown_q, ctr_grant_valid, ctr_out_keep, ctr_out_wanted;
+  logic ctr_out_free;
+  logic [TrackerIdxWidth-1:0] ctr_out_idx_q, ctr_grant_idx;
+  logic [Num-1:0] ctr_out_onehot_q;
+  logic [Num-1:0][CtrPayloadWidth-1:0] ctr_payload;
+  logic [CtrPayloadWidth-1:0] ctr_out_payload;
 
-  ang_tracker_pick #(
+  ang_tracker_arb #(
       .Num(Num)
-  ) u_ctr_pick (
+  ) u_ctr_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .request_i(ctr_request_i),
-      .hold_valid_i(1'b0),
-      .hold_idx_i('0),
-      .ready_i(ctr_req_ready_i),
-      .valid_o(ctr_valid),
-      .idx_o(ctr_idx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .from_hold_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .fire_o(ctr_fire),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .stuck_valid_o(),
-      .stuck_idx_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .stuck_onehot_o(ctr_stuck)
+      .request_i(ctr_request_i & ~ctr_out_onehot_q),
+      .accept_i(ctr_out_free && ctr_grant_valid),
+      .grant_idx_o(ctr_grant_idx),
+      .grant_valid_o(ctr_grant_valid)
+  );
+
+  assign ctr_out_wanted = (ctr_out_onehot_q & ctr_request_i) != '0;
+  assign ctr_out_keep = ctr_out_valid_q && (ctr_out_shown_q || ctr_out_wanted);
+  assign ctr_valid = ctr_out_keep;
+  assign ctr_idx = ctr_out_idx_q;
+  assign ctr_fire = ctr_valid && ctr_req_ready_i;
+  assign ctr_out_free = !ctr_out_keep || ctr_fire;
+  assign ctr_stuck = ctr_out_shown_q ? ctr_out_onehot_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_out_valid_q <= 1'b0;
+      ctr_out_shown_q <= 1'b0;
+      ctr_out_idx_q <= '0;
+      ctr_out_onehot_q <= '0;
+    end else if (ctr_out_free) begin
+      ctr_out_valid_q <= ctr_grant_valid;
+      ctr_out_shown_q <= 1'b0;
+      ctr_out_idx_q <= ctr_grant_idx;
+      ctr_out_onehot_q <= ctr_grant_valid ? (Num'(1) << ctr_grant_idx) : '0;
+    end else if (ctr_valid) begin
+      ctr_out_shown_q <= 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < Num; i++) begin : gen_ctr_payload
+    assign ctr_payload[i] = {
+      ctr_op_i[i], line_i[i], ctr_retry_i[i], keyed_i[i], key_i[i], !short_i[i], contain_i[i]
+    };
+  end
+
+  ang_tracker_select #(
+      .Num  (Num),
+      .Width(CtrPayloadWidth)
+  ) u_ctr_select (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .select_i(ctr_out_onehot_q),
+      .data_i(ctr_payload),
+      .data_o(ctr_out_payload)
   );
 
   assign ctr_req_valid_o = EnableTree && ctr_valid;
-  assign ctr_req_o = '{
-          op: ctr_op_i[ctr_idx],
-          line: line_i[ctr_idx],
-          retry: ctr_retry_i[ctr_idx],
-          key: '{
-              keyed: keyed_i[ctr_idx],
-              key_id: key_i[ctr_idx],
-              aes256: !short_i[ctr_idx],
-              contain: contain_i[ctr_idx]
-          },
-          tag: TrackerTagWidth'(ctr_idx)
-      };
+  always_comb begin
+    ctr_req_o = '0;
+    {ctr_req_o.op, ctr_req_o.line, ctr_req_o.retry, ctr_req_o.key.keyed, ctr_req_o.key.key_id,
+     ctr_req_o.key.aes256, ctr_req_o.key.contain} = ctr_out_payload;
+    ctr_req_o.tag = TrackerTagWidth'(ctr_out_idx_q);
+  end
 
   // mac-line reads are chosen a cycle ahead with their address, so the request
   // leaves from registers
@@ -415,5 +451,9 @@ module ang_tracker_requests
   `ANG_ASSERT_HANDSHAKE(ops_pol_req, pol_req_valid_o, pol_req_ready_i, pol_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_meta_rd_req, meta_rd_req_valid_o, meta_rd_req_ready_i, meta_rd_req_o)
   `ANG_ASSERT_HANDSHAKE(ops_ctr_req, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o)
+  `ANG_ASSERT(ops_ctr_out_onehot,
+              ctr_out_onehot_q == (ctr_out_valid_q ? (Num'(1) << ctr_out_idx_q) : '0))
+  `ANG_ASSERT(ops_ctr_shown_holds, ctr_out_shown_q |-> ctr_valid)
+  `ANG_ASSERT(ops_ctr_shown_requested, ctr_valid |-> ctr_request_i[ctr_idx] || ctr_out_shown_q)
 
 endmodule

@@ -59,19 +59,19 @@ module ang_tracker_sweep_store
     assign rsp_match[slot] = busy_q[slot] && (lock_q[slot] == rsp_lock_i);
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  ang_rr_arb #(
+  // the memory port's ready only enables the pointer of this arbiter, because
+  // the common arbiter's wrap test sat behind it and left the port little of
+  // its share
+  ang_tracker_arb #(
       .Num(SweepQueueDepth)
   ) u_sweep_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .request_i(ready),
       .accept_i(pick),
-      .grant_o(),
       .grant_idx_o(pick_slot),
       .grant_valid_o(pick_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign pick = pick_valid && (!out_valid_q || reenc_wr_req_ready_i);
 
