@@ -125,9 +125,11 @@ task test_lane_turn();
       turn_round_run(counter_pages[p], splits[s], 5 - splits[s], 12);
       turn_round_run(counter_pages[p], splits[s], 5 - splits[s], 30);
     end
+    // the writes start every 5 cycles, because the worst alignment of the
+    // turn against the counter-mode bursts moves with the counter pick's timing
     splits = '{0, 4, 8, 12, 16, 24, 32, 40};
     foreach (splits[s]) begin
-      for (int delay = 10; delay <= 60; delay += 10) begin
+      for (int delay = 10; delay <= 60; delay += 5) begin
         turn_round_run(counter_pages[p], splits[s], 40 - splits[s], delay);
       end
     end
