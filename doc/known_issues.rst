@@ -26,11 +26,13 @@ Open items
   after that run, and the tracker was not laid out on this revision's RTL,
   so its recovery and removal after layout are unchecked too. Synthesized
   alone at the slow corner (``make synth-unit UNIT=ang_tracker``), this
-  revision's tracker has a worst setup slack of -17.7 ps (total -18 ps), from
-  the launch pick to the lane issue port ``lane_issue_o`` against its port
-  budget, where the RTL of ``965b135`` gave -74 ps on the listed split of
-  the memory request. The fix is in
-  the tracker's RTL (pipelining the request picks and the intake readies).
+  revision's tracker meets setup by +119.4 ps, with no negative slack. That
+  is less than the 300 to 450 ps that layout has cost this unit, and 16
+  groups of paths lie below +250 ps, the worst from ``pad_rsp_i`` through
+  the entries' next state into their request registers (+119.4 ps) and from
+  the intake's holding registers into ``data_rd_req_o`` (+137 ps)
+  (``doc/layout.rst``, Timing of ang_tracker before layout). The tracker is therefore expected to miss setup after
+  routing until those paths are shortened in its RTL.
 - ``make boundary`` failed on the RTL of ``965b135`` (each unit run on its
   own, with the reset release timed) with no unlisted path and one listed
   split missed: in ``ang_tracker`` the memory request's ready
@@ -39,8 +41,10 @@ Open items
   split leaves ``ang_mem`` +114 ps and the tracker's request valids +97 ps,
   so the three shares can be balanced to fit, but that was not done because
   ``ang_mem`` was laid out under the present shares. Every other split and
-  unit port met its budget. The check was not run again on this revision's
-  tracker, memory port and register RTL.
+  unit port met its budget. On this revision ``make boundary-ang_tracker``
+  finds no miss, with +162 ps on the tracker's side of the memory request
+  and +153 ps as its least slack on any split. The check was not run again
+  on this revision's memory port and register RTL.
   Hold across a unit boundary has no budget, and the check times without
   wires. ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the
   pad lane's crypto share in the top, because the requesters count on the

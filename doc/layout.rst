@@ -1027,6 +1027,140 @@ the period less the uncertainty. The router times the ports against one
 latency of the virtual clock at both corners, and it warns that the ports
 then read worse than they are.
 
+Timing of ang_tracker before layout
+-----------------------------------
+
+``make synth-unit UNIT=ang_tracker FILES=rtl/tracker/tracker.f`` on the RTL
+of ``7df6522`` missed by -17.7 ps (-18 ps in total) on one path, from the
+step launch's index (``u_ops.u_launch.act_idx``) through its compare with
+the owner of the AES-128 turn, the launch check and the keystream launch
+into the key select of ``lane_issue_o``. The index drove the launch decode
+of every entry and every wide select of the launching entry's fields, and
+its first gate alone took about 600 ps. The same index started the next
+worst paths, into the entries' request registers (+7 ps) and the keystream
+pick (+19 ps). Three changes were made to the RTL:
+
+* the step launch keeps its pick one-hot beside the index, and registers
+  the compares of the pick with the owners of the AES-128 turn, the queue
+  claim and the plain turn, taken from the next values of both sides
+  (assertions ``ops_launch_select`` and ``ops_launch_*_owner``). The entries
+  take their launch from the one-hot pick, and the launching entry's slot,
+  key, line and expected MAC are read through it by an and-or select
+  (``ang_tracker_select``). A keystream that can issue selects its key on
+  the lane issue before the step's launch is known, because a step launch
+  goes first on the lanes;
+* counter operations leave ``ctr_req_o`` from a register loaded by the
+  counter pick, and their fields are read from the tracker that the register
+  names, through its one-hot index. The rule is that of the line reads
+  (Unit interfaces, ang_tracker), and an operation leaves one cycle after
+  its request at the earliest;
+* the sweep store's pick and the crypto stage's pick of waiting lines use the
+  tracker's two-level arbiter. The common arbiter tested its new pointer for
+  zero behind the accept, which in the sweep store is the memory port's
+  ready, and its carry chain ran over the 256 waiting lines.
+
+The runs compare as follows. The second row has the first change alone, and
+its sweep store path, whose RTL had not changed, lost 209 ps to a different
+buffering of the ready's fanout.
+
+==============================  =======  ==========  ==========  ==========  ============================================================
+RTL                             cells    setup       setup       hold        worst path
+                                         worst (ps)  total (ps)  worst (ps)
+==============================  =======  ==========  ==========  ==========  ============================================================
+``7df6522``                     460,428  -17.7       -18         +6.7        ``u_ops.u_launch.act_idx`` to ``lane_issue_o``
+launch pick                     466,720  -111.6      -728        +6.7        ``reenc_wr_req_ready_i`` to the sweep store's pick pointer
+launch, counter and sweep pick  466,221  +89.8       0           +6.7        ``cmd_req_i`` through the intake to an entry's
+                                                                             ``ctr_request_q``
+all three changes               465,346  +119.4      0           +6.7        ``pad_rsp_i`` to the entries' ``ctr_request_q`` and
+                                                                             ``rd_request_q``
+==============================  =======  ==========  ==========  ==========  ============================================================
+
+Recovery (+1,609.6 ps) and removal (+24.8 ps) did not change. After the
+three changes no path from the step launch's index is left below +300 ps.
+The groups below +250 ps, timed on that netlist by a query of the same
+corner that is not part of the project, are these:
+
+=====================================================================  ===========  =========
+group (start to end)                                                   slack (ps)   endpoints
+=====================================================================  ===========  =========
+``pad_rsp_i`` to the entries' ``ctr_request_q`` and ``rd_request_q``   +119         223
+``u_intake.hold_q`` to ``data_rd_req_o``                               +137         25
+``pad_rsp_i`` to the entries' ``flags_q`` and ``pol_request_q``        +150         1,637
+``rd_line_i`` to ``cmd_req_ready_o`` and ``wr_beat_ready_o``           +153         2
+``reenc_wr_req_ready_i`` to the sweep store's ``due_q`` and pointer    +162         17
+``pad_rsp_i`` to ``u_ops.retry_pending_q`` and ``retry_pass_o``        +171         5
+``u_intake.hold_q`` to ``data_rd_req_valid_o``                         +172         1
+``mac_rsp_i`` to the lock table (``u_lock.readers_q``, ``valid_q``)    +179         716
+``u_intake.hold_q`` to ``pol_req_o``                                   +205         32
+``lane_result_i`` to ``prot_r_o``                                      +207         512
+``u_crypto.u_commit.read_ptr_q`` to ``data_wr_req_valid_o``            +218         1
+``u_border.u_free.release_valid_q`` to ``u_border.u_free.head_idx_q``  +224         1
+``meta_rd_rsp_i`` to the entries' ``mac_expected_q``                   +224         3,660
+``mac_rsp_i`` to an entry's ``rd_request_q``                           +227         1
+``cmd_req_i`` to ``sweep_req_ready_o``                                 +236         1
+``launch_ends_q`` of an entry to ``pol_req_o``                         +243         4
+=====================================================================  ===========  =========
+
+Fourteen more groups lie between +250 and +300 ps, among them the links of
+the B list (``u_border.link_id_q``, from +250 ps), ``mac_rsp_i`` into the
+entries' ``flags_q`` (+261 ps), the rest of the sweep store's registers
+behind ``reenc_wr_req_ready_i`` (+262 ps), and ``rd_line_i`` and
+``cmd_req_i`` through the intake into the beat flags and the write buffer
+macros (from +280 ps).
+
+The paths from the response ports into the entries run through each entry's
+next state into its registered requests, which keep the request picks
+starting from flops. ``pad_rsp_i`` selects the expected MAC of the checked
+line by its tag and compares it with the returned block on the way. The
+paths from ``u_intake.hold_q`` and from ``rd_line_i`` and ``cmd_req_i`` run
+through the intake's arbiter and its page and lock checks, and ``mac_rsp_i``
+passes the counter stage's tag check before the lock table and the entries.
+None of these was changed. Layout has cost this unit 300 to 450 ps, so the
+groups above are expected to miss at the slow corner after routing.
+``make pnr-ang_tracker`` was not run on this RTL.
+
+``make boundary-ang_tracker`` on the same RTL finds no miss, listed or
+unlisted. The least slack on each side of the tracker's splits is:
+
+==============  =========  ==========  ===================================================================
+split           side       slack (ps)  worst path
+==============  =========  ==========  ===================================================================
+read beat       input      +349        ``data_rd_rsp_valid_i`` to the entries' ``rd_request_q``
+read beat       output     +308        ``data_rd_rsp_valid_i`` to ``lane_issue_valid_o``
+read data       output     +327        ``u_ops.u_lanes.payload_source_q`` to ``lane_payload_o``
+last round      input      +543        ``lane_result_i`` to the write buffer macros
+last round      output     +207        ``lane_result_i`` to ``prot_r_o``
+intake          input      +181        ``rd_line_i`` to the entries' ``rd_request_q``
+intake          output     +153        ``rd_line_i`` to ``cmd_req_ready_o``
+write rsp       input      +620        ``reenc_wr_rsp_valid_i`` to ``u_ops.retry_pending_q``
+write rsp       output     +274        ``reenc_wr_rsp_valid_i`` to ``meta_wr_rsp_ready_o``
+pad             output     +558        ``u_crypto.u_tag.pad_q`` to ``pad_req_o``
+pad             input      +267        ``pad_req_ready_i`` to ``u_crypto.u_tag.pad_used_q``
+memory req      output     +172        ``u_intake.hold_q`` to ``data_rd_req_valid_o``
+memory req      input      +162        ``reenc_wr_req_ready_i`` to the sweep store's ``due_q``
+config          input      +394        ``cfg_i`` to ``u_ops.u_requests.ml_line_q``
+policy          output     +205        ``u_intake.hold_q`` to ``pol_req_o``
+==============  =========  ==========  ===================================================================
+
+The sweep store's pick pointer, which missed by -74 ps on the RTL of
+``965b135``, now has +189 ps behind ``reenc_wr_req_ready_i``. On the RTL of
+``7df6522``, the boundary check timed on the netlist of ``make synth-unit``,
+which synthesis builds from the same files, gave +97 ps there and missed
+only on the output side of the read beat (-18 ps).
+
+No latency or throughput figure with a target changed (``make
+test-top-perf``, ``make test-top-perf-minimal``, ``make
+test-top-counter-perf``, ``make test-top-write-once-perf`` and ``-minimal``,
+``make test-top-plain-stream-walk-minimal``). A whole-page sweep takes 982
+cycles on an idle page and 1,082 under traffic (``make
+test-top-sweep-time``), against 962 and 1,061 before. Each of its lines
+waits for counter operations, which now leave a cycle later. The counter
+pick's register also moved the worst alignment of the AES-128 turn against
+the counter-mode bursts of ``test-top-lane-turn`` between the write delays
+that the test tried, so that its worst first beat fell from 25 to 24 cycles
+over memory latency. The test now starts its writes every 5 cycles (196
+rounds) and reaches 25 again.
+
 Equivalence
 -----------
 

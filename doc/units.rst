@@ -99,6 +99,15 @@ goes out from its holding register in the cycle it starts, so a new read
 takes no extra cycle. A read that was deferred or is sent again leaves one
 cycle after its request at the earliest.
 
+Counter operations leave on ``ctr_req`` from a register in the same way. The
+counter pick loads the tracker index from the trackers' registered requests,
+and the request's fields are read from that tracker while the register holds
+it. A loaded operation is shown only while its tracker still asks for it,
+and once shown it stays until its handshake (assertions
+``ops_ctr_shown_holds`` and ``ops_ctr_shown_requested``). Every counter
+operation therefore leaves one cycle after its request at the earliest, and
+one can leave in every cycle.
+
 Intake
 ~~~~~~
 
