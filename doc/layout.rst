@@ -1153,8 +1153,9 @@ test-top-perf``, ``make test-top-perf-minimal``, ``make
 test-top-counter-perf``, ``make test-top-write-once-perf`` and ``-minimal``,
 ``make test-top-plain-stream-walk-minimal``). A whole-page sweep takes 982
 cycles on an idle page and 1,082 under traffic (``make
-test-top-sweep-time``), against 962 and 1,061 before. Each of its lines
-waits for counter operations, which now leave a cycle later. The counter
+test-top-sweep-time``), against 971 and 1,073 on the RTL of ``7df6522``.
+Each of its lines waits for counter operations, which now leave a cycle
+later. The counter
 pick's register also moved the worst alignment of the AES-128 turn against
 the counter-mode bursts of ``test-top-lane-turn`` between the write delays
 that the test tried, so that its worst first beat fell from 25 to 24 cycles
