@@ -56,6 +56,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  && $(call pnr_flow,$*) $(call pnr_keep_netlist,$*) finish >> $(call pnr_work,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr_work,$*)/flow.log; exit 1; }
 	PNR_RESULTS=$(call pnr_results,$*) PNR_REPORT=$(call pnr_work,$*)/slack.txt \
+	  PNR_REPORT_HOOK=$(abspath tools/pnr_report.tcl) \
 	  PNR_WC_LIBS='$(SLOW_LIBS) $(MACRO_LIBS)' PNR_BC_LIBS='$(FAST_LIBS) $(MACRO_LIBS)' \
 	  $(PNR_EXE) -no_init -exit syn/pnr/report.tcl > $(call pnr_work,$*)/timing.log 2>&1
 	python3 syn/pnr/summary.py $* $(call pnr_work,$*) $(call pnr_work,$*)/logs/asap7/$*/base \
