@@ -74,6 +74,8 @@ def main():
             fields = line.split()
             if len(fields) == 3 and fields[1] in CHECKS:
                 figures[f"{fields[0]} {fields[1]}"] = None if fields[2] == "none" else float(fields[2])
+            elif len(fields) == 4 and fields[1] == "latency":
+                row[f"{fields[0]} latency"] = f"{float(fields[2]):.1f}/{float(fields[3]):.1f}"
             elif len(fields) == 2 and fields[0] == "unrouted":
                 row["unrouted"] = int(fields[1])
             elif len(fields) == 3 and fields[0] == "reset_pins":
@@ -83,6 +85,8 @@ def main():
             else:
                 failures.append(f"unparsed line in slack file: {line!r}")
     for corner in ("WC", "BC"):
+        if f"{corner} latency" not in row:
+            failures.append(f"no {corner} clock latency")
         for check in CHECKS:
             key = f"{corner} {check}"
             if key not in figures:
@@ -120,6 +124,8 @@ def main():
         f"bc_removal_ps={shown('BC removal', '{:.1f}')}",
         f"wc_release_ps={shown('WC release_setup', '{:.1f}')}/{shown('WC release_hold', '{:.1f}')}",
         f"bc_release_ps={shown('BC release_setup', '{:.1f}')}/{shown('BC release_hold', '{:.1f}')}",
+        f"wc_latency_ps={shown('WC latency')}",
+        f"bc_latency_ps={shown('BC latency')}",
         f"reset_pins={shown('reset_pins')}",
         f"drc={shown('drc')}",
         f"antenna={shown('antenna')}",
