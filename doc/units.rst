@@ -35,8 +35,12 @@ first line operation on in that cycle and one more in each following cycle.
 W beats enter their own register slice once the AW of their burst has been
 accepted, and leave in AW order through the routing queue.
 
-R merges protected lines, bypass beats and refused bursts round robin into a
-two-slot output buffer. A source is taken while the second slot is empty. The
+R merges protected lines, bypass beats and refused bursts into a two-slot
+output buffer. Protected lines take turns with the other two sources, and
+bypass beats and refused bursts take turns between themselves, so under full
+load a protected line goes every other time. The turn is decided before
+``prot_r_valid_i`` is known, because that valid comes from the last cipher
+round late in the cycle. A source is taken while the second slot is empty. The
 taken entry goes to the first slot if that slot is empty or sends its last
 beat in the same cycle, so the buffer adds no cycle and carries one beat a
 cycle. Otherwise it waits in the second slot. A protected line that loses

@@ -24,10 +24,9 @@ module ang_front_rmerge
   output logic        [SIdMaxWidth-1:0] release_id_o
 );
 
-  localparam int unsigned SourceProt = 0;
-  localparam int unsigned SourceBypass = 1;
-  localparam int unsigned SourceRefused = 2;
-  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceBypass = 0;
+  localparam int unsigned SourceRefused = 1;
+  localparam int unsigned NumOthers = 2;
 
   // refused bursts
   logic gen_valid, gen_last, gen_take;
@@ -73,8 +72,9 @@ module ang_front_rmerge
   axi_r_t byp_spare_q, byp_beat;
 
   logic out_final, out_take, out_open, accept, prot_in, byp_in;
-  logic [NumSources-1:0] request, grant;
-  logic load, load_out, load_hold;
+  logic prot_request, other_request, prot_turn_q, prot_first, prot_direct;
+  logic [NumOthers-1:0] other_requests, other_grant;
+  logic load, load_hold, take_prot, take_other;
   logic load_prot, load_spare, load_bypass, load_refused, spare_fill, byp_spare_fill;
 
   assign out_final = (out_left_q == BeatCountWidth'(1));
@@ -84,31 +84,40 @@ module ang_front_rmerge
   assign prot_in = prot_r_valid_i && prot_ready_q;
   assign byp_in = byp_r_valid_i && byp_ready_q;
 
-  assign request[SourceProt] = spare_valid_q || prot_in;
-  assign request[SourceBypass] = byp_spare_valid_q || byp_in;
-  assign request[SourceRefused] = gen_valid;
+  // protected lines take turns with the other two sources, which take turns
+  // among themselves. the turn is decided without prot_r_valid_i, which comes
+  // late from the last cipher round, so a line from the port only selects its
+  // own slot at the end.
+  assign other_requests[SourceBypass] = byp_spare_valid_q || byp_in;
+  assign other_requests[SourceRefused] = gen_valid;
+  assign other_request = other_requests != '0;
+  assign prot_request = spare_valid_q || prot_in;
+  assign prot_first = prot_turn_q || !other_request;
+  assign prot_direct = accept && prot_ready_q && prot_first;
+
+  assign take_prot = accept && prot_request && prot_first;
+  assign take_other = accept && other_request && !take_prot;
 
   ang_rr_arb #(
-    .Num(NumSources)
+    .Num(NumOthers)
   ) u_arb (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .request_i(request),
-    .accept_i(accept),
-    .grant_o(grant),
+    .request_i(other_requests),
+    .accept_i(take_other),
+    .grant_o(other_grant),
     /* verilator lint_off PINCONNECTEMPTY */
     .grant_idx_o(),
     .grant_valid_o()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign load = accept && (request != '0);
-  assign load_out = load && out_open;
+  assign load = take_prot || take_other;
   assign load_hold = load && !out_open;
-  assign load_prot = accept && grant[SourceProt] && !spare_valid_q;
-  assign load_spare = accept && grant[SourceProt] && spare_valid_q;
-  assign load_bypass = accept && grant[SourceBypass];
-  assign load_refused = accept && grant[SourceRefused];
+  assign load_prot = prot_direct && prot_r_valid_i;
+  assign load_spare = take_prot && spare_valid_q;
+  assign load_bypass = take_other && other_grant[SourceBypass];
+  assign load_refused = take_other && other_grant[SourceRefused];
   assign spare_fill = prot_in && !load_prot;
   assign byp_spare_fill = byp_in && !load_bypass;
   assign byp_beat = byp_spare_valid_q ? byp_spare_q : byp_r_i;
@@ -134,6 +143,8 @@ module ang_front_rmerge
       line_last: prot_r_i.last
   };
 
+  // the slot of any source but a line from the port, chosen from registers
+  // and the bypass input alone
   always_comb begin
     source_slot = '{
         r: '{
@@ -146,16 +157,18 @@ module ang_front_rmerge
         line_last: spare_q.last
     };
     source_left = spare_q.beats;
-    if (load_bypass) begin
-      source_slot = '{r: byp_beat, poison: 1'b0, line_last: byp_beat.last};
-      source_left = BeatCountWidth'(1);
-    end else if (load_refused) begin
-      source_slot = '{
-          r: '{id: gen.id, data: '0, resp: gen.resp, last: gen_last},
-          poison: 1'b0,
-          line_last: gen_last
-      };
-      source_left = BeatCountWidth'(1);
+    if (!(spare_valid_q && prot_first)) begin
+      if (other_grant[SourceBypass]) begin
+        source_slot = '{r: byp_beat, poison: 1'b0, line_last: byp_beat.last};
+        source_left = BeatCountWidth'(1);
+      end else begin
+        source_slot = '{
+            r: '{id: gen.id, data: '0, resp: gen.resp, last: gen_last},
+            poison: 1'b0,
+            line_last: gen_last
+        };
+        source_left = BeatCountWidth'(1);
+      end
     end
   end
 
@@ -171,7 +184,7 @@ module ang_front_rmerge
       out_d.r.last = out_q.line_last && (out_left_q == BeatCountWidth'(2));
       out_left_d = out_left_q - 1'b1;
     end
-    if (load_out && load_prot) begin
+    if (load_prot && out_open) begin
       out_d = prot_slot;
       out_left_d = prot_r_i.beats;
     end
@@ -199,23 +212,28 @@ module ang_front_rmerge
       prot_ready_q <= 1'b0;
       byp_spare_valid_q <= 1'b0;
       byp_ready_q <= 1'b0;
+      prot_turn_q <= 1'b1;
     end else begin
       if (out_open) out_valid_q <= hold_valid_q || load;
       out_left_q <= out_left_d;
       hold_valid_q <= hold_valid_q ? !out_open : load_hold;
-      if (load_hold) hold_left_q <= hold_left_d;
+      if (accept) hold_left_q <= hold_left_d;
       spare_valid_q <= spare_valid_d;
       prot_ready_q <= !spare_valid_d;
       byp_spare_valid_q <= byp_spare_valid_d;
       byp_ready_q <= !byp_spare_valid_d;
+      if (take_prot) prot_turn_q <= 1'b0;
+      else if (take_other) prot_turn_q <= 1'b1;
     end
   end
 
+  // an empty slot or spare loads every cycle, so that no enable waits for
+  // the grant; its valid bit says whether the entry counts
   always_ff @(posedge clk_i) begin
     out_q <= out_d;
-    if (load_hold) hold_q <= hold_d;
-    if (spare_fill) spare_q <= prot_r_i;
-    if (byp_spare_fill) byp_spare_q <= byp_r_i;
+    if (accept) hold_q <= hold_d;
+    if (prot_ready_q) spare_q <= prot_r_i;
+    if (byp_ready_q) byp_spare_q <= byp_r_i;
   end
 
   assign s_r_valid_o = out_valid_q;
@@ -237,5 +255,7 @@ module ang_front_rmerge
   `ANG_ASSERT(rmerge_hold_behind_out, hold_valid_q |-> out_valid_q)
   `ANG_ASSERT(rmerge_hold_left_nonzero, hold_valid_q |-> hold_left_q != '0)
   `ANG_ASSERT_ONEHOT0(rmerge_one_source, {load_prot, load_spare, load_bypass, load_refused})
+  `ANG_ASSERT(rmerge_prot_loads_when_taken, load_prot |-> take_prot && !spare_valid_q)
+  `ANG_ASSERT(rmerge_load_is_a_source, load |-> load_prot || load_spare || load_bypass || load_refused)
 
 endmodule
