@@ -60,10 +60,10 @@ set port_splits {
   }
   read_data {
     ang_tracker {
-      output 0.64 {lane_payload_o}
+      output 0.70 {lane_payload_o}
     }
     ang_aes {
-      input 0.36 {lane_payload_i}
+      input 0.30 {lane_payload_i}
     }
   }
   last_round {
