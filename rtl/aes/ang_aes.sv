@@ -37,7 +37,7 @@ module ang_aes
   localparam int unsigned PadLaneTagWidth = PadTagWidth + 1;
   localparam lane_op_e LaneOpReserved = lane_op_e'(2'd3);
 
-  logic lane_fire, pad_fire, hash_issue, integrity_fire;
+  logic lane_fire, pad_fire, hash_issue, integrity_fire, lane_start_long;
   logic [NumKeys-1:0] key_long;
   logic [KeyBits-1:0] data_key, decrypt_key, tweak_key;
   logic [KeyBits-1:0] integrity_key;
@@ -64,6 +64,7 @@ module ang_aes
     .data_read_id_i(lane_issue_i.key_id),
     .data_key_o(data_key),
     .decrypt_key_o(decrypt_key),
+    .data_long_o(lane_start_long),
     .tweak_read_i(pad_fire && (pad_req_i.key_sel == PadKeyTweak)),
     .tweak_read_id_i(pad_req_i.key_id),
     .tweak_key_o(tweak_key),
@@ -102,7 +103,7 @@ module ang_aes
   end
 
   // data lanes
-  logic lane_start_q, lane_inverse_q, lane_ecb_q, lane_long_q;
+  logic lane_start_q, lane_inverse_q, lane_ecb_q;
   logic [KeyBits-1:0] lane_start_key;
   logic [BlockWidth-1:0] lane_start_tweak;
 
@@ -119,7 +120,6 @@ module ang_aes
     if (lane_fire) begin
       lane_inverse_q <= lane_issue_i.op == LaneXtsDecrypt;
       lane_ecb_q <= lane_issue_i.op == LaneEcbEncrypt;
-      lane_long_q <= lane_long;
     end
   end
 
@@ -137,7 +137,7 @@ module ang_aes
     .rst_ni(rst_ni),
     .start_valid_i(lane_start_q),
     .start_inverse_i(lane_inverse_q),
-    .start_aes256_i(lane_long_q),
+    .start_aes256_i(lane_start_long),
     .start_key_i(lane_start_key),
     .start_blocks_i(lane_payload_i.data),
     .start_tweak_i(lane_start_tweak),
@@ -284,6 +284,13 @@ module ang_aes
     end
   end
 
+  logic lane_long_at_issue_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lane_fire) lane_long_at_issue_q <= lane_long;
+  end
+
+  `ANG_ASSERT(lane_size_at_start, lane_start_q |-> lane_start_long == lane_long_at_issue_q)
   `ANG_ASSERT(lane_exit_unique, lane_fire |-> !lane_due_q[lane_issue_latency])
   `ANG_ASSERT(pad_exit_unique, pad_fire || hash_issue |-> !pad_due_q[pad_issue_latency])
   `ANG_ASSERT(lane_exit_on_time, lane_result_valid_o == lane_due_q[0])

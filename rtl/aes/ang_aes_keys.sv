@@ -22,6 +22,7 @@ module ang_aes_keys
   input  logic      [       KeyIdWidth-1:0] data_read_id_i,
   output logic      [          KeyBits-1:0] data_key_o,
   output logic      [          KeyBits-1:0] decrypt_key_o,
+  output logic                              data_long_o,
   input  logic                              tweak_read_i,
   input  logic      [       KeyIdWidth-1:0] tweak_read_id_i,
   output logic      [          KeyBits-1:0] tweak_key_o,
@@ -64,6 +65,7 @@ module ang_aes_keys
   logic [ StepWidth-1:0] load_step_q;
   logic [KeyIdWidth-1:0] load_id_q;
   logic [KeyBits-1:0] load_data_key_q, load_tweak_key_q;
+  logic [BlockWidth-1:0] data_first_q, tweak_first_q;
   logic [BlockWidth-1:0] expand_current_q, expand_other_q, expand_next;
   logic [7:0] rcon_q;
 
@@ -151,10 +153,12 @@ module ang_aes_keys
     end else if (load_busy_q) begin
       expand_other_q   <= expand_current_q;
       expand_current_q <= expand_next;
-      // the first step of an aes-128 expansion makes round key 1
+      // the first step of an aes-128 expansion makes round key 1. it goes to
+      // registers of its own, because the hold buffers that the layout puts
+      // on the port-fed key registers would lengthen the key step.
       if (!load_long_q && (load_step_q == '0)) begin
-        load_data_key_q[KeyBits-1:BlockWidth]  <= expand_next;
-        load_tweak_key_q[KeyBits-1:BlockWidth] <= tweak_first_round;
+        data_first_q  <= expand_next;
+        tweak_first_q <= tweak_first_round;
       end
     end
   end
@@ -197,6 +201,10 @@ module ang_aes_keys
     if (write_kind == WriteLoad) begin
       data_write_word  = {expand_current_q, expand_next, load_data_key_q};
       tweak_write_word = load_tweak_key_q;
+      if (!load_long_q) begin
+        data_write_word[KeyBits-1:BlockWidth] = data_first_q;
+        tweak_write_word[KeyBits-1:BlockWidth] = tweak_first_q;
+      end
     end else begin
       data_write_word  = {ZeroKeyNinthRound, ZeroKeyLastRound, ZeroKeyFirstRound, BlockWidth'(0)};
       tweak_write_word = {ZeroKeyFirstRound, BlockWidth'(0)};
@@ -244,8 +252,29 @@ module ang_aes_keys
     end
 
     assign key_long_o = key_long_q;
+
+    // the size of the slot of a data read, one cycle later as the key ram
+    // returns its word, from registers alone. a slot written in the read
+    // cycle gives its old size, as the ram gives its old word.
+    logic [KeyIdWidth-1:0] read_id_q, wrote_slot_q;
+    logic wrote_q, wrote_long_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) wrote_q <= 1'b0;
+      else wrote_q <= write_kind != WriteNone;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (data_read_i) read_id_q <= data_read_id_i;
+      wrote_slot_q <= write_slot;
+      wrote_long_q <= key_long_q[write_slot];
+    end
+
+    assign data_long_o = (wrote_q && (wrote_slot_q == read_id_q)) ? wrote_long_q
+                                                                  : key_long_q[read_id_q];
   end else begin : gen_no_key_long
-    assign key_long_o = '0;
+    assign key_long_o  = '0;
+    assign data_long_o = 1'b0;
   end
 
   // integrity key, an aes-128 key held with its round key 1
