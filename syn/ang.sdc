@@ -186,6 +186,14 @@ set port_splits {
       input 0.18 {cfg_i}
     }
   }
+  integrity_key {
+    ang_regs {
+      output 0.80 {integrity_key_valid_o integrity_key_o}
+    }
+    ang_aes {
+      input 0.20 {integrity_key_valid_i integrity_key_i}
+    }
+  }
   policy_request {
     ang_tracker {
       output 0.40 {pol_req_valid_o pol_req_o}
