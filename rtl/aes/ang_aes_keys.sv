@@ -34,8 +34,7 @@ module ang_aes_keys
   localparam logic [StepWidth-1:0] LastShortStep = StepWidth'(Aes128Rounds - 1);
   localparam logic [StepWidth-1:0] LastLongStep = StepWidth'(Aes256Rounds - 2);
 
-  // last round key of the all-zero aes-128 key, so that a cleared slot
-  // decrypts under the zero key as it encrypts under it
+  // last round key of the all-zero aes-128 key, so a cleared slot decrypts as it encrypts
   localparam logic [BlockWidth-1:0] ZeroKeyLastRound = 128'h8e188f6fcf51e92311e2923ecb5befb4;
 
   typedef enum logic [1:0] {
@@ -202,7 +201,7 @@ module ang_aes_keys
       data_write_word  = {expand_current_q, expand_next, load_data_key_q};
       tweak_write_word = load_tweak_key_q;
       if (!load_long_q) begin
-        data_write_word[KeyBits-1:BlockWidth] = data_first_q;
+        data_write_word[KeyBits-1:BlockWidth]  = data_first_q;
         tweak_write_word[KeyBits-1:BlockWidth] = tweak_first_q;
       end
     end else begin

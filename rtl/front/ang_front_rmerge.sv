@@ -256,6 +256,7 @@ module ang_front_rmerge
   `ANG_ASSERT(rmerge_hold_left_nonzero, hold_valid_q |-> hold_left_q != '0)
   `ANG_ASSERT_ONEHOT0(rmerge_one_source, {load_prot, load_spare, load_bypass, load_refused})
   `ANG_ASSERT(rmerge_prot_loads_when_taken, load_prot |-> take_prot && !spare_valid_q)
-  `ANG_ASSERT(rmerge_load_is_a_source, load |-> load_prot || load_spare || load_bypass || load_refused)
+  `ANG_ASSERT(rmerge_load_is_a_source,
+              load |-> load_prot || load_spare || load_bypass || load_refused)
 
 endmodule
