@@ -1119,6 +1119,7 @@ or says that none does yet.
        port delays of a block pin, recovery and removal are timed at both
        corners, and synthesis, the boundary check and the layout report fail
        on a miss or on an untimed reset pin.
-     - ``make synth``, ``make boundary`` and ``make pnr`` of seven units
-       (``doc/layout.rst``, Reset release); the four largest units are not
-       yet laid out with it (known issues)
+     - ``make synth``, ``make boundary`` and ``make pnr`` of every unit but
+       ``ang_tracker`` (``doc/layout.rst``, Reset release and Layouts of
+       every unit but the tracker); the tracker is not yet laid out with it
+       (known issues)

@@ -22,65 +22,53 @@ Open items
   Its detailed route leaves violations at the pin edges of the register
   files, which the flow clears by routing those nets again with another
   seed. ``make eq-ang_tracker`` had no answer after 4,500 s at about 8 GB.
-  The configuration split and the tracker changes of later revisions came
-  after that run, and the tracker was not laid out on this revision's RTL,
-  so its recovery and removal after layout are unchecked too. Synthesized
+  The configuration split, the tracker changes of later revisions and the
+  read data share of 30 % (down from 36 %) came after that run, and the
+  tracker was not laid out on this revision's RTL or with each corner timed
+  alone, so its recovery and removal after layout are unchecked too. Synthesized
   alone at the slow corner (``make synth-unit UNIT=ang_tracker``), this
   revision's tracker has a worst setup slack of -17.7 ps (total -18 ps), from
   the launch pick to the lane issue port ``lane_issue_o`` against its port
   budget, where the RTL of ``965b135`` gave -74 ps on the listed split of
   the memory request. The fix is in
   the tracker's RTL (pipelining the request picks and the intake readies).
-- ``make boundary`` failed on the RTL of ``965b135`` (each unit run on its
-  own, with the reset release timed) with no unlisted path and one listed
-  split missed: in ``ang_tracker`` the memory request's ready
-  ``reenc_wr_req_ready_i`` reaches the sweep store's pick mask with -74 ps
-  against the 40 % of the period that the split leaves the requester. The
-  split leaves ``ang_mem`` +114 ps and the tracker's request valids +97 ps,
-  so the three shares can be balanced to fit, but that was not done because
-  ``ang_mem`` was laid out under the present shares. Every other split and
-  unit port met its budget. The check was not run again on this revision's
-  tracker, memory port and register RTL.
-  Hold across a unit boundary has no budget, and the check times without
-  wires. ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the
-  pad lane's crypto share in the top, because the requesters count on the
-  fixed pad latency, and the crypto share and the pad pick in the top hold
-  logic that no unit's layout times.
+- ``make boundary`` was last run over all units on the RTL of ``965b135``,
+  where one listed split missed (``reenc_wr_req_ready_i`` of
+  ``ang_tracker`` into the sweep store's pick mask, -74 ps). On this
+  revision it was run for ``ang_front``, ``ang_aes``, ``ang_regs`` (revision
+  ``ac628d9``) and ``ang_tracker`` (revision ``74bd4e3``, whose tracker
+  equals this one) and met every split in each, the tracker's least being
+  +83 ps (line intake) and +97 ps at ``reenc_wr_req_ready_i``. The other
+  units were not run again. Hold across a unit boundary has no budget, and
+  the check times without wires. ``pad_req_ready_o`` of ``ang_aes`` stays
+  combinational through the pad lane's crypto share in the top, because the
+  requesters count on the fixed pad latency, and the crypto share and the
+  pad pick in the top hold logic that no unit's layout times.
 - The release of ``rst_ni`` is timed as recovery and removal at every reset
-  pin and as setup and hold where it gates a ready (review row 80).
-  ``ang_reenc``, ``ang_err``, ``ang_regs``, ``ang_policy``, ``ang_front``,
-  ``ang_mem`` and ``ang_mcache`` (8 KiB) were laid out with it timed, each
-  routed every net with no router DRC violation and was proved equal to its
-  RTL, and every reset check is met at both corners (least margins: removal
-  +50.1 ps in ``ang_reenc``, recovery +800.4 ps in ``ang_mcache``, both at
-  ``WC``). ``ang_tracker``, ``ang_aes``, ``ang_tree`` and ``ang_mac`` have
-  not been laid out with it timed, so their recovery and removal after
-  layout are a missed sign-off check. Synthesized, both tops meet every
-  reset check at the slow corner with the reset net ideal (default build:
-  recovery +1,609.6 ps, removal +24.8 ps, release paths +666.5 / +114.4 ps,
-  on the RTL of ``965b135``). No layout times the wiring of ``rst_ni`` from
-  the pin of the block to the units. The router builds the reset net as
-  chains of buffers, about 820 ps in ``ang_mcache``, against about 1,600 ps
-  of recovery budget, which the larger units may not fit.
-- Of the units laid out with the reset release timed, ``ang_front``
-  (-10.7 ps) and ``ang_mem`` (-75.0 ps, on this revision's RTL) miss setup
-  at the slow corner on their known port paths (the last round of the
-  front, the read beat of the memory port). ``ang_aes`` (-50.8 ps) was last
-  laid out with the reset untimed, on RTL that this revision does not
-  change. Most of that comes
-  from the report, which gives the virtual clock
-  of the port delays one source latency over both corners, so that a path
-  to an output at the slow corner is captured with the fast corner's
-  insertion delay, about 200 ps early in ``ang_aes``. Timed one corner at a
-  time by a script that is not part of the project, the misses left are
-  -41.4 ps (``ang_aes``, read data, which needs about 68 % of the period
-  against the 64 % it gets), -16.6 ps (``ang_front``, last round) and -6.5
-  ps (``ang_mem``, write response), on the RTL of those runs. ``ang_mac``
-  and ``ang_tree`` keep the layout figures of ``edadf5e``, with 30 % on
-  every unit port and the reset untimed (``doc/layout.rst``).
-- ``make eq-ang_tree`` has no answer on any recent RTL: it had run 1,620 s
-  of its 3,600 s budget without one when it was stopped, on ``edadf5e``, and
-  ``ang_tree`` was not laid out again on this revision.
+  pin and as setup and hold where it gates a ready (review row 80). Every
+  unit but ``ang_tracker`` was laid out with it timed, routed every net
+  with no router DRC violation, meets every reset check at both corners and
+  was proved equal to its RTL (``doc/layout.rst``, Layouts of every unit but
+  the tracker). The least reset margins are removal +77.3 ps in
+  ``ang_reenc`` at ``BC`` and recovery +330.1 ps in ``ang_tree`` at ``WC``,
+  whose reset net is a chain of 18 buffers of about 1,260 ps. The die of
+  ``ang_tracker`` is about twice as large, and the tracker has not been
+  laid out with the release timed, so its recovery and removal after layout
+  are a missed sign-off check. No layout times the wiring of ``rst_ni``
+  from the pin of the block to the units.
+- The layout report times each corner against the insertion delay of the
+  unit's own tree at that corner. This rests on the tree of the block
+  delivering the clock to every unit within the spread of the unit's own
+  tree, which no layout checks, because the block is laid out one unit at a
+  time. ``ang_mem`` (+3.3 ps, read beat) and ``ang_aes`` (+5.7 ps, read
+  beat, and +7.0 ps on the integrity key) meet setup at ``WC`` by a few
+  picoseconds. The repairs of the layout still time both corners with one
+  latency of the port clock, so they pad paths from inputs with hold
+  buffers at ``WC`` that the sign-off does not need (22,717 hold buffers in
+  ``ang_aes``, with 140 to 150 ps of hold slack left at ``BC`` on registers
+  fed from ports), which costs setup where such a register also ends a long
+  path. A flow whose repairs time each corner as a mode of its own has not
+  been tried.
 - A counter-mode read with counter and MAC hits returns its first beat
   exactly at the limit of 8 cycles over memory latency
   (``make test-top-counter-perf``), because the memory port's register

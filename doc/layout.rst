@@ -206,6 +206,40 @@ ideal edge, every registered input would fail hold by the insertion delay of
 the tree, and every output would lose it from its setup budget. The command
 that sets this up belongs to the router and is kept with the tool settings.
 
+During layout the router keeps one latency for both corners, so a path to an
+output at ``WC`` is captured as early as the tree delivers the clock at
+``BC``. That is pessimistic, and it only makes the repairs work harder. The
+sign-off report (``syn/pnr/report.tcl``) does not use it. A chip runs at one
+corner at a time, and the units on both sides of a port are clocked by trees
+of the same chip at that corner, so the far side sees the insertion delay of
+that corner, not that of the other one. The report therefore times each
+corner as a mode of its own. In each mode ``clk_ports`` gets, as early and
+late source latency, the earliest and latest rising arrival of ``clk`` at the
+unit's registers at that corner. A path into the unit is launched
+at the latest arrival and a path out of it is captured at the earliest, so
+the spread of the unit's own tree counts against the port budget on both
+sides, and hold is checked the other way round. The report stops with an
+error when a path to an output is not captured at the latency that it set.
+The latencies of each corner are written to the slack file and the summary.
+
+This rests on the tree of the block bringing the clock to the registers of
+every unit within the spread of each unit's own tree at the same corner. No
+layout of the block checks that, because the block is laid out one unit at a
+time.
+
+The repairs of the layout still see the single latency. At ``WC`` a path
+from an input is then launched as early as the tree delivers the clock at
+``BC``, so the hold repair pads such paths at ``WC`` by about the difference
+of the two insertion delays, and at ``BC`` it pads the paths to outputs
+against the latest arrival at ``WC``. In ``ang_aes`` the repair after the
+tree added 22,717 hold buffers, and registers fed from ports kept 140 to
+150 ps of hold slack at ``BC`` after routing. Where such a register also
+ends a long path, the buffers cost setup on it, so the RTL of ``ang_aes``
+keeps long paths off registers that a port feeds. Giving each corner a mode
+of its own in the repairs as well would remove the cause. That has not been
+tried, because the stock flow reads the constraints into one mode at every
+step.
+
 Unit boundaries
 ---------------
 
@@ -233,9 +267,9 @@ read beat   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  1,294   
                          to ``lane_issue_valid_o``, ``lane_issue_o``
 read beat   ang_aes      ``lane_issue_valid_i``, ``lane_issue_i``       588        25 %   ``ang_tracker``
 read data   ang_mem      as the read beat                               471        20 %   ``ang_tracker``
-read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  376        16 %   ``ang_mem``, ``ang_aes``
+read data   ang_tracker  from ``data_rd_rsp_*`` and ``reenc_rd_rsp_*``  235        10 %   ``ang_mem``, ``ang_aes``
                          to ``lane_payload_o``
-read data   ang_aes      ``lane_payload_i``                             1,506      64 %   ``ang_tracker``
+read data   ang_aes      ``lane_payload_i``                             1,647      70 %   ``ang_tracker``
 last round  ang_aes      ``lane_result_valid_o``, ``lane_result_o``     1,459      62 %   ``ang_tracker``
 last round  ang_tracker  from ``lane_result_*`` to ``prot_r_valid_o``,  471        20 %   ``ang_aes``, ``ang_front``
                          ``prot_r_o``
@@ -260,6 +294,10 @@ write rsp   ang_mem      ``data_wr_rsp_ready_i``,                       1,647   
                          ``reenc_wr_rsp_ready_i``
 policy      ang_tracker  ``pol_req_valid_o``, ``pol_req_o``             1,412      60 %   ``ang_policy``
 policy      ang_policy   ``req_valid_i``, ``req_i``                     941        40 %   ``ang_tracker``
+integrity   ang_regs     ``integrity_key_valid_o``,                     471        20 %   ``ang_aes``
+                         ``integrity_key_o``
+integrity   ang_aes      ``integrity_key_valid_i``,                     1,882      80 %   ``ang_regs``
+                         ``integrity_key_i``
 pad         ang_tracker  ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
 pad         ang_tree     ``pad_req_valid_o``, ``pad_req_o``             941        40 %   ``ang_aes``
 pad         ang_aes      from ``pad_req_valid_i``, ``pad_req_i`` to     635        27 %   ``ang_tracker``, ``ang_tree``
@@ -297,7 +335,11 @@ and ``ang_aes`` addresses its key RAM and sets its lane start flag. The data of
 the same beat passes the tracker's payload select into the first cipher stage
 of ``ang_aes``, which holds the whitening and the first round. The last round
 runs from the final cipher stage of ``ang_aes`` through the tracker's result
-slot into the R register of ``ang_front``. The shares were sized from the
+slot into the R register of ``ang_front``. There the line selects its slot
+in the R merge with one gate, because the merge decides the protected turn
+from registers and the bypass input alone. ``make boundary-ang_front`` met
+the front's side of the last round with +119 ps on revision ``1623d65``,
+where the earlier merge had +20 ps. The shares were sized from the
 worst slack of each side in the runs below.
 
 The intake, write response and policy request splits cover the tracker's
@@ -334,8 +376,24 @@ receivers get the rest, which the tracker needs for the paths from
 ``cfg_i`` and ``init_hold_valid_i`` through its intake into
 ``wr_beat_ready_o``. In the netlist of ``ang_regs`` the hold page takes
 228 ps, because ``cmd_q`` also drives the command logic.
-The read data split moved 2 % from the tracker to ``ang_aes``, whose first
-stage needed 63 %, which leaves the tracker about 287 ps of slack on its side.
+The integrity key leaves ``ang_regs`` from registers (``ikey_load_q`` and
+the state of its load), and ``ang_aes`` runs one key step on it on the way
+into its register of round key 1. With the ordinary 50 % that path missed
+by 32.1 ps at ``WC`` in the layout of revision ``74bd4e3``. On revision ``ac628d9`` ``make boundary-ang_regs`` met the
+regs side with +246 ps and ``make boundary-ang_aes`` the aes side with
++412 ps.
+
+The read data split gives ``ang_aes`` 70 %. Its first stage needed 63 % in
+synthesis, and its layout at 64 % (revision ``1623d65``), timed at each corner against that
+corner's own tree (Constraints), missed at ``WC`` by 71.8 ps on this path,
+because the layout adds wires and the 106 ps spread of the unit's tree.
+``make boundary-ang_aes`` met the new share with +222 ps on revision
+``ac628d9``, and ``make boundary-ang_tracker`` met the tracker's side with
++228 ps on revision ``74bd4e3`` (whose tracker and constraints of the
+tracker equal those of ``ac628d9``), from its payload source register
+(``payload_source_q``) to ``lane_payload_o``. Every other side of the
+tracker met its share in that run too, the least being +83 ps (line
+intake, from ``rd_line_i``).
 
 The constraints tell the block from a unit by the name of the current
 design: ``ang_top`` takes 30 % on every pin, and any other design the unit
@@ -462,26 +520,8 @@ out with them. Every other split meets its budget, the least being +20 ps
 (``ang_front``, last round), +61 ps (``ang_mem``, write response) and +79 ps
 (the tracker's intake).
 
-The five changed units were then laid out with these constraints
-(``make -k pnr PNR_UNITS="ang_aes ang_front ang_mem ang_reenc ang_regs"
-PNR_THREADS=2``, then ``make eq`` with the same units). Every net was
-routed without a router DRC violation, and the routed netlist of each unit
-was proved equal to its RTL. ``ang_reenc`` and ``ang_regs`` pass the
-sign-off. ``ang_front`` misses setup at ``WC`` by 16.6 ps on the last round
-(``prot_r_valid_i`` into the R merge), ``ang_mem`` by 82.2 ps on the write
-response (its response queues to ``data_wr_rsp_o``), and ``ang_aes``, laid
-out again with the pad share of 27 %, by 50.8 ps on the last round, 49.0 ps
-on the pad ready and 41.4 ps on the read data.
-
-Most of the port misses come from the report, not the layout. The virtual
-clock has one source latency for both corners, the latest arrival of the
-clock at ``WC`` and the earliest at ``BC`` (377 ps and 170 ps in
-``ang_aes``), so a path that ends at an output is captured about 200 ps
-early at ``WC``. Timed one corner at a time, the same layouts give
-``ang_mem`` -6.5 ps, ``ang_front`` -16.6 ps and ``ang_aes`` -41.4 ps at
-``WC``, from the read data of ``ang_aes``, the last round of ``ang_front``
-and the write response of ``ang_mem``. The read data needs about 68 % of the period in
-``ang_aes``, which would leave the tracker 12 %.
+The units were then laid out with these constraints, and the results are
+in Layouts of every unit but the tracker.
 
 Sign-off checks
 ---------------
@@ -507,6 +547,9 @@ negative                  rising edge of ``rst_ni`` through logic, at ``WC``
                           and ``BC``, where the unit has such paths
 every reset pin timed     the reset pins that ``rst_ni`` reaches all have a
                           recovery check
+port clock latency        each corner's earliest and latest arrival of
+                          ``clk`` at the unit's registers, set and checked
+                          by ``syn/pnr/report.tcl`` (Constraints)
 ========================  ====================================================
 
 ``syn/pnr/summary.py`` checks these and writes the summary. Setup and hold
@@ -556,110 +599,124 @@ metadata cache into its macro (``u_mac_bank.tag_row4_q``) and does not
 involve the reset. ``make boundary-<unit>`` for the units below but
 ``ang_mcache`` found no port path over budget and no missed reset check.
 
-The units that were not laid out meet every reset check of
-``make boundary-<unit>``, with the reset net ideal. Their reset pins are
-these, and the release paths through logic of ``ang_tree`` are its response
-readies, which are ``rst_ni`` itself.
+``ang_tracker`` meets every reset check of ``make boundary-ang_tracker``
+with the reset net ideal (23,351 reset pins, recovery +1,609.6 ps, removal
++24.8 ps, no release path through logic). The same run misses its listed
+split of the memory request at ``reenc_wr_req_ready_i`` by 74 ps, as given
+in Unit boundaries.
 
-===========  ==========  ========  =======  =============  ============
-unit         reset pins  recovery  removal  release setup  release hold
-===========  ==========  ========  =======  =============  ============
-ang_mac      6           +1612.9   +39.4    none           none
-ang_aes      382         +1609.6   +24.8    none           none
-ang_tree     11,955      +1609.6   +24.8    +396.0         +209.9
-ang_tracker  23,351      +1609.6   +24.8    none           none
-===========  ==========  ========  =======  =============  ============
+Layouts of every unit but the tracker
+-------------------------------------
 
-The same run of ``make boundary-ang_tracker`` misses its listed split of the
-memory request at ``reenc_wr_req_ready_i`` by 74 ps, as given in Unit
-boundaries.
+Every unit but ``ang_tracker`` was laid out with the release of ``rst_ni``
+timed and with each corner timed against its own tree (Constraints), one
+unit at a time with ``make pnr-<unit> PNR_THREADS=4`` and then
+``make eq-<unit> EQ_THREADS=4``, on a machine shared with other jobs. The
+revision is the commit whose RTL and constraints the run read. The RTL of
+the units of earlier revisions is the same at ``1218e0d`` but for comments
+and formatting. ``ang_mcache`` and ``ang_tree`` have an 8 KiB cache. Cells
+after layout are standard cells without taps and fillers, and the proof
+time is its wall time.
 
-The units below were laid out one at a time (``make pnr-<unit>
-PNR_THREADS=2``), and each routed netlist was proved equal to its RTL
-(``make eq-<unit> EQ_THREADS=2``). ``ang_mcache`` took four threads and
-has an 8 KiB cache. In each unit the router
-buffered the reset net from the input buffer of ``rst_ni`` in its repair
-after placement.
+==========  ===========  ========  ======  ===  ======  =========
+unit        revision     cells     reset   DRC  result  proof
+                         after     pins                 (exit,
+                         layout                         time)
+==========  ===========  ========  ======  ===  ======  =========
+ang_front   ``1623d65``  40,574    750     0    pass    0, 28 s
+ang_mem     ``ec4f2b8``  47,043    230     0    pass    0, 12 s
+ang_aes     ``ac628d9``  383,979   383     0    pass    0, 172 s
+ang_mac     ``1218e0d``  140,271   6       0    pass    0, 25 s
+ang_reenc   ``1218e0d``  2,669     46      0    pass    0, 2 s
+ang_err     ``1218e0d``  6,136     190     0    pass    0, 3 s
+ang_regs    ``1218e0d``  21,553    2,379   0    pass    0, 5 s
+ang_policy  ``1218e0d``  31,189    1,124   0    pass    0, 10 s
+ang_mcache  ``1218e0d``  71,228    2,586   0    pass    0, 13 s
+ang_tree    ``1218e0d``  268,155   11,955  0    pass    0, 1,218 s
+==========  ===========  ========  ======  ===  ======  =========
 
-==========  ======  ======  ===  ===========
-unit        cells   reset   DRC  result
-            after   pins
-            layout
-==========  ======  ======  ===  ===========
-ang_reenc   2,669   46      0    pass
-ang_err     6,136   190     0    pass
-ang_regs    21,505  2,379   0    pass
-ang_policy  31,189  1,124   0    pass
-ang_front   43,056  751     0    fails setup
-ang_mem     47,040  232     0    fails setup
-ang_mcache  71,228  2,586   0    pass
-==========  ======  ======  ===  ===========
+The latency is the earliest and latest rising arrival of ``clk`` at the
+unit's registers, which the report gives the port clock. Slack is in ps.
 
-==========  ======  ======  =====  ========  =======  =======  =======
-unit        corner  setup   hold   recovery  removal  release  release
-                                                      setup    hold
-==========  ======  ======  =====  ========  =======  =======  =======
-ang_reenc   WC      102.9   53.6   1408.1    50.1     254.1    225.6
-ang_reenc   BC      324.6   9.9    1464.8    77.3     324.6    162.2
-ang_err     WC      468.9   34.1   1491.5    67.1     none     none
-ang_err     BC      771.6   9.3    1492.2    93.2     none     none
-ang_regs    WC      69.0    39.8   1024.2    80.8     575.9    248.7
-ang_regs    BC      213.1   8.3    1263.8    102.9    704.0    181.6
-ang_policy  WC      226.9   20.1   1285.5    78.4     none     none
-ang_policy  BC      431.9   8.7    1363.5    110.6    none     none
-ang_front   WC      -10.7   18.8   1273.3    59.9     359.8    171.3
-ang_front   BC      102.5   9.3    1368.1    98.6     641.1    148.4
-ang_mem     WC      -81.5   24.3   1274.4    95.8     301.1    86.4
-ang_mem     BC      89.1    9.2    1363.4    115.2    438.5    112.7
-ang_mcache  WC      36.2    25.8   800.4     210.9    none     none
-ang_mcache  BC      414.1   9.0    1107.4    182.4    none     none
-==========  ======  ======  =====  ========  =======  =======  =======
+==========  ======  ===========  ======  =====  ========  =======  =======  =======
+unit        corner  latency      setup   hold   recovery  removal  release  release
+                                                                   setup    hold
+==========  ======  ===========  ======  =====  ========  =======  =======  =======
+ang_front   WC      165.2/187.4  51.5    74.2   1278.1    141.5    408.5    261.5
+ang_front   BC      92.4/107.9   208.0   9.0    1441.7    97.1     755.5    156.4
+ang_mem     WC      172.6/194.1  3.3     77.2   1371.3    158.5    343.1    213.7
+ang_mem     BC      94.3/109.2   158.9   9.5    1481.8    107.2    499.8    132.1
+ang_aes     WC      301.1/411.9  5.7     67.1   952.7     246.1    none     none
+ang_aes     BC      182.3/245.9  251.3   7.6    1270.2    148.9    none     none
+ang_mac     WC      169.9/186.1  116.3   75.4   1488.9    136.4    none     none
+ang_mac     BC      97.9/109.1   622.6   10.0   1539.1    98.9     none     none
+ang_reenc   WC      69.7/79.4    95.4    75.6   1400.6    83.1     279.5    258.6
+ang_reenc   BC      36.7/42.2    354.3   9.9    1494.5    77.3     354.3    162.2
+ang_err     WC      109.9/122.2  497.9   75.7   1482.7    117.9    none     none
+ang_err     BC      59.0/66.9    818.2   9.3    1538.8    93.2     none     none
+ang_regs    WC      149.1/165.8  83.5    72.5   936.8     133.9    576.1    348.2
+ang_regs    BC      78.7/90.0    256.8   8.5    1274.3    99.3     736.6    202.0
+ang_policy  WC      170.4/193.3  226.9   75.4   1273.2    152.7    none     none
+ang_policy  BC      96.1/110.8   502.2   8.7    1433.8    110.6    none     none
+ang_mcache  WC      230.1/260.8  124.6   75.0   785.6     314.2    none     none
+ang_mcache  BC      126.9/155.6  504.5   9.0    1197.7    182.4    none     none
+ang_tree    WC      265.5/370.7  46.3    67.0   330.1     199.1    192.1    199.5
+ang_tree    BC      155.1/217.5  296.6   5.5    984.5     126.7    296.6    182.8
+==========  ======  ===========  ======  =====  ========  =======  =======  =======
 
-Every unit routed every net, with no antenna violation, and every reset pin
-that ``rst_ni`` reaches was timed. ``ang_err``, ``ang_policy`` and
-``ang_mcache`` use ``rst_ni`` only at reset pins. The proofs took 1 s
-(``ang_reenc``, ``ang_err``), 4 s (``ang_regs``), 6 s (``ang_policy``), 7 s
-(``ang_front``, ``ang_mem``) and 10 s (``ang_mcache``), each with exit
-status 0.
+Every unit routed every net with no router DRC violation and no antenna
+violation, every reset pin that ``rst_ni`` reaches was timed, and every
+reset check is met at both corners. The worst setup path at ``WC`` of each
+unit is a port path but in ``ang_policy``:
 
-The RTL of ``ang_mem`` (its address arbiters) and of ``ang_regs`` (its
-command engine) changed after the run above. Both were laid out again on
-revision ``2bc54b9``, whose two units equal this revision's, and each routed
-netlist was proved equal to its RTL. For ``ang_regs`` synthesis gave the same
-netlist as before, because the change reaches only the minimal build, so its
-figures above stand. ``ang_mem`` gave these.
+==========  ======  ===========================================  ====================================
+unit        slack   from                                         to
+==========  ======  ===========================================  ====================================
+ang_front   +51.5   ``prot_r_valid_i``                           ``u_rmerge.u_refused.count_q``
+ang_mem     +3.3    ``gen_r_queue[3].u_r_queue.u_fifo.count_q``  ``reenc_rd_rsp_o``
+ang_aes     +5.7    ``lane_issue_valid_i``                       ``lane_ecb_q``
+ang_mac     +116.3  ``req_i``                                    ``product_q``
+ang_reenc   +95.4   ``sweep_start_i``                            ``table_q``
+ang_err     +497.9  ``retry_pass_i``                             ``retry_q``
+ang_regs    +83.5   ``retry_count_i``                            ``u_retry_count.value_q``
+ang_policy  +226.9  ``u_walker.state_q``                         ``u_walker.req_line_q``
+ang_mcache  +124.6  ``mshr_blocked_i``                           ``walk_alloc_idx_o``
+ang_tree    +46.3   ``pad_rsp_i``                                ``u_walk.gen_slot[2].u_slot.slot_q``
+==========  ======  ===========================================  ====================================
 
-==========  ======  ======  =====  ========  =======  =======  =======
-unit        corner  setup   hold   recovery  removal  release  release
-                                                      setup    hold
-==========  ======  ======  =====  ========  =======  =======  =======
-ang_mem     WC      -75.0   17.8   1383.4    80.2     277.0    135.4
-ang_mem     BC      95.2    9.5    1409.1    107.2    427.1    132.1
-==========  ======  ======  =====  ========  =======  =======  =======
+``ang_mem`` and ``ang_aes`` pass by a few picoseconds, on the read beat of
+each. In ``ang_aes`` the next are the integrity key into its round key 1
+(+7.0 ps) and the lane issue into the registered key id of the size lookup
+(+8.5 ps). The router builds the reset net as chains of buffers that repair
+slew and load, not as a balanced tree, so its delay grows with the die. At
+``WC`` it takes about 190 ps in ``ang_reenc``, 680 ps in ``ang_regs``,
+640 ps in ``ang_aes`` (17 buffers), 820 ps in ``ang_mcache`` and 1,260 ps
+in ``ang_tree`` (18 buffers each), against a recovery budget of about
+1,600 ps. ``ang_tree`` therefore has the least recovery margin, +330.1 ps
+at ``WC``.
 
-It has 47,043 cells after layout, 230 reset pins, no DRC violation and no
-antenna violation, and misses setup at ``WC`` on the same read beat path.
+Timed with one latency over both corners, as the report did before, the
+same layouts fail or pass by less where a port path meets the tree of the
+other corner. The report of ``7df6522``, run by hand on the routed results
+of the tables above, gives ``ang_mem`` -75.0 ps at ``WC`` (as the same
+layout gave before), ``ang_aes`` -44.3 ps and ``ang_mcache`` +36.2 ps,
+against +3.3, +5.7 and +124.6 ps with each corner alone. The layout of
+``ang_front`` on revision ``7df6522`` (43,056 cells, before the change of
+its R merge) went the other way, from -10.7 ps to -24.3 ps, because a path
+from an input is now launched at the latest arrival of the tree (191.0 ps),
+not at the router's 177.4 ps. Before the changes of Unit boundaries and of
+its key store, ``ang_aes`` missed at ``WC`` by 71.8 ps with 64 % for its
+read data, and by 46.0 ps with 70 %, from round key 1 of the tweak key
+(-46.0 ps), the integrity key (-32.1 ps), the lane's key size (-17.6 ps)
+and the read data (-12.9 ps), 51 endpoints in all.
 
-Every reset check is met at both corners. The least margins are the
-removal of ``ang_reenc`` at ``WC`` (+50.1 ps) and the release hold of
-``ang_mem`` at ``WC`` (+86.4 ps). The router builds the reset net as chains
-of buffers that repair slew and load, not as a balanced tree, so its delay
-grows with the die. At ``WC`` it takes about 190 ps in ``ang_reenc``,
-600 ps in ``ang_regs`` and 820 ps in ``ang_mcache`` (18 buffers across a die
-of 35,000 um²), against a recovery budget of about 1,600 ps in every unit.
-
-The two setup misses are the port paths given in Unit boundaries and do
-not involve the reset: in ``ang_front`` the last round
-from ``prot_r_valid_i`` into the R merge (``u_rmerge.hold_q``), and in
-``ang_mem`` the read beat from the response queue counts to
-``data_rd_rsp_o``, which is captured with the fast corner's latency of the
-virtual clock.
-
-Results
--------
+Results with the reset untimed
+------------------------------
 
 The figures of this section were measured while ``rst_ni`` was a false
-path, so no reset check was made. Every figure in the table below was
+path, so no reset check was made, and with one latency of the port clock
+over both corners. For every unit but ``ang_tracker`` they are replaced by
+Layouts of every unit but the tracker. Every figure in the table below was
 measured by one run of ``make pnr`` on the RTL of revision ``edadf5e``, on
 the default build at 425 MHz, with the tracker laid out first
 (``make -k pnr-ang_tracker pnr eq``). Cells after synthesis are those of the synthesized netlist. Cells
@@ -1042,31 +1099,10 @@ value in the RTL must be matched for every value it can take. With one clock
 in every unit, no clock crossing is involved. The checker rechecks each
 certificate before it reports a pass, and only exit status 0 counts as one.
 
-Every figure in the table below was measured by ``make eq-<unit>`` on the
-routed netlist of the run above, in the same command (``make -k
-pnr-ang_tracker pnr eq``, ``EQ_THREADS=4``), on a machine shared with other
-jobs. The proof of ``ang_tree``, started by ``make eq-ang_tree`` beside
-that command while its proof of the tracker ran, had run 1,620 s of its
-3,600 s budget without an answer when this revision landed, so the unit has
-no result on this RTL. The command's proof of the tracker's routed netlist,
-which the router left with violations, had not finished either, and a
-tracker layout that fails the router's checks would not count as proved in
-any case.
-
-==========  ===========  ==========
-unit        exit status  run time
-                         (s)
-==========  ===========  ==========
-ang_aes     0            69
-ang_mac     0            15
-ang_front   0            6
-ang_mem     0            6
-ang_policy  0            6
-ang_regs    0            4
-ang_err     0            1
-ang_mcache  0            9
-ang_reenc   0            1
-==========  ===========  ==========
+The exit status and wall time of the proof of every present layout are in
+Layouts of every unit but the tracker. The proof of ``ang_tree`` passed in
+1,218 s on four threads, within its budget of 3,600 s. An earlier run, on
+revision ``edadf5e``, had no answer after 1,620 s, when it was stopped.
 
 ``make eq-ang_tracker EQ_THREADS=2 EQ_BUDGET_S=4500`` was run on the routed
 netlist of the tracker's macro rows (revision ``fb6bafa``, the resumed route
@@ -1077,17 +1113,19 @@ RTL.
 Not run
 -------
 
-``ang_tracker``, ``ang_aes``, ``ang_tree`` and ``ang_mac`` have not been
-laid out with the release of ``rst_ni`` timed, so their recovery and removal
-are unchecked after layout. Their reset nets cross the largest dies, where
-the chains of Reset release are longest. The default top is timed with the
-reset as an ideal net only (Reset release), and the wiring of ``rst_ni``
-from the pin of the block to the units is timed by no layout.
+``ang_tracker`` has not been laid out with the release of ``rst_ni`` timed,
+nor with each corner timed against its own tree. Its last layout is that of
+Placement of ang_tracker, and it has no equivalence result (see
+Equivalence). The default top is timed with the reset as an ideal net only
+(Reset release), and no layout times the wiring of ``rst_ni`` from the pin
+of the block to the units, or the tree of the block, which the port budgets
+of Constraints take to deliver the clock within each unit's own spread.
 
-``ang_tracker`` has no equivalence result: its proof ran out of its budget
-(see Equivalence), and its layout fails the setup checks. ``ang_tree`` and
-``ang_mcache`` have been laid out at a cache size of 8 KiB only, not at the
-default of 32 KiB, where the tag rows map to macros as well.
+On this revision ``make boundary`` was run for ``ang_front``, ``ang_aes``,
+``ang_regs`` and ``ang_tracker`` only, the units whose RTL or shares
+changed, and not over all units. ``ang_tree`` and ``ang_mcache`` have been
+laid out at a cache size of 8 KiB only, not at the default of 32 KiB, where
+the tag rows map to macros as well.
 
 Macro models
 ------------

@@ -163,36 +163,29 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
 
 Layout at 425 MHz on ASAP7, unit by unit, worst slack after extraction at
-the slow (WC) and fast (BC) corners (`doc/layout.rst`). The release of
-`rst_ni` is timed as recovery and removal at every reset pin, and as setup
-and hold where it gates a ready. The rows marked "timed" were laid out under
-that constraint, one unit at a time with `make pnr-<unit>` and then
-`make eq-<unit>`, which proved each equal to its RTL. `ang_mem` ran on this
-revision's RTL, and the other timed units on the RTL of `965b135`, which
-this revision does not change for them (`ang_regs` synthesizes to the same
-netlist). The other rows come from earlier runs with the reset untimed:
-`ang_aes` on RTL that this revision does not change, `ang_mac` and
-`ang_tree` on revision `edadf5e`, with 30 % of the period on every unit
-port. Every unit below routed every net with no router DRC violation.
+the slow (WC) and fast (BC) corners, each corner timed against the insertion
+delay of its own clock tree (`doc/layout.rst`). The release of `rst_ni` is
+timed as recovery and removal at every reset pin, and as setup and hold
+where it gates a ready. Each unit below was laid out with `make pnr-<unit>`
+on the revision given, routed every net with no router DRC violation, and
+was proved equal to its RTL with `make eq-<unit>`.
 
-| unit | RTL | reset | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) | recovery / removal WC (ps) |
-|---|---|---|---|---|---|---|
-| ang_mem | this revision | timed | 47,043 | -75.0 / 95.2 (fails) | 17.8 / 9.5 | 1,383.4 / 80.2 |
-| ang_regs | `965b135` | timed | 21,505 | 69.0 / 213.1 | 39.8 / 8.3 | 1,024.2 / 80.8 |
-| ang_front | `965b135` | timed | 43,056 | -10.7 / 102.5 (fails) | 18.8 / 9.3 | 1,273.3 / 59.9 |
-| ang_reenc | `965b135` | timed | 2,669 | 102.9 / 324.6 | 53.6 / 9.9 | 1,408.1 / 50.1 |
-| ang_err | `965b135` | timed | 6,136 | 468.9 / 771.6 | 34.1 / 9.3 | 1,491.5 / 67.1 |
-| ang_policy | `965b135` | timed | 31,189 | 226.9 / 431.9 | 20.1 / 8.7 | 1,285.5 / 78.4 |
-| ang_mcache | `965b135` | timed | 71,228 | 36.2 / 414.1 | 25.8 / 9.0 | 800.4 / 210.9 |
-| ang_aes | unchanged | untimed | 384,354 | -50.8 / 109.7 (fails) | 24.9 / 4.3 | not timed |
-| ang_mac | `edadf5e` | untimed | 139,161 | 340.4 / 907.0 | 14.2 / 9.5 | not timed |
-| ang_tree | `edadf5e` | untimed | 266,322 | 164.4 / 438.3 | 23.1 / 7.8 | not timed |
+| unit | revision | cells after layout | setup WC / BC (ps) | hold WC / BC (ps) | recovery / removal WC (ps) |
+|---|---|---|---|---|---|
+| ang_front | `1623d65` | 40,574 | 51.5 / 208.0 | 74.2 / 9.0 | 1,278.1 / 141.5 |
+| ang_mem | `ec4f2b8` | 47,043 | 3.3 / 158.9 | 77.2 / 9.5 | 1,371.3 / 158.5 |
+| ang_aes | `ac628d9` | 383,979 | 5.7 / 251.3 | 67.1 / 7.6 | 952.7 / 246.1 |
+| ang_mac | `1218e0d` | 140,271 | 116.3 / 622.6 | 75.4 / 10.0 | 1,488.9 / 136.4 |
+| ang_reenc | `1218e0d` | 2,669 | 95.4 / 354.3 | 75.6 / 9.9 | 1,400.6 / 83.1 |
+| ang_err | `1218e0d` | 6,136 | 497.9 / 818.2 | 75.7 / 9.3 | 1,482.7 / 117.9 |
+| ang_regs | `1218e0d` | 21,553 | 83.5 / 256.8 | 72.5 / 8.5 | 936.8 / 133.9 |
+| ang_policy | `1218e0d` | 31,189 | 226.9 / 502.2 | 75.4 / 8.7 | 1,273.2 / 152.7 |
+| ang_mcache | `1218e0d` | 71,228 | 124.6 / 504.5 | 75.0 / 9.0 | 785.6 / 314.2 |
+| ang_tree | `1218e0d` | 268,155 | 46.3 / 296.6 | 67.0 / 5.5 | 330.1 / 199.1 |
 
-The two timed misses are port paths that do not involve the reset (the
-front's last round and the memory port's read beat). `ang_tree` (which
-contains `ang_mcache`) and `ang_mcache` are laid out with an 8 KiB metadata
-cache (`McacheKiB` 8). `ang_tracker` does not pass layout and was not laid
-out on this revision's RTL. Its best layout, on the RTL of revision
+`ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out
+with an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass
+layout and was not laid out on this revision's RTL. Its best layout, on the RTL of revision
 `fb6bafa` with its register files placed in rows
 (`syn/pnr/ang_tracker/macros.tcl`) and its faulty nets routed again after
 the detailed route, routed every net with no DRC violation and met hold
