@@ -302,7 +302,11 @@ The run of ``e3405a4`` passed 246 tests with the five listed tests failing
 with one waived, all 36 proofs and all 24 simulator runs of the formal
 properties. Its steps took 104 s (lint), 1,208 s (tests), 12 s (elab), 177 s
 (mutants) and 104 s (proofs). No two-core run was made on this revision.
-Later commits change only documents.
+The later commits that change the R merge of ``ang_front``, the key store
+and lane start of ``ang_aes``, the constraints and the layout report were
+not given a CI run. On revision ``1218e0d`` ``make test JOBS=3`` passed 246
+tests with the same five listed tests failing, and ``make lint`` and
+``make elab`` passed. Mutants and proofs were not run on it.
 
 The run of ``377e1a6`` passed 234 tests with the two listed tests failing
 (``top-block-mac-fill`` and ``tree-mac-fill-hold``), elab, 29 killed mutants
