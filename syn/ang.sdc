@@ -60,10 +60,10 @@ set port_splits {
   }
   read_data {
     ang_tracker {
-      output 0.64 {lane_payload_o}
+      output 0.70 {lane_payload_o}
     }
     ang_aes {
-      input 0.36 {lane_payload_i}
+      input 0.30 {lane_payload_i}
     }
   }
   last_round {
@@ -184,6 +184,14 @@ set port_splits {
     }
     ang_reenc {
       input 0.18 {cfg_i}
+    }
+  }
+  integrity_key {
+    ang_regs {
+      output 0.80 {integrity_key_valid_o integrity_key_o}
+    }
+    ang_aes {
+      input 0.20 {integrity_key_valid_i integrity_key_i}
     }
   }
   policy_request {
