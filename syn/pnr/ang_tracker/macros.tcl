@@ -101,6 +101,34 @@ if {$spacing < $edge_room} {
   error "no room between [llength $rows] macro rows"
 }
 
+# The M5 straps of the platform's grid come in pairs 0.192 um apart, 5.4 um
+# apart, the first centred 0.3 um from the core edge. A strap beside a pin edge
+# took the pins' way up to M5, and the detailed route could not clear the two
+# tiles whose pin edge lay 60 nm from one. A pin edge is therefore moved by
+# whole M5 tracks to keep 0.6 um from the straps, to whichever side is nearer,
+# which leaves a channel of at least 18.4 um and 0.4 um back to back.
+set strap_pitch [expr {round(5.4 * $units)}]
+set strap_first [expr {[$core xMin] + round(0.24 * $units)}]
+set strap_span [expr {round(0.312 * $units)}]
+set strap_room [expr {round(0.6 * $units)}]
+
+proc strap_shift {x width orient} {
+  global strap_pitch strap_first strap_span strap_room m5_step
+  set edge [expr {$orient eq {R0} ? $x : $x + $width}]
+  set phase [expr {($edge - $strap_first) % $strap_pitch}]
+  if {$phase >= $strap_span + $strap_room && $phase <= $strap_pitch - $strap_room} {
+    return 0
+  }
+  if {$phase > $strap_pitch - $strap_room} {
+    set phase [expr {$phase - $strap_pitch}]
+  }
+  set right [expr {$strap_span + $strap_room - $phase}]
+  set left [expr {$phase + $strap_room}]
+  set right [expr {(($right + $m5_step - 1) / $m5_step) * $m5_step}]
+  set left [expr {(($left + $m5_step - 1) / $m5_step) * $m5_step}]
+  return [expr {$right <= $left ? $right : -$left}]
+}
+
 set slots {}
 set y [expr {[$core yMin] + $edge_room}]
 foreach row $rows {
@@ -136,6 +164,7 @@ foreach slot $slots {
   if {$shift_y > $m4_step / 2} {
     set shift_y [expr {$shift_y - $m4_step}]
   }
+  incr shift_x [strap_shift [expr {$x + $shift_x}] [[$inst getMaster] getWidth] $orient]
   place_macro -macro_name [$inst getName] \
     -location [list [expr {double($x + $shift_x) / $units}] [expr {double($y + $shift_y) / $units}]] \
     -orientation $orient -exact
