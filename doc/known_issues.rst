@@ -10,30 +10,31 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``ang_tracker`` does not pass layout. Its best result, after two
-  attempts with three macro placements, comes from the placement in rows
-  on the RTL of ``fb6bafa``: every net routed, no DRC violation, hold met at
-  both corners, and setup missed by -449.0 ps at the slow corner (5,464
-  endpoints, from the counter request pick to ``ctr_req_o``, from ``cfg_i``
-  through the intake to ``wr_beat_ready_o`` and from ``mac_rsp_i`` into the
-  counter request) and by -156.2 ps at the fast corner (``doc/layout.rst``,
-  Placement of ang_tracker). The run was resumed by hand at the detailed
-  route, so no single ``make pnr-ang_tracker`` call has given these figures.
-  Its detailed route leaves violations at the pin edges of the register
-  files, which the flow clears by routing those nets again with another
-  seed. ``make eq-ang_tracker`` had no answer after 4,500 s at about 8 GB.
-  The configuration split, the tracker changes of later revisions and the
-  read data share of 30 % (down from 36 %) came after that run, and the
-  tracker was not laid out on this revision's RTL or with each corner timed
-  alone, so its recovery and removal after layout are unchecked too. Synthesized
-  alone at the slow corner (``make synth-unit UNIT=ang_tracker``), this
-  revision's tracker meets setup by +119.4 ps, with no negative slack. That
-  is less than the 300 to 450 ps that layout has cost this unit, and 16
-  groups of paths lie below +250 ps, the worst from ``pad_rsp_i`` through
-  the entries' next state into their request registers (+119.4 ps) and from
-  the intake's holding registers into ``data_rd_req_o`` (+137 ps)
-  (``doc/layout.rst``, Timing of ang_tracker before layout). The tracker is therefore expected to miss setup after
-  routing until those paths are shortened in its RTL.
+- ``ang_tracker`` does not pass layout. Its layout with the reset release
+  timed and each corner timed alone, on the RTL and constraints of
+  ``a1bad21`` (before the read data split moved to 70 % for ``ang_aes``),
+  routed every net with no DRC or antenna violation and met every reset
+  check (recovery +110.0 ps, removal +96.5 ps at ``WC``, 25,967 reset pins),
+  but missed setup by -395.5 ps at ``WC`` and -156.8 ps at ``BC`` and hold by
+  -0.1 ps at ``BC``. It has 465,346 cells after synthesis, 798,150 after
+  layout (about 258,000 of them hold buffers) and 63 macros. The worst paths
+  at ``WC`` run from ``payload_source_q`` to ``lane_payload_o`` (-395.5 ps),
+  from the commit queue's read pointer to ``data_wr_req_valid_o``
+  (-387.6 ps), from ``lane_result_i`` to ``prot_r_o`` (-366.8 ps) and from
+  ``pad_rsp_i`` into the entries' request registers (-266 ps), each a port
+  path that lost 440 to 690 ps against synthesis. No single
+  ``make pnr-ang_tracker`` call gave these figures: the detailed route of
+  the first run left violations at two register file tiles whose pin edges
+  lay 60 nm from an M5 strap, which ``syn/pnr/ang_tracker/macros.tcl`` now
+  keeps 0.6 um clear, and the run was then resumed by hand from the macro
+  placement and again from the detailed route after the router ran out of
+  memory beside other jobs. ``make eq-ang_tracker`` was stopped after
+  1,200 s of its 3,600 s budget with no answer, so the routed tracker is not
+  proved equal to its RTL. Synthesized alone at the slow corner
+  (``make synth-unit UNIT=ang_tracker``), this revision's tracker meets
+  setup by +119.4 ps, and 16 groups of paths lie below +250 ps
+  (``doc/layout.rst``, Timing of ang_tracker before layout). The fix is in
+  the tracker's RTL, by registering the port paths above.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
@@ -292,6 +293,11 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``5d41312``
+     - 8, beside the layout of ``ang_tracker``, its equivalence check and
+       top-level simulations, load average 40 to 47
+     - 3,853 s (64 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``e3405a4``
      - 8, with no layout or synthesis beside it
      - 1,605 s (27 minutes)
@@ -318,6 +324,18 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - ``edadf5e``
      - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
      - 3,952 s (66 minutes)
+
+The run of ``5d41312`` passed every test but the seven listed
+(``tree-mac-fill-hold``, ``top-block-mac-fill``, ``top-capped-turns``,
+``top-lock-stride``, ``top-lock-stride-minimal``, ``top-full-in-flight`` and
+``top-full-in-flight-minimal``), elab, 29 killed mutants with one waived,
+all 36 proofs and all 24 simulator runs of the formal properties. Its steps
+took 136 s (lint), 3,307 s (tests), 10 s (elab), 290 s (mutants) and 110 s
+(proofs). It ran over the limit of 30 minutes on a machine whose other jobs
+held most of its cores, so it does not show the time of a run on eight free
+cores, and no run on a quiet machine or on two cores was made on this
+revision. The later commits change the tracker's macro placement script,
+which no CI step runs, and documents.
 
 The run of ``e3405a4`` passed 246 tests with the five listed tests failing
 (``tree-mac-fill-hold``, ``top-block-mac-fill``, ``top-capped-turns``,

@@ -186,16 +186,15 @@ was proved equal to its RTL with `make eq-<unit>`.
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out
 with an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass
-layout and was not laid out on this revision's RTL. Its best layout, on the RTL of revision
-`fb6bafa` with its register files placed in rows
-(`syn/pnr/ang_tracker/macros.tcl`) and its faulty nets routed again after
-the detailed route, routed every net with no DRC violation and met hold
-(+1.5 / +0.5 ps), but missed setup by -449.0 ps at the slow corner and
--156.2 ps at the fast one, and `make eq-ang_tracker` gave no answer in
-4,500 s. Synthesized alone at the slow corner
-(`make synth-unit UNIT=ang_tracker`), this revision's tracker meets setup
-by +119.4 ps, less than layout has cost it, so it is expected to miss after
-routing (`doc/known_issues.rst`).
+layout. Laid out on the RTL of revision `a1bad21` with the reset release
+timed, it routed every net with no DRC violation and met every reset check,
+but missed setup by -395.5 ps at the slow corner and -156.8 ps at the fast
+one and hold by -0.1 ps at the fast one, and `make eq-ang_tracker` was
+stopped without an answer after 1,200 s. The run was resumed by hand twice,
+so no single `make pnr-ang_tracker` call gave these figures. Synthesized
+alone at the slow corner (`make synth-unit UNIT=ang_tracker`), this
+revision's tracker meets setup by +119.4 ps, less than layout costs it
+(`doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the RTL of `965b135`, before this revision's tracker, memory port and
