@@ -1001,8 +1001,10 @@ succeeded stay written when another line of the burst fails. In the minimal
 build a write-once line's write also writes its MAC line, and the line counts
 as written only when both have an OKAY B. If either fails, the engine writes
 the MAC line once more, after both B responses, with the line's flag byte
-cleared, and the burst's B waits for that write. In the default build the MAC and
-counters go to the metadata cache, and their later write-back is not covered
+cleared, and the burst's B waits for that write. If that write fails too, the
+flag stays as memory holds it, so the line counts as written if its MAC-line
+write had carried the flag. In the default build the MAC and counters go to
+the metadata cache, and their later write-back is not covered
 by the B.
 
 Ordering
@@ -1529,8 +1531,11 @@ while it waits under the per-ID rule of `Ordering`_, behind an earlier
 request of its channel or for room on its path, and ``IDLE`` reads 0
 meanwhile. A bypass request or refused burst
 that has left the stage no longer counts, so ``IDLE`` can read 1 while it
-waits for its W beats, for memory or for its responses to be taken. Dirty
-metadata may still be cached while ``IDLE`` reads 1.
+waits for its W beats, for memory or for its responses to be taken. A
+protected request stops counting once its last R beat or its B has left the
+engine for the port's output stage, so ``IDLE`` can also read 1 while that
+response waits there to be offered or taken. Dirty metadata may still be
+cached while ``IDLE`` reads 1.
 
 .. list-table:: ``MDCAP``
    :header-rows: 1

@@ -52,16 +52,15 @@ Open items
   that no unit's layout times.
 - The release of ``rst_ni`` is timed as recovery and removal at every reset
   pin and as setup and hold where it gates a ready (review row 80). Every
-  unit but ``ang_tracker`` was laid out with it timed, routed every net
-  with no router DRC violation, meets every reset check at both corners and
-  was proved equal to its RTL (``doc/layout.rst``, Layouts of every unit but
-  the tracker). The least reset margins are removal +77.3 ps in
-  ``ang_reenc`` at ``BC`` and recovery +330.1 ps in ``ang_tree`` at ``WC``,
-  whose reset net is a chain of 18 buffers of about 1,260 ps. The die of
-  ``ang_tracker`` is about twice as large, and the tracker has not been
-  laid out with the release timed, so its recovery and removal after layout
-  are a missed sign-off check. No layout times the wiring of ``rst_ni``
-  from the pin of the block to the units.
+  unit was laid out with it timed, routed every net with no router DRC
+  violation and meets every reset check at both corners. Every unit but
+  ``ang_tracker`` was also proved equal to its RTL (``doc/layout.rst``,
+  Layouts of every unit but the tracker), and the tracker's reset figures are
+  those of the first entry above. Of the other units, the least reset
+  margins are removal +77.3 ps in ``ang_reenc`` at ``BC`` and recovery
+  +330.1 ps in ``ang_tree`` at ``WC``, whose reset net is a chain of 18
+  buffers of about 1,260 ps. No layout times the wiring of ``rst_ni`` from
+  the pin of the block to the units.
 - The layout report times each corner against the insertion delay of the
   unit's own tree at that corner. This rests on the tree of the block
   delivering the clock to every unit within the spread of the unit's own
@@ -247,11 +246,6 @@ Open items
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
-- In the minimal build, if the MAC-line write that clears a write-once line's
-  flag after a failed write gets an error B too, the flag stays as memory
-  holds it (review row 77). The line then counts as written after its failed
-  write, with one type-5 entry logged. This needs two write errors on one
-  line.
 - ``test-top-key-retire`` drains every type-8 entry of the retired key
   after the retirement, as ``test-top-key-retire-reload`` did before its
   model split the log at the command's completion. A request accepted before

@@ -1248,10 +1248,10 @@ RTL.
 Not run
 -------
 
-``ang_tracker`` has not been laid out with the release of ``rst_ni`` timed,
-nor with each corner timed against its own tree. Its last layout is that of
-Placement of ang_tracker, and it has no equivalence result (see
-Equivalence). The default top is timed with the reset as an ideal net only
+``ang_tracker`` was laid out with the release of ``rst_ni`` timed and each
+corner timed against its own tree only on the RTL of ``a1bad21``, by a run
+resumed by hand. That layout misses setup, its figures are given once in the
+known issues, and it has no equivalence result. The default top is timed with the reset as an ideal net only
 (Reset release), and no layout times the wiring of ``rst_ni`` from the pin
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.
