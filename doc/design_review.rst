@@ -1054,7 +1054,9 @@ or says that none does yet.
      - ``test-top-lock-stride`` and ``test-top-full-in-flight`` (both also
        ``-minimal``), failing and listed; ``test-top-stride-pressure``
        (also ``-minimal``), ``test-top-stride-fail-pressure`` and
-       ``test-top-stride-sweeps`` for the waits a fix must bound
+       ``test-top-stride-sweeps`` for the waits a fix must bound;
+       ``test-top-lock-order`` (also ``-minimal``) and
+       ``test-top-lock-order-counter`` for the order a fix must keep
    * - 75
      - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
        traffic and bypass reads, and an AR port ready one cycle in four, the

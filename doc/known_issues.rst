@@ -240,7 +240,14 @@ Open items
   under sweep at once, pass on the present RTL and are there to catch a fix
   that trades these waits for others (``test-top-stride-pressure``,
   ``test-top-stride-fail-pressure`` and ``test-top-stride-sweeps``, and on
-  XTS and write-once pages ``test-top-stride-pressure-minimal``).
+  XTS and write-once pages ``test-top-stride-pressure-minimal``). Reads,
+  full writes and read-modify-writes from 16 IDs at four line offsets (two
+  lock sets) of 64 XTS pages, and of 96 counter-mode pages with a sweep
+  running, meet on one line and on one ID and keep the ordering rules of the
+  specification on the present RTL. They are there to catch a fix that
+  reorders operations of one line or one ID, loses one, or returns stale
+  data (``test-top-lock-order`` and ``-minimal``,
+  ``test-top-lock-order-counter``).
 - ``test-top-capped-turns`` fails (listed). The capped classes take turns at
   the memory port (review row 75, assertion and proof), but the test sees up
   to 24 metadata reads in a row while, judged from the ports, a sweep read

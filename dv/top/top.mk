@@ -128,6 +128,11 @@ TOP_TREE_SMALL += stride-pressure:stride_pressure:1 stride-fail-pressure:stride_
 TOP_MINIMAL_ONLY += stride-pressure:stride_pressure:1
 TOP_BASE += full-in-flight:full_in_flight:1
 
+# requests that meet on one line, and on one ID, while the line-lock sets
+# are full, on XTS pages and on counter pages with a sweep running
+TOP_BASE += lock-order:lock_order:1
+TOP_TREE += lock-order-counter:lock_order_counter:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
