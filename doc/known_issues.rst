@@ -259,10 +259,6 @@ Open items
   completion and answered after it could make it expect an entry that the
   block correctly leaves out. Its three seeds pass, and the other seeds were
   not run.
-- An install writes a metadata-cache line's state one cycle before its tag,
-  so for one cycle the way reads as valid with the tag of the line it
-  replaces. No trace showed a tag read of that set in that cycle, and no
-  check was made that the tree pipeline rules it out.
 - Two rows of ``dv/coverage/exclusions_minimal.txt`` quote a line whose text
   appears twice in its file (in ``ang_tracker_launch`` and
   ``ang_tracker_lanes``), so the report cannot place them by their text and

@@ -828,6 +828,23 @@ when it is newer than the array. A stage-1 hit on the line that the buffer
 holds after that cycle does not read the array at all, so the buffer can
 drain in the same cycle.
 
+An install writes the line's bits in stage 3 and the set's tag word in stage
+4, so for one cycle the way reads as valid with the tag of the line it
+replaces. Every lookup compares the tag word that it read in stage 0 with the
+live bits, in stage 1 and again in stage 3. An operation that reads tags
+therefore does not issue in the four cycles after an operation that can
+install in the same bank has issued (an install in the tree bank, and a
+MAC-line fill, a block MAC write or a buffered store in the MAC bank). No
+lookup can then pair the replaced tag with the new bits, the stage-4 write
+finds the tag port free, and the next install reads the written word before
+it writes the word back with one tag changed. The assertions
+``mcache_tree_no_read_near_install`` and ``mcache_mac_no_read_near_install``
+in ``ang_mcache`` check that no set's tags are read in the cycle of an install
+of that set or in the two cycles before it, and
+``mcache_tree_tag_follows_install`` and ``mcache_mac_tag_follows_install``
+check that every install writes the tag word of its set in the next cycle. A
+pipeline that used the tags in a later stage would need a wider window.
+
 Victim choice starts at the set's rotating pointer and takes an empty way
 first, then a clean way, then a dirty way, which starts a write-back. A way
 that is held for parked operations (see Held lines) is never taken, by an

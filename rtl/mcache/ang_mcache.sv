@@ -288,6 +288,51 @@ module ang_mcache
     .busy_o(fwb_busy_o)
   );
 
+  // An install writes a line's state at once and its tag row a cycle later,
+  // and the tree pipeline compares the tag row it read with the live state one
+  // and three cycles after the read. A read of a set in the cycle of an install
+  // of that set, or in the two cycles before, would pair the replaced line's
+  // tag with the new line's state and give a false hit.
+`ifndef ANG_SYNTHESIS
+  logic tree_install, mac_install, tree_read_near, mac_read_near;
+  logic [1:0] tree_read_q, mac_read_q;
+  logic [1:0][SetWidth-1:0] tree_read_set_q, mac_read_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_read_q <= '0;
+      mac_read_q <= '0;
+      tree_read_set_q <= '0;
+      mac_read_set_q <= '0;
+    end else begin
+      tree_read_q <= {tree_read_q[0], tree_tag_read_i};
+      mac_read_q <= {mac_read_q[0], mac_tag_read_i};
+      tree_read_set_q <= {tree_read_set_q[0], tree_tag_read_set_i};
+      mac_read_set_q <= {mac_read_set_q[0], mac_tag_read_set_i};
+    end
+  end
+
+  always_comb begin
+    tree_install = tree_line_write_i && tree_line_install_i;
+    mac_install = mac_line_write_i && mac_line_install_i;
+    tree_read_near = tree_tag_read_i && (tree_tag_read_set_i == tree_line_set_i);
+    mac_read_near = mac_tag_read_i && (mac_tag_read_set_i == mac_line_set_i);
+    for (int unsigned age = 0; age < 2; age++) begin
+      if (tree_read_q[age] && (tree_read_set_q[age] == tree_line_set_i)) tree_read_near = 1'b1;
+      if (mac_read_q[age] && (mac_read_set_q[age] == mac_line_set_i)) mac_read_near = 1'b1;
+    end
+  end
+
+  `ANG_ASSERT(mcache_tree_no_read_near_install, tree_install |-> !tree_read_near)
+  `ANG_ASSERT(mcache_mac_no_read_near_install, mac_install |-> !mac_read_near)
+  `ANG_ASSERT(mcache_tree_tag_follows_install,
+              tree_install |=> tree_tag_write_i && (tree_tag_write_set_i == $past(tree_line_set_i)))
+  `ANG_ASSERT(mcache_mac_tag_follows_install,
+              mac_install |=> mac_tag_write_i && (mac_tag_write_set_i == $past(mac_line_set_i)))
+  `ANG_ASSERT(mcache_tree_tag_only_after_install, tree_tag_write_i |-> $past(tree_install))
+  `ANG_ASSERT(mcache_mac_tag_only_after_install, mac_tag_write_i |-> $past(mac_install))
+`endif
+
   `ANG_ASSERT(mcache_walk_alloc_ready, walk_alloc_i |-> walk_alloc_ready_o)
   `ANG_ASSERT(mcache_fill_alloc_ready, fill_alloc_i |-> fill_alloc_ready_o)
   `ANG_ASSERT(mcache_fill_and_walk_apart, !(fill_alloc_i && walk_alloc_i))
