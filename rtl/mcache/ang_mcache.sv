@@ -288,11 +288,11 @@ module ang_mcache
     .busy_o(fwb_busy_o)
   );
 
-  // An install writes a line's state at once and its tag row a cycle later,
+  // an install writes a line's state at once and its tag row a cycle later,
   // and the tree pipeline compares the tag row it read with the live state one
-  // and three cycles after the read. A read of a set in the cycle of an install
+  // and three cycles after the read. a read of a set in the cycle of an install
   // of that set, or in the two cycles before, would pair the replaced line's
-  // tag with the new line's state and give a false hit.
+  // tag with the new line's state and give a false hit
 `ifndef ANG_SYNTHESIS
   logic tree_install, mac_install, tree_read_near, mac_read_near;
   logic [1:0] tree_read_q, mac_read_q;
