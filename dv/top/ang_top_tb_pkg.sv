@@ -2132,7 +2132,8 @@ package ang_top_tb_pkg;
 
     task test_key_retire();
       addr_t pages[$];
-      bit [63:0] unused;
+      longint running;
+      longint done;
       bring_up();
       ddr.set_stress();
       port.set_stress();
@@ -2140,6 +2141,7 @@ package ang_top_tb_pkg;
       pages.push_back(page_addr(PageRetire));
       pages.push_back(page_addr(PageRetire + 1));
       pages.push_back(page_addr(PageXts128));
+      keep_sent = 1'b1;
       active_generators = 2;
       fork
         generate_traffic(0, 60, pages, 0, 0);
@@ -2147,14 +2149,16 @@ package ang_top_tb_pkg;
       join_none
       cycles(300);
       start_retire(10);
-      command(CmdKeyRetire, '0, '0, '0, 10, 1'b0, CodeOk, unused);
+      retire_timed(10, running, done);
       model.retire_key(10);
       model.retiring[10] = 1'b0;
       while (active_generators > 0) @(posedge ctl.clk);
       wait_idle();
+      keep_sent = 1'b0;
       apb.expect_read(RegKeyValidLo, 32'h0, 32'h1 << 10, "KEY_VALID bit 10 after retirement");
       apb.expect_read(RegRetiredLo, 32'h1 << 10, 32'hffff_ffff, "RETIRED_LO after retirement");
-      drain_log_type(ErrKeyInvalid, 10);
+      drain_retire_log(10, running, done);
+      sent.delete();
       apb.write(RegFailfastCount, 32'h0);
       model.failfast_count = 0;
       access_line(1'b0, page_addr(PageRetire) + 12'h100);

@@ -599,13 +599,15 @@ endtask
 // counter-mode traffic on key 43 while it is retired
 task test_key_retire_counter();
   addr_t pages[$];
-  bit [63:0] unused;
+  longint running;
+  longint done;
   require_tree();
   bring_up();
   ddr.set_stress();
   port.set_stress();
   pages = '{page_addr(PageCounterRetire), page_addr(PageCounterRetire + 1),
             page_addr(PageCounter)};
+  keep_sent = 1'b1;
   active_generators = 3;
   fork
     generate_traffic(0, 60, pages, 0, 0);
@@ -614,14 +616,16 @@ task test_key_retire_counter();
   join_none
   cycles(400);
   start_retire(KeyCounterRetire);
-  command(CmdKeyRetire, '0, '0, '0, KeyCounterRetire, 1'b0, CodeOk, unused);
+  retire_timed(KeyCounterRetire, running, done);
   model.retire_key(KeyCounterRetire);
   model.retiring[KeyCounterRetire] = 1'b0;
   while (active_generators > 0) @(posedge ctl.clk);
   wait_idle();
+  keep_sent = 1'b0;
   apb.expect_read(RegRetiredLo + 4, 32'h1 << (KeyCounterRetire - 32), 32'hffff_ffff,
                   "RETIRED_HI after retirement");
-  drain_log_type(ErrKeyInvalid, KeyCounterRetire);
+  drain_retire_log(KeyCounterRetire, running, done);
+  sent.delete();
   apb.write(RegFailfastCount, 32'h0);
   model.failfast_count = 0;
   access_line(1'b0, page_addr(PageCounterRetire) + 12'h100);
