@@ -253,12 +253,16 @@ Open items
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
-- ``test-top-key-retire`` drains every type-8 entry of the retired key
-  after the retirement, as ``test-top-key-retire-reload`` did before its
-  model split the log at the command's completion. A request accepted before
-  completion and answered after it could make it expect an entry that the
-  block correctly leaves out. Its three seeds pass, and the other seeds were
-  not run.
+- ``test-top-sweep-retire`` drains every type-8 entry of the retired key
+  after the retirement and then expects the first later access to log one.
+  A request accepted before ``KEY_RETIRE`` completed but checked after it
+  fails fast as the first event after completion and is logged there. The
+  later access then rightly logs nothing, and the test would fail. Stopping
+  the traffic at the push, as the test does, does not rule this out. The
+  suite runs seed 1, and seeds 1 to 6 passed
+  (``make test-top-sweep-retire TOP_SEED=N``). ``test-top-key-retire``,
+  ``test-top-key-retire-counter`` and ``test-top-key-retire-reload`` split
+  the log at the command's completion instead.
 - An install writes a metadata-cache line's state one cycle before its tag,
   so for one cycle the way reads as valid with the tag of the line it
   replaces. No trace showed a tag read of that set in that cycle, and no
