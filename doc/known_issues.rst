@@ -253,16 +253,6 @@ Open items
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
-- ``test-top-sweep-retire`` drains every type-8 entry of the retired key
-  after the retirement and then expects the first later access to log one.
-  A request accepted before ``KEY_RETIRE`` completed but checked after it
-  fails fast as the first event after completion and is logged there. The
-  later access then rightly logs nothing, and the test would fail. Stopping
-  the traffic at the push, as the test does, does not rule this out. The
-  suite runs seed 1, and seeds 1 to 6 passed
-  (``make test-top-sweep-retire TOP_SEED=N``). ``test-top-key-retire``,
-  ``test-top-key-retire-counter`` and ``test-top-key-retire-reload`` split
-  the log at the command's completion instead.
 - Two rows of ``dv/coverage/exclusions_minimal.txt`` quote a line whose text
   appears twice in its file (in ``ang_tracker_launch`` and
   ``ang_tracker_lanes``), so the report cannot place them by their text and

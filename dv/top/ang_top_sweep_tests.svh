@@ -435,7 +435,8 @@ task test_sweep_retire();
   addr_t pages[$];
   line_t frozen[64];
   int moved_at_push;
-  bit [31:0] status;
+  longint running;
+  longint done;
   require_tree();
   bring_up();
   ddr.set_stress();
@@ -449,6 +450,7 @@ task test_sweep_retire();
   start_watch(pages);
 
   pages = '{page, page_addr(PageCounterRetire + 1), page_addr(PageCounter)};
+  keep_sent = 1'b1;
   active_generators = 3;
   fork
     generate_traffic(0, 50, pages, 0, 0);
@@ -459,22 +461,7 @@ task test_sweep_retire();
   access_line(1'b1, hot, 3);
   moved_at_push = moved_lines(page);
   start_retire(KeyCounterRetire);
-
-  // The generators stop at the push, and their last requests must be
-  // accepted before the command completes. A request failing fast after the
-  // engine completed the command but before the testbench saw it would be
-  // the logged first event of the retired state, which the model cannot place.
-  stop_generators = 1'b1;
-  apb.write(RegCmdArg, {18'h0, 6'(KeyCounterRetire), 8'h0});
-  apb.write(RegCmdPush, 32'(CmdKeyRetire));
-  while (port.ar_queue.size() > 0 || port.aw_queue.size() > 0 || port.ar_current != null ||
-         port.aw_current != null) begin
-    @(posedge ctl.clk);
-  end
-  apb.read(RegCmdStatus, status);
-  if (status[9]) report.fail("sweep retire: KEY_RETIRE completed before the last requests were accepted");
-  collect_result(CmdKeyRetire, "KEY_RETIRE");
-  stop_generators = 1'b0;
+  retire_timed(KeyCounterRetire, running, done);
   if (moved_at_push >= 64) report.fail("sweep retire: the sweep ended before KEY_RETIRE was pushed");
   if (moved_lines(page) != 64) begin
     report.fail($sformatf("KEY_RETIRE completed with %0d lines of the page under the new major",
@@ -485,6 +472,7 @@ task test_sweep_retire();
   model.retiring[KeyCounterRetire] = 1'b0;
   while (active_generators > 0) @(posedge ctl.clk);
   wait_idle();
+  keep_sent = 1'b0;
   watching = 1'b0;
   for (int k = 0; k < 64; k++) begin
     if (attacker.snapshot(page + addr_t'(k) * 64) != frozen[k]) begin
@@ -499,7 +487,8 @@ task test_sweep_retire();
   apb.expect_read(RegKeyValidLo + 4, 32'h0, 32'h1 << (KeyCounterRetire - 32),
                   "KEY_VALID_HI after retirement");
   expect_contained(64'h0, "after retirement");
-  drain_log_type(ErrKeyInvalid, KeyCounterRetire);
+  drain_retire_log(KeyCounterRetire, running, done);
+  sent.delete();
   apb.write(RegFailfastCount, 32'h0);
   model.failfast_count = 0;
   access_line(1'b0, page + 12'h100);
