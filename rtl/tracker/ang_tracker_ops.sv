@@ -238,7 +238,7 @@ module ang_tracker_ops
         .pad_tweak_rsp_i(pad_tweak_rsp),
         .pad_check_rsp_i(pad_check_rsp),
         .pad_idx_i(pad_idx),
-        .pad_check_match_i(pad_check_match),
+        .pad_mac_i(trunc56(pad_rsp_i.block)),
         .pad_ctr_rsp_i(pad_ctr_rsp),
         .ctr_sent_i(ctr_fire),
         .ctr_idx_i(ctr_idx),
