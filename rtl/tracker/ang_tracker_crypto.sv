@@ -223,12 +223,20 @@ module ang_tracker_crypto
   logic head_stored;
   logic [NumLocks-1:0] stored_q;
 
+  // every queued line keeps its own copy of its lock's stored flag, so the
+  // write valid reads a flag beside the queue pointer and not the lock table
+  // through the head's lock
+  logic [CommitFifoDepth-1:0] entry_tagged_q, entry_stored_q;
+  logic [LockIdxWidth-1:0] entry_lock_q[CommitFifoDepth];
+  logic push_tagged;
+
+  assign push_tagged = commit_in.stored || (EnableTree && commit_in.mac);
+  assign head_stored = entry_stored_q[data_read_ptr_q];
+
   // without the tree a head with a tag leaves in the cycle its tag is taken.
   // a cycle more would hold the queue to one line in two cycles, the rate at
   // which the data and mac-line writes share the write channel, so a write
   // slot lost to a mac-line write would never be made up
-  assign head_stored = !(commit_head.stored || (EnableTree && commit_head.mac))
-                       || stored_q[commit_head.lock];
   assign data_wr_req_valid_o = commit_valid && head_data_valid_q
                                && (EnableTree || !commit_head.mac || head_mac_done_q || commit_mac_push)
                                && head_stored;
@@ -438,6 +446,34 @@ module ang_tracker_crypto
       if (rsp_last) stored_q[rsp_lock] <= 1'b0;
       if (store_fire) stored_q[store_lock] <= 1'b1;
     end
+  end
+
+  // copies in the commit queue, set and cleared as the table
+  logic push_stored;
+  assign push_stored = (store_fire && store_lock == commit_in.lock)
+                       || (stored_q[commit_in.lock] && !(rsp_last && rsp_lock == commit_in.lock));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_tagged_q <= '0;
+      entry_stored_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < CommitFifoDepth; entry++) begin
+        if (user_push && data_write_ptr_q == DataPtrWidth'(entry)) begin
+          entry_tagged_q[entry] <= push_tagged;
+          entry_stored_q[entry] <= !push_tagged || push_stored;
+        end else begin
+          entry_stored_q[entry] <= !entry_tagged_q[entry]
+                                   || (store_fire && store_lock == entry_lock_q[entry])
+                                   || (entry_stored_q[entry]
+                                       && !(rsp_last && rsp_lock == entry_lock_q[entry]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (user_push) entry_lock_q[data_write_ptr_q] <= commit_in.lock;
   end
 
   // the mac-line write of a write-once or table line belongs to its line
@@ -708,6 +744,9 @@ module ang_tracker_crypto
   `ANG_ASSERT_HANDSHAKE(crypto_reenc_wr_req, reenc_wr_req_valid_o, reenc_wr_req_ready_i,
                         reenc_wr_req_o)
   `ANG_ASSERT(crypto_store_once, store_fire |-> !stored_q[store_lock])
+  `ANG_ASSERT(
+      crypto_head_stored,
+      commit_valid |-> head_stored == (!(commit_head.stored || (EnableTree && commit_head.mac)) || stored_q[commit_head.lock]))
   `ANG_ASSERT(crypto_stored_before_release,
               rsp_last && store_due_q[rsp_lock] |-> stored_q[rsp_lock])
 
