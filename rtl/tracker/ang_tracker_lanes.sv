@@ -102,8 +102,8 @@ module ang_tracker_lanes
   logic lanes_up_q;
   logic [DataWidth-1:0] port_data_q, buffer_read_data;
   logic [BlockWidth-1:0] tweak_read_data;
-  source_e payload_source_q;
-  logic [DataWidth-1:0] keystream_input_q;
+  logic payload_buffer_q, payload_park_q;
+  logic [DataWidth-1:0] payload_data_q;
   logic [LaneTagWidth-1:0] payload_tag_q;
   logic [TrackerIdxWidth-1:0] lane_idx;
 
@@ -183,40 +183,35 @@ module ang_tracker_lanes
     else lane_issue_o.op = LaneXtsDecrypt;
   end
 
+  // the payload is one and-or level over the write buffer, the line park and
+  // a register that takes the port data or the keystream input, because the
+  // read data has a tenth of the period in this unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      payload_source_q <= SrcZero;
+      payload_buffer_q <= 1'b0;
+      payload_park_q <= 1'b0;
       payload_tag_q <= '0;
     end else if (lane_issue_valid_o) begin
-      if (port_lane_i) begin
-        payload_source_q <= SrcPort;
-        payload_tag_q <= LaneTagWidth'(port_idx_i);
-      end else if (keystream_i) begin
-        payload_source_q <= SrcCtr;
-        payload_tag_q <= LaneTagWidth'(keystream_idx_i);
-      end else if (act_encrypt_i) begin
-        payload_source_q <= SrcBuffer;
-        payload_tag_q <= {1'b1, act_slot_i.lock};
-      end else begin
-        payload_source_q <= SrcPark;
-        payload_tag_q <= LaneTagWidth'(act_idx_i);
-      end
+      payload_buffer_q <= act_lane_i && act_encrypt_i;
+      payload_park_q   <= act_lane_i && !act_encrypt_i;
+      if (port_lane_i) payload_tag_q <= LaneTagWidth'(port_idx_i);
+      else if (keystream_i) payload_tag_q <= LaneTagWidth'(keystream_idx_i);
+      else if (act_encrypt_i) payload_tag_q <= {1'b1, act_slot_i.lock};
+      else payload_tag_q <= LaneTagWidth'(act_idx_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (keystream_i) keystream_input_q <= keystream_input_i;
+    if (keystream_i) payload_data_q <= keystream_input_i;
+    else if (port_valid_i) payload_data_q <= port_data_i;
   end
 
   always_comb begin
     lane_payload_o.tweak = tweak_read_data;
-    lane_payload_o.tag   = payload_tag_q;
-    unique case (payload_source_q)
-      SrcPort:   lane_payload_o.data = port_data_q;
-      SrcBuffer: lane_payload_o.data = buffer_read_data;
-      SrcCtr:    lane_payload_o.data = keystream_input_q;
-      default:   lane_payload_o.data = park_read_data_o;
-    endcase
+    lane_payload_o.tag = payload_tag_q;
+    lane_payload_o.data = ({DataWidth{payload_buffer_q}} & buffer_read_data)
+                          | ({DataWidth{payload_park_q}} & park_read_data_o)
+                          | ({DataWidth{!payload_buffer_q && !payload_park_q}} & payload_data_q);
   end
 
   // completion timeline
