@@ -252,7 +252,8 @@ module ang_tracker
   // line operations
 
   slot_t slot;
-  logic [DataWidth-1:0] slot_data;
+  logic [DataWidth-1:0] slot_data, slot_held_data;
+  logic slot_lane;
   logic slot_internal, rob_next_valid, crypto_retry_pass;
   logic [RobIdxWidth-1:0] rob_next_idx;
   logic tweak_valid, tweak_ready, check_valid, check_room, commit_room, commit_launch;
@@ -366,6 +367,8 @@ module ang_tracker
       .free_idx_o(free_idx),
       .slot_o(slot),
       .slot_data_o(slot_data),
+      .slot_lane_o(slot_lane),
+      .slot_held_data_o(slot_held_data),
       .slot_internal_o(slot_internal),
       .rob_next_valid_o(rob_next_valid),
       .rob_next_idx_o(rob_next_idx),
@@ -487,6 +490,9 @@ module ang_tracker
       .complete_poison_i(poison_of(slot.fault)),
       .complete_zero_i(slot.source == SrcZero),
       .complete_data_i(slot_data),
+      .complete_lane_i(slot_lane),
+      .complete_lane_data_i(lane_result_i.data),
+      .complete_held_data_i(slot_held_data),
       .prot_r_valid_o(prot_r_valid_o),
       .prot_r_ready_i(prot_r_ready_i),
       .prot_r_o(prot_r_o),

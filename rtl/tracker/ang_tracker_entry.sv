@@ -96,6 +96,7 @@ module ang_tracker_entry
     output logic    [    MacWidth-1:0] mac_expected_o,
     output logic                       drop_o,
     output logic                       check_retry_o,
+    output logic                       check_pass_o,
     output logic                       ml_retry_o,
     output logic                       pol_request_o,
     output logic                       rd_request_o,
@@ -368,6 +369,13 @@ module ang_tracker_entry
   assign mac_expected_o = mac_expected_q;
   assign drop_o = flags_q.discard || flags_q.fail;
   assign check_retry_o = flags_q.check_retry;
+
+  // a check pad is compared where its expected mac is kept
+  logic pad_match;
+  assign pad_match = (pad_mac_i == mac_expected_q);
+  assign check_pass_o = pad_check_rsp_i && pad_idx_i == TrackerIdxWidth'(Idx) && pad_match
+                        && flags_q.check_retry;
+
   assign ml_retry_o = flags_q.ml_retry;
   assign strb_o = strb;
   // a write whose counter update failed contains its key id whatever the policy
@@ -413,7 +421,7 @@ module ang_tracker_entry
       .pad_tweak_rsp_i(pad_tweak_rsp_i),
       .pad_check_rsp_i(pad_check_rsp_i),
       .pad_idx_i(pad_idx_i),
-      .pad_check_match_i(pad_mac_i == mac_expected_q),
+      .pad_check_match_i(pad_match),
       .pad_ctr_rsp_i(pad_ctr_rsp_i),
       .ctr_sent_i(ctr_sent_i),
       .ctr_idx_i(ctr_idx_i),

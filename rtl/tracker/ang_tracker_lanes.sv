@@ -83,6 +83,8 @@ module ang_tracker_lanes
 
     output slot_t                   slot_o,
     output logic  [  DataWidth-1:0] slot_data_o,
+    output logic                    slot_lane_o,
+    output logic  [  DataWidth-1:0] slot_held_data_o,
     output logic                    slot_internal_o,
     output logic                    rob_next_valid_o,
     output logic  [RobIdxWidth-1:0] rob_next_idx_o
@@ -276,16 +278,20 @@ module ang_tracker_lanes
   assign port_data_o = port_data_q;
   assign buffer_read_data_o = buffer_read_data;
 
+  // the lane result passes one select on its way to the read data, apart
+  // from the data held in the unit
   always_comb begin
     unique case (slot_q[0].source)
-      SrcLane:   slot_data_o = lane_result_i.data;
-      SrcPark:   slot_data_o = park_read_data_o;
-      SrcBuffer: slot_data_o = buffer_read_data;
-      SrcPort:   slot_data_o = port_data_q;
-      SrcCtr:    slot_data_o = ctr_data_i;
-      default:   slot_data_o = '0;
+      SrcPark:   slot_held_data_o = park_read_data_o;
+      SrcBuffer: slot_held_data_o = buffer_read_data;
+      SrcPort:   slot_held_data_o = port_data_q;
+      SrcCtr:    slot_held_data_o = ctr_data_i;
+      default:   slot_held_data_o = '0;
     endcase
   end
+
+  assign slot_lane_o = (slot_q[0].source == SrcLane);
+  assign slot_data_o = slot_lane_o ? lane_result_i.data : slot_held_data_o;
 
   assign slot_internal_o = (slot_q[0].kind == EvIntRead)
                            || (slot_q[0].kind == EvDrop && slot_q[0].client != ClientUser);

@@ -98,6 +98,8 @@ module ang_tracker_ops
 
     output slot_t                   slot_o,
     output logic  [  DataWidth-1:0] slot_data_o,
+    output logic                    slot_lane_o,
+    output logic  [  DataWidth-1:0] slot_held_data_o,
     output logic                    slot_internal_o,
     output logic                    rob_next_valid_o,
     output logic  [RobIdxWidth-1:0] rob_next_idx_o,
@@ -115,6 +117,7 @@ module ang_tracker_ops
 
   // entry state seen here
   logic [Num-1:0] valid, short, table_line, drop, check_retry, ml_retry, contain, internal_busy;
+  logic [Num-1:0] check_pass;
   logic [Num-1:0] sweep, read_retry;
   logic [Num-1:0] entry_epoch;
   logic [Num-1:0][LineIdxWidth-1:0] line;
@@ -180,7 +183,7 @@ module ang_tracker_ops
   logic [BufferIdxWidth-1:0] beat_buffer;
 
   logic [TrackerIdxWidth-1:0] pad_idx, meta_idx;
-  logic pad_tweak_rsp, pad_check_rsp, pad_check_match;
+  logic pad_tweak_rsp, pad_check_rsp;
 
   // trackers
 
@@ -287,6 +290,7 @@ module ang_tracker_ops
         .mac_expected_o(mac_expected[i]),
         .drop_o(drop[i]),
         .check_retry_o(check_retry[i]),
+        .check_pass_o(check_pass[i]),
         .ml_retry_o(ml_retry[i]),
         .pol_request_o(pol_request[i]),
         .rd_request_o(rd_request[i]),
@@ -408,7 +412,6 @@ module ang_tracker_ops
   assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
   assign pad_check_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCheck);
   assign pad_ctr_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCounter);
-  assign pad_check_match = (trunc56(pad_rsp_i.block) == mac_expected[pad_idx]);
 
   // one step launch per cycle into the lanes, the timeline or the mac
 
@@ -647,6 +650,8 @@ module ang_tracker_ops
       .buffer_busy_o(buffer_busy_o),
       .slot_o(slot_o),
       .slot_data_o(slot_data_o),
+      .slot_lane_o(slot_lane_o),
+      .slot_held_data_o(slot_held_data_o),
       .slot_internal_o(slot_internal_o),
       .rob_next_valid_o(rob_next_valid_o),
       .rob_next_idx_o(rob_next_idx_o)
@@ -823,7 +828,7 @@ module ang_tracker_ops
   logic retry_check_pass, retry_meta_pass, retry_ctr_pass, retry_read_pass;
   logic [RetryCountWidth-1:0] retry_pending_q, retry_pending;
 
-  assign retry_check_pass = pad_check_rsp && pad_check_match && check_retry[pad_idx];
+  assign retry_check_pass = |check_pass;
   assign retry_meta_pass = meta_rd_rsp_valid_i && !meta_rd_rsp_i.err && ml_retry[meta_idx];
   assign retry_ctr_pass = result_valid && result_match && check_retry[result_idx];
   assign retry_read_pass = data_rd_rsp_valid_i && !port_drop && !data_rd_rsp_i.err

@@ -26,6 +26,9 @@ module ang_tracker_rob
     input logic                        complete_poison_i,
     input logic                        complete_zero_i,
     input logic      [  DataWidth-1:0] complete_data_i,
+    input logic                        complete_lane_i,
+    input logic      [  DataWidth-1:0] complete_lane_data_i,
+    input logic      [  DataWidth-1:0] complete_held_data_i,
 
     output logic    prot_r_valid_o,
     input  logic    prot_r_ready_i,
@@ -232,7 +235,7 @@ module ang_tracker_rob
     end else begin
       unique case (out_src_q)
         SrcDirect: begin
-          prot_r_o.data   = complete_data_i;
+          prot_r_o.data   = complete_lane_i ? complete_lane_data_i : complete_held_data_i;
           prot_r_o.resp   = complete_resp_i;
           prot_r_o.poison = complete_poison_i;
         end
@@ -324,6 +327,9 @@ module ang_tracker_rob
 
   `ANG_ASSERT_HANDSHAKE(rob_prot_r, prot_r_valid_o, prot_r_ready_i, prot_r_o)
   `ANG_ASSERT(rob_alloc_has_entry, alloc_i |-> head_valid_o)
+  `ANG_ASSERT(
+      rob_complete_parts,
+      complete_valid_i |-> complete_data_i == (complete_lane_i ? complete_lane_data_i : complete_held_data_i))
   `ANG_ASSERT(rob_direct_completes, direct_take |=> complete_valid_i && complete_idx_i == $past
                                     (next_idx_i))
   `ANG_ASSERT_ONEHOT0(rob_one_tail_per_id, tail_match)
