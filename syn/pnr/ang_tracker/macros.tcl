@@ -35,13 +35,15 @@ foreach entry [lsort -dictionary -index 0 $macros] {
   dict lappend memories $memory $inst
 }
 
-# Rows from bottom to top, each a list of memories. The line park, tweak and
-# write buffer feed the lane issue mux, so they share a row.
+# Rows from bottom to top, each a list of memories. The memories of a braced
+# group alternate tile by tile, so that column c of the write buffer and of
+# the line park face one channel. Both feed the lane payload and the read
+# data, whose ports lie on the top edge above that channel (pins.tcl).
 set plan {
   {u_crypto.gen_sweep_store.u_sweep_store.u_sweep_data u_crypto.gen_tag_queue.u_tag_data}
   {u_crypto.u_commit_data u_rob.u_data}
-  {u_ops.u_lanes.u_buffer u_ops.u_lanes.u_park u_ops.u_lanes.u_tweak}
   {u_ops.gen_ctr.u_ctr.u_keystream u_ops.gen_ctr.u_ctr.u_pad}
+  {{u_ops.u_lanes.u_buffer u_ops.u_lanes.u_park} u_ops.u_lanes.u_tweak}
 }
 
 # Tiles go in pairs, the first mirrored (MY) and the second not (R0), so both
@@ -76,12 +78,26 @@ set rows {}
 set heights 0
 foreach memories_of_row $plan {
   set row {}
-  foreach memory $memories_of_row {
-    if {![dict exists $memories $memory]} {
-      error "no macros of memory $memory"
+  foreach group $memories_of_row {
+    set columns {}
+    foreach memory $group {
+      if {![dict exists $memories $memory]} {
+        error "no macros of memory $memory"
+      }
+      lappend columns [dict get $memories $memory]
+      dict unset memories $memory
     }
-    lappend row {*}[dict get $memories $memory]
-    dict unset memories $memory
+    set count [llength [lindex $columns 0]]
+    foreach tiles $columns {
+      if {[llength $tiles] != $count} {
+        error "memories $group differ in their tile count"
+      }
+    }
+    for {set column 0} {$column < $count} {incr column} {
+      foreach tiles $columns {
+        lappend row [lindex $tiles $column]
+      }
+    }
   }
   if {[row_width $row $channel $pair_gap] > $room} {
     error "macro row of $memories_of_row is wider than the core"
