@@ -22,19 +22,20 @@ pnr_params_ang_regs := -GMcacheKiB=8
 pnr_params_ang_mcache := -GMcacheKiB=8
 pnr_params_ang_tree := -GMcacheKiB=8
 
-pnr_work = $(PNR_DIR)/$(1)
-pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+# a second argument names another work folder than that of the layout
+pnr_work = $(or $(2),$(PNR_DIR)/$(1))
+pnr_results = $(call pnr_work,$(1),$(2))/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/$(1)/config.mk) \
-  WORK_HOME=$(call pnr_work,$(1)) \
+  WORK_HOME=$(call pnr_work,$(1),$(2)) \
   OPENROAD_EXE=$(PNR_EXE) \
-  SYNTH_NETLIST_FILES=$(call pnr_work,$(1))/$(1)_synth.v \
+  SYNTH_NETLIST_FILES=$(call pnr_work,$(1),$(2))/$(1)_synth.v \
   NUM_CORES=$(PNR_THREADS) \
   PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl)
 
 # the netlist is copied in by the synth step; later steps must not rerun it
-pnr_keep_netlist = -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+pnr_keep_netlist = -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
@@ -61,5 +62,31 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  $(PNR_EXE) -no_init -exit syn/pnr/report.tcl > $(call pnr_work,$*)/timing.log 2>&1
 	python3 syn/pnr/summary.py $* $(call pnr_work,$*) $(call pnr_work,$*)/logs/asap7/$*/base \
 	  $(call pnr_results,$*)
+
+# the flow up to global placement, and the port paths there at each corner,
+# to try a change in a few minutes before a whole layout
+PLACE_DIR = $(abspath $(BUILD_DIR))/place
+place_work = $(PLACE_DIR)/$(1)
+
+.PHONY: $(addprefix place-,$(PNR_UNITS))
+
+$(addprefix place-,$(PNR_UNITS)): place-%:
+	@test -n "$(pnr_files_$*)" || { echo "no file list for $*"; exit 1; }
+	@test -x "$(PNR_EXE)" || { echo "$(PNR_BIN) not found"; exit 1; }
+	@rm -rf $(addprefix $(call place_work,$*)/,logs objects reports results place_WC.txt place_BC.txt)
+	@mkdir -p $(call place_work,$*)
+	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*),$(call place_work,$*)/$*_synth.v) \
+	  > $(call place_work,$*)/synth.log 2>&1
+	$(call pnr_flow,$*,$(call place_work,$*)) synth > $(call place_work,$*)/flow.log 2>&1 \
+	  && $(call pnr_flow,$*,$(call place_work,$*)) $(call pnr_keep_netlist,$*,$(call place_work,$*)) \
+	  $(call pnr_results,$*,$(call place_work,$*))/3_3_place_gp.odb >> $(call place_work,$*)/flow.log 2>&1 \
+	  || { tail -n 30 $(call place_work,$*)/flow.log; exit 1; }
+	PNR_RESULTS=$(call pnr_results,$*,$(call place_work,$*)) PNR_LIBS='$(SLOW_LIBS) $(MACRO_LIBS)' \
+	  PNR_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl PNR_REPORT=$(call place_work,$*)/place_WC.txt \
+	  $(PNR_EXE) -no_init -exit syn/pnr/place_report.tcl > $(call place_work,$*)/timing_WC.log 2>&1
+	PNR_RESULTS=$(call pnr_results,$*,$(call place_work,$*)) PNR_LIBS='$(FAST_LIBS) $(MACRO_LIBS)' \
+	  PNR_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl PNR_REPORT=$(call place_work,$*)/place_BC.txt \
+	  $(PNR_EXE) -no_init -exit syn/pnr/place_report.tcl > $(call place_work,$*)/timing_BC.log 2>&1
+	@head -n 12 $(call place_work,$*)/place_WC.txt $(call place_work,$*)/place_BC.txt
 
 include tools/eq.mk
