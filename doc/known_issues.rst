@@ -10,41 +10,37 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``ang_tracker`` does not pass layout. Its layout with the reset release
-  timed and each corner timed alone, on the RTL and constraints of
-  ``a1bad21`` (before the read data split moved to 70 % for ``ang_aes``),
-  routed every net with no DRC or antenna violation and met every reset
-  check (recovery +110.0 ps, removal +96.5 ps at ``WC``, 25,967 reset pins),
-  but missed setup by -395.5 ps at ``WC`` and -156.8 ps at ``BC`` and hold by
-  -0.1 ps at ``BC``. It has 465,346 cells after synthesis, 798,150 after
-  layout (about 258,000 of them hold buffers) and 63 macros. The worst paths
-  at ``WC`` run from ``payload_source_q`` to ``lane_payload_o`` (-395.5 ps),
-  from the commit queue's read pointer to ``data_wr_req_valid_o``
-  (-387.6 ps), from ``lane_result_i`` to ``prot_r_o`` (-366.8 ps) and from
-  ``pad_rsp_i`` into the entries' request registers (-266 ps), each a port
-  path that lost 440 to 690 ps against synthesis. No single
-  ``make pnr-ang_tracker`` call gave these figures: the detailed route of
-  the first run left violations at two register file tiles whose pin edges
-  lay 60 nm from an M5 strap, which ``syn/pnr/ang_tracker/macros.tcl`` now
-  keeps 0.6 um clear, and the run was then resumed by hand from the macro
-  placement and again from the detailed route after the router ran out of
-  memory beside other jobs. ``make eq-ang_tracker`` was stopped after
-  1,200 s of its 3,600 s budget with no answer, so the routed tracker is not
-  proved equal to its RTL. Synthesized alone at the slow corner
-  (``make synth-unit UNIT=ang_tracker``), this revision's tracker meets
-  setup by +119.4 ps, and 16 groups of paths lie below +250 ps
-  (``doc/layout.rst``, Timing of ang_tracker before layout). The fix is in
-  the tracker's RTL, by registering the port paths above.
+- ``ang_tracker`` does not pass layout. Its last complete layout, on the RTL
+  and constraints of ``a1bad21`` with the reset release timed and each corner
+  timed alone, routed every net with no DRC or antenna violation and met
+  every reset check (recovery +110.0 ps, removal +96.5 ps at ``WC``, 25,967
+  reset pins), but missed setup by -395.5 ps at ``WC`` and -156.8 ps at
+  ``BC`` and hold by -0.1 ps at ``BC``, with 465,346 cells after synthesis,
+  798,150 after layout (about 258,000 of them hold buffers) and 63 macros.
+  No single ``make pnr-ang_tracker`` call gave these figures, because that
+  run was resumed by hand twice, and ``make eq-ang_tracker`` was stopped
+  after 1,200 s without an answer. The RTL and pin placement of ``2ead474``
+  shorten its four worst port paths (``doc/layout.rst``, Port paths of
+  ang_tracker). ``make pnr-ang_tracker`` on that revision reached the
+  detailed route, and after global routing, timed by hand at each corner
+  alone, it misses setup at ``WC`` by -267.8 ps (line intake, from
+  ``rd_line_i`` to ``walk_req_ready_o``), -183.6 ps (``pad_rsp_i`` to the
+  count of retry passes) and -104.7 ps (``lane_result_i`` to ``prot_r_o``),
+  and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). Its routed figures and
+  its equivalence are not in this list. The ports of the line intake are
+  not constrained to one edge yet, and synthesis appears to merge the
+  reorder buffer's choice of the lane result into the slot data, which runs
+  across the unit.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
   for ``ang_front``, ``ang_aes`` and ``ang_regs`` (revision ``ac628d9``),
   which met every split. ``make boundary-ang_tracker`` met every split on
   the tracker of ``74bd4e3`` under the present shares (least +83 ps, line
-  intake) and on the tracker of this revision under the shares before the
+  intake) and on the tracker of ``be6dcf8`` under the shares before the
   read data split moved to 70 % for ``ang_aes`` (least +153 ps, +162 ps at
-  ``reenc_wr_req_ready_i``). The tracker of this revision was not run under
-  the present shares, and the other units were not run again. Hold across a
+  ``reenc_wr_req_ready_i``). The tracker of this revision was not run by
+  ``make boundary-ang_tracker``, and the other units were not run again. Hold across a
   unit boundary has no budget, and the check times without wires.
   ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the pad
   lane's crypto share in the top, because the requesters count on the fixed

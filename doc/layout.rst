@@ -18,6 +18,16 @@ which holds the synthesized netlist and its statistics, the flow's ``logs``,
 ``reports`` and ``results`` folders, the slack file and a one-line summary.
 The target fails when any check below fails or any figure is missing.
 
+``make place-<unit>`` synthesizes a unit the same way and runs the flow only
+up to global placement, in ``$(BUILD_DIR)/place/<unit>``. It then times the
+placed design at each corner alone, with wires estimated from the placement
+and ideal clocks, and lists the worst slack of the paths through each port in
+``place_WC.txt`` and ``place_BC.txt`` (``syn/pnr/place_report.tcl``). The
+tracker takes about 15 minutes to get there on four threads. The repairs
+after placement are not run, so these slacks are lower than those of a
+routed layout on paths inside the unit, but a port path whose pins lie far
+from its logic shows its wires already.
+
 ``make eq-<unit>`` proves the routed netlist of a unit equal to its RTL, and
 ``make eq`` does so for every unit. Each needs the results of
 ``make pnr-<unit>`` in the same build folder, including the stages that
@@ -52,7 +62,9 @@ macro halo                  2 um by 2 um
 core utilization            45 %, aspect ratio 1, but 40 % for
                             ``ang_mcache`` and ``ang_tree``
 placement density           0.60
-pin placement               every track of M4 and M5
+pin placement               every track of M4 and M5, and for
+                            ``ang_tracker`` the ports of two listed paths on
+                            the top edge (``syn/pnr/ang_tracker/pins.tcl``)
 hold margin                 10 ps
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
 macro placement             automatic, but ``ang_policy`` is placed by
@@ -151,13 +163,17 @@ row    memories                                                        tiles
 =====  ==============================================================  =====
 1      ``u_sweep_store``, ``u_tag_data``                               19
 2      ``u_commit_data``, ``u_rob.u_data``                             16
-3      ``u_buffer``, ``u_park``, ``u_tweak``                           18
-4      ``u_keystream``, ``u_pad``                                      10
+3      ``u_keystream``, ``u_pad``                                      10
+4      ``u_buffer`` and ``u_park`` alternating, then ``u_tweak``        18
 =====  ==============================================================  =====
 
-The line park, the tweak store and the write buffer all feed the lane issue
-mux, so they share a row. A memory's tiles stand side by side, so its
-address and control nets run along the row. Every macro gets the same track
+The write buffer and the line park both feed the lane payload and the read
+data of ``prot_r_o``, bit for bit, so their tiles alternate in the top row:
+column c of the buffer and column c of the park form one pair, and the select
+of line bits 64c to 64c+63 lies in the channel between them, below the ports
+of those bits (Pin placement of ang_tracker). The tweak store's pair ends the
+row. In the other rows a memory's tiles stand side by side, so its address
+and control nets run along the row. Every macro gets the same track
 alignment as in ``ang_policy``.
 
 The macros block M1 to M4 only. A row is therefore crossed on M5 and M7 over
@@ -169,8 +185,48 @@ routing stopped with congestion along the widest pair. A channel of 20 um
 leaves rows of 16 um between the halos, long enough for taps.
 
 The script stops with an error if a macro is not a register file, if a
-memory has no row, if a row is wider than the core less 18 um on each side,
-or if the rows would be less than 18 um apart.
+memory has no row, if memories that alternate have different tile counts, if
+a row is wider than the core less 18 um on each side, or if the rows would be
+less than 18 um apart.
+
+Pin placement of ang_tracker
+----------------------------
+
+The pins of every unit are placed by the router for the least wire length,
+on every track of M4 and M5. Each unit is laid out alone, so any edge can
+take any port. In the tracker, two listed paths cross the unit on a small
+share of the period: the read data, from the payload registers and the
+tiles of the write buffer and the line park to ``lane_payload_o`` (10 %
+from ``data_rd_rsp_*``), and the last round, from ``lane_result_*`` to
+``prot_r_*`` (20 %). Their ports are therefore placed on the top edge of the
+die, next to the top macro row, by ``syn/pnr/ang_tracker/pins.tcl`` before
+the router places the pins:
+
+===============================  ===============================================
+ports                            place
+===============================  ===============================================
+line bits 64c to 64c+63 of       top edge, over the x span of buffer tile c and
+``data_rd_rsp_i``,               park tile c
+``reenc_rd_rsp_i``,
+``lane_payload_o``,
+``lane_result_i`` and
+``prot_r_o``
+tweak of ``lane_payload_o``      top edge, over the two tweak tiles
+other bits of these ports,       top edge, anywhere
+``data_rd_rsp_valid_i``,
+``reenc_rd_rsp_valid_i``,
+``lane_issue_valid_o``,
+``lane_issue_o``,
+``lane_result_valid_i``,
+``prot_r_valid_o``
+every other port                 any edge
+===============================  ===============================================
+
+The script finds the tiles by their instance names and checks the width of
+each port it splits, because the offset of the line data inside each port
+follows from the port's struct. It stops with an error if a tile is missing
+or a width differs. About 2,700 pins go to the top edge, 320 of them over
+each pair of about 37 um.
 
 Constraints
 -----------
@@ -1219,6 +1275,109 @@ that the test tried, so that its worst first beat fell from 25 to 24 cycles
 over memory latency. The test now starts its writes every 5 cycles (196
 rounds) and reaches 25 again.
 
+Port paths of ang_tracker
+-------------------------
+
+The layout of the tracker on the RTL and constraints of ``a1bad21``, with
+the release of ``rst_ni`` timed and each corner timed alone, routed every net
+with no DRC or antenna violation and met every reset check, but missed setup
+by -395.5 ps at ``WC`` and -156.8 ps at ``BC``. Its worst paths at ``WC`` were
+port paths of listed splits, each 440 to 690 ps worse than in synthesis:
+
+=====================================================================  ==========
+path                                                                   slack (ps)
+=====================================================================  ==========
+``u_ops.u_lanes.payload_source_q`` to ``lane_payload_o`` (read data)   -395.5
+commit queue read pointer to ``data_wr_req_valid_o`` (memory request)  -387.6
+``lane_result_i`` to ``prot_r_o`` (last round)                         -366.8
+``pad_rsp_i`` to the entries' request registers                        -266
+=====================================================================  ==========
+
+The RTL and the layout scripts were then changed so that these paths stay
+short on the die:
+
+* the lane payload is one and-or level over the write buffer, the line park
+  and a payload register that takes the port data or the keystream input;
+* every line of the commit queue keeps a copy of its lock's stored flag, and
+  the write valid reads the copy at the queue's read pointer instead of the
+  lock table through the head's lock;
+* every entry compares a check pad with its own expected MAC and reports its
+  own retry pass, so the pad is sent to the entries once and no 112-way
+  select of expected MACs is left;
+* the reorder buffer takes the lane result apart from the slot data held in
+  the unit and chooses between them last;
+* the ports of the read data and the last round sit on the top edge above
+  the alternating tiles of the write buffer and the line park (Pin placement
+  of ang_tracker).
+
+No cycle was added to any path. ``make test-top-perf`` still gives a first
+beat of 14 and 18 cycles over memory latency, ``make test-top-perf-minimal``
+14, ``make test-top-counter-perf`` 8 with hits, and ``make
+test-top-lane-turn`` 25 cycles at most.
+
+``make synth-unit UNIT=ang_tracker FILES=rtl/tracker/tracker.f`` meets setup
+by +162.5 ps with 469,713 cells on the RTL of ``e3af638``, against +133.1 ps
+with 467,104 cells on that of ``be6dcf8`` in a run of the same day (hold
++6.7 ps, total negative slack 0 in both). The worst path of both runs is
+``reenc_wr_req_ready_i`` into the sweep store's ``due_q``, which these changes
+do not touch.
+
+After global placement, timed by the report of ``make place-<unit>`` at each
+corner alone, the paths compare as follows (slack in ps). The first columns
+are the flow run up to global placement on the RTL and scripts of
+``be6dcf8``, the others the global placement of ``make pnr-ang_tracker`` on
+revision ``2ead474``.
+
+=====================================================  =======  =======  =======  =======
+path                                                   WC       WC       BC       BC
+                                                       before   after    before   after
+=====================================================  =======  =======  =======  =======
+any path to ``lane_payload_o``                         -340.5   +88.7    -2.5     +306.4
+any path to ``data_wr_req_valid_o``                    -131.9   +460.7   +453.9   +742.5
+``lane_result_i`` to ``prot_r_o``                      -416.3   -280.7   -83.6    -27.5
+``pad_rsp_i`` to the entries' registers                -460.8   -215.1   +273.3   +405.5
+``pad_rsp_i`` to any register                          -460.8   -261.3   +273.3   +376.8
+worst setup of the unit                                -480.8   -398.4   -83.6    -27.5
+total negative setup slack (ns)                        -1,930   -596     -1.5     -0.1
+=====================================================  =======  =======  =======  =======
+
+The repairs after placement are not part of these figures, which is why the
+unit as a whole is far below zero there. The read data and the memory request
+now meet their budgets with room at placement. The last round still runs
+from its input pin down to the reorder buffer's select and back up to
+``prot_r_o``. Its first gate is that of the slot data, which also drives the
+stores across the unit: the reorder buffer's own choice of the lane result
+equals the slot data, and synthesis appears to have merged the two. The pads' worst path now ends at the count of
+retry passes (``u_ops.retry_pending_q``), through the OR of the 112 passes.
+
+The same run was also timed after global routing (``5_1_grt.odb``), with the
+repairs of the clock tree and of the global route in place, each corner alone
+with wires estimated from the placement and the port clock given that
+corner's earliest and latest arrival of ``clk`` as in the sign-off report.
+This was a query by hand, not a make target. Slack is in ps.
+
+=====================================================  =======  =======
+path                                                   WC       BC
+=====================================================  =======  =======
+any path to ``lane_payload_o``                         +57.9    +263.7
+any path to ``data_wr_req_valid_o``                    +220.4   +610.9
+``lane_result_i`` to ``prot_r_o``                      -104.7   +96.2
+``pad_rsp_i`` to any register                          -183.6   +434.8
+``rd_line_i`` to the intake's readies                  -267.8   +82.4
+worst setup of the unit                                -267.8   +82.4
+worst hold of the unit                                 +64.0    +3.0
+=====================================================  =======  =======
+
+The clock reaches the registers between 414.9 and 453.6 ps at ``WC`` and
+between 259.9 and 292.0 ps at ``BC``. The repair after the clock tree found
+68,044 ends that missed hold against the single latency of the layout
+(Constraints) and added 104,330 hold buffers, and the repair after global
+routing added 39,769 more. The worst path of the unit is now the line intake,
+from ``rd_line_i`` through the intake's arbiter to ``walk_req_ready_o``, whose
+ports the router placed on opposite edges: ``rd_line_i`` on the bottom and
+right edges, ``walk_req_ready_o`` on the right and the other three readies on
+the top. The ports of that split were not constrained.
+
 Equivalence
 -----------
 
@@ -1248,10 +1407,11 @@ RTL.
 Not run
 -------
 
-``ang_tracker`` has not been laid out with the release of ``rst_ni`` timed,
-nor with each corner timed against its own tree. Its last layout is that of
-Placement of ang_tracker, and it has no equivalence result (see
-Equivalence). The default top is timed with the reset as an ideal net only
+The last complete layout of ``ang_tracker`` is that of the RTL of
+``a1bad21`` (Port paths of ang_tracker), and it has no equivalence result.
+Of the layout of revision ``2ead474``, only the stages up to global routing
+were timed, and its routed timing, router DRC and equivalence are not given
+here. Its line intake ports were left to the router's placement. The default top is timed with the reset as an ideal net only
 (Reset release), and no layout times the wiring of ``rst_ni`` from the pin
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.

@@ -193,8 +193,13 @@ one and hold by -0.1 ps at the fast one, and `make eq-ang_tracker` was
 stopped without an answer after 1,200 s. The run was resumed by hand twice,
 so no single `make pnr-ang_tracker` call gave these figures. Synthesized
 alone at the slow corner (`make synth-unit UNIT=ang_tracker`), this
-revision's tracker meets setup by +119.4 ps, less than layout costs it
-(`doc/known_issues.rst`).
+revision's tracker meets setup by +162.5 ps. Its read data and last round
+ports now sit on the top edge beside the register files that feed them, and
+its layout on this revision, timed by hand after global routing, still
+misses the slow corner by -267.8 ps on the line intake. There the read data
+and memory request paths that failed before meet their budgets, and the
+last round and the pad response miss by -104.7 and -183.6 ps
+(`doc/layout.rst`, Port paths of ang_tracker; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the RTL of `965b135`, before this revision's tracker, memory port and
