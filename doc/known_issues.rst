@@ -21,13 +21,18 @@ Open items
   run was resumed by hand twice, and ``make eq-ang_tracker`` was stopped
   after 1,200 s without an answer. The RTL and pin placement of ``2ead474``
   shorten its four worst port paths (``doc/layout.rst``, Port paths of
-  ang_tracker). ``make pnr-ang_tracker`` on that revision reached the
-  detailed route, and after global routing, timed by hand at each corner
+  ang_tracker). ``make pnr-ang_tracker`` on that revision (76 minutes on
+  four threads) routed every net but left 9 router DRC violations on M4 at
+  the pin edges of two register file tiles (``u_rob.u_data`` column 3 and
+  ``u_keystream`` column 1) after three rounds of routing the faulty nets
+  again, and extraction stopped on 3 shorts among them, so it has no routed
+  timing and ``make eq-ang_tracker`` was not run. Both pin edges lie over
+  2.8 um from the nearest M5 strap, so the cause is not the one that
+  ``macros.tcl`` guards against. After global routing, timed by hand at each corner
   alone, it misses setup at ``WC`` by -267.8 ps (line intake, from
   ``rd_line_i`` to ``walk_req_ready_o``), -183.6 ps (``pad_rsp_i`` to the
   count of retry passes) and -104.7 ps (``lane_result_i`` to ``prot_r_o``),
-  and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). Its routed figures and
-  its equivalence are not in this list. The ports of the line intake are
+  and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). The ports of the line intake are
   not constrained to one edge yet, and synthesis appears to merge the
   reorder buffer's choice of the lane result into the slot data, which runs
   across the unit.

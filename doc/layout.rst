@@ -1409,9 +1409,13 @@ Not run
 
 The last complete layout of ``ang_tracker`` is that of the RTL of
 ``a1bad21`` (Port paths of ang_tracker), and it has no equivalence result.
-Of the layout of revision ``2ead474``, only the stages up to global routing
-were timed, and its routed timing, router DRC and equivalence are not given
-here. Its line intake ports were left to the router's placement. The default top is timed with the reset as an ideal net only
+The layout of revision ``2ead474`` (``make pnr-ang_tracker``, 76 minutes on
+four threads) routed every net with 724,148 standard cells after global
+routing, but its detailed route left 9 violations on M4 at the pin edges of
+``u_rob.u_data`` column 3 and ``u_keystream`` column 1 after three rounds of
+routing the faulty nets again. Extraction then stopped on 3 shorts, so the
+run has no routed timing, and ``make eq-ang_tracker`` was not run on it. Its
+line intake ports were left to the router's placement. The default top is timed with the reset as an ideal net only
 (Reset release), and no layout times the wiring of ``rst_ni`` from the pin
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.

@@ -195,7 +195,8 @@ so no single `make pnr-ang_tracker` call gave these figures. Synthesized
 alone at the slow corner (`make synth-unit UNIT=ang_tracker`), this
 revision's tracker meets setup by +162.5 ps. Its read data and last round
 ports now sit on the top edge beside the register files that feed them, and
-its layout on this revision, timed by hand after global routing, still
+its layout on this revision left 9 router DRC violations at two register
+file tiles, so it has no routed timing. Timed by hand after global routing, it
 misses the slow corner by -267.8 ps on the line intake. There the read data
 and memory request paths that failed before meet their budgets, and the
 last round and the pad response miss by -104.7 and -183.6 ps
