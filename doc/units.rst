@@ -121,10 +121,11 @@ taken only when a tracker of its kind is free and its holding register is
 free or leaving. Internal operations have one tracker reserved for each
 client and share the rest. A walk is always taken as a table line read, and
 the operation, data and strobes of ``walk_req`` are ignored (assertion
-``intake_walk_reads_only``). A taken operation waits in its holding register
-until its line lock is granted. User and internal operations have a holding
-register each, and the internal one goes first into the lock table, so a user
-operation stalled on a full lock set never holds back a walk or a command.
+``intake_walk_reads_only``). A taken operation waits in its holding register,
+or in the park described under Line locks, until its line lock is granted.
+User and internal operations have a holding register each, and the internal
+one goes first into the lock table, so a user operation stalled on a full
+lock set never holds back a walk or a command.
 
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the
@@ -149,6 +150,39 @@ until it falls (assertion ``tracker_hold_page_stable``).
 A tracker released while its pool has no free tracker is offered to the
 intake in the next cycle, ahead of the pool's registered free list (assertion
 ``alloc_no_head_none_free``).
+
+Line locks
+~~~~~~~~~~
+
+The lock table has 32 sets of 8 ways. Bits 4:0 of a line's index give its
+set, with the higher bits folded onto them: index bit 5 onto set bit 0, and
+bit i of the page number onto set bit 4 - (i mod 5). Neighbouring pages
+therefore differ in the high set bits and the lines of one page in the low
+ones. For example, line k of 32 aligned neighbouring pages, lines 0 to 7 of
+four such pages, and 32 lines at a stride of 2 KiB, 4 KiB or any larger power
+of two from an aligned start each fall in 32 different sets. A way holds the
+rest of the line index as its tag. The fold is linear in the tag, so a set
+and a tag name exactly one line, which makes the same-line checks exact, and
+an entry gives its line back.
+
+In every set five ways take user operations, and one each is reserved for
+walks, sweeps and commands. User reads of one line share one entry until a
+write of the line arrives, and a write waits for every older holder of its
+line, and a read for every older write of its line.
+
+Three registers look up the table, and one operation enters it per cycle, in
+this order: the internal holding register, the oldest parked user operation
+and the user holding register. A user operation that finds no way in its set
+moves from the user holding register to a park of four entries, and so does
+one whose set already has an operation parked, which keeps the user
+operations of a set in their order. Later user operations of other sets
+therefore pass a full set. Only the oldest parked operation looks up its
+set, and it takes a free way without joining a shared read entry. The user
+holding register waits only while the park is full or another register
+enters the table in the same cycle (assertion
+``tracker_user_hold_waits_for_slot``), and a user operation never enters
+while one of its set is parked (assertion ``tracker_park_keeps_set_order``).
+Parked operations count in ``epoch_busy_o``.
 
 Launches
 ~~~~~~~~
