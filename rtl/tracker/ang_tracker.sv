@@ -156,6 +156,7 @@ module ang_tracker
   logic [LockSetWidth-1:0] stage_set;
   logic [LockTagWidth-1:0] stage_tag, insert_tag;
   logic [1:0] intake_epoch_busy;
+  logic ctr_crowded;
 
   ang_tracker_intake u_intake (
       .clk_i(clk_i),
@@ -183,6 +184,7 @@ module ang_tracker
       .border_line_ready_i(border_line_ready),
       .border_burst_i(border_burst),
       .buffer_busy_i(buffer_busy),
+      .ctr_crowded_i(ctr_crowded),
       .free_valid_i(free_valid),
       .free_idx_i(free_idx),
       .read_take_o(read_take),
@@ -338,6 +340,7 @@ module ang_tracker
       .ctr_req_o(ctr_req_o),
       .ctr_rsp_valid_i(ctr_rsp_valid_i),
       .ctr_rsp_i(ctr_rsp_i),
+      .ctr_crowded_o(ctr_crowded),
       .ctr_mac_valid_o(ctr_mac_valid),
       .ctr_mac_ready_i(ctr_mac_ready),
       .ctr_mac_o(ctr_mac),

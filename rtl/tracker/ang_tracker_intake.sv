@@ -37,6 +37,7 @@ module ang_tracker_intake
     input logic                     border_line_ready_i,
     input logic [BurstIdxWidth-1:0] border_burst_i,
     input logic                     buffer_busy_i,
+    input logic                     ctr_crowded_i,
 
     // trackers freed by the line operations
     input logic [NumFree-1:0]                      free_valid_i,
@@ -308,9 +309,11 @@ module ang_tracker_intake
   end
 
   assign source_request[SrcRead] = read_valid && user_read_valid && rob_head_valid_i
-                                   && hold_free[HoldUser] && !init_blocked[SrcRead];
+                                   && hold_free[HoldUser] && !init_blocked[SrcRead]
+                                   && !ctr_crowded_i;
   assign source_request[SrcWrite] = write_valid_q && user_write_valid && border_line_ready_i
-                                    && hold_free[HoldUser] && !init_blocked[SrcWrite];
+                                    && hold_free[HoldUser] && !init_blocked[SrcWrite]
+                                    && !ctr_crowded_i;
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
     assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
                                             && !(int_is_write[client] && buffer_busy_i)
