@@ -142,7 +142,7 @@ a cover task, which passed, that reaches the case the property is about.
        its entry alone, and reader counts match the entries. A set and a tag
        name exactly one line, and every entry gives back the line it holds
      - ``ang_tracker_lock``
-     - 2 sets, 6 ways of which 3 user ways, 3 lookups, 4 user reads, 4 line
+     - 2 sets, 6 ways of which 3 user ways, 7 lookups, 4 user reads, 4 line
        tags
      - smtbmc yices
      - unbounded, k-induction, k = 2
@@ -175,7 +175,9 @@ formal-sim`` 34 seconds for its 20 runs, every one of which passed. The MSHR
 proof was the longest, at 76 seconds, then the lock proof at 23 seconds, the
 walk admission cover task at 22 seconds and the park and reorder-buffer
 proofs at 19 and 18 seconds. The held-line proof of the last stage took
-4 seconds.
+4 seconds. With seven lookups, one for each holding register and park entry,
+the lock proof takes 174 seconds and its cover task 10 seconds
+(``make formal-tracker-lock formal-tracker-lock-cover``, run alone).
 
 Assumptions
 -----------

@@ -112,6 +112,46 @@ and once shown it stays until its handshake (assertions
 operation therefore leaves one cycle after its request at the earliest, and
 one can leave in every cycle.
 
+The counter pick takes the oldest requesting tracker in the order in which
+trackers were claimed at the intake. An age matrix (``ang_tracker_age``)
+keeps one bit for each pair of trackers and is updated by every claim, and
+the oldest requester is found from registered state in the cycle before the
+register loads it. Parked user operations have no lock yet and make no
+counter request. Two limits keep the tree's counter port from filling with
+user operations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Rule
+   * - ``CtrFlightLimit``
+     - 16
+     - User operations from ``ctr_req`` handshake to counter response,
+       together with one loaded in the register. At the limit only internal
+       operations are picked.
+   * - ``CtrWaitLimit``
+     - 8
+     - While more user operations than this wait for their counter, the
+       intake takes no new user read or write (``ctr_crowded``), so walks,
+       commands and sweep lines still get trackers and the waiting
+       operations drain oldest first.
+
+The values come from ``test-top-mac-wb-fail-pressure``. Under MAC-line
+write-back pressure with 300-cycle memory its slowest request takes 16,311
+cycles against the testbench's 20,000. The wait limit sets how many user
+operations queue behind the counter port, and so the slowest request's wait:
+at limits of 24 and 32 it took 19,873 cycles, and at 16 and 4 it took 15,681
+while the phase took 8 % longer. With 16 and 8 the streams of
+``test-top-counter-perf`` deliver 0.710 beats per cycle. The
+assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
+apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
+picked is passed over at most 333 times, three requests of each of the 111
+other trackers), ``ops_ctr_ops_max`` (at most 16 user operations in the tree)
+and ``ops_ctr_crowded_grants_max`` (at most one user operation accepted once
+the wait count is past the limit) hold these rules in simulation.
+
 Intake
 ~~~~~~
 
@@ -123,9 +163,11 @@ client and share the rest. A walk is always taken as a table line read, and
 the operation, data and strobes of ``walk_req`` are ignored (assertion
 ``intake_walk_reads_only``). A taken operation waits in its holding register,
 or in the park described under Line locks, until its line lock is granted.
-User and internal operations have a holding register each, and the internal
-one goes first into the lock table, so a user operation stalled on a full
-lock set never holds back a walk or a command.
+User operations, walks and commands, and sweep lines have a holding register
+each, so a user operation stalled on a full lock set never holds back a walk
+or a command, and a sweep line waiting for its set's sweep way holds back
+only the sweep lines behind it. While ``ctr_crowded`` is asserted no user
+read or write is taken.
 
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the
@@ -170,19 +212,26 @@ walks, sweeps and commands. User reads of one line share one entry until a
 write of the line arrives, and a write waits for every older holder of its
 line, and a read for every older write of its line.
 
-Three registers look up the table, and one operation enters it per cycle, in
-this order: the internal holding register, the oldest parked user operation
-and the user holding register. A user operation that finds no way in its set
-moves from the user holding register to a park of four entries, and so does
-one whose set already has an operation parked, which keeps the user
-operations of a set in their order. Later user operations of other sets
-therefore pass a full set. Only the oldest parked operation looks up its
-set, and it takes a free way without joining a shared read entry. The user
-holding register waits only while the park is full or another register
-enters the table in the same cycle (assertion
-``tracker_user_hold_waits_for_slot``), and a user operation never enters
-while one of its set is parked (assertion ``tracker_park_keeps_set_order``).
-Parked operations count in ``epoch_busy_o``.
+The three holding registers and each of the four park entries look up their
+own set, and one operation enters the table per cycle, in this order: the
+internal holding register, the sweep holding register, the oldest parked
+user operation that has a way, and the user holding register. A user
+operation that finds no way in its set moves from the user holding register
+to the park, and so does one whose set already has an operation parked. Later
+user operations of other sets therefore pass a full set. Of the parked
+operations of one set only the oldest may enter, so the user operations of a
+line keep their order, and a parked operation takes a free way without
+joining a shared read entry. The user holding register waits only while the
+park is full or another register enters the table in the same cycle
+(assertion ``tracker_user_hold_waits_for_slot``), and a user operation never
+enters while one of its set is parked (assertion
+``tracker_park_keeps_set_order``). Parked operations count in
+``epoch_busy_o``.
+
+Five user ways per set hold 96 user operations only while no set gets more
+than five of them. Page-strided traffic spreads over the sets, but 96 random
+lines put six or more into one of the 32 sets in most draws, and the
+operations beyond five wait for a way (known issues).
 
 Launches
 ~~~~~~~~
