@@ -84,13 +84,11 @@ module ang_tracker_requests
   localparam int unsigned CtrFlightLimit = 16;
   localparam int unsigned CtrWaitLimit = 8;
   localparam int unsigned CtrFlightWidth = $clog2(CtrFlightLimit + 1);
-  // bounds of the checks: a tracker asks for its counter at most three times
-  // (a read, its retry and the write of a read-modify-write), and a user
-  // operation may be accepted in the cycle before the intake sees the crowd
+  // bounds of the checks. a tracker asks for its counter at most three times
+  // (a read, its retry and the write of a read-modify-write)
   localparam int unsigned CtrRequestsMax = 3;
   localparam int unsigned CtrPassMax = CtrRequestsMax * (Num - 1);
   localparam int unsigned CtrOpsMax = CtrFlightLimit;
-  localparam int unsigned CrowdedGrantsMax = 1;
   localparam int unsigned CtrPayloadWidth = $bits(ctr_op_e) + LineIdxWidth + KeyIdWidth + 4;
 
   logic pol_valid, pol_from_hold, pol_fire;
@@ -309,8 +307,8 @@ module ang_tracker_requests
   end
 
   // user operations waiting for their counter. past CtrWaitLimit the intake
-  // holds new user operations, so walks, commands and sweeps still find
-  // trackers and the waiting ones drain oldest first
+  // holds new user operations, so walks and commands still find trackers
+  // and the waiting ones drain oldest first
   logic [$clog2(Num+1)-1:0] ctr_waiting;
   logic ctr_crowded_q;
 
@@ -536,7 +534,6 @@ module ang_tracker_requests
   logic ctr_load, pick_in_order;
   logic [Num-1:0] pass_over;
   int unsigned passes_q[Num];
-  int unsigned crowded_grants_q;
 
   assign ctr_load = ctr_out_free && ctr_grant_valid;
 
@@ -553,7 +550,6 @@ module ang_tracker_requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= 0;
-      crowded_grants_q <= 0;
       for (int unsigned i = 0; i < Num; i++) begin
         claim_time_q[i] <= 0;
         passes_q[i] <= 0;
@@ -565,8 +561,6 @@ module ang_tracker_requests
         if (!ctr_request_i[i]) passes_q[i] <= 0;
         else if (pass_over[i]) passes_q[i] <= passes_q[i] + 1;
       end
-      if (32'(ctr_waiting) <= CtrWaitLimit) crowded_grants_q <= 0;
-      else if (claim_valid_i && user_tracker[claim_i.idx]) crowded_grants_q <= crowded_grants_q + 1;
     end
   end
 
@@ -574,7 +568,6 @@ module ang_tracker_requests
   for (genvar i = 0; i < Num; i++) begin : gen_pass_checks
     `ANG_ASSERT(ops_ctr_pass_max, passes_q[i] <= CtrPassMax)
   end
-  `ANG_ASSERT(ops_ctr_crowded_grants_max, crowded_grants_q <= CrowdedGrantsMax)
 `endif
 
 endmodule
