@@ -1054,8 +1054,8 @@ or says that none does yet.
        first. Sweep lines wait in a holding register of their own. The
        counter port takes the oldest request in claim order, at most 16 user
        operations are in the tree, and the intake holds new user operations
-       while more than 8 wait for their counter, which bounds the waits
-       behind the tree that the spread lets in. Strided reads and writes run
+       while more than 8 wait for their counter and no sweep line is offered,
+       which bounds the waits behind the tree that the spread lets in. Strided reads and writes run
        at 0.998 to 1.000 beats per cycle, and 64 reads of line 0 of 64 pages
        reach 64 in flight. Random lines can still put more than five user
        operations in one set (known issues).
@@ -1065,7 +1065,8 @@ or says that none does yet.
        ``test-top-stride-sweeps``; ``formal-tracker-lock``; assertions
        ``tracker_park_keeps_set_order``, ``tracker_user_hold_waits_for_slot``,
        ``ops_ctr_pick_in_claim_order``, ``ops_ctr_pass_max``,
-       ``ops_ctr_ops_max`` and ``ops_ctr_crowded_grants_max``
+       ``ops_ctr_ops_max`` and ``tracker_crowded_holds_users``;
+       ``test-top-sweep-traffic`` for accesses during a sweep
    * - 75
      - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
        traffic and bypass reads, and an AR port ready one cycle in four, the

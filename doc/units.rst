@@ -134,9 +134,12 @@ user operations:
    * - ``CtrWaitLimit``
      - 8
      - While more user operations than this wait for their counter, the
-       intake takes no new user read or write (``ctr_crowded``), so walks,
-       commands and sweep lines still get trackers and the waiting
-       operations drain oldest first.
+       intake takes no new user read or write (``ctr_crowded``), so walks
+       and commands still get trackers and the waiting operations drain
+       oldest first. The hold is lifted while a sweep line is offered or
+       waits in its holding register, because accesses to a page under
+       sweep are served against the sweep pointer rather than held for the
+       sweep.
 
 The values come from ``test-top-mac-wb-fail-pressure``. Under MAC-line
 write-back pressure with 300-cycle memory its slowest request takes 16,311
@@ -149,8 +152,8 @@ assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
 apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
 picked is passed over at most 333 times, three requests of each of the 111
 other trackers), ``ops_ctr_ops_max`` (at most 16 user operations in the tree)
-and ``ops_ctr_crowded_grants_max`` (at most one user operation accepted once
-the wait count is past the limit) hold these rules in simulation.
+and ``tracker_crowded_holds_users`` (no user operation taken during the hold)
+hold these rules in simulation.
 
 Intake
 ~~~~~~
@@ -166,8 +169,8 @@ or in the park described under Line locks, until its line lock is granted.
 User operations, walks and commands, and sweep lines have a holding register
 each, so a user operation stalled on a full lock set never holds back a walk
 or a command, and a sweep line waiting for its set's sweep way holds back
-only the sweep lines behind it. While ``ctr_crowded`` is asserted no user
-read or write is taken.
+only the sweep lines behind it. While ``ctr_crowded`` is asserted and no
+sweep line is offered, no user read or write is taken.
 
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the

@@ -81,7 +81,7 @@ module ang_tracker_requests
 );
 
   localparam int unsigned Num = NumTrackers;
-  localparam int unsigned CtrFlightLimit = 16;
+  localparam int unsigned CtrFlightLimit = 24;
   localparam int unsigned CtrWaitLimit = 8;
   localparam int unsigned CtrFlightWidth = $clog2(CtrFlightLimit + 1);
   // bounds of the checks. a tracker asks for its counter at most three times
