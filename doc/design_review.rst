@@ -1052,7 +1052,7 @@ or says that none does yet.
        user operation whose set has no user way moves to a park of four
        entries, each looking up its own set, and the oldest of a set enters
        first. Sweep lines wait in a holding register of their own. The
-       counter port takes the oldest request in claim order, at most 16 user
+       counter port takes the oldest request in claim order, at most 24 user
        operations are in the tree, and the intake holds new user operations
        while more than 8 wait for their counter and no sweep line is offered,
        which bounds the waits behind the tree that the spread lets in. Strided reads and writes run

@@ -230,7 +230,7 @@ Open items
   traffic spreads over the sets (review row 74, ``test-top-lock-stride`` and
   ``-minimal``).
 - Under MAC-line write-back pressure with 300-cycle memory, the slowest
-  request takes 14,491 cycles in ``test-top-mac-wb-pressure`` and 16,311 in
+  request takes 15,422 cycles in ``test-top-mac-wb-pressure`` and 18,379 in
   ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
   specification gives no bound. The wait comes from the user operations
   queued behind the tree's counter port, which ``CtrWaitLimit`` bounds at the
@@ -238,7 +238,7 @@ Open items
   throughput (Unit interfaces, ang_tracker).
 - ``test-top-capped-turns`` fails (listed). The capped classes take turns at
   the memory port (review row 75, assertion and proof), but the test sees up
-  to 26 metadata reads in a row while, judged from the ports, a sweep read
+  to 23 metadata reads in a row while, judged from the ports, a sweep read
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
