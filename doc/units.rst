@@ -146,17 +146,17 @@ The values come from the tests. Under MAC-line write-back pressure with
 takes 18,379 cycles against the testbench's 20,000, and that of
 ``test-top-mac-wb-pressure`` 15,422. The wait limit sets how many user
 operations queue behind the counter port, and so the slowest request's wait
-(21,359 cycles with a flight limit of 16 and a wait limit of 32). The flight limit must let the
-tree keep its 16 MSHRs busy (``test-top-mshr-starve-default`` fails at 16),
-and at 32 the slowest request of the failing write-backs took 19,883
-cycles. With 24 and 8 the
+(21,359 cycles with a flight limit of 16 and a wait limit of 32). The flight
+limit must let the tree keep its 16 MSHRs busy
+(``test-top-mshr-starve-default`` fails at 16), and at 32 the slowest
+request of the failing write-backs took 19,883 cycles. With 24 and 8 the
 streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
 assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
 apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
 picked is passed over at most 333 times, three requests of each of the 111
-other trackers), ``ops_ctr_ops_max`` (at most 24 user operations in the tree)
-and ``tracker_crowded_holds_users`` (no user operation taken during the hold)
-hold these rules in simulation.
+other trackers), ``ops_ctr_ops_max`` (at most 24 user operations in the
+tree) and ``tracker_crowded_holds_users`` (no user operation taken during
+the hold) hold these rules in simulation.
 
 Intake
 ~~~~~~
