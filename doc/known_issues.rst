@@ -35,7 +35,10 @@ Open items
   and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). The ports of the line intake are
   not constrained to one edge yet, and synthesis appears to merge the
   reorder buffer's choice of the lane result into the slot data, which runs
-  across the unit.
+  across the unit. The tracker of this revision, with the lock-set change,
+  was not laid out. Synthesized alone at the slow corner
+  (``make synth-unit UNIT=ang_tracker``) it meets setup by +52.8 ps with
+  497,274 cells.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
