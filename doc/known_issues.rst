@@ -290,6 +290,16 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``b500ba6``
+     - 8, beside no other run; failed: every test passed but the seven
+       listed, but mutant 23 was not run (its line had moved onto a text
+       found twice) and the reorder buffer's proof and its two simulator
+       runs failed (the harness left the buffer's new data ports open).
+       ``62a0813`` mends both; on it ``make formal-tracker-rob
+       formal-tracker-rob-cover`` and the two simulator runs pass, and the
+       mutants and the whole CI run were not run again.
+     - 4,172 s (70 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``5d41312``
      - 8, beside the layout of ``ang_tracker``, its equivalence check and
        top-level simulations, load average 40 to 47
