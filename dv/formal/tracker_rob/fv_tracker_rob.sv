@@ -17,6 +17,7 @@ module fv_tracker_rob
     input logic                      complete_zero_i,
     input logic [     DataWidth-1:0] complete_data_i,
     input logic                      complete_lane_i,
+    input logic [     DataWidth-1:0] complete_other_i,
     input logic                      prot_r_ready_i,
     input logic                      pick_i,
     input logic [   SIdMaxWidth-1:0] watch_i
@@ -67,10 +68,11 @@ module fv_tracker_rob
       .complete_poison_i(complete_poison_i),
       .complete_zero_i  (complete_zero_i),
       .complete_data_i  (complete_data_i),
-      // the data reaches the buffer from the lane or from the held slot data
+      // the data comes from the lane or from the held slot data, and the
+      // source not chosen carries any other value
       .complete_lane_i  (complete_lane_i),
-      .complete_lane_data_i(complete_data_i),
-      .complete_held_data_i(complete_data_i),
+      .complete_lane_data_i(complete_lane_i ? complete_data_i : complete_other_i),
+      .complete_held_data_i(complete_lane_i ? complete_other_i : complete_data_i),
       .prot_r_valid_o   (prot_r_valid),
       .prot_r_ready_i   (prot_r_ready_i),
       .prot_r_o         (prot_r),
