@@ -9,9 +9,14 @@ EQ_BIN ?= eqcheck
 # $(call sim_run,TOP,FILELIST,DPI_LIBRARY,SEED,EXTRA)
 # the dpi library is given without its .so suffix, or left empty
 # one thread a run, because the threaded mode restarts itself slower, and at
-# times stalls, when the machine is loaded by runs side by side
+# times stalls, when the machine is loaded by runs side by side. One build
+# thread too, because with runs side by side more only add processor time.
+# SIM_PIN holds each run to a processor of its own (sim_cpu.py); set it
+# empty to let runs move freely.
 SIM_THREADS ?= 1
-sim_run = $(SIM_BIN) sim --threads $(SIM_THREADS) -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
+SIM_BUILD_THREADS ?= 1
+SIM_PIN ?= python3 tools/sim_cpu.py
+sim_run = $(SIM_PIN) $(SIM_BIN) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
 
 # $(call sim_random_state,SEED,DUT_MODULE)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
