@@ -2,6 +2,8 @@
 """Apply each active mutant to a copy of the tree and run its test.
 
 A mutant is killed when its test ran and failed, the cycle watchdog included.
+Each test runs with FIRST_ERROR=1, so that a killed mutant ends at its first
+error rather than at the end of the test.
 A mutant whose line no longer holds its old text, or whose test wrote no
 result because the copy did not build, is reported as such and counts as a
 failure of this run until its row is taken out of the table.
@@ -61,7 +63,8 @@ def run_one(row, build, waived, archive):
     log = target / "mutant.log"
     with log.open("w") as output:
         result = subprocess.run(
-            ["make", "--no-print-directory", f"BUILD_DIR={target / 'build'}", f"test-{row['test']}"],
+            ["make", "--no-print-directory", f"BUILD_DIR={target / 'build'}", "FIRST_ERROR=1",
+             f"test-{row['test']}"],
             cwd=target, stdout=output, stderr=subprocess.STDOUT)
     outcome = target / "build" / "results" / f"{row['test']}.result"
     verdict = outcome.read_text().strip() if outcome.exists() else "error"

@@ -21,6 +21,10 @@ package ang_top_tb_pkg;
       errors++;
       if (first == "") first = message;
       if (errors <= limit) $display("ERROR: %s", message);
+      if ($test$plusargs("first_error")) begin
+        $display("TEST FAILED at the first error");
+        $fatal(1, "stopped at the first error");
+      end
     endfunction
   endclass
 

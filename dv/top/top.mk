@@ -202,7 +202,7 @@ test-top-random-state test-top-random-state-minimal: TOP_EXTRA = $(call sim_rand
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 	@$(call top_start,$*)
 	@echo "top test $* (simulator, $(TOP_CASE), seed $(TOP_SEED))"
-	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA)) \
+	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA) $(first_error)) \
 	  > $(TOP_BUILD)/$*.log 2>&1; $(call top_verdict,$*)
 
 # Verilator builds of the testbench, one per shipped build, run the top-level

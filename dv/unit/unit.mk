@@ -59,7 +59,7 @@ test-mac-random-state: UNIT_EXTRA = $(call sim_random_state,3,ang_mac)
 $(addprefix test-,$(UNIT_SIM_TESTS)): test-%: $(UNIT_DPI).so
 	@$(call unit_start,$*)
 	@echo "unit test $* (simulator, seed $(UNIT_SEED))"
-	@timeout $(UNIT_TIMEOUT) $(call sim_run,$(UNIT_TOP),$(UNIT_FILELIST),$(abspath $(UNIT_DPI)),$(UNIT_SEED),+test_name=$* +fixtures=$(UNIT_FIXTURES) $(UNIT_EXTRA)) \
+	@timeout $(UNIT_TIMEOUT) $(call sim_run,$(UNIT_TOP),$(UNIT_FILELIST),$(abspath $(UNIT_DPI)),$(UNIT_SEED),+test_name=$* +fixtures=$(UNIT_FIXTURES) $(UNIT_EXTRA) $(first_error)) \
 	  > $(UNIT_BUILD)/$*.log 2>&1; $(call unit_verdict,$*)
 
 # Verilator runs, which later give line and branch coverage. Variables start

@@ -110,6 +110,10 @@ package ang_aes_tb_pkg;
       errors++;
       if (errors == 1) first_error = message;
       if (errors <= MaxReports) $display("ERROR %s", message);
+      if ($test$plusargs("first_error")) begin
+        $display("TEST FAILED at the first error");
+        $fatal(1, "stopped at the first error");
+      end
     endfunction
 
     function void flush();

@@ -101,6 +101,10 @@ module tb_ang_mac;
     errors++;
     if (errors == 1) first_error = message;
     if (errors <= MaxReports) $display("ERROR %s", message);
+    if ($test$plusargs("first_error")) begin
+      $display("TEST FAILED at the first error");
+      $fatal(1, "stopped at the first error");
+    end
   endfunction
 
   // requests

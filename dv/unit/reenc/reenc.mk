@@ -12,5 +12,5 @@ test-reenc-seed2: REENC_SEED = 2
 $(addprefix test-,$(REENC_TESTS)): test-%:
 	@$(call unit_start,$*)
 	@echo "unit test $* (simulator, seed $(REENC_SEED), random initial state)"
-	@timeout $(UNIT_TIMEOUT) $(call sim_run,tb_ang_reenc,dv/unit/reenc/tb.f,,$(REENC_SEED),+test_name=$* $(call sim_random_state,$(REENC_SEED),ang_reenc)) \
+	@timeout $(UNIT_TIMEOUT) $(call sim_run,tb_ang_reenc,dv/unit/reenc/tb.f,,$(REENC_SEED),+test_name=$* $(call sim_random_state,$(REENC_SEED),ang_reenc) $(first_error)) \
 	  > $(UNIT_BUILD)/$*.log 2>&1; $(call unit_verdict,$*)

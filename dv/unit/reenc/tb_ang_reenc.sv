@@ -153,6 +153,10 @@ module tb_ang_reenc;
     errors++;
     if (errors == 1) first_error = message;
     if (errors <= MaxReports) $display("ERROR cycle %0d: %s", cycle, message);
+    if ($test$plusargs("first_error")) begin
+      $display("TEST FAILED at the first error");
+      $fatal(1, "stopped at the first error");
+    end
   endfunction
 
   // table region, TBASE to TBASE + (P >> 12) + 4095

@@ -161,6 +161,10 @@ module tb_ang_tree #(
     errors++;
     if (errors == 1) first_error = message;
     if (errors <= MaxReports) $display("ERROR %s", message);
+    if ($test$plusargs("first_error")) begin
+      $display("TEST FAILED at the first error");
+      $fatal(1, "stopped at the first error");
+    end
   endfunction
 
   // stimulus knobs, in percent or cycles

@@ -53,7 +53,7 @@ test-tree-random-state: TREE_EXTRA = $(call sim_random_state,3,ang_tree)
 $(addprefix test-,$(TREE_TESTS)): test-%: $(UNIT_DPI).so
 	@$(call unit_start,$*)
 	@echo "unit test $* (simulator, seed $(TREE_SEED))"
-	@timeout $(UNIT_TIMEOUT) $(call sim_run,tb_ang_tree,$(TREE_FILELIST),$(abspath $(UNIT_DPI)),$(TREE_SEED),+test_name=$* $(TREE_PARAMS) $(TREE_EXTRA)) \
+	@timeout $(UNIT_TIMEOUT) $(call sim_run,tb_ang_tree,$(TREE_FILELIST),$(abspath $(UNIT_DPI)),$(TREE_SEED),+test_name=$* $(TREE_PARAMS) $(TREE_EXTRA) $(first_error)) \
 	  > $(UNIT_BUILD)/$*.log 2>&1; $(call unit_verdict,$*)
 
 # The Verilator build, which line and branch coverage will use, runs random
