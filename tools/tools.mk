@@ -18,6 +18,9 @@ SIM_BUILD_THREADS ?= 1
 SIM_PIN ?= python3 tools/sim_cpu.py
 sim_run = $(SIM_PIN) $(SIM_BIN) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) -f $(2) --top $(1) --seed $(4) $(if $(3),-sv_lib $(3)) $(5)
 
+# ends a run at its first error, a failed assertion included
+sim_first_error = --stop-after-errors 1
+
 # $(call sim_random_state,SEED,DUT_MODULE)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
