@@ -4,7 +4,7 @@ JOBS ?= 2
 
 # FIRST_ERROR=1 ends each test at its first error, as the mutant runs do
 FIRST_ERROR ?=
-first_error = $(if $(FIRST_ERROR),+first_error)
+first_error = $(if $(FIRST_ERROR),+first_error $(sim_first_error))
 
 include tools/tools.mk
 include tools/pnr.mk
