@@ -84,7 +84,7 @@ include tools/gls.mk
 test:
 	@mkdir -p $(BUILD_DIR)/results
 	@rm -f $(BUILD_DIR)/results/*.result
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TOP_TESTS) $(UNIT_TESTS))
 	@sh dv/summarize.sh $(BUILD_DIR)/results $(UNIT_TESTS) $(TOP_TESTS)
 
 elab:

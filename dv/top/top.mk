@@ -174,7 +174,17 @@ regress_name = regress-$(call top_name,$(1))-$(subst small_cache,small,$(call to
 $(foreach t,$(TOP_RANDOM),$(foreach seed,$(call top_seeds,$(t)),$(eval $(call top_test,$(call regress_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(call top_build,$(t))),TOP_REGRESS_TESTS))))
 
 TOP_SIM_TESTS := $(TOP_DEFAULT_TESTS) $(TOP_MINIMAL_TESTS)
-TOP_TESTS += $(TOP_SIM_TESTS)
+
+# make starts the tests in list order, so the longest go first and no long
+# test starts while the others are ending
+TOP_LONG := top-replay-subtree-root top-lock-order-counter top-metadata-pressure \
+  top-mac-buffer-retry top-mdcap-share top-dirty-evict top-sibling-miss top-mdcap-share-writes \
+  top-writeback-buffer-full top-block-mac-fill top-meta-read-error top-counter-replay-subtree \
+  top-mshr-starve-default top-write-verify-fail top-writeback-error top-node-tamper \
+  top-sibling-miss-held top-counter-replay-block top-counter-replay-data top-mcache-thrash \
+  top-counter-splice top-mac-fill-corrupt top-sweep-init-first-fail top-counter-tamper \
+  top-sweep-init-first top-lanes-mixed-aes top-retry-pass-pair top-lane-turn
+TOP_TESTS += $(filter $(TOP_SIM_TESTS),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(TOP_SIM_TESTS))
 
 .PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS))
 top-tests: $(addprefix test-,$(TOP_SIM_TESTS))
