@@ -57,15 +57,17 @@ The test command, which continuous integration runs, is
     make ci
 
 It runs `make lint` (Verilator -Wall and slang on both shipped builds),
-`make test` (unit and top-level tests in the simulator, default build
-first, then the minimal build), `make elab` (no latch, combinational loop,
+`make test` (unit and top-level tests in the simulator, the longest
+top-level tests first, then the rest of the default build, the minimal
+build and the unit tests), `make elab` (no latch, combinational loop,
 undriven or multiply driven net), `make mutants` (30 one-line faults, each
-against the test named in `dv/mutants/mutants.tsv`), `make formal`
-(SymbiYosys proofs) and `make formal-sim` (the same properties as
-concurrent assertions in the simulator). Every step runs, and the failed
-ones are named at the end with each step's time. `CI_JOBS` sets the jobs.
-Tests listed in `dv/known_failures.txt` are reported and do not fail the
-run. CI run times are in `doc/known_issues.rst`.
+against the test named in `dv/mutants/mutants.tsv` and ended at its first
+error), `make formal` (SymbiYosys proofs) and `make formal-sim` (the same
+properties as concurrent assertions in the simulator). Every step runs, and
+the failed ones are named at the end with each step's time. `CI_JOBS` sets
+the jobs, and each simulation is held to one processor of its own
+(`tools/README.rst`). Tests listed in `dv/known_failures.txt` are reported
+and do not fail the run. CI run times are in `doc/known_issues.rst`.
 
 Outside CI: `make coverage` (lines, branches and cover points of three
 builds, `doc/coverage.rst`), `make regress` (the random top-level tests at
