@@ -195,12 +195,14 @@ $(TOP_DPI).so: dv/model/ang_crypto_dpi.c dv/top/ang_reg_map_dpi.c sw/ang_ime_reg
 
 # A run passes only with a clean exit and the testbench's own pass line, so a
 # crash, a time-out or a missing line is a failure. A run that never started
-# the testbench (a build error) is marked error rather than fail.
+# the testbench (a build error) is marked error rather than fail, unless an
+# elaboration check of the design failed, which a first-error stop ends at
+# time zero.
 top_verdict = status=$$?; \
   if [ $$status -eq 0 ] && grep -q '^TEST PASSED $(1)$$' $(TOP_BUILD)/$(1).log; then \
     echo pass > $(TOP_RESULTS)/$(1).result; echo "PASS $(1)"; \
   else \
-    if grep -qE '^tb_top: test |^TEST |assertion .* failed' $(TOP_BUILD)/$(1).log; then echo fail; else echo error; fi > $(TOP_RESULTS)/$(1).result; \
+    if grep -qE '^tb_top: test |^TEST |(assertion|elaboration check) .* failed' $(TOP_BUILD)/$(1).log; then echo fail; else echo error; fi > $(TOP_RESULTS)/$(1).result; \
     grep -m 20 -E '^(ERROR|TEST|measure)' $(TOP_BUILD)/$(1).log; \
     tail -n 5 $(TOP_BUILD)/$(1).log; echo "FAIL $(1) (exit $$status, log $(TOP_BUILD)/$(1).log)"; exit 1; \
   fi

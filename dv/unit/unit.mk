@@ -29,12 +29,14 @@ $(UNIT_DPI).so: dv/model/ang_crypto_dpi.c
 
 # a run passes only with a clean exit and the testbench's own pass line, so
 # a crash, a time-out or a missing line is a failure. A run whose testbench
-# never started (a build error) is marked error rather than fail
+# never started (a build error) is marked error rather than fail, unless an
+# elaboration check of the design failed, which a first-error stop ends at
+# time zero
 unit_verdict = status=$$?; \
   if [ $$status -eq 0 ] && grep -q '^TEST PASSED $(1)$$' $(UNIT_BUILD)/$(1).log; then \
     echo pass > $(UNIT_RESULTS)/$(1).result; echo "PASS $(1)"; \
   else \
-    if grep -qE '^TEST |assertion .* failed|watchdog' $(UNIT_BUILD)/$(1).log; then echo fail; else echo error; fi \
+    if grep -qE '^TEST |(assertion|elaboration check) .* failed|watchdog' $(UNIT_BUILD)/$(1).log; then echo fail; else echo error; fi \
       > $(UNIT_RESULTS)/$(1).result; \
     grep -m 20 -E '^(ERROR|TEST|%Error)' $(UNIT_BUILD)/$(1).log; tail -n 5 $(UNIT_BUILD)/$(1).log; \
     echo "FAIL $(1) (exit $$status, log $(UNIT_BUILD)/$(1).log)"; exit 1; \
