@@ -385,6 +385,56 @@ the same revision, pinned to two cores from its start while every other job
 of the machine was kept on the other six, took 126 s (lint), 3,331 s
 (tests), 8 s (elab), 378 s (mutants) and 109 s (proofs).
 
+The simulator keeps a second thread busy beside every run that may use more
+than one processor, so each run is held to one processor of its own and one
+build thread (``tools/README.rst``). Side by side on a shared machine, with
+the same test started once as before and once held to one processor, the
+processor time fell as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - before
+     - held to one processor
+   * - ``xts_random``, default build
+     - 94 s
+     - 60 s
+   * - ``sweep_init_first``, default build
+     - 359 s
+     - 238 s
+   * - ``errors``, minimal build
+     - 28 s
+     - 18 s
+   * - ``bypass_smoke``, default build
+     - 32 s
+     - 12 s
+
+Held to one processor, ``make -j3`` on revision ``a4e3b94`` gave these
+processor times for single tests: 6 s for ``tree-random`` and
+``tree-random-small``, 18 to 20 s for ``top-xts-random-minimal`` and
+``top-errors-minimal``, 41 to 58 s for ``top-errors``, ``top-xts-random``,
+``top-counter-smoke``, ``top-counter-random``, ``top-sweep-traffic`` and
+``top-sweep-time``, 64 to 112 s for ``top-mcache-thrash``,
+``top-replay-subtree-root``, ``top-metadata-pressure``, ``top-dirty-evict``
+and ``top-counter-tamper``, and 117 to 139 s for ``top-lanes-mixed-aes``,
+``top-mac-buffer-retry`` and ``top-lock-order-counter``. Counted by group
+(41 tree tests of the default build at about 70 s, 40 with the 8 KiB cache
+at about 90 s, 54 other tests of the default build at about 40 s, 61 of the
+minimal build at about 20 s and the unit tests at about 400 s in all), the
+test step takes about 10,300 s of processor time, against about 27,700 s
+(3,463 s on 8 cores) in the run of ``b500ba6``. That is about 22 minutes on
+8 cores and about 90 minutes on 2 for the test step alone, so the two-core
+limit is not met. No full ``make test`` and no CI run were made on this
+revision. The longest test, ``top-sweep-init-first``, takes about 4 minutes
+of processor time, most of it in 3,048 counter-mode writes that bring 24
+lines to minor 127 before the races begin.
+
+Tests start longest first (``TOP_LONG`` in ``dv/top/top.mk``), and the unit
+tests last, so that no long test starts while the others are ending. The
+mutant runs end each test at its first error or failed assertion
+(``FIRST_ERROR=1``).
+
 Coverage is not part of ``make ci``. By the build and run times measured on
 revision ``edadf5e`` it would add about 11 minutes on 8 cores and 32 on 2 for
 the two shipped builds, which would take the two-core run from 66 to about
