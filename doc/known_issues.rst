@@ -410,25 +410,29 @@ processor time fell as follows.
      - 32 s
      - 12 s
 
-Held to one processor, ``make -j3`` on revision ``a4e3b94`` gave these
-processor times for single tests: 6 s for ``tree-random`` and
-``tree-random-small``, 18 to 20 s for ``top-xts-random-minimal`` and
-``top-errors-minimal``, 41 to 58 s for ``top-errors``, ``top-xts-random``,
-``top-counter-smoke``, ``top-counter-random``, ``top-sweep-traffic`` and
-``top-sweep-time``, 64 to 112 s for ``top-mcache-thrash``,
-``top-replay-subtree-root``, ``top-metadata-pressure``, ``top-dirty-evict``
-and ``top-counter-tamper``, and 117 to 139 s for ``top-lanes-mixed-aes``,
-``top-mac-buffer-retry`` and ``top-lock-order-counter``. Counted by group
-(41 tree tests of the default build at about 70 s, 40 with the 8 KiB cache
-at about 90 s, 54 other tests of the default build at about 40 s, 61 of the
-minimal build at about 20 s and the unit tests at about 400 s in all), the
-test step takes about 10,300 s of processor time, against about 27,700 s
-(3,463 s on 8 cores) in the run of ``b500ba6``. That is about 22 minutes on
-8 cores and about 90 minutes on 2 for the test step alone, so the two-core
-limit is not met. No full ``make test`` and no CI run were made on this
-revision. The longest test, ``top-sweep-init-first``, takes about 4 minutes
-of processor time, most of it in 3,048 counter-mode writes that bring 24
-lines to minor 127 before the races begin.
+Held to one processor, ``make -j3`` on revisions ``a4e3b94`` and
+``725e045`` gave these processor times for single tests: 6 s for
+``tree-random`` and ``tree-random-small``, 17 to 28 s for each of the ten
+minimal-build and AES-256 tests run, 41 to 58 s for 13 tests of the default
+build (among them ``top-xts-random``, ``top-counter-random`` and
+``top-sweep-traffic``), 64 to 118 s for ``top-mcache-thrash``,
+``top-capped-turns``, ``top-perf``, ``top-replay-subtree-root``,
+``top-metadata-pressure``, ``top-dirty-evict``, ``top-lock-order``,
+``top-counter-tamper``, ``top-lanes-mixed-aes`` and ``top-stride-pressure``,
+138 to 150 s for ``top-mac-buffer-retry``, ``top-lock-order-counter`` and
+``top-mac-wb-pressure``, and 238 s for ``top-sweep-init-first``. Counted by
+group (41 tree tests of the default build at about 62 s, 40 with the 8 KiB
+cache at about 88 s, 54 other tests of the default build at about 55 s, 61
+of the minimal build at about 20 s and the unit tests at about 400 s in
+all), the test step takes about 10,700 s of processor time, against about
+27,700 s (3,463 s on 8 cores) in the run of ``b500ba6``. That is about 23
+minutes on 8 cores and about 93 minutes on 2 for the test step alone. With
+the other steps (about 720 s of processor time for the mutants, whose 30
+runs took 255 s with three jobs) a two-core run would take about 105
+minutes, so the two-core limit is not met. No full ``make test`` and no CI
+run were made on these revisions. The longest test,
+``top-sweep-init-first``, spends most of its time in 3,048 counter-mode
+writes that bring 24 lines to minor 127 before the races begin.
 
 Tests start longest first (``TOP_LONG`` in ``dv/top/top.mk``), and the unit
 tests last, so that no long test starts while the others are ending. The
