@@ -413,7 +413,7 @@ processor time fell as follows.
 Held to one processor, ``make -j3`` on revisions ``a4e3b94`` and
 ``725e045`` gave these processor times for single tests: 6 s for
 ``tree-random`` and ``tree-random-small``, 17 to 28 s for each of the ten
-minimal-build and AES-256 tests run, 41 to 58 s for 13 tests of the default
+minimal-build and AES-256 tests run, 41 to 58 s for 12 tests of the default
 build (among them ``top-xts-random``, ``top-counter-random`` and
 ``top-sweep-traffic``), 64 to 118 s for ``top-mcache-thrash``,
 ``top-capped-turns``, ``top-perf``, ``top-replay-subtree-root``,
