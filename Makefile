@@ -2,6 +2,10 @@ BUILD_DIR ?= build
 SEEDS ?= 1 2
 JOBS ?= 2
 
+# FIRST_ERROR=1 ends each test at its first error, as the mutant runs do
+FIRST_ERROR ?=
+first_error = $(if $(FIRST_ERROR),+first_error $(sim_first_error))
+
 include tools/tools.mk
 include tools/pnr.mk
 
@@ -80,7 +84,7 @@ include tools/gls.mk
 test:
 	@mkdir -p $(BUILD_DIR)/results
 	@rm -f $(BUILD_DIR)/results/*.result
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(UNIT_TESTS) $(TOP_TESTS))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TOP_TESTS) $(UNIT_TESTS))
 	@sh dv/summarize.sh $(BUILD_DIR)/results $(UNIT_TESTS) $(TOP_TESTS)
 
 elab:

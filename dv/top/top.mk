@@ -174,7 +174,17 @@ regress_name = regress-$(call top_name,$(1))-$(subst small_cache,small,$(call to
 $(foreach t,$(TOP_RANDOM),$(foreach seed,$(call top_seeds,$(t)),$(eval $(call top_test,$(call regress_name,$(t))-seed$(seed),$(call top_case,$(t)),$(seed),$(top_$(call top_build,$(t))),TOP_REGRESS_TESTS))))
 
 TOP_SIM_TESTS := $(TOP_DEFAULT_TESTS) $(TOP_MINIMAL_TESTS)
-TOP_TESTS += $(TOP_SIM_TESTS)
+
+# make starts the tests in list order, so the longest go first and no long
+# test starts while the others are ending
+TOP_LONG := top-replay-subtree-root top-lock-order-counter top-metadata-pressure \
+  top-mac-buffer-retry top-mdcap-share top-dirty-evict top-sibling-miss top-mdcap-share-writes \
+  top-writeback-buffer-full top-block-mac-fill top-meta-read-error top-counter-replay-subtree \
+  top-mshr-starve-default top-write-verify-fail top-writeback-error top-node-tamper \
+  top-sibling-miss-held top-counter-replay-block top-counter-replay-data top-mcache-thrash \
+  top-counter-splice top-mac-fill-corrupt top-sweep-init-first-fail top-counter-tamper \
+  top-sweep-init-first top-lanes-mixed-aes top-retry-pass-pair top-lane-turn
+TOP_TESTS += $(filter $(TOP_SIM_TESTS),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(TOP_SIM_TESTS))
 
 .PHONY: top-tests regress $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS))
 top-tests: $(addprefix test-,$(TOP_SIM_TESTS))
@@ -185,12 +195,14 @@ $(TOP_DPI).so: dv/model/ang_crypto_dpi.c dv/top/ang_reg_map_dpi.c sw/ang_ime_reg
 
 # A run passes only with a clean exit and the testbench's own pass line, so a
 # crash, a time-out or a missing line is a failure. A run that never started
-# the testbench (a build error) is marked error rather than fail.
+# the testbench (a build error) is marked error rather than fail, unless an
+# elaboration check of the design failed, which a first-error stop ends at
+# time zero.
 top_verdict = status=$$?; \
   if [ $$status -eq 0 ] && grep -q '^TEST PASSED $(1)$$' $(TOP_BUILD)/$(1).log; then \
     echo pass > $(TOP_RESULTS)/$(1).result; echo "PASS $(1)"; \
   else \
-    if grep -qE '^tb_top: test |^TEST |assertion .* failed' $(TOP_BUILD)/$(1).log; then echo fail; else echo error; fi > $(TOP_RESULTS)/$(1).result; \
+    if grep -qE '^tb_top: test |^TEST |(assertion|elaboration check) .* failed' $(TOP_BUILD)/$(1).log; then echo fail; else echo error; fi > $(TOP_RESULTS)/$(1).result; \
     grep -m 20 -E '^(ERROR|TEST|measure)' $(TOP_BUILD)/$(1).log; \
     tail -n 5 $(TOP_BUILD)/$(1).log; echo "FAIL $(1) (exit $$status, log $(TOP_BUILD)/$(1).log)"; exit 1; \
   fi
@@ -202,7 +214,7 @@ test-top-random-state test-top-random-state-minimal: TOP_EXTRA = $(call sim_rand
 $(addprefix test-,$(TOP_SIM_TESTS) $(TOP_REGRESS_TESTS)): test-%: $(TOP_DPI).so
 	@$(call top_start,$*)
 	@echo "top test $* (simulator, $(TOP_CASE), seed $(TOP_SEED))"
-	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA)) \
+	@$(call sim_run,tb_top,$(TOP_FILELIST),$(abspath $(TOP_DPI)),$(TOP_SEED),+test=$(TOP_CASE) +name=$* $(TOP_PARAMS) $(TOP_EXTRA) $(first_error)) \
 	  > $(TOP_BUILD)/$*.log 2>&1; $(call top_verdict,$*)
 
 # Verilator builds of the testbench, one per shipped build, run the top-level
