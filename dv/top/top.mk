@@ -35,7 +35,8 @@ TOP_BASE := bypass-smoke:bypass_smoke:1 bypass-random:bypass_random:1 \
   tamper-write:tamper_write:1 replay:replay:1 write-once-perf:write_once_perf:1 \
   register-rules:register_rules:1 table-race:table_race:1 hot-read:hot_read:1
 
-# page initialization and key retirement run at three seeds
+# page initialization and key retirement run at three seeds, the first in
+# make test and the other two in the regression
 TOP_SEEDED := page-init-xts:page_init_xts page-init-write-once:page_init_write_once \
   page-init-w-order:page_init_w_order key-retire:key_retire key-retire-reload:key_retire_reload
 
@@ -148,19 +149,23 @@ top_name = $(word 1,$(subst :, ,$(1)))
 top_case = $(word 2,$(subst :, ,$(1)))
 top_seed = $(word 3,$(subst :, ,$(1)))
 
+# seeds 2 and 3 go to the regression, to keep the per-landing run inside
+# its time
+seed_list = $(if $(filter 1,$(1)),$(2),TOP_REGRESS_TESTS)
+
 TOP_DEFAULT_TESTS :=
 TOP_MINIMAL_TESTS :=
 TOP_REGRESS_TESTS :=
 
 $(foreach t,$(TOP_TREE),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_default),TOP_DEFAULT_TESTS)))
 $(foreach t,$(TOP_TREE_SMALL),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_small_cache),TOP_DEFAULT_TESTS)))
-$(foreach t,$(TOP_TREE_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),TOP_DEFAULT_TESTS))))
+$(foreach t,$(TOP_TREE_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),$(call seed_list,$(seed),TOP_DEFAULT_TESTS)))))
 $(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t)),$(call top_case,$(t)),$(call top_seed,$(t)),$(top_default),TOP_DEFAULT_TESTS)))
-$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),TOP_DEFAULT_TESTS))))
+$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_default),$(call seed_list,$(seed),TOP_DEFAULT_TESTS)))))
 
 # the minimal build; the notree runs keep the tree off with AES-256 on
 $(foreach t,$(TOP_BASE),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
-$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))-minimal$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_minimal),TOP_MINIMAL_TESTS))))
+$(foreach t,$(TOP_SEEDED),$(foreach seed,1 2 3,$(eval $(call top_test,top-$(call top_name,$(t))-minimal$(if $(filter-out 1,$(seed)),-seed$(seed)),$(call top_case,$(t)),$(seed),$(top_minimal),$(call seed_list,$(seed),TOP_MINIMAL_TESTS)))))
 $(foreach t,$(TOP_MINIMAL_ONLY),$(eval $(call top_test,top-$(call top_name,$(t))-minimal,$(call top_case,$(t)),$(call top_seed,$(t)),$(top_minimal),TOP_MINIMAL_TESTS)))
 $(eval $(call top_test,top-xts-random-aes256-notree,xts_random,2,$(top_notree),TOP_MINIMAL_TESTS))
 $(eval $(call top_test,top-perf-aes256-notree,perf,1,$(top_notree),TOP_MINIMAL_TESTS))

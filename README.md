@@ -71,7 +71,8 @@ and do not fail the run. CI run times are in `doc/known_issues.rst`.
 
 Outside CI: `make coverage` (lines, branches and cover points of three
 builds, `doc/coverage.rst`), `make regress` (the random top-level tests at
-many seeds), `make model` (the Murphi models, Debian package rumur,
+many seeds, and seeds 2 and 3 of the page initialization and key
+retirement tests, which CI runs at seed 1 only), `make model` (the Murphi models, Debian package rumur,
 `doc/metadata_protocol.rst`), `make pnr` and `make eq` (layout and
 equivalence unit by unit, `doc/layout.rst`), `make boundary` and
 `make boundary-pins` (unit port paths against the unit boundary budgets,
