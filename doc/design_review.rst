@@ -1046,18 +1046,29 @@ or says that none does yet.
        finds its set full waits in the user holding register in front of all
        later user operations.
      - high, throughput and in-flight targets missed
-     - Open. A fix with a folded set index, a park of full sets, counter
-       requests in claim order and an intake hold while many user operations
-       wait for their counter met the stride and pressure limits but held
-       bypass writes behind protected writes, so that
-       ``test-top-mdcap-share`` failed, and it was not adopted (known
-       issues).
-     - ``test-top-lock-stride`` and ``test-top-full-in-flight`` (both also
-       ``-minimal``), failing and listed; ``test-top-stride-pressure``
-       (also ``-minimal``), ``test-top-stride-fail-pressure`` and
-       ``test-top-stride-sweeps`` for the waits a fix must bound;
+     - Closed. The set index folds the page number, bit-reversed, onto
+       line-address bits 4:0, so line k of 32 neighbouring pages and lines
+       at a power-of-two stride of 2 KiB or more fall in different sets. A
+       user operation whose set has no user way moves to a park of four
+       entries, each looking up its own set, and the oldest of a set enters
+       first. Sweep lines wait in a holding register of their own. The
+       counter port takes the oldest request in claim order, at most 24 user
+       operations are in the tree, and the intake holds new user operations
+       while more than 8 wait for their counter and no sweep line is offered,
+       which bounds the waits behind the tree that the spread lets in.
+       Strided reads and writes run at 0.998 to 1.000 beats per cycle, and 64 reads of line 0 of 64 pages
+       reach 64 in flight. Random lines can still put more than five user
+       operations in one set (known issues).
+     - ``test-top-lock-stride`` (also ``-minimal``), ``test-top-mac-wb-pressure``,
+       ``test-top-mac-wb-fail-pressure``, ``test-top-stride-pressure`` (also
+       ``-minimal``), ``test-top-stride-fail-pressure``,
+       ``test-top-stride-sweeps``; ``formal-tracker-lock``; assertions
+       ``tracker_park_keeps_set_order``, ``tracker_user_hold_waits_for_slot``,
+       ``ops_ctr_pick_in_claim_order``, ``ops_ctr_pass_max``,
+       ``ops_ctr_ops_max`` and ``tracker_crowded_holds_users``;
+       ``test-top-sweep-traffic`` for accesses during a sweep;
        ``test-top-lock-order`` (also ``-minimal``) and
-       ``test-top-lock-order-counter`` for the order a fix must keep
+       ``test-top-lock-order-counter`` for the order of one line and one ID
    * - 75
      - With ``MDCAP.SHARE`` 1 or 2, sweeps of overflowed pages, metadata
        traffic and bypass reads, and an AR port ready one cycle in four, the

@@ -139,9 +139,11 @@ a cover task, which passed, that reaches the case the property is about.
        the other, so a write never owns a line together with another holder.
        Every class takes only its reserved ways and finds one whenever one is
        free. A read joins only an open entry of its own line, a write holds
-       its entry alone, and reader counts match the entries
+       its entry alone, and reader counts match the entries. A set and a tag
+       name exactly one line, and every entry gives back the line it holds
      - ``ang_tracker_lock``
-     - 2 sets, 6 ways of which 3 user ways, 4 user reads, 4 line tags
+     - 2 sets, 6 ways of which 3 user ways, 7 lookups, 4 user reads, 4 line
+       tags
      - smtbmc yices
      - unbounded, k-induction, k = 2
      - pass
@@ -173,7 +175,9 @@ formal-sim`` 34 seconds for its 20 runs, every one of which passed. The MSHR
 proof was the longest, at 76 seconds, then the lock proof at 23 seconds, the
 walk admission cover task at 22 seconds and the park and reorder-buffer
 proofs at 19 and 18 seconds. The held-line proof of the last stage took
-4 seconds.
+4 seconds. With seven lookups, one for each holding register and park entry,
+the lock proof takes 174 seconds and its cover task 10 seconds
+(``make formal-tracker-lock formal-tracker-lock-cover``, run alone).
 
 Assumptions
 -----------
@@ -214,6 +218,10 @@ Not proved
 * The reorder buffer is proved with two entries, which holds a chain of two
   lines of one ID. With three entries abc pdr did not finish in 400 seconds,
   also with 2-bit IDs. The testbench runs it at the shipped 96 entries.
+* At 2 sets the set of a line is the parity of its index. The fold onto
+  32 sets is checked at every holding register and park entry by assertion
+  (``tracker_hold_set_matches``, ``tracker_park_set_matches``) and against
+  the entries in the testbench of ``make formal-sim`` (``lock_info_line``).
 * IDs in the order proof are limited to 16 values, IDs in the reorder buffer
   proof to 4 and line tags in the lock proof to 4. The units only compare
   them for equality. With full-width IDs and four entries, a bounded search

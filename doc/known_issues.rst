@@ -35,7 +35,10 @@ Open items
   and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). The ports of the line intake are
   not constrained to one edge yet, and synthesis appears to merge the
   reorder buffer's choice of the lane result into the slot data, which runs
-  across the unit.
+  across the unit. The tracker of this revision, with the lock-set change,
+  was not laid out. Synthesized alone at the slow corner
+  (``make synth-unit UNIT=ang_tracker``) it meets setup by +52.8 ps with
+  497,274 cells.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
@@ -218,44 +221,27 @@ Open items
   (review row 73), a bound in picks because each pick waits for the
   initiator to take its B. The per-ID order of the B list has no formal
   proof, only the simulation assertion ``border_id_order``.
-- Lines 2 KiB or 4 KiB apart share one of the 32 line-lock sets, whose index
-  is line-address bits 4:0, and user operations get five of a set's eight
-  ways. Page-strided one-line reads and writes therefore run at 0.06 to 0.33
-  beats per cycle against the 0.95 target, and 64 reads of line 0 of 64
-  pages reach 5 in flight against 64, and a user operation that finds its
-  set full holds every later user operation in the one user holding register
-  (review row 74, ``test-top-lock-stride`` and ``-minimal``, listed). A fix
-  that folds the page number into the index, parks the operations of full
-  sets, gives sweep lines a holding register of their own, picks counter
-  requests in claim order, lets at most 24 user operations into the tree and
-  holds user intake while more than 8 wait for their counter met the stride
-  targets, kept ``test-top-mac-wb-pressure`` and
-  ``test-top-mac-wb-fail-pressure`` inside their 20,000-cycle limit and the
-  order tests passing, and reached 55 to 63 of 64 reads in flight. It is not
-  adopted, because its intake hold keeps protected writes, and the bypass
-  writes behind them in the one ``s_axi`` AW path, waiting for hundreds of
-  cycles, and ``test-top-mdcap-share`` then counts 14 metadata AWs in 16
-  while a bypass AW waits, against 4. Without the hold for writes the reads
-  held behind them passed the 20,000-cycle limit. With 64 reads and 32
-  writes of random lines of 32 warm XTS pages held by memory, 20 to 46 reads
-  and 19 to 32 writes reach ``m_axi`` against 64 and 32
-  (``test-top-full-in-flight``, 23 to 53 and 22 to 32 in ``-minimal``, both
-  listed). Strided reads and writes from eight IDs over 96 counter-mode
-  pages with the 8 KiB metadata cache and slow memory, also with failing
-  metadata write-backs and with two pages under sweep at once, pass on the
-  present RTL and are there to catch a fix that trades these waits for
-  others (``test-top-stride-pressure``, ``test-top-stride-fail-pressure``
-  and ``test-top-stride-sweeps``, and on XTS and write-once pages
-  ``test-top-stride-pressure-minimal``). Reads, full writes and
-  read-modify-writes from 16 IDs at four line offsets (two lock sets) of 64
-  XTS pages, and of 96 counter-mode pages with a sweep running, meet on one
-  line and on one ID and keep the ordering rules of the specification on the
-  present RTL. They are there to catch a fix that reorders operations of one
-  line or one ID, loses one, or returns stale data (``test-top-lock-order``
-  and ``-minimal``, ``test-top-lock-order-counter``).
+- The line-lock table holds the 96 user operations only while no set gets
+  more than five of them. With 64 reads and 32 writes of random lines of 32
+  warm XTS pages held by memory, 55 to 63 reads and 31 to 32 writes reach
+  ``m_axi`` against 64 and 32 (``test-top-full-in-flight``, 58 to 62 and 31
+  to 32 in ``-minimal``, both listed), because most draws of 96 random lines
+  put six or more into one of the 32 sets. A park of eight instead of four
+  entries changed only one of the four rounds. More user ways or sets need
+  more lock entries than the 256 that the 8-bit memory write tag names,
+  because committed writes carry their lock entry as that tag. Page-strided
+  traffic spreads over the sets (review row 74, ``test-top-lock-stride`` and
+  ``-minimal``).
+- Under MAC-line write-back pressure with 300-cycle memory, the slowest
+  request takes 15,422 cycles in ``test-top-mac-wb-pressure`` and 18,379 in
+  ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
+  specification gives no bound. The wait comes from the user operations
+  queued behind the tree's counter port, which ``CtrWaitLimit`` bounds at the
+  intake, and a lower limit shortens it at the cost of counter-mode
+  throughput (Unit interfaces, ang_tracker).
 - ``test-top-capped-turns`` fails (listed). The capped classes take turns at
   the memory port (review row 75, assertion and proof), but the test sees up
-  to 24 metadata reads in a row while, judged from the ports, a sweep read
+  to 23 metadata reads in a row while, judged from the ports, a sweep read
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.

@@ -112,6 +112,52 @@ and once shown it stays until its handshake (assertions
 operation therefore leaves one cycle after its request at the earliest, and
 one can leave in every cycle.
 
+The counter pick takes the oldest requesting tracker in the order in which
+trackers were claimed at the intake. An age matrix (``ang_tracker_age``)
+keeps one bit for each pair of trackers and is updated by every claim, and
+the oldest requester is found from registered state in the cycle before the
+register loads it. Parked user operations have no lock yet and make no
+counter request. Two limits keep the tree's counter port from filling with
+user operations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Rule
+   * - ``CtrFlightLimit``
+     - 24
+     - User operations from ``ctr_req`` handshake to counter response,
+       together with one loaded in the register. At the limit only internal
+       operations are picked.
+   * - ``CtrWaitLimit``
+     - 8
+     - While more user operations than this wait for their counter, the
+       intake takes no new user read or write (``ctr_crowded``), so walks
+       and commands still get trackers and the waiting operations drain
+       oldest first. The hold is lifted while a sweep line is offered or
+       waits in its holding register, because accesses to a page under
+       sweep are served against the sweep pointer rather than held for the
+       sweep.
+
+The values come from the tests. Under MAC-line write-back pressure with
+300-cycle memory, the slowest request of ``test-top-mac-wb-fail-pressure``
+takes 18,379 cycles against the testbench's 20,000, and that of
+``test-top-mac-wb-pressure`` 15,422. The wait limit sets how many user
+operations queue behind the counter port, and so the slowest request's wait
+(21,359 cycles with a flight limit of 16 and a wait limit of 32). The flight
+limit must let the tree keep its 16 MSHRs busy
+(``test-top-mshr-starve-default`` fails at 16), and at 32 the slowest
+request of the failing write-backs took 19,883 cycles. With 24 and 8 the
+streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
+assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
+apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
+picked is passed over at most 333 times, three requests of each of the 111
+other trackers), ``ops_ctr_ops_max`` (at most 24 user operations in the
+tree) and ``tracker_crowded_holds_users`` (no user operation taken during
+the hold) hold these rules in simulation.
+
 Intake
 ~~~~~~
 
@@ -121,10 +167,13 @@ taken only when a tracker of its kind is free and its holding register is
 free or leaving. Internal operations have one tracker reserved for each
 client and share the rest. A walk is always taken as a table line read, and
 the operation, data and strobes of ``walk_req`` are ignored (assertion
-``intake_walk_reads_only``). A taken operation waits in its holding register
-until its line lock is granted. User and internal operations have a holding
-register each, and the internal one goes first into the lock table, so a user
-operation stalled on a full lock set never holds back a walk or a command.
+``intake_walk_reads_only``). A taken operation waits in its holding register,
+or in the park described under Line locks, until its line lock is granted.
+User operations, walks and commands, and sweep lines have a holding register
+each, so a user operation stalled on a full lock set never holds back a walk
+or a command, and a sweep line waiting for its set's sweep way holds back
+only the sweep lines behind it. While ``ctr_crowded`` is asserted and no
+sweep line is offered, no user read or write is taken.
 
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the
@@ -149,6 +198,46 @@ until it falls (assertion ``tracker_hold_page_stable``).
 A tracker released while its pool has no free tracker is offered to the
 intake in the next cycle, ahead of the pool's registered free list (assertion
 ``alloc_no_head_none_free``).
+
+Line locks
+~~~~~~~~~~
+
+The lock table has 32 sets of 8 ways. Bits 4:0 of a line's index give its
+set, with the higher bits folded onto them: index bit 5 onto set bit 0, and
+bit i of the page number onto set bit 4 - (i mod 5). Neighbouring pages
+therefore differ in the high set bits and the lines of one page in the low
+ones. For example, line k of 32 aligned neighbouring pages, lines 0 to 7 of
+four such pages, and 32 lines at a stride of 2 KiB, 4 KiB or any larger power
+of two from an aligned start each fall in 32 different sets. A way holds the
+rest of the line index as its tag. The fold is linear in the tag, so a set
+and a tag name exactly one line, which makes the same-line checks exact, and
+an entry gives its line back.
+
+In every set five ways take user operations, and one each is reserved for
+walks, sweeps and commands. User reads of one line share one entry until a
+write of the line arrives, and a write waits for every older holder of its
+line, and a read for every older write of its line.
+
+The three holding registers and each of the four park entries look up their
+own set, and one operation enters the table per cycle, in this order: the
+internal holding register, the sweep holding register, the oldest parked
+user operation that has a way, and the user holding register. A user
+operation that finds no way in its set moves from the user holding register
+to the park, and so does one whose set already has an operation parked. Later
+user operations of other sets therefore pass a full set. Of the parked
+operations of one set only the oldest may enter, so the user operations of a
+line keep their order, and a parked operation takes a free way without
+joining a shared read entry. The user holding register waits only while the
+park is full or another register enters the table in the same cycle
+(assertion ``tracker_user_hold_waits_for_slot``), and a user operation never
+enters while one of its set is parked (assertion
+``tracker_park_keeps_set_order``). Parked operations count in
+``epoch_busy_o``.
+
+Five user ways per set hold 96 user operations only while no set gets more
+than five of them. Page-strided traffic spreads over the sets, but 96 random
+lines put six or more into one of the 32 sets in most draws, and the
+operations beyond five wait for a way (known issues).
 
 Launches
 ~~~~~~~~

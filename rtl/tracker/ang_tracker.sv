@@ -146,15 +146,17 @@ module ang_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   claim_t claim;
   start_t start;
-  logic [1:0][LockSetWidth-1:0] lookup_set;
-  logic [1:0][1:0] lookup_class;
-  logic [1:0] way_available;
-  logic [1:0][LockWayWidth-1:0] lock_way;
+  logic [LockLookups-1:0][LockSetWidth-1:0] lookup_set;
+  logic [LockLookups-1:0][1:0] lookup_class;
+  logic [LockLookups-1:0] way_available;
+  logic [LockLookups-1:0][LockWayWidth-1:0] lock_way;
   logic [LockWays-1:0] wait_mask;
-  logic stage_read, insert_port, insert_write;
-  logic [LineIdxWidth-1:0] stage_line;
-  logic [LineIdxWidth-LockSetWidth-1:0] insert_tag;
+  logic stage_read, insert_write;
+  logic [$clog2(LockLookups)-1:0] insert_port;
+  logic [LockSetWidth-1:0] stage_set;
+  logic [LockTagWidth-1:0] stage_tag, insert_tag;
   logic [1:0] intake_epoch_busy;
+  logic ctr_crowded;
 
   ang_tracker_intake u_intake (
       .clk_i(clk_i),
@@ -182,6 +184,7 @@ module ang_tracker
       .border_line_ready_i(border_line_ready),
       .border_burst_i(border_burst),
       .buffer_busy_i(buffer_busy),
+      .ctr_crowded_i(ctr_crowded),
       .free_valid_i(free_valid),
       .free_idx_i(free_idx),
       .read_take_o(read_take),
@@ -196,7 +199,8 @@ module ang_tracker
       .lock_way_i(lock_way),
       .wait_mask_i(wait_mask),
       .stage_read_o(stage_read),
-      .stage_line_o(stage_line),
+      .stage_set_o(stage_set),
+      .stage_tag_o(stage_tag),
       .insert_o(start_valid),
       .insert_port_o(insert_port),
       .insert_tag_o(insert_tag),
@@ -234,8 +238,8 @@ module ang_tracker
       .way_available_o(way_available),
       .way_o(lock_way),
       .stage_read_i(stage_read),
-      .stage_set_i(stage_line[LockSetWidth-1:0]),
-      .stage_tag_i(stage_line[LineIdxWidth-1:LockSetWidth]),
+      .stage_set_i(stage_set),
+      .stage_tag_i(stage_tag),
       .insert_i(start_valid),
       .insert_port_i(insert_port),
       .insert_tag_i(insert_tag),
@@ -337,6 +341,7 @@ module ang_tracker
       .ctr_req_o(ctr_req_o),
       .ctr_rsp_valid_i(ctr_rsp_valid_i),
       .ctr_rsp_i(ctr_rsp_i),
+      .ctr_crowded_o(ctr_crowded),
       .ctr_mac_valid_o(ctr_mac_valid),
       .ctr_mac_ready_i(ctr_mac_ready),
       .ctr_mac_o(ctr_mac),

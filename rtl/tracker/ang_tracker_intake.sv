@@ -37,6 +37,7 @@ module ang_tracker_intake
     input logic                     border_line_ready_i,
     input logic [BurstIdxWidth-1:0] border_burst_i,
     input logic                     buffer_busy_i,
+    input logic                     ctr_crowded_i,
 
     // trackers freed by the line operations
     input logic [NumFree-1:0]                      free_valid_i,
@@ -51,18 +52,19 @@ module ang_tracker_intake
     output claim_t   claim_o,
 
     // line locks of the holding registers
-    output logic   [                          1:0][LockSetWidth-1:0] lookup_set_o,
-    output logic   [                          1:0][             1:0] lookup_class_o,
-    input  logic   [                          1:0]                   way_available_i,
-    input  logic   [                          1:0][LockWayWidth-1:0] lock_way_i,
-    input  logic   [                 LockWays-1:0]                   wait_mask_i,
-    output logic                                                     stage_read_o,
-    output logic   [             LineIdxWidth-1:0]                   stage_line_o,
-    output logic                                                     insert_o,
-    output logic                                                     insert_port_o,
-    output logic   [LineIdxWidth-LockSetWidth-1:0]                   insert_tag_o,
-    output logic                                                     insert_write_o,
-    output start_t                                                   start_o,
+    output logic   [        LockLookups-1:0][LockSetWidth-1:0] lookup_set_o,
+    output logic   [        LockLookups-1:0][             1:0] lookup_class_o,
+    input  logic   [        LockLookups-1:0]                   way_available_i,
+    input  logic   [        LockLookups-1:0][LockWayWidth-1:0] lock_way_i,
+    input  logic   [           LockWays-1:0]                   wait_mask_i,
+    output logic                                               stage_read_o,
+    output logic   [       LockSetWidth-1:0]                   stage_set_o,
+    output logic   [       LockTagWidth-1:0]                   stage_tag_o,
+    output logic                                               insert_o,
+    output logic   [$clog2(LockLookups)-1:0]                   insert_port_o,
+    output logic   [       LockTagWidth-1:0]                   insert_tag_o,
+    output logic                                               insert_write_o,
+    output start_t                                             start_o,
 
     output logic [1:0] epoch_busy_o
 );
@@ -177,17 +179,30 @@ module ang_tracker_intake
 
   // intake into the holding registers
 
-  // user and internal operations wait for their line lock in separate
+  // user, internal and sweep operations wait for their line lock in separate
   // registers, so a user operation stalled on a full set never holds back the
-  // walk or the command it waits for
+  // walk or the command it waits for, and a sweep line waiting for its set's
+  // sweep way holds back only the sweep lines behind it
   localparam int unsigned HoldUser = 0;
   localparam int unsigned HoldInt = 1;
+  localparam int unsigned HoldSweep = 2;
+  localparam int unsigned NumHolds = 3;
+  localparam int unsigned FirstPark = NumHolds;
+  localparam int unsigned LookupWidth = $clog2(LockLookups);
 
-  logic [1:0] hold_valid_q, hold_leave, hold_free, hold_can_leave;
-  hold_t hold_q[2];
-  hold_t hold_in, hold_out;
-  logic hold_out_port;
+  logic [NumHolds-1:0] hold_valid_q, hold_free, hold_leave, hold_can_leave;
+  hold_t hold_q[NumHolds];
+  logic [NumHolds-1:0][LockSetWidth-1:0] hold_set_q;
+  hold_t hold_in, hold_out, park_out;
+  logic [LockSetWidth-1:0] hold_in_set, hold_out_set, park_out_set;
+  logic [LockWayWidth-1:0] hold_out_way, park_out_way;
+  logic [LookupWidth-1:0] hold_out_port, park_out_port;
 
+  // user operations whose set was full, oldest first
+  logic [LockParkDepth-1:0] park_valid_q, park_kept, park_slot, park_ready, park_take, park_shift;
+  hold_t park_q[LockParkDepth];
+  logic [LockParkDepth-1:0][LockSetWidth-1:0] park_set_q;
+  logic park_match, park_push, park_pop, park_can_leave;
   logic [NumSources-1:0] source_request, source_grant;
   logic source_valid, intake;
   logic [NumIntClients-1:0] int_take;
@@ -199,10 +214,12 @@ module ang_tracker_intake
   rd_line_t read_q[2];
   logic read_valid, read_accept;
   rd_line_t read_line;
+  logic [LockSetWidth-1:0] read_set;
 
   assign rd_line_ready_o = !read_valid_q[1];
   assign read_valid = read_valid_q[0] || rd_line_valid_i;
   assign read_line = read_valid_q[0] ? read_q[0] : rd_line_i;
+  assign read_set = lock_set(read_line.line);
   assign read_accept = rd_line_valid_i && rd_line_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,14 +308,29 @@ module ang_tracker_intake
     end
   end
 
+  // new user operations wait while many wait for their counter, but not
+  // while sweep lines are offered, because accesses to a page under sweep
+  // are served against the sweep pointer rather than held for the sweep
+  logic sweep_offered_q, user_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_offered_q <= 1'b0;
+    else sweep_offered_q <= sweep_req_valid_i || hold_valid_q[HoldSweep];
+  end
+
+  assign user_held = ctr_crowded_i && !sweep_offered_q;
+
   assign source_request[SrcRead] = read_valid && user_read_valid && rob_head_valid_i
-                                   && hold_free[HoldUser] && !init_blocked[SrcRead];
+                                   && hold_free[HoldUser] && !init_blocked[SrcRead]
+                                   && !user_held;
   assign source_request[SrcWrite] = write_valid_q && user_write_valid && border_line_ready_i
-                                    && hold_free[HoldUser] && !init_blocked[SrcWrite];
+                                    && hold_free[HoldUser] && !init_blocked[SrcWrite]
+                                    && !user_held;
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
     assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
                                             && !(int_is_write[client] && buffer_busy_i)
-                                            && hold_free[HoldInt]
+                                            && hold_free[(SrcWalk + client == SrcSweep)
+                                                         ? HoldSweep : HoldInt]
                                             && !init_blocked[SrcWalk+client];
   end
 
@@ -334,14 +366,19 @@ module ang_tracker_intake
   logic [TrackerIdxWidth-1:0] claim_idx;
   int_req_t claim_int;
   logic [IntLocalWidth-1:0] claim_local;
+  logic [LockSetWidth-1:0] claim_int_set;
 
-  // the grant is one-hot, so the claim is an and-or select of the sources
+  // the grant is one-hot, so the claim is an and-or select of the sources.
+  // each source folds its own lock set, which keeps the fold off the grant
   always_comb begin
-    claim_int   = '0;
-    claim_local = '0;
+    claim_int     = '0;
+    claim_local   = '0;
+    claim_int_set = '0;
     for (int unsigned client = 0; client < NumIntClients; client++) begin
       claim_int   = claim_int | (int_req[client] & {$bits(int_req_t) {int_take[client]}});
       claim_local = claim_local | (int_local[client] & {IntLocalWidth{int_take[client]}});
+      claim_int_set = claim_int_set
+                    | (lock_set(int_req[client].line) & {LockSetWidth{int_take[client]}});
     end
   end
 
@@ -398,38 +435,165 @@ module ang_tracker_intake
     hold_in.burst = border_burst_i;
   end
 
-  // holding registers, the internal one first into the lock table
-  for (genvar h = 0; h < 2; h++) begin : gen_hold
+  assign hold_in_set = ({LockSetWidth{source_grant[SrcRead]}} & read_set)
+                     | ({LockSetWidth{source_grant[SrcWrite]}} & lock_set(write_q.line))
+                     | claim_int_set;
+
+  // holding registers
+  for (genvar h = 0; h < NumHolds; h++) begin : gen_hold
     logic enter;
 
-    assign lookup_set_o[h] = hold_q[h].line[LockSetWidth-1:0];
+    assign lookup_set_o[h] = hold_set_q[h];
     assign lookup_class_o[h] = hold_q[h].client;
-    assign hold_can_leave[h] = hold_valid_q[h] && way_available_i[h];
-    assign hold_free[h] = !hold_valid_q[h] || hold_leave[h];
-    assign enter = intake && ((h == HoldInt) == (int_take != '0));
+    if (h == HoldUser) begin : gen_user
+      assign enter = intake && (int_take == '0);
+    end else if (h == HoldInt) begin : gen_int
+      assign enter = int_take[SrcWalk-SrcWalk] || int_take[SrcCmd-SrcWalk];
+    end else begin : gen_sweep
+      assign enter = int_take[SrcSweep-SrcWalk];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_valid_q[h] <= 1'b0;
         hold_q[h] <= '0;
+        hold_set_q[h] <= '0;
       end else if (hold_free[h]) begin
         hold_valid_q[h] <= enter;
-        if (enter) hold_q[h] <= hold_in;
+        if (enter) begin
+          hold_q[h] <= hold_in;
+          hold_set_q[h] <= hold_in_set;
+        end
       end
     end
   end
 
-  assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
-  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt];
-  assign hold_out_port = hold_can_leave[HoldInt];
-  assign hold_out = hold_q[hold_out_port];
+  // park of user operations
+  //
+  // a user operation that finds no way in its set moves on to the park, so
+  // later user operations of other sets still reach the lock table. one whose
+  // set has an operation parked parks behind it. each parked operation looks
+  // up its own set, and of those in one set only the oldest may leave, which
+  // keeps the operations of a line in order. parked operations never join a
+  // shared read entry
+  always_comb begin
+    park_match = 1'b0;
+    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+      if (park_valid_q[slot] && park_set_q[slot] == hold_set_q[HoldUser]) park_match = 1'b1;
+    end
+  end
 
+  for (genvar slot = 0; slot < LockParkDepth; slot++) begin : gen_park_lookup
+    assign lookup_set_o[FirstPark+slot] = park_set_q[slot];
+    assign lookup_class_o[FirstPark+slot] = ClientUser;
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+      park_ready[slot] = park_valid_q[slot] && way_available_i[FirstPark+slot];
+      for (int unsigned older = 0; older < slot; older++) begin
+        if (park_valid_q[older] && park_set_q[older] == park_set_q[slot]) park_ready[slot] = 1'b0;
+      end
+    end
+  end
+
+  // the oldest ready one leaves, and the younger ones close up behind it
+  assign park_take = park_ready & ~(park_ready - LockParkDepth'(1));
+  assign park_can_leave = park_ready != '0;
+  assign park_shift = park_pop ? ~(park_take - LockParkDepth'(1)) : '0;
+
+  always_comb begin
+    park_out = '0;
+    park_out_set = '0;
+    park_out_way = '0;
+    park_out_port = '0;
+    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+      if (park_take[slot]) begin
+        park_out = park_q[slot];
+        park_out_set = park_set_q[slot];
+        park_out_way = lock_way_i[FirstPark+slot];
+        park_out_port = LookupWidth'(FirstPark + slot);
+      end
+    end
+  end
+
+  assign park_push = hold_valid_q[HoldUser] && !hold_can_leave[HoldUser]
+                     && !park_valid_q[LockParkDepth-1];
+  assign park_kept = park_pop ? (park_valid_q >> 1) : park_valid_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+      park_slot[slot] = !park_kept[slot] && (slot == 0 || park_kept[slot-1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+      park_set_q <= '0;
+      for (int unsigned slot = 0; slot < LockParkDepth; slot++) park_q[slot] <= '0;
+    end else begin
+      park_valid_q <= park_kept | (park_slot & {LockParkDepth{park_push}});
+      for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+        if (park_push && park_slot[slot]) begin
+          park_q[slot] <= hold_q[HoldUser];
+          park_set_q[slot] <= hold_set_q[HoldUser];
+        end else if (park_shift[slot] && slot + 1 < LockParkDepth) begin
+          park_q[slot] <= park_q[slot+1];
+          park_set_q[slot] <= park_set_q[slot+1];
+        end
+      end
+    end
+  end
+
+  // into the lock table: the internal register, the sweep register, the
+  // park, then the user register
+  assign hold_can_leave[HoldInt] = hold_valid_q[HoldInt] && way_available_i[HoldInt];
+  assign hold_can_leave[HoldSweep] = hold_valid_q[HoldSweep] && way_available_i[HoldSweep];
+  assign hold_can_leave[HoldUser] = hold_valid_q[HoldUser] && way_available_i[HoldUser]
+                                    && !park_match;
+
+  assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
+  assign hold_leave[HoldSweep] = hold_can_leave[HoldSweep] && !hold_can_leave[HoldInt];
+  assign park_pop = park_can_leave && !hold_can_leave[HoldInt] && !hold_can_leave[HoldSweep];
+  assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt]
+                                && !hold_can_leave[HoldSweep] && !park_can_leave;
+
+  assign hold_free[HoldInt] = !hold_valid_q[HoldInt] || hold_leave[HoldInt];
+  assign hold_free[HoldSweep] = !hold_valid_q[HoldSweep] || hold_leave[HoldSweep];
+  assign hold_free[HoldUser] = !hold_valid_q[HoldUser] || hold_leave[HoldUser] || park_push;
+
+  always_comb begin
+    if (hold_can_leave[HoldInt]) begin
+      hold_out_port = LookupWidth'(HoldInt);
+      hold_out = hold_q[HoldInt];
+      hold_out_set = hold_set_q[HoldInt];
+      hold_out_way = lock_way_i[HoldInt];
+    end else if (hold_can_leave[HoldSweep]) begin
+      hold_out_port = LookupWidth'(HoldSweep);
+      hold_out = hold_q[HoldSweep];
+      hold_out_set = hold_set_q[HoldSweep];
+      hold_out_way = lock_way_i[HoldSweep];
+    end else if (park_can_leave) begin
+      hold_out_port = park_out_port;
+      hold_out = park_out;
+      hold_out_set = park_out_set;
+      hold_out_way = park_out_way;
+    end else begin
+      hold_out_port = LookupWidth'(HoldUser);
+      hold_out = hold_q[HoldUser];
+      hold_out_set = hold_set_q[HoldUser];
+      hold_out_way = lock_way_i[HoldUser];
+    end
+  end
   // the user register's next read, whose shared lock is looked up a cycle ahead
   assign stage_read_o = hold_free[HoldUser] ? source_grant[SrcRead]
                                             : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
-  assign stage_line_o = hold_free[HoldUser] ? read_line.line : hold_q[HoldUser].line;
+  assign stage_set_o = hold_free[HoldUser] ? read_set : hold_set_q[HoldUser];
+  assign stage_tag_o = hold_free[HoldUser] ? read_line.line[LineIdxWidth-1:LockSetWidth]
+                                           : hold_q[HoldUser].line[LineIdxWidth-1:LockSetWidth];
 
-  assign insert_o = hold_leave != '0;
+  assign insert_o = (hold_leave != '0) || park_pop;
   assign insert_port_o = hold_out_port;
   assign insert_tag_o = hold_out.line[LineIdxWidth-1:LockSetWidth];
   assign insert_write_o = hold_out.write;
@@ -463,8 +627,8 @@ module ang_tracker_intake
           rob: hold_out.rob,
           burst: hold_out.burst,
           epoch: hold_out.epoch,
-          lock_set: hold_out.line[LockSetWidth-1:0],
-          lock_way: lock_way_i[hold_out_port],
+          lock_set: hold_out_set,
+          lock_way: hold_out_way,
           wait_ways: wait_mask_i
       };
 
@@ -475,12 +639,15 @@ module ang_tracker_intake
     if (read_valid_q[1]) epoch_busy_o[read_q[1].epoch] = 1'b1;
     if (write_valid_q) epoch_busy_o[write_q.epoch] = 1'b1;
     if (write_spare_valid_q) epoch_busy_o[write_spare_q.epoch] = 1'b1;
-    for (int unsigned h = 0; h < 2; h++) begin
+    for (int unsigned h = 0; h < NumHolds; h++) begin
       if (hold_valid_q[h] && (hold_q[h].client == ClientUser || fenced(
               hold_q[h].client, hold_q[h].table_line
           ))) begin
         epoch_busy_o[hold_q[h].epoch] = 1'b1;
       end
+    end
+    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
+      if (park_valid_q[slot]) epoch_busy_o[park_q[slot].epoch] = 1'b1;
     end
   end
 
@@ -490,14 +657,43 @@ module ang_tracker_intake
   `ANG_ASSERT(tracker_write_spare_behind, write_spare_valid_q |-> write_valid_q)
   `ANG_ASSERT(tracker_write_held,
               write_valid_q && !source_grant[SrcWrite] |=> write_valid_q && $stable(write_q))
-  for (genvar h = 0; h < 2; h++) begin : gen_hold_checks
+  for (genvar h = 0; h < NumHolds; h++) begin : gen_hold_checks
     // an operation taken before the hold rose belongs to the older epoch
     `ANG_ASSERT(tracker_hold_not_under_init,
                 init_hold_valid_i && hold_valid_q[h] && (hold_q[h].client != ClientCmd)
                 && (hold_q[h].client != ClientSweep)
                 && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
                 |-> (hold_q[h].epoch != epoch_i))
+    `ANG_ASSERT(tracker_hold_set_matches,
+                hold_valid_q[h] |-> hold_set_q[h] == lock_set(hold_q[h].line))
   end
+  for (genvar slot = 0; slot < LockParkDepth; slot++) begin : gen_park_checks
+    `ANG_ASSERT(tracker_park_user_only, park_valid_q[slot] |-> park_q[slot].client == ClientUser)
+    `ANG_ASSERT(tracker_park_set_matches,
+                park_valid_q[slot] |-> park_set_q[slot] == lock_set(park_q[slot].line))
+    `ANG_ASSERT(tracker_park_not_under_init,
+                init_hold_valid_i && park_valid_q[slot]
+                && (park_q[slot].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
+                |-> (park_q[slot].epoch != epoch_i))
+    if (slot + 1 < LockParkDepth) begin : gen_next
+      `ANG_ASSERT(tracker_park_packed, park_valid_q[slot+1] |-> park_valid_q[slot])
+    end
+  end
+  // a user operation never passes a parked one of its set, and waits in the
+  // user register only while the park is full or another register takes the
+  // lock table
+  `ANG_ASSERT(tracker_park_keeps_set_order, hold_leave[HoldUser] |-> !park_match)
+  `ANG_ASSERT(tracker_user_hold_waits_for_slot,
+              hold_valid_q[HoldUser] && !hold_free[HoldUser]
+              |-> park_valid_q[LockParkDepth-1] || hold_can_leave[HoldInt]
+                  || hold_can_leave[HoldSweep] || park_can_leave)
+  `ANG_ASSERT(tracker_park_take_onehot, $onehot0(park_take))
+  `ANG_ASSERT(tracker_sweep_hold_only, hold_valid_q[HoldSweep]
+                                       |-> hold_q[HoldSweep].client == ClientSweep)
+  `ANG_ASSERT(tracker_int_hold_no_sweep, hold_valid_q[HoldInt]
+                                         |-> hold_q[HoldInt].client inside {ClientWalk, ClientCmd})
+  `ANG_ASSERT(tracker_crowded_holds_users,
+              user_held |-> !source_grant[SrcRead] && !source_grant[SrcWrite])
   `ANG_ASSERT(intake_walk_reads_only, walk_req_valid_i |-> walk_req_i.op == IntRead)
   `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, walk_req_valid_i,
                                            cmd_req_valid_i, sweep_req_valid_i})

@@ -5,6 +5,8 @@ module ang_tracker_lock
   import ang_tracker_pkg::*;
 #(
     parameter  int unsigned NumRelease  = 3,
+    localparam int unsigned NumLookups  = LockLookups,
+    localparam int unsigned PortWidth   = $clog2(NumLookups),
     localparam int unsigned SetWidth    = LockSetWidth,
     localparam int unsigned WayWidth    = LockWayWidth,
     localparam int unsigned EntryWidth  = LockIdxWidth,
@@ -15,11 +17,12 @@ module ang_tracker_lock
     input logic clk_i,
     input logic rst_ni,
 
-    // way choice for the operations in the two holding registers
-    input  logic [1:0][SetWidth-1:0] lookup_set_i,
-    input  logic [1:0][         1:0] lookup_class_i,
-    output logic [1:0]               way_available_o,
-    output logic [1:0][WayWidth-1:0] way_o,
+    // way choice for the operations in the holding registers. only the
+    // first, the user register, joins a shared read entry
+    input  logic [NumLookups-1:0][SetWidth-1:0] lookup_set_i,
+    input  logic [NumLookups-1:0][         1:0] lookup_class_i,
+    output logic [NumLookups-1:0]               way_available_o,
+    output logic [NumLookups-1:0][WayWidth-1:0] way_o,
 
     // the operation that the user holding register holds in the next cycle
     input logic                stage_read_i,
@@ -27,11 +30,11 @@ module ang_tracker_lock
     input logic [TagWidth-1:0] stage_tag_i,
 
     // insertion of one of them
-    input  logic                insert_i,
-    input  logic                insert_port_i,
-    input  logic [TagWidth-1:0] insert_tag_i,
-    input  logic                insert_write_i,
-    output logic [LockWays-1:0] wait_mask_o,
+    input  logic                 insert_i,
+    input  logic [PortWidth-1:0] insert_port_i,
+    input  logic [ TagWidth-1:0] insert_tag_i,
+    input  logic                 insert_write_i,
+    output logic [ LockWays-1:0] wait_mask_o,
 
     input  logic [NumRelease-1:0]               release_valid_i,
     input  logic [NumRelease-1:0][SetWidth-1:0] release_set_i,
@@ -61,16 +64,18 @@ module ang_tracker_lock
   logic [LockSets-1:0][LockUserWays-1:0] open_d, open_q;
   logic [LockSets-1:0][LockWays-1:0] leaving;
 
-  logic [1:0] joins;
+  logic [NumLookups-1:0] joins;
   logic [LockWays-1:0] releasing_ways, insert_match;
   logic [LockUserWays-1:0] stage_ways;
   logic candidate_valid_d, candidate_valid_q;
   logic [WayWidth-1:0] candidate_way_d, candidate_way_q;
   logic [SetWidth-1:0] insert_set;
   logic [WayWidth-1:0] insert_way;
+  logic [1:0] insert_class;
+  logic insert_joins, insert_available;
 
   // ways each class may take
-  for (genvar port = 0; port < 2; port++) begin : gen_lookup
+  for (genvar port = 0; port < NumLookups; port++) begin : gen_lookup
     logic [LockWays-1:0] class_ways, free_ways;
 
     always_comb begin
@@ -115,7 +120,7 @@ module ang_tracker_lock
     for (int w = LockUserWays - 1; w >= 0; w--) begin
       if (stage_ways[w]) candidate_way_d = WayWidth'(w);
     end
-    if (insert_i && !insert_write_i && (lookup_class_i[insert_port_i] == 2'd0)
+    if (insert_i && !insert_write_i && (insert_class == 2'd0)
         && insert_set == stage_set_i && insert_tag_i == stage_tag_i) begin
       candidate_valid_d = stage_read_i;
       candidate_way_d   = insert_way;
@@ -132,8 +137,23 @@ module ang_tracker_lock
     end
   end
 
-  assign insert_set = lookup_set_i[insert_port_i];
-  assign insert_way = way_o[insert_port_i];
+  // the inserting port's lookup, selected over the ports that exist
+  always_comb begin
+    insert_set = '0;
+    insert_way = '0;
+    insert_class = '0;
+    insert_joins = 1'b0;
+    insert_available = 1'b0;
+    for (int unsigned port = 0; port < NumLookups; port++) begin
+      if (insert_port_i == PortWidth'(port)) begin
+        insert_set = lookup_set_i[port];
+        insert_way = way_o[port];
+        insert_class = lookup_class_i[port];
+        insert_joins = joins[port];
+        insert_available = way_available_o[port];
+      end
+    end
+  end
 
   // readers that leave in this cycle, and whether their entry empties. the
   // ways of the other classes hold one operation each
@@ -154,7 +174,7 @@ module ang_tracker_lock
       end
     end
     if (insert_i && 32'(insert_way) < LockUserWays) begin
-      if (joins[insert_port_i]) begin
+      if (insert_joins) begin
         readers_d[insert_set][insert_way] = readers_d[insert_set][insert_way] + ReaderWidth'(1);
       end else begin
         readers_d[insert_set][insert_way] = ReaderWidth'(1);
@@ -203,8 +223,8 @@ module ang_tracker_lock
         if (insert_match[w]) open_d[insert_set][w] = 1'b0;
       end
     end
-    if (insert_i && !joins[insert_port_i] && 32'(insert_way) < LockUserWays) begin
-      open_d[insert_set][insert_way] = !insert_write_i && (lookup_class_i[insert_port_i] == 2'd0);
+    if (insert_i && !insert_joins && 32'(insert_way) < LockUserWays) begin
+      open_d[insert_set][insert_way] = !insert_write_i && (insert_class == 2'd0);
     end
   end
 
@@ -232,7 +252,7 @@ module ang_tracker_lock
     logic [WayWidth-1:0] way;
     assign set = info_entry_i[port][EntryWidth-1:WayWidth];
     assign way = info_entry_i[port][WayWidth-1:0];
-    assign info_line_o[port] = {tag_q[set][way], set};
+    assign info_line_o[port] = {tag_q[set][way], set ^ lock_fold(tag_q[set][way])};
   end
 
   for (genvar port = 0; port < NumRelease; port++) begin : gen_release_check
@@ -255,10 +275,11 @@ module ang_tracker_lock
       `ANG_ASSERT(lock_writes_alone, valid_q[s][w] && write_q[s][w] |-> readers_q[s][w] == 1)
     end
   end
-  `ANG_ASSERT(lock_insert_has_way, insert_i |-> way_available_o[insert_port_i])
-  `ANG_ASSERT(lock_join_is_read, insert_i && joins[insert_port_i] |-> !insert_write_i)
+  `ANG_ASSERT(lock_insert_port_exists, insert_i |-> 32'(insert_port_i) < NumLookups)
+  `ANG_ASSERT(lock_insert_has_way, insert_i |-> insert_available)
+  `ANG_ASSERT(lock_join_is_read, insert_i && insert_joins |-> !insert_write_i)
   `ANG_ASSERT(lock_join_same_line,
-              insert_i && joins[insert_port_i] |-> tag_q[insert_set][insert_way] == insert_tag_i)
+              insert_i && insert_joins |-> tag_q[insert_set][insert_way] == insert_tag_i)
   `ANG_ASSERT_KNOWN(lock_insert_known, insert_i)
   `ANG_ASSERT_INIT(lock_class_ways_fit, LockUserWays + 3 == LockWays)
 

@@ -69,6 +69,7 @@ module ang_tracker_ops
     output ctr_req_t                      ctr_req_o,
     input  logic                          ctr_rsp_valid_i,
     input  ctr_rsp_t                      ctr_rsp_i,
+    output logic                          ctr_crowded_o,
     output logic                          ctr_mac_valid_o,
     input  logic                          ctr_mac_ready_i,
     output mac_req_t                      ctr_mac_o,
@@ -401,6 +402,9 @@ module ang_tracker_ops
       .ml_early_sent_o(ml_early_sent),
       .ml_idx_o(ml_idx),
       .ctr_fire_o(ctr_fire),
+      .ctr_rsp_valid_i(ctr_rsp_valid_i),
+      .ctr_rsp_idx_i(TrackerIdxWidth'(ctr_rsp_i.tag)),
+      .ctr_crowded_o(ctr_crowded_o),
       .ctr_idx_o(ctr_idx),
       .tweak_idx_o(tweak_idx)
   );

@@ -74,10 +74,21 @@ module ang_tracker_requests
     output logic [TrackerIdxWidth-1:0] ml_idx_o,
     output logic                       ctr_fire_o,
     output logic [TrackerIdxWidth-1:0] ctr_idx_o,
+    input  logic                       ctr_rsp_valid_i,
+    input  logic [TrackerIdxWidth-1:0] ctr_rsp_idx_i,
+    output logic                       ctr_crowded_o,
     output logic [TrackerIdxWidth-1:0] tweak_idx_o
 );
 
   localparam int unsigned Num = NumTrackers;
+  localparam int unsigned CtrFlightLimit = 24;
+  localparam int unsigned CtrWaitLimit = 8;
+  localparam int unsigned CtrFlightWidth = $clog2(CtrFlightLimit + 1);
+  // bounds of the checks. a tracker asks for its counter at most three times
+  // (a read, its retry and the write of a read-modify-write)
+  localparam int unsigned CtrRequestsMax = 3;
+  localparam int unsigned CtrPassMax = CtrRequestsMax * (Num - 1);
+  localparam int unsigned CtrOpsMax = CtrFlightLimit;
   localparam int unsigned CtrPayloadWidth = $bits(ctr_op_e) + LineIdxWidth + KeyIdWidth + 4;
 
   logic pol_valid, pol_from_hold, pol_fire;
@@ -246,20 +257,74 @@ module ang_tracker_requests
   logic ctr_out_valid_q, ctr_out_shown_q, ctr_grant_valid, ctr_out_keep, ctr_out_wanted;
   logic ctr_out_free;
   logic [TrackerIdxWidth-1:0] ctr_out_idx_q, ctr_grant_idx;
-  logic [Num-1:0] ctr_out_onehot_q;
+  logic [Num-1:0] ctr_out_onehot_q, ctr_grant;
   logic [Num-1:0][CtrPayloadWidth-1:0] ctr_payload;
   logic [CtrPayloadWidth-1:0] ctr_out_payload;
 
-  ang_tracker_arb #(
-      .Num(Num)
-  ) u_ctr_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .request_i(ctr_request_i & ~ctr_out_onehot_q),
-      .accept_i(ctr_out_free && ctr_grant_valid),
-      .grant_idx_o(ctr_grant_idx),
-      .grant_valid_o(ctr_grant_valid)
-  );
+  // the pick takes the oldest requester by claim order. user operations stop
+  // being picked while CtrFlightLimit of them are in the tree, counted from
+  // the request to the response and including one loaded here, so the tree
+  // keeps room for the internal operations that user operations may wait for
+  logic [Num-1:0] user_tracker, ctr_eligible;
+  logic ctr_out_user_q, ctr_user_full, ctr_rsp_user;
+  logic [CtrFlightWidth-1:0] ctr_flight_q;
+
+  for (genvar i = 0; i < Num; i++) begin : gen_user_tracker
+    assign user_tracker[i] = (i < FirstIntRead) || (i >= FirstWrite && i < FirstIntWrite);
+  end
+
+  assign ctr_user_full = 32'(ctr_flight_q) + 32'(ctr_valid && ctr_out_user_q) >= CtrFlightLimit;
+  assign ctr_eligible = ctr_request_i & ~ctr_out_onehot_q
+                        & ~(user_tracker & {Num{ctr_user_full}});
+  assign ctr_rsp_user = ctr_rsp_valid_i && user_tracker[ctr_rsp_idx_i];
+
+  if (EnableTree) begin : gen_ctr_age
+    ang_tracker_age #(
+        .Num(Num)
+    ) u_ctr_age (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .claim_valid_i(claim_valid_i),
+        .claim_idx_i(claim_i.idx),
+        .request_i(ctr_eligible),
+        .oldest_o(ctr_grant),
+        .oldest_idx_o(ctr_grant_idx),
+        .oldest_valid_o(ctr_grant_valid)
+    );
+  end else begin : gen_no_ctr_age
+    assign ctr_grant = '0;
+    assign ctr_grant_idx = '0;
+    assign ctr_grant_valid = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_flight_q <= '0;
+    end else begin
+      ctr_flight_q <= ctr_flight_q + CtrFlightWidth'(ctr_fire && ctr_out_user_q)
+                      - CtrFlightWidth'(ctr_rsp_user);
+    end
+  end
+
+  // user operations waiting for their counter. past CtrWaitLimit the intake
+  // holds new user operations, so walks and commands still find trackers
+  // and the waiting ones drain oldest first
+  logic [$clog2(Num+1)-1:0] ctr_waiting;
+  logic ctr_crowded_q;
+
+  always_comb begin
+    ctr_waiting = '0;
+    for (int unsigned i = 0; i < Num; i++) begin
+      ctr_waiting = ctr_waiting + $bits(ctr_waiting)'(ctr_request_i[i] && user_tracker[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctr_crowded_q <= 1'b0;
+    else ctr_crowded_q <= EnableTree && (32'(ctr_waiting) > CtrWaitLimit);
+  end
+
+  assign ctr_crowded_o = ctr_crowded_q;
 
   assign ctr_out_wanted = (ctr_out_onehot_q & ctr_request_i) != '0;
   assign ctr_out_keep = ctr_out_valid_q && (ctr_out_shown_q || ctr_out_wanted);
@@ -275,11 +340,13 @@ module ang_tracker_requests
       ctr_out_shown_q <= 1'b0;
       ctr_out_idx_q <= '0;
       ctr_out_onehot_q <= '0;
+      ctr_out_user_q <= 1'b0;
     end else if (ctr_out_free) begin
       ctr_out_valid_q <= ctr_grant_valid;
       ctr_out_shown_q <= 1'b0;
       ctr_out_idx_q <= ctr_grant_idx;
-      ctr_out_onehot_q <= ctr_grant_valid ? (Num'(1) << ctr_grant_idx) : '0;
+      ctr_out_onehot_q <= ctr_grant;
+      ctr_out_user_q <= ctr_grant_valid && user_tracker[ctr_grant_idx];
     end else if (ctr_valid) begin
       ctr_out_shown_q <= 1'b1;
     end
@@ -455,5 +522,52 @@ module ang_tracker_requests
               ctr_out_onehot_q == (ctr_out_valid_q ? (Num'(1) << ctr_out_idx_q) : '0))
   `ANG_ASSERT(ops_ctr_shown_holds, ctr_out_shown_q |-> ctr_valid)
   `ANG_ASSERT(ops_ctr_shown_requested, ctr_valid |-> ctr_request_i[ctr_idx] || ctr_out_shown_q)
+  `ANG_ASSERT(ops_ctr_ops_max,
+              32'(ctr_flight_q) + 32'(ctr_out_valid_q && ctr_out_user_q) <= CtrOpsMax)
+  `ANG_ASSERT(ops_ctr_flight_no_underflow, ctr_rsp_user |-> ctr_flight_q != '0)
+  `ANG_ASSERT(ops_ctr_grant_eligible, ctr_grant_valid |-> ctr_eligible[ctr_grant_idx])
+
+`ifndef ANG_SYNTHESIS
+  // claim order, kept apart from the age matrix
+  longint unsigned claim_time_q[Num];
+  longint unsigned now_q;
+  logic ctr_load, pick_in_order;
+  logic [Num-1:0] pass_over;
+  int unsigned passes_q[Num];
+
+  assign ctr_load = ctr_out_free && ctr_grant_valid;
+
+  always_comb begin
+    pick_in_order = 1'b1;
+    for (int unsigned i = 0; i < Num; i++) begin
+      if (ctr_load && ctr_eligible[i] && claim_time_q[i] < claim_time_q[ctr_grant_idx]) begin
+        pick_in_order = 1'b0;
+      end
+      pass_over[i] = ctr_load && ctr_eligible[i] && (ctr_grant_idx != TrackerIdxWidth'(i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= 0;
+      for (int unsigned i = 0; i < Num; i++) begin
+        claim_time_q[i] <= 0;
+        passes_q[i] <= 0;
+      end
+    end else begin
+      now_q <= now_q + 1;
+      if (claim_valid_i) claim_time_q[claim_i.idx] <= now_q;
+      for (int unsigned i = 0; i < Num; i++) begin
+        if (!ctr_request_i[i]) passes_q[i] <= 0;
+        else if (pass_over[i]) passes_q[i] <= passes_q[i] + 1;
+      end
+    end
+  end
+
+  `ANG_ASSERT(ops_ctr_pick_in_claim_order, pick_in_order)
+  for (genvar i = 0; i < Num; i++) begin : gen_pass_checks
+    `ANG_ASSERT(ops_ctr_pass_max, passes_q[i] <= CtrPassMax)
+  end
+`endif
 
 endmodule

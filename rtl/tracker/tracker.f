@@ -7,6 +7,7 @@ rtl/common/ang_ram_1r1w.sv
 rtl/tracker/ang_tracker_pkg.sv
 rtl/tracker/ang_tracker_alloc.sv
 rtl/tracker/ang_tracker_arb.sv
+rtl/tracker/ang_tracker_age.sv
 rtl/tracker/ang_tracker_select.sv
 rtl/tracker/ang_tracker_pick.sv
 rtl/tracker/ang_tracker_lock.sv

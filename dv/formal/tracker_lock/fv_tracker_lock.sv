@@ -6,28 +6,33 @@ module fv_tracker_lock
     localparam int unsigned SetWidth = LockSetWidth,
     localparam int unsigned WayWidth = LockWayWidth,
     localparam int unsigned TagWidth = LockTagWidth,
+    localparam int unsigned EntryWidth = LockIdxWidth,
+    localparam int unsigned PortWidth = $clog2(LockLookups),
     localparam int unsigned ReaderWidth = $clog2(NumUserReads + 1)
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic [           1:0][SetWidth-1:0] lookup_set_i,
-    input logic [           1:0][         1:0] lookup_class_i,
-    input logic                                stage_read_i,
-    input logic [  SetWidth-1:0]               stage_set_i,
-    input logic [  TagWidth-1:0]               stage_tag_i,
-    input logic                                insert_i,
-    input logic                                insert_port_i,
-    input logic [  TagWidth-1:0]               insert_tag_i,
-    input logic                                insert_write_i,
-    input logic [NumRelease-1:0]               release_valid_i,
-    input logic [NumRelease-1:0][SetWidth-1:0] release_set_i,
-    input logic [NumRelease-1:0][WayWidth-1:0] release_way_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic [ LockLookups-1:0][  SetWidth-1:0] lookup_set_i,
+    input logic [ LockLookups-1:0][           1:0] lookup_class_i,
+    input logic                                    stage_read_i,
+    input logic [    SetWidth-1:0]                 stage_set_i,
+    input logic [    TagWidth-1:0]                 stage_tag_i,
+    input logic                                    insert_i,
+    input logic [   PortWidth-1:0]                 insert_port_i,
+    input logic [    TagWidth-1:0]                 insert_tag_i,
+    input logic                                    insert_write_i,
+    input logic [  NumRelease-1:0]                 release_valid_i,
+    input logic [  NumRelease-1:0][  SetWidth-1:0] release_set_i,
+    input logic [  NumRelease-1:0][  WayWidth-1:0] release_way_i,
+    input logic [             1:0][EntryWidth-1:0] info_entry_i,
+    input logic [LineIdxWidth-1:0]                 line_a_i,
+    input logic [LineIdxWidth-1:0]                 line_b_i
 );
 
   localparam int unsigned TagLimit = 4;
 
-  logic [1:0] way_available;
-  logic [1:0][WayWidth-1:0] way;
+  logic [LockLookups-1:0] way_available;
+  logic [LockLookups-1:0][WayWidth-1:0] way;
   logic [LockWays-1:0] wait_mask;
   logic [NumRelease-1:0] freed;
   logic [1:0][LineIdxWidth-1:0] info_line;
@@ -53,7 +58,7 @@ module fv_tracker_lock
       .release_set_i  (release_set_i),
       .release_way_i  (release_way_i),
       .freed_o        (freed),
-      .info_entry_i   ('0),
+      .info_entry_i   (info_entry_i),
       .info_line_o    (info_line)
   );
 
@@ -126,6 +131,10 @@ module fv_tracker_lock
   always_comb begin
     if (rst_ni) begin
       assume (stage_tag_i < TagLimit && insert_tag_i < TagLimit);
+      if (insert_i) assume (32'(insert_port_i) < LockLookups);
+      for (int port = 0; port < 2; port++) begin
+        assume (32'(info_entry_i[port][WayWidth-1:0]) < LockWays);
+      end
       if (staged_q) begin
         assume (lookup_set_i[0] == staged_set_q && lookup_class_i[0] == 2'd0);
         if (insert_i && insert_port_i == 1'b0)
@@ -183,7 +192,7 @@ module fv_tracker_lock
     if (rst_ni && !initial_q) begin
       // every class keeps to its own ways, and finds one whenever one is free
       if (insert_i) assert (insert_class_ways[insert_way]);
-      for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port < LockLookups; port++) begin
         if (lookup_class_i[port] != 2'd0) begin
           assert (way_available[port] ==
                   ((class_ways(lookup_class_i[port]) & ~u_lock.valid_q[lookup_set_i[port]]) != '0));
@@ -243,7 +252,20 @@ module fv_tracker_lock
         end
       end
 
+      // a set and a tag name exactly one line, and an entry gives its line back
+      if (lock_set(line_a_i) == lock_set(line_b_i)
+          && line_a_i[LineIdxWidth-1:SetWidth] == line_b_i[LineIdxWidth-1:SetWidth]) begin
+        assert (line_a_i == line_b_i);
+      end
+      for (int port = 0; port < 2; port++) begin
+        assert (lock_set(info_line[port]) == info_entry_i[port][EntryWidth-1:WayWidth]);
+        assert (info_line[port][LineIdxWidth-1:SetWidth]
+                == u_lock.tag_q[info_entry_i[port][EntryWidth-1:WayWidth]]
+                               [info_entry_i[port][WayWidth-1:0]]);
+      end
+
       cover (insert_i && joining && wait_mask != '0);
+      cover (insert_i && 32'(insert_port_i) >= 3 && wait_mask != '0);
       cover (insert_i && insert_write_i && $countones(wait_mask) == 2);
     end
   end

@@ -7,6 +7,8 @@ module tb_tracker_lock;
   localparam int unsigned SetWidth = LockSetWidth;
   localparam int unsigned WayWidth = LockWayWidth;
   localparam int unsigned TagWidth = LockTagWidth;
+  localparam int unsigned EntryWidth = LockIdxWidth;
+  localparam int unsigned PortWidth = $clog2(LockLookups);
   localparam int unsigned MaxOps = NumUserReads + 8;
 
   logic clk = 1'b0;
@@ -23,19 +25,21 @@ module tb_tracker_lock;
     logic [TagWidth-1:0] tag;
   } op_t;
 
-  logic [1:0][SetWidth-1:0] lookup_set;
-  logic [1:0][1:0] lookup_class;
-  logic [1:0] way_available;
-  logic [1:0][WayWidth-1:0] way;
+  logic [LockLookups-1:0][SetWidth-1:0] lookup_set;
+  logic [LockLookups-1:0][1:0] lookup_class;
+  logic [LockLookups-1:0] way_available;
+  logic [LockLookups-1:0][WayWidth-1:0] way;
   logic stage_read;
   logic [SetWidth-1:0] stage_set;
   logic [TagWidth-1:0] stage_tag;
-  logic insert, insert_port, insert_write;
+  logic insert, insert_write;
+  logic [PortWidth-1:0] insert_port;
   logic [TagWidth-1:0] insert_tag;
   logic [LockWays-1:0] wait_mask;
   logic [NumRelease-1:0] release_valid, freed;
   logic [NumRelease-1:0][SetWidth-1:0] release_set;
   logic [NumRelease-1:0][WayWidth-1:0] release_way;
+  logic [1:0][EntryWidth-1:0] info_entry;
   logic [1:0][LineIdxWidth-1:0] info_line;
 
   ang_tracker_lock #(
@@ -59,7 +63,7 @@ module tb_tracker_lock;
       .release_set_i  (release_set),
       .release_way_i  (release_way),
       .freed_o        (freed),
-      .info_entry_i   ('0),
+      .info_entry_i   (info_entry),
       .info_line_o    (info_line)
   );
 
@@ -89,37 +93,62 @@ module tb_tracker_lock;
   int unsigned user_ops;
 
   // two sets and four lines carry most of the traffic, so lines collide
-  function automatic op_t random_op(input logic user);
+  function automatic op_t random_op(input logic [1:0] client, input logic any_class);
     op_t op;
     op.valid = ($urandom_range(3, 0) != 0);
     op.write = ($urandom_range(2, 0) == 0);
-    op.client = user ? 2'd0 : 2'($urandom_range(3, 0));
+    op.client = any_class ? client : 2'd0;
     op.set = ($urandom_range(7, 0) == 0) ? SetWidth'($urandom) : SetWidth'($urandom_range(1, 0));
     op.tag = TagWidth'($urandom_range(3, 0));
     return op;
   endfunction
 
-  // the user holding register and the operation offered after it
-  op_t user_q, user_next_q, internal_q;
-  logic user_take, internal_take, user_first_q;
-  int unsigned insert_roll_q;
+  // the user holding register and the operation offered after it, then the
+  // other lookups: an internal register of any class, the sweep register and
+  // the parked user operations
+  op_t user_q, user_next_q;
+  op_t other_q[LockLookups];
+  logic user_take, user_first_q;
+  logic [LockLookups-1:0] other_ready, other_take;
+  int unsigned insert_roll_q, other_first_q;
 
-  assign lookup_set   = {internal_q.set, user_q.set};
-  assign lookup_class = {internal_q.client, 2'd0};
+  always_comb begin
+    for (int port = 0; port < LockLookups; port++) begin
+      lookup_set[port] = (port == 0) ? user_q.set : other_q[port].set;
+      lookup_class[port] = (port == 0) ? 2'd0 : other_q[port].client;
+    end
+  end
 
   always_comb begin
     user_take = user_q.valid && way_available[0] && (insert_roll_q % 4 != 0)
                 && (user_ops < NumUserReads);
-    internal_take = internal_q.valid && way_available[1] && (insert_roll_q % 3 != 0)
-                    && (internal_q.client != 2'd0 || user_ops < NumUserReads);
-    if (user_take && internal_take) begin
-      if (user_first_q) internal_take = 1'b0;
+    other_ready = '0;
+    other_take = '0;
+    for (int port = 1; port < LockLookups; port++) begin
+      other_ready[port] = other_q[port].valid && way_available[port]
+                          && ((insert_roll_q >> port) % 3 != 0)
+                          && (other_q[port].client != 2'd0 || user_ops < NumUserReads);
+    end
+    for (int n = 0; n < LockLookups; n++) begin
+      int port;
+      port = 1 + (other_first_q + n) % (LockLookups - 1);
+      if (other_take == '0 && other_ready[port]) other_take[port] = 1'b1;
+    end
+    if (other_take != '0 && user_take) begin
+      if (user_first_q) other_take = '0;
       else user_take = 1'b0;
     end
-    insert = user_take || internal_take;
-    insert_port = internal_take;
-    insert_tag = internal_take ? internal_q.tag : user_q.tag;
-    insert_write = internal_take ? internal_q.write : user_q.write;
+    insert = user_take || other_take != '0;
+    insert_port = '0;
+    insert_tag = user_q.tag;
+    insert_write = user_q.write;
+    for (int port = 1; port < LockLookups; port++) begin
+      if (other_take[port]) begin
+        insert_port = PortWidth'(port);
+        insert_tag = other_q[port].tag;
+        insert_write = other_q[port].write;
+      end
+    end
   end
 
   op_t staged;
@@ -134,17 +163,23 @@ module tb_tracker_lock;
     if (!rst_n) begin
       user_q <= '0;
       user_next_q <= '0;
-      internal_q <= '0;
+      for (int port = 0; port < LockLookups; port++) other_q[port] <= '0;
       user_first_q <= 1'b0;
       insert_roll_q <= 0;
+      other_first_q <= 0;
     end else begin
       if (user_take || !user_q.valid) begin
         user_q <= user_next_q;
-        user_next_q <= random_op(1'b1);
+        user_next_q <= random_op(2'd0, 1'b1);
       end
-      if (internal_take || !internal_q.valid) internal_q <= random_op(1'b0);
+      for (int port = 1; port < LockLookups; port++) begin
+        if (other_take[port] || !other_q[port].valid) begin
+          other_q[port] <= random_op((port == 2) ? 2'd3 : 2'($urandom_range(3, 0)), port < 3);
+        end
+      end
       user_first_q  <= $urandom_range(1, 0);
       insert_roll_q <= $urandom;
+      other_first_q <= $urandom;
     end
   end
 
@@ -245,6 +280,20 @@ module tb_tracker_lock;
 
   lock_exclusive_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !conflict);
+
+  // a held entry gives its line back from its set and tag
+  holder_t info_holder;
+
+  always_comb begin
+    info_holder = holders_q[insert_roll_q % MaxOps];
+    info_entry[0] = {info_holder.set, info_holder.way};
+    info_entry[1] = EntryWidth'(insert_roll_q >> 8);
+  end
+
+  lock_info_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    info_holder.valid |-> lock_set(info_line[0]) == info_holder.set
+      && info_line[0][LineIdxWidth-1:SetWidth] == info_holder.tag);
 
   // ways free for each lookup, and the ways of the inserting class
   logic [LockWays-1:0] user_free, internal_free, insert_ways;

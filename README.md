@@ -149,11 +149,11 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | XTS writes, W beats per cycle, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | same |
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
 | first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
-| XTS lines at a 4 KiB stride over 64 pages, one-line reads / one-line writes / four-line reads / 16-line writes, beats per cycle | at least 0.95 | 0.084 / 0.056 / 0.332 / 0.850 (fails, `doc/known_issues.rst`) | `make test-top-lock-stride` (also `-minimal`) |
-| XTS line operations in flight at random lines of 32 warm pages, memory holding every response, reads / writes | 64 / 32 (sizes driven to full, stated by the specification) | 20 to 46 / 19 to 32 over four rounds (fails, see Known issues) | `make test-top-full-in-flight` (23 to 53 / 22 to 32 in `-minimal`) |
+| XTS lines at a 4 KiB stride over 64 pages, one-line reads / one-line writes / four-line reads / 16-line writes, beats per cycle | at least 0.95 | 1.000 / 0.998 / 1.000 / 1.000 | `make test-top-lock-stride` (also `-minimal`) |
+| XTS line operations in flight at random lines of 32 warm pages, memory holding every response, reads / writes | 64 / 32 (sizes driven to full, stated by the specification) | 55 to 63 / 31 to 32 over four rounds (fails, see Known issues) | `make test-top-full-in-flight` (58 to 62 / 31 to 32 in `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
-| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.671 | `make test-top-counter-perf` |
+| counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.710 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.506 / 0.502 (about 0.49 written over a long stream, `doc/known_issues.rst`) | `make test-top-write-once-perf-minimal` |
 | write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.508 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
@@ -184,23 +184,25 @@ was proved equal to its RTL with `make eq-<unit>`.
 | ang_mcache | `1218e0d` | 71,228 | 124.6 / 504.5 | 75.0 / 9.0 | 785.6 / 314.2 |
 | ang_tree | `1218e0d` | 268,155 | 46.3 / 296.6 | 67.0 / 5.5 | 330.1 / 199.1 |
 
-`ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out
-with an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass
-layout. Laid out on the RTL of revision `a1bad21` with the reset release
-timed, it routed every net with no DRC violation and met every reset check,
-but missed setup by -395.5 ps at the slow corner and -156.8 ps at the fast
-one and hold by -0.1 ps at the fast one, and `make eq-ang_tracker` was
-stopped without an answer after 1,200 s. The run was resumed by hand twice,
-so no single `make pnr-ang_tracker` call gave these figures. Synthesized
-alone at the slow corner (`make synth-unit UNIT=ang_tracker`), this
-revision's tracker meets setup by +162.5 ps. Its read data and last round
-ports now sit on the top edge beside the register files that feed them, and
-its layout on this revision left 9 router DRC violations at two register
-file tiles, so it has no routed timing. Timed by hand after global routing, it
-misses the slow corner by -267.8 ps on the line intake. There the read data
-and memory request paths that failed before meet their budgets, and the
-last round and the pad response miss by -104.7 and -183.6 ps
-(`doc/layout.rst`, Port paths of ang_tracker; `doc/known_issues.rst`).
+`ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
+an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
+Laid out on the RTL of revision `a1bad21` with the reset release timed, it
+routed every net with no DRC violation and met every reset check, but missed
+setup by -395.5 ps at the slow corner and -156.8 ps at the fast one and hold
+by -0.1 ps at the fast one, and `make eq-ang_tracker` was stopped without an
+answer after 1,200 s. The run was resumed by hand twice, so no single `make
+pnr-ang_tracker` call gave these figures. Synthesized alone at the slow
+corner (`make synth-unit UNIT=ang_tracker`), this revision's tracker meets
+setup by +52.8 ps with 497,274 cells. Its read data and last round ports now
+sit on the top edge beside the register files that feed them. Its layout on
+revision `2ead474`, before the lock-set change of this revision, left 9
+router DRC violations at two register file tiles, so it has no routed
+timing, and the tracker of this revision was not laid out. Timed by hand
+after global routing, that layout misses the slow corner by -267.8 ps on the line
+intake. There the read data and memory request paths that failed before meet
+their budgets, and the last round and the pad response miss by -104.7 and
+-183.6 ps (`doc/layout.rst`, Port paths of ang_tracker;
+`doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the RTL of `965b135`, before this revision's tracker, memory port and
