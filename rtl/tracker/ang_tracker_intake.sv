@@ -308,24 +308,28 @@ module ang_tracker_intake
     end
   end
 
-  // new user operations wait while many wait for their counter, but not
-  // while sweep lines are offered, because accesses to a page under sweep
-  // are served against the sweep pointer rather than held for the sweep
-  logic sweep_offered_q, user_held;
+  // new user reads wait while many user operations wait for their counter,
+  // but not while sweep lines are offered, because accesses to a page under
+  // sweep are served against the sweep pointer rather than held for the
+  // sweep. writes wait only while a read is held, so they cannot take the
+  // counter port ahead of it. a write held with no read waiting would stop
+  // its w beats and every bypass aw queued behind them in the front
+  logic sweep_offered_q, user_held, write_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sweep_offered_q <= 1'b0;
     else sweep_offered_q <= sweep_req_valid_i || hold_valid_q[HoldSweep];
   end
 
-  assign user_held = ctr_crowded_i && !sweep_offered_q;
+  assign user_held  = ctr_crowded_i && !sweep_offered_q;
+  assign write_held = user_held && read_valid;
 
   assign source_request[SrcRead] = read_valid && user_read_valid && rob_head_valid_i
                                    && hold_free[HoldUser] && !init_blocked[SrcRead]
                                    && !user_held;
   assign source_request[SrcWrite] = write_valid_q && user_write_valid && border_line_ready_i
                                     && hold_free[HoldUser] && !init_blocked[SrcWrite]
-                                    && !user_held;
+                                    && !write_held;
   for (genvar client = 0; client < NumIntClients; client++) begin : gen_int_request
     assign source_request[SrcWalk+client] = int_valid[client] && int_avail[client]
                                             && !(int_is_write[client] && buffer_busy_i)
@@ -692,8 +696,9 @@ module ang_tracker_intake
                                        |-> hold_q[HoldSweep].client == ClientSweep)
   `ANG_ASSERT(tracker_int_hold_no_sweep, hold_valid_q[HoldInt]
                                          |-> hold_q[HoldInt].client inside {ClientWalk, ClientCmd})
-  `ANG_ASSERT(tracker_crowded_holds_users,
-              user_held |-> !source_grant[SrcRead] && !source_grant[SrcWrite])
+  `ANG_ASSERT(tracker_crowded_holds_reads, user_held |-> !source_grant[SrcRead])
+  `ANG_ASSERT(tracker_crowded_holds_writes_behind_reads,
+              user_held && read_valid |-> !source_grant[SrcWrite])
   `ANG_ASSERT(intake_walk_reads_only, walk_req_valid_i |-> walk_req_i.op == IntRead)
   `ANG_ASSERT_KNOWN(tracker_valids_known, {rd_line_valid_i, wr_line_valid_i, walk_req_valid_i,
                                            cmd_req_valid_i, sweep_req_valid_i})
