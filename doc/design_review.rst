@@ -1053,19 +1053,24 @@ or says that none does yet.
        entries, each looking up its own set, and the oldest of a set enters
        first. Sweep lines wait in a holding register of their own. The
        counter port takes the oldest request in claim order, at most 24 user
-       operations are in the tree, and the intake holds new user operations
-       while more than 8 wait for their counter and no sweep line is offered,
-       which bounds the waits behind the tree that the spread lets in.
-       Strided reads and writes run at 0.998 to 1.000 beats per cycle, and 64 reads of line 0 of 64 pages
-       reach 64 in flight. Random lines can still put more than five user
-       operations in one set (known issues).
+       operations are in the tree, and while more than 8 wait for their
+       counter and no sweep line is offered the intake holds new user reads,
+       and new user writes while a read waits. This bounds the waits behind
+       the tree that the spread lets in. Writes are not held while no read
+       waits, because a held write keeps its W beats, and the bypass AWs
+       queued behind them in the front, from moving. Strided reads and
+       writes run at 0.998 to 1.000 beats per cycle, and 64 reads of line 0
+       of 64 pages reach 64 in flight. Random lines can still put more than
+       five user operations in one set (known issues).
      - ``test-top-lock-stride`` (also ``-minimal``), ``test-top-mac-wb-pressure``,
        ``test-top-mac-wb-fail-pressure``, ``test-top-stride-pressure`` (also
        ``-minimal``), ``test-top-stride-fail-pressure``,
        ``test-top-stride-sweeps``; ``formal-tracker-lock``; assertions
        ``tracker_park_keeps_set_order``, ``tracker_user_hold_waits_for_slot``,
        ``ops_ctr_pick_in_claim_order``, ``ops_ctr_pass_max``,
-       ``ops_ctr_ops_max`` and ``tracker_crowded_holds_users``;
+       ``ops_ctr_ops_max``, ``tracker_crowded_holds_reads`` and
+       ``tracker_crowded_holds_writes_behind_reads``;
+       ``test-top-mdcap-share`` for bypass AWs behind protected writes;
        ``test-top-sweep-traffic`` for accesses during a sweep;
        ``test-top-lock-order`` (also ``-minimal``) and
        ``test-top-lock-order-counter`` for the order of one line and one ID

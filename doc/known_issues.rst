@@ -233,7 +233,7 @@ Open items
   traffic spreads over the sets (review row 74, ``test-top-lock-stride`` and
   ``-minimal``).
 - Under MAC-line write-back pressure with 300-cycle memory, the slowest
-  request takes 15,422 cycles in ``test-top-mac-wb-pressure`` and 18,379 in
+  request takes 14,479 cycles in ``test-top-mac-wb-pressure`` and 19,177 in
   ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
   specification gives no bound. The wait comes from the user operations
   queued behind the tree's counter port, which ``CtrWaitLimit`` bounds at the

@@ -134,29 +134,36 @@ user operations:
    * - ``CtrWaitLimit``
      - 8
      - While more user operations than this wait for their counter, the
-       intake takes no new user read or write (``ctr_crowded``), so walks
-       and commands still get trackers and the waiting operations drain
-       oldest first. The hold is lifted while a sweep line is offered or
-       waits in its holding register, because accesses to a page under
-       sweep are served against the sweep pointer rather than held for the
-       sweep.
+       intake takes no new user read (``ctr_crowded``), so walks and
+       commands still get trackers and the waiting operations drain oldest
+       first. A user write is held only while a user read waits at the
+       intake, so writes never take the counter port ahead of a held read.
+       The hold is lifted while a sweep line is offered or waits in its
+       holding register, because accesses to a page under sweep are served
+       against the sweep pointer rather than held for the sweep.
+
+A write is not held while no read waits, because its W beats are taken
+only once its line has a tracker. Held writes stop the front's W routing,
+and with it every bypass AW queued behind them, so bypass writes would wait
+for the counter port of protected writes.
 
 The values come from the tests. Under MAC-line write-back pressure with
 300-cycle memory, the slowest request of ``test-top-mac-wb-fail-pressure``
-takes 18,379 cycles against the testbench's 20,000, and that of
-``test-top-mac-wb-pressure`` 15,422. The wait limit sets how many user
-operations queue behind the counter port, and so the slowest request's wait
-(21,359 cycles with a flight limit of 16 and a wait limit of 32). The flight
-limit must let the tree keep its 16 MSHRs busy
-(``test-top-mshr-starve-default`` fails at 16), and at 32 the slowest
-request of the failing write-backs took 19,883 cycles. With 24 and 8 the
+takes 19,177 cycles against the testbench's 20,000, and that of
+``test-top-mac-wb-pressure`` 14,479. The wait limit sets how many user
+operations queue behind the counter port, and so the slowest request's
+wait. The flight limit must leave the tree enough user operations to keep
+its 16 MSHRs busy (``test-top-mshr-starve-default``), and a higher one
+lengthens the wait of the failing write-backs. With 24 and 8 the
 streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
 assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
 apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
 picked is passed over at most 333 times, three requests of each of the 111
 other trackers), ``ops_ctr_ops_max`` (at most 24 user operations in the
-tree) and ``tracker_crowded_holds_users`` (no user operation taken during
-the hold) hold these rules in simulation.
+tree), ``tracker_crowded_holds_reads`` and
+``tracker_crowded_holds_writes_behind_reads`` (no user read, and no user
+write while a read waits, taken during the hold) hold these rules in
+simulation.
 
 Intake
 ~~~~~~
@@ -173,7 +180,8 @@ User operations, walks and commands, and sweep lines have a holding register
 each, so a user operation stalled on a full lock set never holds back a walk
 or a command, and a sweep line waiting for its set's sweep way holds back
 only the sweep lines behind it. While ``ctr_crowded`` is asserted and no
-sweep line is offered, no user read or write is taken.
+sweep line is offered, no user read is taken, and no user write while a
+user read waits.
 
 A write line enters a two-entry acceptance register on its ``wr_line``
 handshake and is offered to the arbiter from there, one cycle later at the
