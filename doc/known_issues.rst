@@ -226,8 +226,9 @@ Open items
   warm XTS pages held by memory, 55 to 63 reads and 31 to 32 writes reach
   ``m_axi`` against 64 and 32 (``test-top-full-in-flight``, 58 to 62 and 31
   to 32 in ``-minimal``, both listed), because most draws of 96 random lines
-  put six or more into one of the 32 sets. A park of eight instead of four
-  entries changed only one of the four rounds. More user ways or sets need
+  put six or more into one of the 32 sets. A deeper park would not help,
+  because a parked operation still waits for a way of its own set, and those
+  stay taken while memory holds the responses. More user ways or sets need
   more lock entries than the 256 that the 8-bit memory write tag names,
   because committed writes carry their lock entry as that tag. Page-strided
   traffic spreads over the sets (review row 74, ``test-top-lock-stride`` and
@@ -240,8 +241,8 @@ Open items
   intake, and a lower limit shortens it at the cost of counter-mode
   throughput (Unit interfaces, ang_tracker).
 - ``test-top-capped-turns`` fails (listed). The capped classes take turns at
-  the memory port (review row 75, assertion and proof), but the test sees up
-  to 23 metadata reads in a row while, judged from the ports, a sweep read
+  the memory port (review row 75, assertion and proof), but the test sees 19
+  metadata reads in a row while, judged from the ports, a sweep read
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
