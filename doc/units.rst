@@ -137,7 +137,7 @@ user operations:
        intake takes no new user read (``ctr_crowded``), so walks and
        commands still get trackers and the waiting operations drain oldest
        first. A user write is held only while a user read waits at the
-       intake, so writes never take the counter port ahead of a held read.
+       intake, so no write is taken ahead of a held read.
        The hold is lifted while a sweep line is offered or waits in its
        holding register, because accesses to a page under sweep are served
        against the sweep pointer rather than held for the sweep.

@@ -311,9 +311,9 @@ module ang_tracker_intake
   // new user reads wait while many user operations wait for their counter,
   // but not while sweep lines are offered, because accesses to a page under
   // sweep are served against the sweep pointer rather than held for the
-  // sweep. writes wait only while a read is held, so they cannot take the
-  // counter port ahead of it. a write held with no read waiting would stop
-  // its w beats and every bypass aw queued behind them in the front
+  // sweep. writes wait only while a read is held, so none is taken ahead of
+  // it. a write held with no read waiting would stop its w beats and every
+  // bypass aw queued behind them in the front
   logic sweep_offered_q, user_held, write_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
