@@ -37,8 +37,9 @@ Open items
   reorder buffer's choice of the lane result into the slot data, which runs
   across the unit. The tracker of this revision, with the lock-set change,
   was not laid out. Synthesized alone at the slow corner
-  (``make synth-unit UNIT=ang_tracker``) it meets setup by +52.8 ps with
-  497,274 cells.
+  (``make synth-unit UNIT=ang_tracker``) it meets setup by only +1.8 ps
+  with 495,624 cells. The worst path runs from the lock set of the user
+  holding register to ``data_rd_req_o``.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again

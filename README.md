@@ -193,7 +193,7 @@ by -0.1 ps at the fast one, and `make eq-ang_tracker` was stopped without an
 answer after 1,200 s. The run was resumed by hand twice, so no single `make
 pnr-ang_tracker` call gave these figures. Synthesized alone at the slow
 corner (`make synth-unit UNIT=ang_tracker`), this revision's tracker meets
-setup by +52.8 ps with 497,274 cells. Its read data and last round ports now
+setup by +1.8 ps with 495,624 cells. Its read data and last round ports now
 sit on the top edge beside the register files that feed them. Its layout on
 revision `2ead474`, before the lock-set change of this revision, left 9
 router DRC violations at two register file tiles, so it has no routed
