@@ -321,7 +321,7 @@ module ang_tracker_intake
     else sweep_offered_q <= sweep_req_valid_i || hold_valid_q[HoldSweep];
   end
 
-  assign user_held  = ctr_crowded_i && !sweep_offered_q;
+  assign user_held = ctr_crowded_i && !sweep_offered_q;
   assign write_held = user_held && read_valid;
 
   assign source_request[SrcRead] = read_valid && user_read_valid && rob_head_valid_i
