@@ -87,8 +87,17 @@ Open items
 - ERR_POP is decoded in the APB setup phase, so the log pop relies on the
   APB rule that an access phase follows its setup phase with the same
   signals. Two assertions check the rule in simulation.
-- ``make regress`` and ``make model`` were not run on this revision's RTL.
-  ``make model`` passed on revision ``edadf5e``.
+- ``make regress`` ran on the RTL of ``d2556bc`` at five seeds a group
+  (``REGRESS_SEEDS`` and ``REGRESS_TREE_SEEDS`` set to 1 to 5, each group
+  through ``REGRESS_ONLY``), and all 30 random runs passed. Seeds 2 and 3 of
+  the page initialization and key retirement tests (24 targets) passed on
+  the same RTL. The default counts of 20 and 100 seeds were not run on it.
+- ``make model`` passed on the same revision, with every cover point hit and
+  the state counts of Metadata protocol, Results. The protocol model took
+  508 s and the pipeline model 51 s, on a machine with a load average of
+  about 25 on its 8 cores. Neither model changed with the lock-set rework
+  of the tracker, and neither holds the intake hold (``ctr_crowded``) or
+  the fold of the page number into the lock set.
 - ``make coverage`` ran on the RTL of revision ``7df6522`` and met the
   target, with 98.6 % of lines and 96.1 % of branches in the default build
   and 99.8 % and 97.8 % in the minimal build with its own exclusions. The
@@ -200,8 +209,7 @@ Open items
   the replay issue turn, the admission claim, the retried write-backs and the
   commit queue claim are not proved (``doc/formal.rst``). The walk admission
   proof did not finish at full size.
-- ``make model`` (the protocol model in 155 to 256 s, the pipeline model in
-  22 to 25 s, every cover hit) holds the retried write-backs of buffered MAC
+- ``make model`` holds the retried write-backs of buffered MAC
   lines, the MSHR reservation and the admission claim. It does not hold the
   walk-slot, context and write-back slot turns, the MAC-line slot claim or
   the first-initialization token (``doc/metadata_protocol.rst``).
