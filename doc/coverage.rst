@@ -148,10 +148,11 @@ The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
 which run in the small-cache build only, so the two shipped builds need not
 hit them.
 The table holds the points that the two shipped builds of revision
-``7df6522`` did not hit (see Results). The report judges a listed point over
+``d2556bc`` did not hit (see Results). The report judges a listed point over
 all three builds, so it prints each of these points as listed but hit
-whenever the small-cache build reaches it, as it did in that run. A row is
-removed once a case of a shipped build reaches its point.
+whenever the small-cache build reaches it, as it did on revision
+``7df6522``. A row is removed once a case of a shipped build reaches its
+point.
 
 .. list-table:: Cover points not hit in the shipped builds
    :header-rows: 1
@@ -237,10 +238,9 @@ and the new range is checked against
 that the minimal build misses after its exclusions. A range that takes in a
 reached point is refused by the check above. Rows are kept on the line of
 the ``if``, ``case`` item or ``?:`` of the excluded arm, because those lines
-move least. Two rows stand on a line whose text appears twice in its file
-(``end else if (keystream_load) begin`` in ``ang_tracker_launch`` and
-``if (keystream_i) begin`` in ``ang_tracker_lanes``). They hold while their
-line stays put, and are reported ambiguous as soon as it moves.
+move least. One row stands on a line whose text appears twice in its file
+(``end else if (keystream_load) begin`` in ``ang_tracker_launch``). It holds
+while its line stays put, and is reported ambiguous as soon as it moves.
 
 Ranges of the RTL can also be kept out of the builds by ``coverage_off``
 lines in ``dv/coverage/coverage.vlt``. Each one needs its lines and a comment
@@ -435,33 +435,20 @@ pinned.
 Results
 -------
 
-The full pass of ``make coverage BUILD_DIR=build COV_JOBS=3`` ran on the RTL
-of revision ``7df6522``, with one build at a time over three jobs and then
-three runs at a time. The load average of the machine was about 4 when the
-runs started, and other work raised it to between 17 and 57 during the
-small-cache runs.
-
-.. list-table:: Wall time of the full pass
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Step
-     - ``default``
-     - ``minimal``
-     - ``small_cache``
-   * - Build (Verilator's own passes)
-     - 672 s (123 s)
-     - 455 s (102 s)
-     - 522 s (109 s)
-   * - Runs, sum of their wall times
-     - 46 runs, 4,009 s
-     - 41 runs, 797 s
-     - 35 runs, 14,580 s
-
-The 122 runs took 6,751 s over three jobs and all passed. The whole target
-took 8,481 s (2 hours 21 minutes). Three runs were left out as known failures
-(``top-lock-stride-minimal``, ``top-block-mac-fill`` and
-``top-capped-turns``), so their paths are not in the figures.
+``nice -n 19 make BUILD_DIR=build coverage COV_JOBS=3`` was started on the
+RTL of revision ``d2556bc``. Its builds took 1,128 s (``default``, 147 s of
+it in Verilator's own passes) and 789 s (``minimal``, 121 s) of wall time
+on the shared machine, at a load of about 20. The target was then stopped
+before the small-cache build, and the 90 runs of the two shipped builds
+were made first over three jobs with ``COV_NO_BUILD=1``. They all passed in
+2,962 s. ``make coverage`` was then started again for the small-cache build
+and its 36 runs, and ``make coverage-report`` was called by hand on the
+runs of the two shipped builds. The figures below come from that report, so
+the default build is judged here without the small-cache runs, which count
+towards it in a full pass. The small-cache runs had not finished when these
+figures were written. Four runs are left out as known failures
+(``top-full-in-flight-minimal``, ``top-block-mac-fill``,
+``top-capped-turns`` and, in no build's list, ``top-full-in-flight``).
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -470,42 +457,25 @@ took 8,481 s (2 hours 21 minutes). Three runs were left out as known failures
    * - Build
      - Lines
      - Branches
-   * - ``default``, with the small-cache runs
-     - 98.6 % (3027/3069)
-     - 96.1 % (2579/2685)
+   * - ``default``, without the small-cache runs
+     - 96.9 % (3087/3185)
+     - 93.5 % (2603/2783)
    * - ``minimal``, with its own exclusions
-     - 99.8 % (1599/1603)
-     - 97.8 % (1534/1568)
+     - 99.8 % (1684/1688)
+     - 98.3 % (1602/1630)
    * - ``minimal``, ``exclusions.txt`` only
-     - 97.5 % (1599/1640)
-     - 92.4 % (1534/1661)
+     - 97.5 % (1684/1728)
+     - 92.3 % (1602/1735)
 
-Every build meets the target, and no row of ``exclusions_minimal.txt`` takes
-in a point that the minimal build hit. All 40 cover points were hit. The
-points that each build missed are these:
+Both shipped builds meet the target, and no row of
+``exclusions_minimal.txt`` takes in a point that the minimal build hit.
+Of the 40 cover points, 32 were hit by the two shipped builds. The other
+eight are those of the table under Cover points, which the small-cache
+cases reach. ``command_queue_full`` and ``logged_meta_read`` were hit by
+the minimal build only, and ``logged_uninitialized`` by the default build
+only.
 
-.. list-table:: Cover points missed by one build
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Build
-     - Points not hit
-   * - ``default``
-     - ``command_queue_full``, ``failed_write_back_dropped``,
-       ``failed_write_back_hit``, ``logged_meta_read``,
-       ``logged_meta_write``, ``logged_tree``, ``metadata_read_error``,
-       ``metadata_refetch``, ``metadata_retry_passed``,
-       ``write_back_failed_twice``
-   * - ``minimal``
-     - ``logged_meta_write``, ``logged_tree``, ``logged_uninitialized``,
-       beside the nine points of the tree that the build does not contain
-
-Eight of them are hit by neither shipped build and only by cases of the
-small-cache build, as the table of cover points above lists.
-``command_queue_full`` is hit only in the minimal build and
-``logged_meta_read`` only in the minimal and small-cache builds.
-
-.. list-table:: Lines and branches hit in the three builds together, after exclusions
+.. list-table:: Lines and branches hit in the two shipped builds together, after exclusions
    :header-rows: 1
    :widths: 30 35 35
 
@@ -513,8 +483,8 @@ small-cache build, as the table of cover points above lists.
      - Lines
      - Branches
    * - ``rtl/aes``
-     - 100.0 % (107/107)
-     - 100.0 % (121/121)
+     - 100.0 % (112/112)
+     - 100.0 % (131/131)
    * - ``rtl/common``
      - 100.0 % (23/23)
      - 97.8 % (44/45)
@@ -522,14 +492,14 @@ small-cache build, as the table of cover points above lists.
      - 100.0 % (9/9)
      - 100.0 % (20/20)
    * - ``rtl/front``
-     - 100.0 % (118/118)
-     - 100.0 % (118/118)
+     - 100.0 % (116/116)
+     - 100.0 % (122/122)
    * - ``rtl/mac``
      - 100.0 % (42/42)
      - 100.0 % (27/27)
    * - ``rtl/mcache``
-     - 100.0 % (89/89)
-     - 100.0 % (81/81)
+     - 97.9 % (94/96)
+     - 86.2 % (75/87)
    * - ``rtl/mem``
      - 100.0 % (100/100)
      - 100.0 % (102/102)
@@ -541,82 +511,87 @@ small-cache build, as the table of cover points above lists.
      - 100.0 % (26/26)
    * - ``rtl/regs``
      - 99.0 % (287/290)
-     - 98.1 % (312/318)
+     - 97.8 % (311/318)
    * - ``rtl/top``
      - 100.0 % (8/8)
      - 100.0 % (24/24)
    * - ``rtl/tracker``
-     - 100.0 % (815/815)
-     - 98.5 % (797/809)
+     - 100.0 % (921/921)
+     - 98.5 % (874/887)
    * - ``rtl/tree``
-     - 98.9 % (1256/1270)
-     - 96.0 % (797/830)
+     - 94.6 % (1202/1270)
+     - 89.0 % (739/830)
    * - total
-     - 99.4 % (3052/3069)
-     - 97.9 % (2629/2685)
+     - 97.7 % (3112/3185)
+     - 95.4 % (2655/2783)
 
-The default build misses 42 lines and 106 branches, and the three builds
-together 17 lines and 56 branches, most of them in ``rtl/tree``. These lists
-were not read point by point on this revision. The earlier passes found such
-misses in the command engine's refusals and fault endings, the tracker's
-early failures and saturated wait counters, the policy unit's aborted
-installs and ``default`` arms of state machines.
+The default build misses 98 lines and 180 branches. By unit, ``rtl/tree``
+holds 68 of the lines and 91 of the branches, ``rtl/regs`` 15 and 24,
+``rtl/tracker`` 13 and 45, ``rtl/mcache`` 2 and 12, ``rtl/policy`` none and
+6, and ``rtl/common`` and ``rtl/mem`` one branch each. The list was read
+far enough to sort the misses, not to settle every point:
 
-The figures are those of revision ``7df6522``. The lock table and launch
-timing of ``rtl/tracker``, and parts of ``rtl/front`` and ``rtl/mem``, were
-being changed at the time, so coverage is to be measured again once those
-changes are in.
+* Most misses of ``rtl/tree`` and ``rtl/mcache`` lie on the metadata error
+  paths that the small-cache cases drive: failed fetches and refetches in
+  ``ang_tree_walk_slot`` and ``ang_tree_walk_fill``, write-back retries and
+  the failed write-back buffer in ``ang_tree_wb``, ``ang_tree_fetch``,
+  ``ang_tree_exec_mac``, ``ang_tree_exec_node`` and ``ang_mcache_fwb``, and
+  the MSHR retry in ``ang_mcache_mshr``.
+* Some are ruled out by the default build's own parameters: the one-set
+  arms of the ``Sets > 1`` choices of the set index in ``rtl/tree``, and in
+  ``rtl/tracker`` the MAC-line path, the mode refusal without the tree and
+  the MAC-line clear of ``ang_tracker_tag``, which the minimal build hits.
+* The others lie on paths that a test could reach and no case of the
+  default build drives. The most notable are the commit-queue claim of the
+  AES-128 turn in ``ang_tracker_launch`` (a turn's commit held by a full
+  commit queue and handed back), the saturated wait counters there, the
+  tree tops of protected ranges of 2^28 to 2^33 bytes in
+  ``ang_tree_layout``, the park's wake with a fault in ``ang_tree_park``, a stale or overtaken walk
+  slot that restarts in ``ang_tree_walk_slot``, the page cache's aborted
+  install, the walker's covered slot, the command engine's refusals of
+  table and range commands and the waits of its requests in
+  ``ang_regs_cmd`` and ``ang_regs_keys``, and the ``default`` arms of state
+  machines whose state is only ever loaded with a legal value.
+
+These points are not excluded.
 
 Exclusions of the minimal build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before the pass, 24 of the 56 rows of ``exclusions_minimal.txt`` no longer
-stood on their code, because the tracker, AES key and AES pipeline files had
-moved. Each quoted text was found on exactly one line of its file, and each
-arm had kept its length, so the report could place every row by its text.
-The rows were then written back with their new lines, and each reason was
-read again against the present RTL and still holds. In the pass the rows
-left out 37 lines and 93 branches of the minimal build, none of them hit,
-and every row matched at least one point.
+Before the pass, 20 of the 55 rows of ``exclusions_minimal.txt`` no longer
+stood on their line, in ``ang_tracker_requests``, ``ang_tracker_launch``,
+``ang_tracker_ops``, ``ang_tracker_lanes``, ``ang_tracker_intake`` and
+``ang_aes_keys``. Each quoted text was on exactly one line, and each arm had
+kept its length, so the rows were written back with their new lines. The
+reasons of the rows in the changed tracker files were read again against
+the present RTL and still hold. The row of the keystream load of
+``payload_data_q`` in ``ang_tracker_lanes`` named the ``if`` arm, where
+the keystream arm is that of an ``if`` followed by ``else if``, so it
+matched no point. It now names ``elsif``.
 
-The minimal build misses 4 lines and 34 branches after its exclusions, and
-the list was read point by point. Of these, 17 are hit by the default build.
-Eight branches lie on paths that a parameter or a tie-off of the minimal
-build rules out, as read in the RTL, but no row covers them yet:
+Eleven rows were added. Eight cover the points that the previous pass
+found on ruled-out paths: the AES-256 arm of the first round constant in
+``ang_aes_pipeline`` and both arms of its ``?:``, both arms of the ``?:`` in
+the ``EnableTree`` arm of the first line of a page initialization and the
+``else`` arm of its sweep-on-page wait in ``ang_regs_cmd``, and the two
+``port_ctr`` arms of the counter path's start index and slot in
+``ang_tracker_ops``. Three cover code of the tracker rework that the
+minimal build cannot enter: the sweep hold of ``ang_tracker_intake``, and
+the shown-request arm of the counter pick and its pass counter in
+``ang_tracker_requests``. In this pass the 66 rows left out 40 lines and
+105 branches of the minimal build, none of them hit, and every row matched
+at least one point.
 
-* the AES-256 arm of the first round constant in ``ang_aes_pipeline`` and
-  both arms of its ``?:`` (``start_long`` is ANDed with ``EnableAes256``),
-* both arms of the ``?:`` in the ``EnableTree`` arm that sends the first
-  line of a page initialization in ``ang_regs_cmd``, whose row names only the
-  ``if`` arm,
-* the ``else`` arm of the sweep-on-page wait of a page initialization in
-  ``ang_regs_cmd`` (``sweep_busy`` is tied to 0 without the tree),
-* the two ``port_ctr`` arms that pick the counter path's start index and
-  slot in ``ang_tracker_ops`` (``port_ctr`` needs a Carter-Wegman line).
+One row was added to ``exclusions.txt``: the arm of
+``ang_tracker_requests`` that clears ``pick_in_order``, which feeds only the
+assertion of claim order, so reaching it is that assertion's failure.
 
-The other misses are not excluded:
-
-* the ``default`` arms of three state machines in ``rtl/regs`` and of the
-  lock's class decode, each one line and one branch,
-* the clear of ``ang_fifo``, and in ``ang_mem_arb`` the metadata cap of 0
-  and the count of grants to the other capped class,
-* the page cache's install that is aborted or finds its page present, and
-  the covered-slot arm of the walker's serve state with both arms of its
-  ``?:``,
-* in ``rtl/regs`` the waits of the first initialization line's request, of a
-  table command's request, of key retirement for the zeroization and of the
-  Ki hash request,
-* in ``rtl/tracker`` the ``else`` arms of two checks that an entry has not
-  failed yet, the saturated short-turn and plain wait counters, the internal
-  read delivered from the data lanes and the plain delivery of a user read,
-  the line read register held without a valid read, the ``ready`` arm of the
-  sweep read register, the ``else`` arm of the MAC-line pick and the two
-  arms of ``ang_tracker_tag`` that hold a pad request while the pad lane is
-  busy.
-
-One arm that the minimal build can never enter after reset is hit from the
-random initial state before it, and stays counted: the keystream write-back
-arm of ``ang_tracker_entry_next``.
+The minimal build misses 4 lines and 28 branches after its exclusions. They
+are the points that the previous pass named as reachable or as ``default``
+arms (the clear of ``ang_fifo``, the metadata cap of 0 in ``ang_mem_arb``,
+the page cache's aborted install, the walker's covered slot, the waits of
+the command engine and key unit, the tracker's early failures, saturated
+counters and pad holds), and the ``default`` arm of the lock's class decode.
 
 The ``default`` arms of state machines whose state register is reset and
 only ever loaded with a legal state cannot be reached. They are not excluded,

@@ -89,17 +89,18 @@ Open items
   signals. Two assertions check the rule in simulation.
 - ``make regress`` and ``make model`` were not run on this revision's RTL.
   ``make model`` passed on revision ``edadf5e``.
-- ``make coverage`` ran on the RTL of revision ``7df6522`` and met the
-  target, with 98.6 % of lines and 96.1 % of branches in the default build
-  and 99.8 % and 97.8 % in the minimal build with its own exclusions. The
-  runs of three known failures were left out, and the changes to the
-  tracker's lock table and launch timing and to ``rtl/front`` and
-  ``rtl/mem`` that were in progress are not in these figures.
-- Eight branches of the minimal build lie on paths that ``EnableTree`` or
-  ``EnableAes256`` at 0 rules out but have no row in
-  ``exclusions_minimal.txt``, so they count as missed. The list of points
-  that the default build misses (42 lines, 106 branches) was not read point
-  by point.
+- ``make coverage`` on the RTL of revision ``d2556bc`` has figures for the
+  two shipped builds only: 96.9 % of lines and 93.5 % of branches in the
+  default build without the small-cache runs, and 99.8 % and 98.3 % in the
+  minimal build with its own exclusions. Its small-cache runs had not
+  finished when the figures were written, so the eight cover points that
+  only those cases reach were not measured on this revision.
+- The default build misses lines and branches on paths that a test could
+  reach and no case drives, among them the commit-queue claim of the
+  AES-128 turn in ``ang_tracker_launch``, the tree tops of the larger
+  protected ranges, a walk slot that restarts as stale or overtaken, and the
+  command engine's refusals (Coverage, Results). Its list of misses was
+  sorted by unit but not settled point by point.
 - Write-once lines of the minimal build are written at about 0.49 lines
   per cycle over a long stream, because each of the 32 write trackers is
   held for about 65 cycles over its MAC-line read.
@@ -247,11 +248,10 @@ Open items
   could wait. Traced runs found the sweep's next line held in the tracker for
   its line lock, so no re-encryption request was at the port. The
   specification gives no bound on a sweep line's wait for its lock.
-- Two rows of ``dv/coverage/exclusions_minimal.txt`` quote a line whose text
-  appears twice in its file (in ``ang_tracker_launch`` and
-  ``ang_tracker_lanes``), so the report cannot place them by their text and
-  fails on them as ambiguous once their line moves. They must then be moved
-  by hand.
+- One row of ``dv/coverage/exclusions_minimal.txt`` quotes a line whose
+  text appears twice in ``ang_tracker_launch``, so the report cannot place
+  it by its text and fails on it as ambiguous once its line moves. It must
+  then be moved by hand.
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.
