@@ -190,6 +190,14 @@ Open items
   waiting data request (tag 1) cannot be counted, and the bypass count starts
   only after every older protected write's own AW, which leaves the cap
   lightly exercised (at most three capped AWs in any 16).
+- ``test-top-mdcap-share`` counts a bypass AW as waiting at the memory port
+  from its ``s_axi`` AW and first W beat, without the exclusion of the
+  ``MDCAP`` description for a request held behind an older protected write
+  in the one ``s_axi`` AW path. It passes because the intake holds user
+  writes during the counter crowd only while it also holds a user read, and
+  the test has no protected reads. A change that holds protected writes
+  there without a read would make the test fail on traffic that the
+  specification allows.
 - At the end of a test, a counter block in memory that does not pair with its
   MAC fails only when its MAC line was written after the block. Otherwise the
   MAC may still be in a dirty MAC line of the metadata cache, which has no
