@@ -4,6 +4,13 @@
 # channel of column b / 64 of the buffer and the park, and a tweak bit above
 # the tweak tiles, so that each bit's select lies between its tiles and its
 # pins.
+#
+# The line intake crosses the unit on 659 ps, from any of its four sources
+# through the intake arbiter to the readies of the others. Its ports sit on
+# the upper half of the left edge, with the readies, the valids and every
+# field that the arbiter reads in one short band at the bottom of it, so
+# that the arbiter lies beside all of them. The data and strobes of the
+# internal requests only pass the claim select and take the rest of the half.
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
 set line_width 512
@@ -22,6 +29,16 @@ set edge_ports {
   data_rd_rsp_valid_i reenc_rd_rsp_valid_i lane_issue_valid_o lane_issue_o lane_result_valid_i
   prot_r_valid_o
 }
+
+# intake ports, and the data and strobe bits of an internal request
+set intake_ports {
+  rd_line_valid_i rd_line_ready_o rd_line_i wr_line_valid_i wr_line_ready_o wr_line_i
+  wr_beat_valid_i wr_beat_ready_o walk_req_valid_i walk_req_ready_o cmd_req_valid_i
+  cmd_req_ready_o sweep_req_valid_i sweep_req_ready_o init_hold_valid_i init_hold_page_i
+}
+set request_ports {walk_req_i 635 cmd_req_i 635 sweep_req_i 635}
+set request_data {13 588}
+set control_band 40.0
 
 proc port_width {block name} {
   set width 0
@@ -110,3 +127,41 @@ foreach bterm [$block getBTerms] {
   }
 }
 set_io_pin_constraint -pin_names $names -region top:*
+
+# line intake
+set die [$block getDieArea]
+set middle [expr {double([$die yMin] + [$die yMax]) / 2 / $units}]
+set top [expr {double([$die yMax]) / $units}]
+lassign $request_data data_low data_high
+set control {}
+set data {}
+foreach {name width} $request_ports {
+  if {[port_width $block $name] != $width} {
+    error "port $name has [port_width $block $name] bits, not $width"
+  }
+  for {set bit 0} {$bit < $width} {incr bit} {
+    if {$bit >= $data_low && $bit <= $data_high} {
+      lappend data "$name\[$bit\]"
+    } else {
+      lappend control "$name\[$bit\]"
+    }
+  }
+}
+set found [dict create]
+foreach bterm [$block getBTerms] {
+  set name [$bterm getName]
+  regsub {\[\d+\]$} $name {} base
+  if {$base in $intake_ports} {
+    lappend control $name
+    dict set found $base 1
+  }
+}
+foreach port $intake_ports {
+  if {![dict exists $found $port]} {
+    error "no port $port"
+  }
+}
+set_io_pin_constraint -pin_names $control \
+  -region [format "left:%.3f-%.3f" $middle [expr {$middle + $control_band}]]
+set_io_pin_constraint -pin_names $data \
+  -region [format "left:%.3f-%.3f" [expr {$middle + $control_band}] $top]
