@@ -7,8 +7,8 @@ set core [$block getCoreArea]
 
 # room for rows, taps included, between the core edge and any macro
 set edge_room [expr {round(18.0 * $units)}]
-set pair_gap [expr {round(2.0 * $units)}]
-set channel [expr {round(20.0 * $units)}]
+set pair_gap [expr {round(3.0 * $units)}]
+set channel [expr {round(22.0 * $units)}]
 
 proc track_step {grid} {
   return [list [lindex $grid 0] [expr {[lindex $grid 1] - [lindex $grid 0]}]]
@@ -118,31 +118,44 @@ if {$spacing < $edge_room} {
 }
 
 # The M5 straps of the platform's grid come in pairs 0.192 um apart, 5.4 um
-# apart, the first centred 0.3 um from the core edge. A strap beside a pin edge
-# took the pins' way up to M5, and the detailed route could not clear the two
-# tiles whose pin edge lay 60 nm from one. A pin edge is therefore moved by
-# whole M5 tracks to keep 0.6 um from the straps, to whichever side is nearer,
-# which leaves a channel of at least 18.4 um and 0.4 um back to back.
+# apart, the first centred 0.3 um from the core edge. A pair closer than
+# 0.6 um to a pin edge takes the pins' way up to M5, and where a pair crosses
+# the rails, its via stacks down to M2 fence off M4, so the pins' wires must
+# leave M4 before the first such pair. A pin edge is therefore moved by whole
+# M5 tracks, about 1 um at most, until the nearest pair on its channel side
+# lies 0.6 to 1.5 um out, inside the halo where no rail runs, or 3.6 um out
+# or more, and the nearest pair over the macro 0.6 um or more inside. A
+# channel keeps at least 19.9 um and a back-to-back pair 0.9 um.
 set strap_pitch [expr {round(5.4 * $units)}]
 set strap_first [expr {[$core xMin] + round(0.24 * $units)}]
 set strap_span [expr {round(0.312 * $units)}]
-set strap_room [expr {round(0.6 * $units)}]
+set strap_windows [list \
+  [expr {round(0.6 * $units)}] [expr {round(1.5 * $units)}] \
+  [expr {round(3.6 * $units)}] [expr {$strap_pitch - $strap_span - round(0.6 * $units)}]]
+
+# distance from a pin edge to the nearest strap pair on its channel side
+proc strap_distance {edge orient} {
+  global strap_pitch strap_first strap_span
+  if {$orient eq {R0}} {
+    return [expr {($edge - $strap_first - $strap_span) % $strap_pitch}]
+  }
+  return [expr {($strap_first - $edge) % $strap_pitch}]
+}
 
 proc strap_shift {x width orient} {
-  global strap_pitch strap_first strap_span strap_room m5_step
+  global strap_pitch strap_windows m5_step
   set edge [expr {$orient eq {R0} ? $x : $x + $width}]
-  set phase [expr {($edge - $strap_first) % $strap_pitch}]
-  if {$phase >= $strap_span + $strap_room && $phase <= $strap_pitch - $strap_room} {
-    return 0
+  for {set step 0} {$step * $m5_step < $strap_pitch} {incr step} {
+    foreach shift [list [expr {$step * $m5_step}] [expr {-$step * $m5_step}]] {
+      set distance [strap_distance [expr {$edge + $shift}] $orient]
+      foreach {low high} $strap_windows {
+        if {$distance >= $low && $distance <= $high} {
+          return $shift
+        }
+      }
+    }
   }
-  if {$phase > $strap_pitch - $strap_room} {
-    set phase [expr {$phase - $strap_pitch}]
-  }
-  set right [expr {$strap_span + $strap_room - $phase}]
-  set left [expr {$phase + $strap_room}]
-  set right [expr {(($right + $m5_step - 1) / $m5_step) * $m5_step}]
-  set left [expr {(($left + $m5_step - 1) / $m5_step) * $m5_step}]
-  return [expr {$right <= $left ? $right : -$left}]
+  error "no strap window for a pin edge at $edge"
 }
 
 set slots {}
