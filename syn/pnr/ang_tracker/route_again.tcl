@@ -28,6 +28,7 @@ for {set round 1} {$round <= 3} {incr round} {
     break
   }
   puts "route again, round $round, [llength $names] nets"
+  file copy -force $violation_report [file rootname $violation_report]_before_round$round.rpt
   foreach name $names {
     set net [$block findNet $name]
     if {$net eq "NULL"} {
