@@ -198,3 +198,27 @@ foreach slot $slots {
     -location [list [expr {double($x + $shift_x) / $units}] [expr {double($y + $shift_y) / $units}]] \
     -orientation $orient -exact
 }
+
+# Every pin is an M4 stub on the tile edge. In fakeregfile_128x64 the M4
+# power bars start 48 nm behind that edge and the M4 obstruction 100 nm
+# behind it, and the alignment above leaves an M5 track 36 nm inside the
+# edge. A via from that track touches the pin, but its M4 pad reaches the
+# bars, and the router used it for pins whose wires went up over the tile.
+# V4 is therefore blocked over that strip of every tile, from one cut
+# spacing behind the edge to the obstruction, which leaves the pins their
+# access from outside the tile.
+set via_layer [$tech findLayer V4]
+set strip_start [expr {round(0.034 * $units)}]
+set strip_end [expr {round(0.1 * $units)}]
+foreach slot $slots {
+  set inst [lindex $slot 0]
+  set box [$inst getBBox]
+  if {[$inst getOrient] eq {R0}} {
+    set low [expr {[$box xMin] + $strip_start}]
+    set high [expr {[$box xMin] + $strip_end}]
+  } else {
+    set low [expr {[$box xMax] - $strip_end}]
+    set high [expr {[$box xMax] - $strip_start}]
+  }
+  odb::dbObstruction_create $block $via_layer $low [$box yMin] $high [$box yMax]
+}
