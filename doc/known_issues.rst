@@ -10,32 +10,26 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``ang_tracker`` does not pass layout. Its last complete layout, on the RTL
-  and constraints of ``a1bad21`` with the reset release timed and each corner
-  timed alone, routed every net with no DRC or antenna violation and met
-  every reset check (recovery +110.0 ps, removal +96.5 ps at ``WC``, 25,967
-  reset pins), but missed setup by -395.5 ps at ``WC`` and -156.8 ps at
-  ``BC`` and hold by -0.1 ps at ``BC``, with 465,346 cells after synthesis,
-  798,150 after layout (about 258,000 of them hold buffers) and 63 macros.
-  No single ``make pnr-ang_tracker`` call gave these figures, because that
-  run was resumed by hand twice, and ``make eq-ang_tracker`` was stopped
-  after 1,200 s without an answer. The RTL and pin placement of ``2ead474``
-  shorten its four worst port paths (``doc/layout.rst``, Port paths of
-  ang_tracker). ``make pnr-ang_tracker`` on that revision (76 minutes on
-  four threads) routed every net but left 9 router DRC violations on M4 at
-  the pin edges of two register file tiles (``u_rob.u_data`` column 3 and
-  ``u_keystream`` column 1) after three rounds of routing the faulty nets
-  again, and extraction stopped on 3 shorts among them, so it has no routed
-  timing and ``make eq-ang_tracker`` was not run. Both pin edges lie over
-  2.8 um from the nearest M5 strap, so the cause is not the one that
-  ``macros.tcl`` guards against. After global routing, timed by hand at each corner
-  alone, it misses setup at ``WC`` by -267.8 ps (line intake, from
-  ``rd_line_i`` to ``walk_req_ready_o``), -183.6 ps (``pad_rsp_i`` to the
-  count of retry passes) and -104.7 ps (``lane_result_i`` to ``prot_r_o``),
-  and meets ``BC`` (+82.4 ps setup, +3.0 ps hold). The ports of the line intake are
-  not constrained to one edge yet, and synthesis appears to merge the
-  reorder buffer's choice of the lane result into the slot data, which runs
-  across the unit.
+- ``ang_tracker`` does not pass layout. Its layout on the RTL and scripts of
+  this revision (``doc/layout.rst``, Layout of ang_tracker) routes every net
+  with no router DRC or antenna violation and meets every reset check
+  (25,750 reset pins, recovery +77.3 ps and removal +430.4 ps at ``WC``),
+  but misses setup at ``WC`` by -224.7 ps and hold at ``BC`` by -8.4 ps,
+  with 469,713 cells after synthesis, 712,884 after layout and 63 macros.
+  It comes from a flow resumed at the detailed route, after the V4 strip
+  behind the tiles' pin edges was added to the globally routed design of a
+  ``make pnr-ang_tracker`` run that the strip had not yet been part of, so
+  no single call of the target has given these figures. The worst setup
+  paths run from ``rd_line_i`` (-224.7 ps) and ``mac_rsp_i`` (-203.8 ps)
+  into the entries' request registers, from an entry's ``pol_request_q`` to
+  ``pol_req_o`` (-93.2 ps), and from ``lane_result_i`` to ``prot_r_o``
+  (-88.4 ps). The hold miss runs from the lane slot data into a tile of the
+  tag queue at ``BC``, which the layout's repairs at ``WC`` do not see. At
+  global placement the intake arbiter's grant lies about 100 um inside the
+  die among the claim select and the allocation that it drives, with its
+  ports on the left edge, and ``lane_result_i`` still passes a gate near the
+  middle of the die on its way to ``prot_r_o``, so these paths need changes
+  to the RTL, not to the pins.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again

@@ -64,7 +64,8 @@ core utilization            45 %, aspect ratio 1, but 40 % for
 placement density           0.60
 pin placement               every track of M4 and M5, and for
                             ``ang_tracker`` the ports of two listed paths on
-                            the top edge (``syn/pnr/ang_tracker/pins.tcl``)
+                            the top edge and those of the line intake on the
+                            left edge (``syn/pnr/ang_tracker/pins.tcl``)
 hold margin                 10 ps
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
 macro placement             automatic, but ``ang_policy`` is placed by
@@ -154,8 +155,8 @@ The tiles are placed in four rows across the core. The lowest row starts
 and the rows between are spaced evenly, which leaves about 86 um of standard
 cells between two rows. Each row is centred horizontally. Within a row the
 tiles go in pairs: the first is mirrored (``MY``) and the second is not
-(``R0``), so that both pin edges of a pair face one channel of 20 um between
-them, and a pair stands back to back with the next, 2 um apart. The rows
+(``R0``), so that both pin edges of a pair face one channel of 22 um between
+them, and a pair stands back to back with the next, 3 um apart. The rows
 hold, from the bottom:
 
 =====  ==============================================================  =====
@@ -176,18 +177,43 @@ row. In the other rows a memory's tiles stand side by side, so its address
 and control nets run along the row. Every macro gets the same track
 alignment as in ``ang_policy``.
 
+Every signal pin of a tile has a single access point, on M4 outward from the
+pin edge, so the wire of each pin must leave M4 for M3 or M5 close to the
+edge. The M5 straps of the power grid come in pairs 0.192 um apart, every
+5.4 um. A pair closer than 0.6 um to a pin edge takes the pins' way up to
+M5. Where a pair crosses the rails of a row, its via stacks down to M2 have
+M4 pads every 0.27 um, which count as wide metal and fence off M4 across the
+channel. The rows beside a tile end 2.05 um from its edge, at the halo. The
+script therefore moves each tile by whole M5 tracks, by at most about 1 um,
+until the nearest pair on the channel side of its pin edge lies 0.6 to
+1.5 um out, inside the halo where no rail runs, or at least 3.6 um out, and
+the nearest pair over the tile at least 0.6 um inside. On the die of the
+tracker every channel then keeps more than 21.5 um and every back-to-back
+pair more than 2 um.
+
+In ``fakeregfile_128x64`` the M4 power bars start 48 nm behind the pin edge
+and the M4 obstruction 100 nm behind it, and the track alignment leaves an
+M5 track 36 nm inside the edge. A via from that track touches the pin, but
+its M4 pad, patched out to the minimum area of M4, reaches the power bars or
+comes within end-of-line spacing of the obstruction. The router takes that
+track for pins whose wires go up over the tile. The script therefore blocks
+V4 over a strip of every tile, from 34 nm (one cut spacing) to 100 nm
+behind its pin edge, along the whole edge, which leaves each pin its access
+from outside the tile. The M4 bars of ``fakeregfile_64x64`` start 96 nm
+behind the edge, and its tiles get the same strip.
+
 The macros block M1 to M4 only. A row is therefore crossed on M5 and M7 over
 the tiles and on M3 through the channels, and the nets along a row run in
 the standard cells between rows. The earlier versions of the script stacked
 each memory in a column across the height of the core, which left M6 as the
 only layer for the nets between the two sides of a column, and global
-routing stopped with congestion along the widest pair. A channel of 20 um
-leaves rows of 16 um between the halos, long enough for taps.
+routing stopped with congestion along the widest pair. A channel of 22 um
+leaves rows of more than 17 um between the halos, long enough for taps.
 
 The script stops with an error if a macro is not a register file, if a
 memory has no row, if memories that alternate have different tile counts, if
-a row is wider than the core less 18 um on each side, or if the rows would be
-less than 18 um apart.
+a row is wider than the core less 18 um on each side, if the rows would be
+less than 18 um apart, or if no shift brings a pin edge into a strap window.
 
 Pin placement of ang_tracker
 ----------------------------
@@ -200,7 +226,13 @@ tiles of the write buffer and the line park to ``lane_payload_o`` (10 %
 from ``data_rd_rsp_*``), and the last round, from ``lane_result_*`` to
 ``prot_r_*`` (20 %). Their ports are therefore placed on the top edge of the
 die, next to the top macro row, by ``syn/pnr/ang_tracker/pins.tcl`` before
-the router places the pins:
+the router places the pins. The line intake runs on 28 % from any of its four
+sources through the intake arbiter to the readies of the others, so the same
+script gives all of its ports the upper half of the left edge. The fields that
+the arbiter reads and the readies share a band of 40 um at the bottom of that
+half, so that the arbiter lies beside every end of the path, and the data and
+strobes of the internal requests, which only pass the claim select, take the
+rest.
 
 ===============================  ===============================================
 ports                            place
@@ -219,14 +251,30 @@ other bits of these ports,       top edge, anywhere
 ``lane_issue_o``,
 ``lane_result_valid_i``,
 ``prot_r_valid_o``
+``rd_line_*``, ``wr_line_*``,    left edge, 0 to 40 um above the middle
+``wr_beat_valid_i``,
+``wr_beat_ready_o``, the
+valids and readies of
+``walk_req``, ``cmd_req`` and
+``sweep_req``,
+``init_hold_valid_i``,
+``init_hold_page_i``, and the
+operation, line, key and tag
+of ``walk_req_i``,
+``cmd_req_i`` and
+``sweep_req_i``
+data and strobes of              left edge, from 40 um above the middle to the
+``walk_req_i``, ``cmd_req_i``    top
+and ``sweep_req_i``
 every other port                 any edge
 ===============================  ===============================================
 
 The script finds the tiles by their instance names and checks the width of
 each port it splits, because the offset of the line data inside each port
-follows from the port's struct. It stops with an error if a tile is missing
-or a width differs. About 2,700 pins go to the top edge, 320 of them over
-each pair of about 37 um.
+follows from the port's struct. It stops with an error if a tile is missing,
+a width differs or an intake port is missing. About 2,700 pins go to the top
+edge, 320 of them over each pair of about 39 um, and 348 and 1,728 to the two
+parts of the left edge.
 
 Constraints
 -----------
@@ -1378,6 +1426,95 @@ ports the router placed on opposite edges: ``rd_line_i`` on the bottom and
 right edges, ``walk_req_ready_o`` on the right and the other three readies on
 the top. The ports of that split were not constrained.
 
+The ports of the line intake now sit on the left edge (Pin placement of
+ang_tracker), and the tiles keep the power straps away from their pin edges
+(Macro placement of ang_tracker). ``make place-ang_tracker`` on revision
+``7d96ef9`` (before both changes) and on ``b56d822`` (after them), on the
+same RTL, compare as follows at global placement (slack in ps). The first run
+happened to get its intake ports on the left edge from the router as well,
+``rd_line_i`` about 75 um below the readies.
+
+=====================================================  =======  =======  =======  =======
+path                                                   WC       WC       BC       BC
+                                                       before   after    before   after
+=====================================================  =======  =======  =======  =======
+``rd_line_i`` to ``wr_beat_ready_o``                   -234.9   -245.3   +157.5   +142.6
+``rd_line_i`` or ``walk_req_i`` to                     -124.6   -99.2    +203.5   +243.4
+``walk_req_ready_o``
+``rd_line_i`` to ``cmd_req_ready_o``                   -34.3    -108.4   +275.0   +215.9
+``rd_line_i`` to ``sweep_req_ready_o``                 -27.7    -102.5   +278.7   +217.7
+any path from ``rd_line_i``                            -333.5   -381.1   +402.5   +390.4
+any path from ``pad_rsp_i``                            -282.9   -259.7   +339.7   +388.1
+``lane_result_i`` to ``prot_r_o``                      -245.8   -393.9   +35.9    -132.2
+any path to ``lane_payload_o``                         +88.6    +60.0    +310.4   +309.1
+worst setup of the unit                                -370.9   -429.8   +35.9    -132.2
+total negative setup slack (ns)                        -401     -1,105   0        -0.4
+=====================================================  =======  =======  =======  =======
+
+Each column is one run, and the placer's timing-driven repair took a
+different course in the two (0.2 % less area against 7.6 % more), so the
+difference cannot be put down to the pins or the tiles alone. The paths of
+the second run show where the time goes. ``rd_line_i`` enters beside its pins and reaches the
+arbiter's grant within 30 um, but the grant is placed about 100 um into the
+die, among the claim select of 1,905 request bits and the tracker
+allocation that it also drives, and ``wr_beat_ready_o`` is built in the
+lanes about 140 um from its pin. ``lane_result_i`` first meets a gate about
+230 um from its pin near the middle of the die, as in the run of
+``2ead474``, and then returns to the top edge, with more than 300 ps of wire
+and buffers in all. Pin placement alone therefore does not bring either path
+within its share.
+
+Layout of ang_tracker
+---------------------
+
+``make pnr-ang_tracker PNR_THREADS=4`` was run on revision ``b56d822``, with
+the intake ports on the left edge and the strap windows of the tiles but
+without the V4 strip (Macro placement of ang_tracker). Synthesis gave
+469,713 cells. Its detailed route left 107 violations, 80 of them on M4
+from 48 to 100 nm behind the pin edges of ``fakeregfile_128x64`` tiles, in
+every strap window, and the rounds of routing the faulty nets again brought
+them to 16. The run was stopped after 59 minutes in the third round. The
+V4 strip of revision ``051fbaa`` was then added to the globally routed design
+of that run (``5_1_grt.odb``), the flow was resumed from the detailed route,
+and the report and summary steps of ``make pnr-ang_tracker`` were run after
+it. The detailed route then ended with no violation after 8.7 minutes, and
+the faulty nets did not need to be routed again. The resumed steps took
+about 18 minutes.
+
+=============================  ===========  ===========
+check                          ``WC``       ``BC``
+=============================  ===========  ===========
+setup (ps)                     -224.7       +127.2
+hold (ps)                      +64.4        -8.4
+recovery (ps)                  +77.3        +753.5
+removal (ps)                   +430.4       +267.4
+latency of ``clk`` (ps)        424.6/492.9  260.1/305.1
+=============================  ===========  ===========
+
+Every net is routed, with no router DRC and no antenna violation, and the
+GDS is written. The layout has 712,884 standard cells after layout and 63
+macros on 105,043 um² of cells and macros. All 25,750 reset pins that
+``rst_ni`` reaches are timed, and the tracker has no release path through
+logic. The tracker fails setup at ``WC`` and hold at ``BC``. The report
+gives the three worst setup paths at ``WC`` of the paths into registers and
+of those to output ports:
+
+================================================================  ==========
+path                                                              slack (ps)
+================================================================  ==========
+``rd_line_i`` to an entry's ``ctr_request_q``                     -224.7
+``mac_rsp_i`` to an entry's ``rd_request_q``                      -203.8
+``mac_rsp_i`` to an entry's ``ctr_request_q``                     -203.6
+an entry's ``pol_request_q`` to ``pol_req_o``                     -93.2
+``lane_result_i`` to ``prot_r_o``                                 -88.4
+an entry's ``pol_request_q`` to ``pol_req_o``                     -83.4
+================================================================  ==========
+
+The hold miss at ``BC`` runs from the lane slot data
+(``u_ops.u_lanes.slot_q``) into column 9 of the tag queue's tiles. The repairs
+of the layout work at ``WC`` alone, and the macro models have one timing for
+both corners.
+
 Equivalence
 -----------
 
@@ -1407,15 +1544,10 @@ RTL.
 Not run
 -------
 
-The last complete layout of ``ang_tracker`` is that of the RTL of
-``a1bad21`` (Port paths of ang_tracker), and it has no equivalence result.
-The layout of revision ``2ead474`` (``make pnr-ang_tracker``, 76 minutes on
-four threads) routed every net with 724,148 standard cells after global
-routing, but its detailed route left 9 violations on M4 at the pin edges of
-``u_rob.u_data`` column 3 and ``u_keystream`` column 1 after three rounds of
-routing the faulty nets again. Extraction then stopped on 3 shorts, so the
-run has no routed timing, and ``make eq-ang_tracker`` was not run on it. Its
-line intake ports were left to the router's placement. The default top is timed with the reset as an ideal net only
+The layout of ``ang_tracker`` in Layout of ang_tracker comes from a
+resumed flow, not from one call of ``make pnr-ang_tracker``, and no single
+call has routed the tracker of revision ``051fbaa`` from synthesis to the
+end. The default top is timed with the reset as an ideal net only
 (Reset release), and no layout times the wiring of ``rst_ni`` from the pin
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.
