@@ -30,6 +30,8 @@ Open items
   ports on the left edge, and ``lane_result_i`` still passes a gate near the
   middle of the die on its way to ``prot_r_o``, so these paths need changes
   to the RTL, not to the pins.
+  ``make eq-ang_tracker`` on the routed netlist ended without an answer
+  (exit status 2 after 3,602 s), so the layout is not proved equal to its RTL.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again

@@ -1535,11 +1535,10 @@ Layouts of every unit but the tracker. The proof of ``ang_tree`` passed in
 1,218 s on four threads, within its budget of 3,600 s. An earlier run, on
 revision ``edadf5e``, had no answer after 1,620 s, when it was stopped.
 
-``make eq-ang_tracker EQ_THREADS=2 EQ_BUDGET_S=4500`` was run on the routed
-netlist of the tracker's macro rows (revision ``fb6bafa``, the resumed route
-of Placement of ang_tracker). It ran out of its budget of 4,500 s without an
-answer (exit status 2), so the tracker's layout is not proved equal to its
-RTL.
+``make eq-ang_tracker EQ_THREADS=4`` was run on the routed netlist of Layout
+of ang_tracker (revision ``051fbaa``). It ended without an answer (exit
+status 2) after 3,602 s of wall time, against a budget of 3,600 s, so the
+tracker's layout is not proved equal to its RTL.
 
 Not run
 -------
