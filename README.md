@@ -189,23 +189,18 @@ was proved equal to its RTL with `make eq-<unit>`.
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
 an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
-Laid out on the RTL of revision `a1bad21` with the reset release timed, it
-routed every net with no DRC violation and met every reset check, but missed
-setup by -395.5 ps at the slow corner and -156.8 ps at the fast one and hold
-by -0.1 ps at the fast one, and `make eq-ang_tracker` was stopped without an
-answer after 1,200 s. The run was resumed by hand twice, so no single `make
-pnr-ang_tracker` call gave these figures. Synthesized alone at the slow
-corner (`make synth-unit UNIT=ang_tracker`), this revision's tracker meets
-setup by +1.8 ps with 495,624 cells. Its read data and last round ports now
-sit on the top edge beside the register files that feed them. Its layout on
-revision `2ead474`, before the lock-set change of this revision, left 9
-router DRC violations at two register file tiles, so it has no routed
-timing, and the tracker of this revision was not laid out. Timed by hand
-after global routing, that layout misses the slow corner by -267.8 ps on the line
-intake. There the read data and memory request paths that failed before meet
-their budgets, and the last round and the pad response miss by -104.7 and
--183.6 ps (`doc/layout.rst`, Port paths of ang_tracker;
-`doc/known_issues.rst`).
+Its latest layout, on the tracker RTL of `7d96ef9` (before the lock-set
+change of this revision) with the line intake ports on the left edge and a
+V4 strip behind the pin edge of each register file tile, routes every net
+with no router DRC or antenna violation and meets every reset check, but
+misses setup by -224.7 ps at the slow corner (from the line intake into the
+entries' request registers) and hold by -8.4 ps at the fast one. It comes
+from a flow resumed at the detailed route, so no single `make
+pnr-ang_tracker` call gave these figures, and `make eq-ang_tracker` ended
+without an answer after 3,602 s. The tracker of this revision was not laid
+out. Synthesized alone at the slow corner (`make synth-unit
+UNIT=ang_tracker`), it meets setup by +1.8 ps with 495,624 cells
+(`doc/layout.rst`, Layout of ang_tracker; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the RTL of `965b135`, before this revision's tracker, memory port and
@@ -244,6 +239,11 @@ passed, and three known failures were left out.
 
 All 40 cover points were hit, 8 of them only by cases of the 8 KiB cache
 build (Coverage, Results).
+
+On the RTL of this revision (`d2556bc`) the two shipped builds measured
+96.9 % of lines and 93.5 % of branches in the default build, without the
+runs of the 8 KiB cache build, which had not finished, and 99.8 % and
+98.3 % in the minimal build with its own exclusions.
 
 ## Known issues
 
