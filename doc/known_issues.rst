@@ -10,6 +10,12 @@ pass count of ``make test``.
 Open items
 ----------
 
+- ``make ci`` is not shown to run within 30 minutes on 8 cores or within
+  90 minutes on 2. Its last run took 3,280 s on 8 cores that other work
+  shared and 14,437 s of processor time, about 120 minutes on two cores
+  (Run times of CI). Every default-build test spends about 25,000 cycles
+  bringing up its keys, tables and pages through the engine's own commands,
+  and the longest tests drive the traffic that their checks need.
 - ``ang_tracker`` does not pass layout. Its latest layout, on the tracker RTL of
   ``7d96ef9`` and the layout scripts of this revision (``doc/layout.rst``,
   Layout of ang_tracker), routes every net
@@ -292,6 +298,12 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - cores
      - time
    * - ``.ci/run`` on a fresh clone
+     - ``a9a5273``
+     - 8, beside ``make coverage`` at lower priority with three jobs, the
+       equivalence check of the tracker and other simulations, load
+       average 10 to 13; passed
+     - 3,280 s (55 minutes)
+   * - ``.ci/run`` on a fresh clone
      - ``b500ba6``
      - 8, beside no other run; failed: every test passed but the seven
        listed, but mutant 23 was not run (its line had moved onto a text
@@ -435,6 +447,20 @@ minutes, so the two-core limit is not met. No full ``make test`` and no CI
 run were made on these revisions. The longest test,
 ``top-sweep-init-first``, spends most of its time in 3,048 counter-mode
 writes that bring 24 lines to minor 127 before the races begin.
+
+The run of ``a9a5273`` passed 231 tests with the five listed tests
+failing (``tree-mac-fill-hold``, ``top-block-mac-fill``,
+``top-capped-turns``, ``top-full-in-flight`` and
+``top-full-in-flight-minimal``), elab, the mutants and the proofs. Its steps
+took 184 s (lint), 2,702 s (tests), 13 s (elab), 186 s (mutants) and 195 s
+(proofs), and the whole run used 14,437 s of processor time. Seeds 2 and 3
+of the page initialization and key retirement tests no longer run in CI
+(``make regress``). On two cores that processor time gives about
+120 minutes, so neither the limit of 30 minutes on 8 cores nor that of
+90 minutes on 2 is shown to be met. No run on a quiet machine or on two
+cores was made on this revision. Later commits of this revision change
+documents, the coverage exclusions and the tracker's layout scripts, which
+no CI step runs.
 
 Tests start longest first (``TOP_LONG`` in ``dv/top/top.mk``), and the unit
 tests last, so that no long test starts while the others are ending. The
