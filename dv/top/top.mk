@@ -35,8 +35,7 @@ TOP_BASE := bypass-smoke:bypass_smoke:1 bypass-random:bypass_random:1 \
   tamper-write:tamper_write:1 replay:replay:1 write-once-perf:write_once_perf:1 \
   register-rules:register_rules:1 table-race:table_race:1 hot-read:hot_read:1
 
-# page initialization and key retirement run at three seeds, the first in
-# make test and the other two in the regression
+# page initialization and key retirement run at three seeds
 TOP_SEEDED := page-init-xts:page_init_xts page-init-write-once:page_init_write_once \
   page-init-w-order:page_init_w_order key-retire:key_retire key-retire-reload:key_retire_reload
 
