@@ -133,6 +133,11 @@ TOP_BASE += full-in-flight:full_in_flight:1
 TOP_BASE += lock-order:lock_order:1
 TOP_TREE += lock-order-counter:lock_order_counter:1
 
+# XTS streams at random lines and at lines of one line-lock set, and full
+# pools on lines of one set
+TOP_BASE += random-line-writes:random_line_writes:1 random-line-reads:random_line_reads:1 \
+  one-set-in-flight:one_set_in_flight:1 one-set-stream:one_set_stream:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
