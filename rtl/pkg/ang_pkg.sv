@@ -58,12 +58,15 @@ package ang_pkg;
   localparam int unsigned WriteTrackerIdxWidth = $clog2(NumWriteTrackers);
   localparam int unsigned RobDepth = 96;
   localparam int unsigned RobIdxWidth = $clog2(RobDepth);
-  localparam int unsigned LockSets = 32;
-  localparam int unsigned LockWays = 8;
-  localparam int unsigned LockUserWays = 5;
-  localparam int unsigned LockParkDepth = 4;
-  // the user, internal and sweep holding registers and each parked operation
-  localparam int unsigned LockLookups = 3 + LockParkDepth;
+  // line lock entries, in pools of user operations, walks, sweep lines and
+  // commands. a committed write carries its entry as its memory write tag
+  localparam int unsigned LockUserEntries = 184;
+  localparam int unsigned LockWalkEntries = 8;
+  localparam int unsigned LockSweepEntries = 32;
+  localparam int unsigned LockCmdEntries = 32;
+  localparam int unsigned NumLocks =
+      LockUserEntries + LockWalkEntries + LockSweepEntries + LockCmdEntries;
+  localparam int unsigned LockIdxWidth = $clog2(NumLocks);
   localparam int unsigned NumMemWriteIds = 96;
   localparam int unsigned BOrderDepth = 128;
   localparam int unsigned NumWalks = 4;
@@ -470,32 +473,6 @@ package ang_pkg;
   // helpers
   function automatic logic [MacWidth-1:0] trunc56(input logic [BlockWidth-1:0] value);
     return value[MacWidth-1:0];
-  endfunction
-
-  // line lock sets
-  //
-  // the index bits above the set fold onto it, the bits within a page in
-  // order and the page number in reverse bit order, so that neighbouring
-  // pages differ in the top set bits and the lines of one page in the low
-  // ones. the fold is linear in the tag, so a set and a tag give the line
-  // back exactly
-  function automatic logic [$clog2(LockSets)-1:0] lock_fold(
-      input logic [LineIdxWidth-$clog2(LockSets)-1:0] tag);
-    logic [$clog2(LockSets)-1:0] fold;
-    fold = '0;
-    for (int position = 0; position < int'(LineIdxWidth - $clog2(LockSets)); position++) begin
-      int page_bit, target;
-      page_bit = position + int'($clog2(LockSets)) - int'(LinesPerPageWidth);
-      if (page_bit < 0) target = position % int'($clog2(LockSets));
-      else target = int'($clog2(LockSets)) - 1 - page_bit % int'($clog2(LockSets));
-      fold = fold ^ ($clog2(LockSets)'(tag[position]) << target);
-    end
-    return fold;
-  endfunction
-
-  function automatic logic [$clog2(LockSets)-1:0] lock_set(
-      input logic [LineIdxWidth-1:0] line);
-    return line[$clog2(LockSets)-1:0] ^ lock_fold(line[LineIdxWidth-1:$clog2(LockSets)]);
   endfunction
 
   function automatic logic [AddrWidth-1:0] line_addr(input logic [LineIdxWidth-1:0] line);

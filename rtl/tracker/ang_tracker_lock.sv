@@ -5,282 +5,343 @@ module ang_tracker_lock
   import ang_tracker_pkg::*;
 #(
     parameter  int unsigned NumRelease  = 3,
-    localparam int unsigned NumLookups  = LockLookups,
-    localparam int unsigned PortWidth   = $clog2(NumLookups),
-    localparam int unsigned SetWidth    = LockSetWidth,
-    localparam int unsigned WayWidth    = LockWayWidth,
+    // the proof narrows the line index to keep its state small
+    parameter  int unsigned LineWidth   = LineIdxWidth,
     localparam int unsigned EntryWidth  = LockIdxWidth,
-    localparam int unsigned TagWidth    = LockTagWidth,
+    localparam int unsigned NumPools    = 4,
     localparam int unsigned ReaderWidth = $clog2(NumUserReads + 1),
-    localparam int unsigned HitWidth    = $clog2(NumRelease + 1)
+    localparam int unsigned HitWidth    = $clog2(NumRelease + 1),
+    localparam int unsigned CountWidth  = $clog2(LockWriteCap + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // way choice for the operations in the holding registers. only the
-    // first, the user register, joins a shared read entry
-    input  logic [NumLookups-1:0][SetWidth-1:0] lookup_set_i,
-    input  logic [NumLookups-1:0][         1:0] lookup_class_i,
-    output logic [NumLookups-1:0]               way_available_o,
-    output logic [NumLookups-1:0][WayWidth-1:0] way_o,
+    // a free entry for each client (as client_e), and room for a user write
+    output logic [NumPools-1:0] room_o,
+    output logic                write_room_o,
 
-    // the operation that the user holding register holds in the next cycle
-    input logic                stage_read_i,
-    input logic [SetWidth-1:0] stage_set_i,
-    input logic [TagWidth-1:0] stage_tag_i,
+    // the operation that enters in this cycle, and the entry it holds
+    input  logic                     insert_i,
+    input  client_e                  insert_client_i,
+    input  logic                     insert_write_i,
+    input  logic    [ LineWidth-1:0] insert_line_i,
+    output logic    [EntryWidth-1:0] insert_entry_o,
+    output logic                     insert_wait_o,
 
-    // insertion of one of them
-    input  logic                 insert_i,
-    input  logic [PortWidth-1:0] insert_port_i,
-    input  logic [ TagWidth-1:0] insert_tag_i,
-    input  logic                 insert_write_i,
-    output logic [ LockWays-1:0] wait_mask_o,
-
-    input  logic [NumRelease-1:0]               release_valid_i,
-    input  logic [NumRelease-1:0][SetWidth-1:0] release_set_i,
-    input  logic [NumRelease-1:0][WayWidth-1:0] release_way_i,
-    // releases that leave their entry free
-    output logic [NumRelease-1:0]               freed_o,
+    // holders that leave, and the successors of the entries they free
+    input  logic [NumRelease-1:0]                 release_valid_i,
+    input  logic [NumRelease-1:0][EntryWidth-1:0] release_entry_i,
+    output logic [NumRelease-1:0]                 grant_valid_o,
+    output logic [NumRelease-1:0][EntryWidth-1:0] grant_entry_o,
 
     // lines held by entries
-    input  logic [1:0][  EntryWidth-1:0] info_entry_i,
-    output logic [1:0][LineIdxWidth-1:0] info_line_o
+    input  logic [1:0][EntryWidth-1:0] info_entry_i,
+    output logic [1:0][ LineWidth-1:0] info_line_o
 );
 
-  localparam int unsigned WalkWay = LockUserWays;
-  localparam int unsigned SweepWay = LockUserWays + 1;
-  localparam int unsigned CmdWay = LockUserWays + 2;
-  localparam int unsigned UserPort = 0;
+  localparam int unsigned Leaves = 2 ** EntryWidth;
 
-  logic [LockSets-1:0][LockWays-1:0] valid_d, valid_q;
-  logic [LockSets-1:0][LockWays-1:0] write_q;
-  // packed, so the tags stay flops rather than a memory
-  logic [LockSets-1:0][LockWays-1:0][TagWidth-1:0] tag_q;
+  // entries of each pool, indexed as client_e
+  function automatic int unsigned pool_first(input int unsigned pool);
+    if (pool == int'(ClientWalk)) return FirstWalkLock;
+    if (pool == int'(ClientCmd)) return FirstCmdLock;
+    if (pool == int'(ClientSweep)) return FirstSweepLock;
+    return 0;
+  endfunction
 
-  // user reads of one line share one entry, counted here. an entry is open to
-  // more readers until a write of its line arrives, so the write waits only
-  // for the readers ahead of it
-  logic [LockSets-1:0][LockUserWays-1:0][ReaderWidth-1:0] readers_d, readers_q;
-  logic [LockSets-1:0][LockUserWays-1:0] open_d, open_q;
-  logic [LockSets-1:0][LockWays-1:0] leaving;
+  function automatic int unsigned pool_size(input int unsigned pool);
+    if (pool == int'(ClientWalk)) return LockWalkEntries;
+    if (pool == int'(ClientCmd)) return LockCmdEntries;
+    if (pool == int'(ClientSweep)) return LockSweepEntries;
+    return LockUserEntries;
+  endfunction
 
-  logic [NumLookups-1:0] joins;
-  logic [LockWays-1:0] releasing_ways, insert_match;
-  logic [LockUserWays-1:0] stage_ways;
-  logic candidate_valid_d, candidate_valid_q;
-  logic [WayWidth-1:0] candidate_way_d, candidate_way_q;
-  logic [SetWidth-1:0] insert_set;
-  logic [WayWidth-1:0] insert_way;
-  logic [1:0] insert_class;
-  logic insert_joins, insert_available;
-
-  // ways each class may take
-  for (genvar port = 0; port < NumLookups; port++) begin : gen_lookup
-    logic [LockWays-1:0] class_ways, free_ways;
-
-    always_comb begin
-      class_ways = '0;
-      unique case (lookup_class_i[port])
-        2'd0: class_ways = LockWays'((1 << LockUserWays) - 1);
-        2'd1: class_ways[WalkWay] = 1'b1;
-        2'd2: class_ways[SweepWay] = 1'b1;
-        default: class_ways[CmdWay] = 1'b1;
-      endcase
+  function automatic logic [NumLocks-1:0] pool_mask(input int unsigned pool);
+    logic [NumLocks-1:0] mask;
+    for (int unsigned e = 0; e < NumLocks; e++) begin
+      mask[e] = (e >= pool_first(pool)) && (e < pool_first(pool) + pool_size(pool));
     end
+    return mask;
+  endfunction
 
-    // a user read joins the entry found for it a cycle ahead, if still open
-    if (port == UserPort) begin : gen_join
-      assign joins[port] = candidate_valid_q && open_q[lookup_set_i[port]][candidate_way_q]
-                           && (lookup_class_i[port] == 2'd0);
-    end else begin : gen_no_join
-      assign joins[port] = 1'b0;
+  // lowest set bit, found by a tree of pairs with the leaves from Leaves up
+  function automatic logic [EntryWidth:0] lowest(input logic [NumLocks-1:0] bits);
+    logic [2*Leaves-1:1] found;
+    logic [2*Leaves-1:1][EntryWidth-1:0] index;
+    logic [Leaves-1:0] padded;
+    padded = Leaves'(bits);
+    for (int unsigned leaf = 0; leaf < Leaves; leaf++) begin
+      found[Leaves+leaf] = padded[leaf];
+      index[Leaves+leaf] = EntryWidth'(leaf);
     end
-
-    assign free_ways = class_ways & ~valid_q[lookup_set_i[port]];
-    assign way_available_o[port] = (free_ways != '0) || joins[port];
-
-    always_comb begin
-      way_o[port] = '0;
-      for (int w = LockWays - 1; w >= 0; w--) begin
-        if (free_ways[w]) way_o[port] = WayWidth'(w);
-      end
-      if (joins[port]) way_o[port] = candidate_way_q;
+    for (int unsigned node = Leaves - 1; node >= 1; node--) begin
+      found[node] = found[2*node] || found[2*node+1];
+      index[node] = found[2*node] ? index[2*node] : index[2*node+1];
     end
-  end
+    return {found[1], index[1]};
+  endfunction
 
-  // the open entry of the next read's line is found a cycle ahead, which keeps
-  // the tag compare out of the lookup. an entry that opens in this cycle is
-  // taken over directly
+  // entry state. the line is kept in flops, compared all at once
+  logic [NumLocks-1:0] valid_d, valid_q, youngest_d, youngest_q, waiting_d, waiting_q;
+  logic [NumLocks-1:0] successor_valid_d, successor_valid_q;
+  logic [NumLocks-1:0][EntryWidth-1:0] successor_d, successor_q;
+  logic [NumLocks-1:0][LineWidth-1:0] line_q;
+
+  // user reads of one line share an entry, counted here, while it is the
+  // youngest holder of its line
+  logic [LockUserEntries-1:0] shared_q, write_q;
+  logic [LockUserEntries-1:0][ReaderWidth-1:0] readers_d, readers_q;
+
+  // releases
+
+  logic [NumLocks-1:0][HitWidth-1:0] hits;
+  logic [NumLocks-1:0] freed, granted;
+  logic [NumRelease-1:0] port_freed;
+
   always_comb begin
-    for (int unsigned w = 0; w < LockUserWays; w++) begin
-      stage_ways[w] = open_q[stage_set_i][w] && (tag_q[stage_set_i][w] == stage_tag_i);
+    for (int unsigned e = 0; e < NumLocks; e++) begin
+      hits[e] = '0;
+      for (int unsigned port = 0; port < NumRelease; port++) begin
+        if (release_valid_i[port] && release_entry_i[port] == EntryWidth'(e)) begin
+          hits[e] = hits[e] + HitWidth'(1);
+        end
+      end
+      freed[e] = (hits[e] != '0);
     end
-    candidate_valid_d = stage_read_i && (stage_ways != '0);
-    candidate_way_d   = '0;
-    for (int w = LockUserWays - 1; w >= 0; w--) begin
-      if (stage_ways[w]) candidate_way_d = WayWidth'(w);
-    end
-    if (insert_i && !insert_write_i && (insert_class == 2'd0)
-        && insert_set == stage_set_i && insert_tag_i == stage_tag_i) begin
-      candidate_valid_d = stage_read_i;
-      candidate_way_d   = insert_way;
+    for (int unsigned e = 0; e < LockUserEntries; e++) begin
+      freed[e] = (hits[e] != '0) && (readers_q[e] == ReaderWidth'(hits[e]));
     end
   end
+
+  // a freed entry grants its successor
+  always_comb begin
+    granted = '0;
+    for (int unsigned port = 0; port < NumRelease; port++) begin
+      port_freed[port] = release_valid_i[port] && freed[release_entry_i[port]];
+      grant_valid_o[port] = port_freed[port] && successor_valid_q[release_entry_i[port]];
+      grant_entry_o[port] = successor_q[release_entry_i[port]];
+      if (grant_valid_o[port]) granted[grant_entry_o[port]] = 1'b1;
+    end
+  end
+
+  // line compare against the youngest holder of every line
+  logic [NumLocks-1:0] same_line, match;
+  logic [LockUserEntries-1:0] match_open;
+  logic match_any, joins, join_wait;
+  logic [EntryWidth-1:0] match_entry;
+
+  always_comb begin
+    match_entry = '0;
+    for (int unsigned e = 0; e < NumLocks; e++) begin
+      same_line[e] = (line_q[e] == insert_line_i);
+      match[e] = valid_q[e] && youngest_q[e] && !freed[e] && same_line[e];
+      match_entry = match_entry | (EntryWidth'(e) & {EntryWidth{match[e]}});
+    end
+    match_any = (match != '0);
+    match_open = match[LockUserEntries-1:0] & shared_q;
+    joins = (insert_client_i == ClientUser) && !insert_write_i && (match_open != '0);
+    join_wait = ((match & waiting_q & ~granted) != '0);
+  end
+
+  // next free entry of each pool, kept in registers. an entry freed in the
+  // last cycle is taken directly while its pool has none, so a pool that runs
+  // full refills at once
+  logic [NumPools-1:0] pick_valid_q, head_valid, consumed;
+  logic [NumPools-1:0][EntryWidth-1:0] pick_q, head;
+  logic [NumRelease-1:0] freed_q;
+  logic [NumRelease-1:0][EntryWidth-1:0] freed_entry_q;
+  logic new_entry;
+  logic [EntryWidth-1:0] new_idx;
+  logic [NumLocks-1:0] new_onehot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      candidate_valid_q <= 1'b0;
-      candidate_way_q   <= '0;
+      freed_q <= '0;
+      freed_entry_q <= '0;
     end else begin
-      candidate_valid_q <= candidate_valid_d;
-      candidate_way_q   <= candidate_way_d;
+      freed_q <= port_freed;
+      freed_entry_q <= release_entry_i;
     end
   end
 
-  // the inserting port's lookup, selected over the ports that exist
-  always_comb begin
-    insert_set = '0;
-    insert_way = '0;
-    insert_class = '0;
-    insert_joins = 1'b0;
-    insert_available = 1'b0;
-    for (int unsigned port = 0; port < NumLookups; port++) begin
-      if (insert_port_i == PortWidth'(port)) begin
-        insert_set = lookup_set_i[port];
-        insert_way = way_o[port];
-        insert_class = lookup_class_i[port];
-        insert_joins = joins[port];
-        insert_available = way_available_o[port];
-      end
-    end
-  end
+  for (genvar pool = 0; pool < NumPools; pool++) begin : gen_pool
+    localparam logic [NumLocks-1:0] Mask = pool_mask(pool);
+    logic [NumLocks-1:0] others_free;
+    logic [EntryWidth:0] search;
 
-  // readers that leave in this cycle, and whether their entry empties. the
-  // ways of the other classes hold one operation each
-  always_comb begin
-    leaving = '1;
-    for (int unsigned s = 0; s < LockSets; s++) begin
-      for (int unsigned w = 0; w < LockUserWays; w++) begin
-        logic [HitWidth-1:0] hits;
-        hits = '0;
-        for (int unsigned port = 0; port < NumRelease; port++) begin
-          if (release_valid_i[port] && release_set_i[port] == SetWidth'(s)
-              && release_way_i[port] == WayWidth'(w)) begin
-            hits = hits + HitWidth'(1);
-          end
+    always_comb begin
+      head_valid[pool] = pick_valid_q[pool];
+      head[pool] = pick_q[pool];
+      for (int port = NumRelease - 1; port >= 0; port--) begin
+        if (!pick_valid_q[pool] && freed_q[port] && Mask[freed_entry_q[port]]) begin
+          head_valid[pool] = 1'b1;
+          head[pool] = freed_entry_q[port];
         end
-        leaving[s][w]   = (readers_q[s][w] == ReaderWidth'(hits));
-        readers_d[s][w] = readers_q[s][w] - ReaderWidth'(hits);
       end
     end
-    if (insert_i && 32'(insert_way) < LockUserWays) begin
-      if (insert_joins) begin
-        readers_d[insert_set][insert_way] = readers_d[insert_set][insert_way] + ReaderWidth'(1);
+
+    assign consumed[pool] = new_entry && (insert_client_i == client_e'(pool));
+    assign others_free = ~valid_q & Mask & ~(NumLocks'(head_valid[pool]) << head[pool]);
+    assign search = lowest(others_free);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_valid_q[pool] <= 1'b1;
+        pick_q[pool] <= EntryWidth'(pool_first(pool));
+      end else if (consumed[pool] || !head_valid[pool]) begin
+        {pick_valid_q[pool], pick_q[pool]} <= search;
       end else begin
-        readers_d[insert_set][insert_way] = ReaderWidth'(1);
+        pick_valid_q[pool] <= 1'b1;
+        pick_q[pool] <= head[pool];
       end
     end
+
+    `ANG_ASSERT(lock_pick_free, pick_valid_q[pool] |-> !valid_q[pick_q[pool]])
+    `ANG_ASSERT(lock_head_in_pool, head_valid[pool] |-> Mask[head[pool]])
   end
 
-  for (genvar port = 0; port < NumRelease; port++) begin : gen_freed
-    assign freed_o[port] = release_valid_i[port] && leaving[release_set_i[port]][release_way_i[port]];
-  end
+  assign room_o = head_valid;
 
-  // ways of the lookup set leaving this cycle
-  always_comb begin
-    releasing_ways = '0;
-    for (int unsigned port = 0; port < NumRelease; port++) begin
-      if (freed_o[port] && release_set_i[port] == insert_set) begin
-        releasing_ways[release_way_i[port]] = 1'b1;
-      end
-    end
-  end
-
-  // older holders of the same line that the new operation waits for
-  always_comb begin
-    for (int unsigned w = 0; w < LockWays; w++) begin
-      insert_match[w] = valid_q[insert_set][w] && (tag_q[insert_set][w] == insert_tag_i);
-      wait_mask_o[w] = insert_match[w] && !releasing_ways[w]
-                       && (insert_write_i || write_q[insert_set][w]);
-    end
-  end
+  // the operation joins an open read entry of its line or takes a new entry,
+  // behind the youngest holder of its line if there is one
+  assign new_entry = insert_i && !joins;
+  assign new_idx = head[insert_client_i];
+  assign new_onehot = NumLocks'(new_entry) << new_idx;
+  assign insert_entry_o = joins ? match_entry : new_idx;
+  assign insert_wait_o = joins ? join_wait : match_any;
 
   always_comb begin
-    valid_d = valid_q;
-    for (int unsigned port = 0; port < NumRelease; port++) begin
-      if (freed_o[port]) valid_d[release_set_i[port]][release_way_i[port]] = 1'b0;
+    valid_d = (valid_q & ~freed) | new_onehot;
+    youngest_d = (youngest_q & ~freed & ~(match &{NumLocks{new_entry}})) | new_onehot;
+    waiting_d = (waiting_q & ~granted & ~new_onehot) | (new_onehot & {NumLocks{match_any}});
+    successor_valid_d = (successor_valid_q & ~freed & ~new_onehot)
+                        | (match & {NumLocks{new_entry}});
+    successor_d = successor_q;
+    for (int unsigned e = 0; e < NumLocks; e++) begin
+      if (new_entry && match[e]) successor_d[e] = new_idx;
     end
-    if (insert_i) valid_d[insert_set][insert_way] = 1'b1;
   end
 
-  // a write closes the open entry of its line
   always_comb begin
-    for (int unsigned s = 0; s < LockSets; s++) begin
-      open_d[s] = open_q[s] & ~leaving[s][LockUserWays-1:0];
-    end
-    if (insert_i && insert_write_i) begin
-      for (int unsigned w = 0; w < LockUserWays; w++) begin
-        if (insert_match[w]) open_d[insert_set][w] = 1'b0;
-      end
-    end
-    if (insert_i && !insert_joins && 32'(insert_way) < LockUserWays) begin
-      open_d[insert_set][insert_way] = !insert_write_i && (insert_class == 2'd0);
+    for (int unsigned e = 0; e < LockUserEntries; e++) begin
+      readers_d[e] = readers_q[e] - ReaderWidth'(hits[e]);
+      if (new_onehot[e]) readers_d[e] = ReaderWidth'(1);
+      if (insert_i && joins && match[e]) readers_d[e] = readers_d[e] + ReaderWidth'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      write_q <= '0;
+      youngest_q <= '0;
+      waiting_q <= '0;
+      successor_valid_q <= '0;
+      successor_q <= '0;
       readers_q <= '0;
-      open_q <= '0;
+      shared_q <= '0;
+      write_q <= '0;
     end else begin
       valid_q <= valid_d;
+      youngest_q <= youngest_d;
+      waiting_q <= waiting_d;
+      successor_valid_q <= successor_valid_d;
+      successor_q <= successor_d;
       readers_q <= readers_d;
-      open_q <= open_d;
-      if (insert_i) write_q[insert_set][insert_way] <= insert_write_i;
+      for (int unsigned e = 0; e < LockUserEntries; e++) begin
+        if (new_onehot[e]) begin
+          shared_q[e] <= (insert_client_i == ClientUser) && !insert_write_i;
+          write_q[e]  <= insert_write_i;
+        end
+      end
     end
   end
 
-  // tags are flops, one register per way, compared eight at a time
   always_ff @(posedge clk_i) begin
-    if (insert_i) tag_q[insert_set][insert_way] <= insert_tag_i;
+    for (int unsigned e = 0; e < NumLocks; e++) begin
+      if (new_onehot[e]) line_q[e] <= insert_line_i;
+    end
   end
 
   for (genvar port = 0; port < 2; port++) begin : gen_info
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-    assign set = info_entry_i[port][EntryWidth-1:WayWidth];
-    assign way = info_entry_i[port][WayWidth-1:0];
-    assign info_line_o[port] = {tag_q[set][way], set ^ lock_fold(tag_q[set][way])};
+    assign info_line_o[port] = line_q[info_entry_i[port]];
   end
 
+  // user writes may hold LockWriteCap entries, so every user read finds one
+  logic [CountWidth-1:0] writes_d, writes_q;
+  logic write_room_q;
+  logic [LockUserEntries-1:0] write_held;
+
+  assign write_held = valid_q[LockUserEntries-1:0] & write_q;
+
+  always_comb begin
+    writes_d = writes_q;
+    if (new_entry && insert_client_i == ClientUser && insert_write_i) begin
+      writes_d = writes_d + CountWidth'(1);
+    end
+    for (int unsigned port = 0; port < NumRelease; port++) begin
+      if (port_freed[port] && 32'(release_entry_i[port]) < LockUserEntries
+          && write_q[release_entry_i[port]]) begin
+        writes_d = writes_d - CountWidth'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q <= '0;
+      write_room_q <= 1'b1;
+    end else begin
+      writes_q <= writes_d;
+      write_room_q <= (32'(writes_d) < LockWriteCap);
+    end
+  end
+
+  assign write_room_o = write_room_q;
+
+  // checks
+
   for (genvar port = 0; port < NumRelease; port++) begin : gen_release_check
-    `ANG_ASSERT(lock_release_held,
-                release_valid_i[port] |-> valid_q[release_set_i[port]][release_way_i[port]])
+    `ANG_ASSERT(lock_release_held, release_valid_i[port] |-> valid_q[release_entry_i[port]])
+    // a holder leaves only once its entry was granted, so its successor
+    // never holds the line beside it
+    `ANG_ASSERT(lock_release_granted, release_valid_i[port] |-> !waiting_q[release_entry_i[port]])
+    `ANG_ASSERT(lock_grant_waits, grant_valid_o[port] |-> waiting_q[grant_entry_o[port]])
     for (genvar other = port + 1; other < NumRelease; other++) begin : gen_pair
       // two readers of a shared entry may leave together
       `ANG_ASSERT(lock_release_distinct,
                   release_valid_i[port] && release_valid_i[other]
-                  && {release_set_i[port], release_way_i[port]}
-                     == {release_set_i[other], release_way_i[other]}
-                  |-> !write_q[release_set_i[port]][release_way_i[port]])
+                  && release_entry_i[port] == release_entry_i[other]
+                  |-> 32'(release_entry_i[port]) < LockUserEntries
+                      && shared_q[release_entry_i[port]])
     end
   end
-  for (genvar s = 0; s < LockSets; s++) begin : gen_entry_check
-    for (genvar w = 0; w < LockUserWays; w++) begin : gen_way
-      `ANG_ASSERT(lock_readers_match_valid, valid_q[s][w] == (readers_q[s][w] != '0))
-      `ANG_ASSERT(lock_readers_in_range, readers_d[s][w] <= ReaderWidth'(NumUserReads))
-      `ANG_ASSERT(lock_open_is_read, open_q[s][w] |-> valid_q[s][w] && !write_q[s][w])
-      `ANG_ASSERT(lock_writes_alone, valid_q[s][w] && write_q[s][w] |-> readers_q[s][w] == 1)
+  for (genvar e = 0; e < NumLocks; e++) begin : gen_entry_check
+    `ANG_ASSERT(lock_waiting_held, waiting_q[e] || successor_valid_q[e] |-> valid_q[e])
+    // a successor waits while its predecessor holds the line, and an entry
+    // that is no longer the youngest has one
+    `ANG_ASSERT(lock_successor_waits,
+                successor_valid_q[e] |-> valid_q[successor_q[e]] && waiting_q[successor_q[e]]
+                                         && line_q[successor_q[e]] == line_q[e])
+    `ANG_ASSERT(lock_older_has_successor, valid_q[e] && !youngest_q[e] |-> successor_valid_q[e])
+    if (e < LockUserEntries) begin : gen_user
+      `ANG_ASSERT(lock_readers_match_valid, valid_q[e] == (readers_q[e] != '0))
+      `ANG_ASSERT(lock_readers_in_range, readers_d[e] <= ReaderWidth'(NumUserReads))
+      `ANG_ASSERT(lock_alone_unless_shared,
+                  valid_q[e] && !shared_q[e] |-> readers_q[e] == ReaderWidth'(1))
+      `ANG_ASSERT(lock_shared_is_read, valid_q[e] && shared_q[e] |-> !write_q[e])
     end
   end
-  `ANG_ASSERT(lock_insert_port_exists, insert_i |-> 32'(insert_port_i) < NumLookups)
-  `ANG_ASSERT(lock_insert_has_way, insert_i |-> insert_available)
-  `ANG_ASSERT(lock_join_is_read, insert_i && insert_joins |-> !insert_write_i)
-  `ANG_ASSERT(lock_join_same_line,
-              insert_i && insert_joins |-> tag_q[insert_set][insert_way] == insert_tag_i)
+  `ANG_ASSERT(lock_one_match, $onehot0(match))
+  `ANG_ASSERT(lock_one_youngest, insert_i |-> $onehot0(same_line & valid_q & youngest_q))
+  `ANG_ASSERT(lock_insert_has_room, new_entry |-> head_valid[insert_client_i] && !valid_q[new_idx])
+  `ANG_ASSERT(lock_insert_write_room,
+              new_entry && insert_client_i == ClientUser && insert_write_i |-> write_room_q)
+  `ANG_ASSERT(lock_write_cap_leaves_room, write_room_q |-> head_valid[ClientUser])
+  `ANG_ASSERT(lock_join_is_open, insert_i && joins |-> $onehot(match_open)
+                                 && youngest_q[match_entry])
+  `ANG_ASSERT(lock_writes_counted, 32'(writes_q) == $countones(write_held))
+  `ANG_ASSERT(lock_writes_capped, 32'(writes_q) <= LockWriteCap)
   `ANG_ASSERT_KNOWN(lock_insert_known, insert_i)
-  `ANG_ASSERT_INIT(lock_class_ways_fit, LockUserWays + 3 == LockWays)
+  `ANG_ASSERT_INIT(lock_entry_fits_tag, LockIdxWidth <= EngineTagWidth)
 
 endmodule

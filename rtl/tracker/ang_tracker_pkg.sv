@@ -10,10 +10,12 @@ package ang_tracker_pkg;
   localparam int unsigned FirstIntWrite = NumReadTrackers + NumUserWrites;
   localparam int unsigned BufferIdxWidth = $clog2(NumWriteTrackers);
 
-  localparam int unsigned LockSetWidth = $clog2(LockSets);
-  localparam int unsigned LockWayWidth = $clog2(LockWays);
-  localparam int unsigned LockIdxWidth = LockSetWidth + LockWayWidth;
-  localparam int unsigned LockTagWidth = LineIdxWidth - LockSetWidth;
+  // lock entries of each pool, and the user entries that writes may hold,
+  // which leaves one for every user read
+  localparam int unsigned FirstWalkLock = LockUserEntries;
+  localparam int unsigned FirstSweepLock = FirstWalkLock + LockWalkEntries;
+  localparam int unsigned FirstCmdLock = FirstSweepLock + LockSweepEntries;
+  localparam int unsigned LockWriteCap = LockUserEntries - NumUserReads;
   localparam int unsigned NumLockRelease = 4;
   localparam int unsigned NumFree = 3;
 
@@ -117,9 +119,8 @@ package ang_tracker_pkg;
     logic [RobIdxWidth-1:0] rob;
     logic [BurstIdxWidth-1:0] burst;
     logic epoch;
-    logic [LockSetWidth-1:0] lock_set;
-    logic [LockWayWidth-1:0] lock_way;
-    logic [LockWays-1:0] wait_ways;
+    logic [LockIdxWidth-1:0] lock;
+    logic lock_wait;
   } start_t;
 
   // next step of a tracker
@@ -278,9 +279,8 @@ package ang_tracker_pkg;
     logic [LineIdxWidth-1:0] line;
     logic [RobIdxWidth-1:0] rob;
     logic [BurstIdxWidth-1:0] burst;
-    logic [LockSetWidth-1:0] lock_set;
-    logic [LockWayWidth-1:0] lock_way;
-    logic [LockWays-1:0] wait_ways;
+    logic [LockIdxWidth-1:0] lock;
+    logic lock_wait;
     logic pol_pend;
     logic pol_out;
     logic pol_done;
@@ -326,7 +326,7 @@ package ang_tracker_pkg;
     logic epoch;
     client_e client;
     int_op_e op;
-    logic [LockWays-1:0] wait_ways;
+    logic lock_wait;
     logic pol_pend;
     logic pol_out;
     logic pol_done;
