@@ -52,19 +52,15 @@ module ang_tracker_intake
     output claim_t   claim_o,
 
     // line locks of the holding registers
-    output logic   [        LockLookups-1:0][LockSetWidth-1:0] lookup_set_o,
-    output logic   [        LockLookups-1:0][             1:0] lookup_class_o,
-    input  logic   [        LockLookups-1:0]                   way_available_i,
-    input  logic   [        LockLookups-1:0][LockWayWidth-1:0] lock_way_i,
-    input  logic   [           LockWays-1:0]                   wait_mask_i,
-    output logic                                               stage_read_o,
-    output logic   [       LockSetWidth-1:0]                   stage_set_o,
-    output logic   [       LockTagWidth-1:0]                   stage_tag_o,
-    output logic                                               insert_o,
-    output logic   [$clog2(LockLookups)-1:0]                   insert_port_o,
-    output logic   [       LockTagWidth-1:0]                   insert_tag_o,
-    output logic                                               insert_write_o,
-    output start_t                                             start_o,
+    input  logic    [             3:0] lock_room_i,
+    input  logic                       lock_write_room_i,
+    output logic                       insert_o,
+    output client_e                    insert_client_o,
+    output logic                       insert_write_o,
+    output logic    [LineIdxWidth-1:0] insert_line_o,
+    input  logic    [LockIdxWidth-1:0] lock_entry_i,
+    input  logic                       lock_wait_i,
+    output start_t                     start_o,
 
     output logic [1:0] epoch_busy_o
 );
@@ -180,29 +176,17 @@ module ang_tracker_intake
   // intake into the holding registers
 
   // user, internal and sweep operations wait for their line lock in separate
-  // registers, so a user operation stalled on a full set never holds back the
-  // walk or the command it waits for, and a sweep line waiting for its set's
-  // sweep way holds back only the sweep lines behind it
+  // registers, so a user operation waiting for a lock entry never holds back
+  // the walk or the command it waits for, and a sweep line waiting for a
+  // sweep entry holds back only the sweep lines behind it
   localparam int unsigned HoldUser = 0;
   localparam int unsigned HoldInt = 1;
   localparam int unsigned HoldSweep = 2;
   localparam int unsigned NumHolds = 3;
-  localparam int unsigned FirstPark = NumHolds;
-  localparam int unsigned LookupWidth = $clog2(LockLookups);
 
   logic [NumHolds-1:0] hold_valid_q, hold_free, hold_leave, hold_can_leave;
   hold_t hold_q[NumHolds];
-  logic [NumHolds-1:0][LockSetWidth-1:0] hold_set_q;
-  hold_t hold_in, hold_out, park_out;
-  logic [LockSetWidth-1:0] hold_in_set, hold_out_set, park_out_set;
-  logic [LockWayWidth-1:0] hold_out_way, park_out_way;
-  logic [LookupWidth-1:0] hold_out_port, park_out_port;
-
-  // user operations whose set was full, oldest first
-  logic [LockParkDepth-1:0] park_valid_q, park_kept, park_slot, park_ready, park_take, park_shift;
-  hold_t park_q[LockParkDepth];
-  logic [LockParkDepth-1:0][LockSetWidth-1:0] park_set_q;
-  logic park_match, park_push, park_pop, park_can_leave;
+  hold_t hold_in, hold_out;
   logic [NumSources-1:0] source_request, source_grant;
   logic source_valid, intake;
   logic [NumIntClients-1:0] int_take;
@@ -214,12 +198,10 @@ module ang_tracker_intake
   rd_line_t read_q[2];
   logic read_valid, read_accept;
   rd_line_t read_line;
-  logic [LockSetWidth-1:0] read_set;
 
   assign rd_line_ready_o = !read_valid_q[1];
   assign read_valid = read_valid_q[0] || rd_line_valid_i;
   assign read_line = read_valid_q[0] ? read_q[0] : rd_line_i;
-  assign read_set = lock_set(read_line.line);
   assign read_accept = rd_line_valid_i && rd_line_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,19 +352,14 @@ module ang_tracker_intake
   logic [TrackerIdxWidth-1:0] claim_idx;
   int_req_t claim_int;
   logic [IntLocalWidth-1:0] claim_local;
-  logic [LockSetWidth-1:0] claim_int_set;
 
-  // the grant is one-hot, so the claim is an and-or select of the sources.
-  // each source folds its own lock set, which keeps the fold off the grant
+  // the grant is one-hot, so the claim is an and-or select of the sources
   always_comb begin
-    claim_int     = '0;
-    claim_local   = '0;
-    claim_int_set = '0;
+    claim_int   = '0;
+    claim_local = '0;
     for (int unsigned client = 0; client < NumIntClients; client++) begin
       claim_int   = claim_int | (int_req[client] & {$bits(int_req_t) {int_take[client]}});
       claim_local = claim_local | (int_local[client] & {IntLocalWidth{int_take[client]}});
-      claim_int_set = claim_int_set
-                    | (lock_set(int_req[client].line) & {LockSetWidth{int_take[client]}});
     end
   end
 
@@ -439,16 +416,10 @@ module ang_tracker_intake
     hold_in.burst = border_burst_i;
   end
 
-  assign hold_in_set = ({LockSetWidth{source_grant[SrcRead]}} & read_set)
-                     | ({LockSetWidth{source_grant[SrcWrite]}} & lock_set(write_q.line))
-                     | claim_int_set;
-
   // holding registers
   for (genvar h = 0; h < NumHolds; h++) begin : gen_hold
     logic enter;
 
-    assign lookup_set_o[h] = hold_set_q[h];
-    assign lookup_class_o[h] = hold_q[h].client;
     if (h == HoldUser) begin : gen_user
       assign enter = intake && (int_take == '0);
     end else if (h == HoldInt) begin : gen_int
@@ -461,146 +432,44 @@ module ang_tracker_intake
       if (!rst_ni) begin
         hold_valid_q[h] <= 1'b0;
         hold_q[h] <= '0;
-        hold_set_q[h] <= '0;
       end else if (hold_free[h]) begin
         hold_valid_q[h] <= enter;
-        if (enter) begin
-          hold_q[h] <= hold_in;
-          hold_set_q[h] <= hold_in_set;
-        end
+        if (enter) hold_q[h] <= hold_in;
       end
     end
   end
 
-  // park of user operations
-  //
-  // a user operation that finds no way in its set moves on to the park, so
-  // later user operations of other sets still reach the lock table. one whose
-  // set has an operation parked parks behind it. each parked operation looks
-  // up its own set, and of those in one set only the oldest may leave, which
-  // keeps the operations of a line in order. parked operations never join a
-  // shared read entry
-  always_comb begin
-    park_match = 1'b0;
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      if (park_valid_q[slot] && park_set_q[slot] == hold_set_q[HoldUser]) park_match = 1'b1;
-    end
-  end
-
-  for (genvar slot = 0; slot < LockParkDepth; slot++) begin : gen_park_lookup
-    assign lookup_set_o[FirstPark+slot] = park_set_q[slot];
-    assign lookup_class_o[FirstPark+slot] = ClientUser;
-  end
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      park_ready[slot] = park_valid_q[slot] && way_available_i[FirstPark+slot];
-      for (int unsigned older = 0; older < slot; older++) begin
-        if (park_valid_q[older] && park_set_q[older] == park_set_q[slot]) park_ready[slot] = 1'b0;
-      end
-    end
-  end
-
-  // the oldest ready one leaves, and the younger ones close up behind it
-  assign park_take = park_ready & ~(park_ready - LockParkDepth'(1));
-  assign park_can_leave = park_ready != '0;
-  assign park_shift = park_pop ? ~(park_take - LockParkDepth'(1)) : '0;
-
-  always_comb begin
-    park_out = '0;
-    park_out_set = '0;
-    park_out_way = '0;
-    park_out_port = '0;
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      if (park_take[slot]) begin
-        park_out = park_q[slot];
-        park_out_set = park_set_q[slot];
-        park_out_way = lock_way_i[FirstPark+slot];
-        park_out_port = LookupWidth'(FirstPark + slot);
-      end
-    end
-  end
-
-  assign park_push = hold_valid_q[HoldUser] && !hold_can_leave[HoldUser]
-                     && !park_valid_q[LockParkDepth-1];
-  assign park_kept = park_pop ? (park_valid_q >> 1) : park_valid_q;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      park_slot[slot] = !park_kept[slot] && (slot == 0 || park_kept[slot-1]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_valid_q <= '0;
-      park_set_q <= '0;
-      for (int unsigned slot = 0; slot < LockParkDepth; slot++) park_q[slot] <= '0;
-    end else begin
-      park_valid_q <= park_kept | (park_slot & {LockParkDepth{park_push}});
-      for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-        if (park_push && park_slot[slot]) begin
-          park_q[slot] <= hold_q[HoldUser];
-          park_set_q[slot] <= hold_set_q[HoldUser];
-        end else if (park_shift[slot] && slot + 1 < LockParkDepth) begin
-          park_q[slot] <= park_q[slot+1];
-          park_set_q[slot] <= park_set_q[slot+1];
-        end
-      end
-    end
-  end
-
-  // into the lock table: the internal register, the sweep register, the
-  // park, then the user register
-  assign hold_can_leave[HoldInt] = hold_valid_q[HoldInt] && way_available_i[HoldInt];
-  assign hold_can_leave[HoldSweep] = hold_valid_q[HoldSweep] && way_available_i[HoldSweep];
-  assign hold_can_leave[HoldUser] = hold_valid_q[HoldUser] && way_available_i[HoldUser]
-                                    && !park_match;
+  // into the lock table: the internal register, the sweep register, then the
+  // user register. each waits for a free entry of its pool, and a user write
+  // also for room under the cap on entries held by user writes
+  assign hold_can_leave[HoldInt] = hold_valid_q[HoldInt] && lock_room_i[hold_q[HoldInt].client];
+  assign hold_can_leave[HoldSweep] = hold_valid_q[HoldSweep] && lock_room_i[ClientSweep];
+  assign hold_can_leave[HoldUser] = hold_valid_q[HoldUser] && lock_room_i[ClientUser]
+                                    && (!hold_q[HoldUser].write || lock_write_room_i);
 
   assign hold_leave[HoldInt] = hold_can_leave[HoldInt];
   assign hold_leave[HoldSweep] = hold_can_leave[HoldSweep] && !hold_can_leave[HoldInt];
-  assign park_pop = park_can_leave && !hold_can_leave[HoldInt] && !hold_can_leave[HoldSweep];
   assign hold_leave[HoldUser] = hold_can_leave[HoldUser] && !hold_can_leave[HoldInt]
-                                && !hold_can_leave[HoldSweep] && !park_can_leave;
+                                && !hold_can_leave[HoldSweep];
 
   assign hold_free[HoldInt] = !hold_valid_q[HoldInt] || hold_leave[HoldInt];
   assign hold_free[HoldSweep] = !hold_valid_q[HoldSweep] || hold_leave[HoldSweep];
-  assign hold_free[HoldUser] = !hold_valid_q[HoldUser] || hold_leave[HoldUser] || park_push;
+  assign hold_free[HoldUser] = !hold_valid_q[HoldUser] || hold_leave[HoldUser];
 
   always_comb begin
     if (hold_can_leave[HoldInt]) begin
-      hold_out_port = LookupWidth'(HoldInt);
       hold_out = hold_q[HoldInt];
-      hold_out_set = hold_set_q[HoldInt];
-      hold_out_way = lock_way_i[HoldInt];
     end else if (hold_can_leave[HoldSweep]) begin
-      hold_out_port = LookupWidth'(HoldSweep);
       hold_out = hold_q[HoldSweep];
-      hold_out_set = hold_set_q[HoldSweep];
-      hold_out_way = lock_way_i[HoldSweep];
-    end else if (park_can_leave) begin
-      hold_out_port = park_out_port;
-      hold_out = park_out;
-      hold_out_set = park_out_set;
-      hold_out_way = park_out_way;
     end else begin
-      hold_out_port = LookupWidth'(HoldUser);
       hold_out = hold_q[HoldUser];
-      hold_out_set = hold_set_q[HoldUser];
-      hold_out_way = lock_way_i[HoldUser];
     end
   end
-  // the user register's next read, whose shared lock is looked up a cycle ahead
-  assign stage_read_o = hold_free[HoldUser] ? source_grant[SrcRead]
-                                            : (hold_valid_q[HoldUser] && !hold_q[HoldUser].write);
-  assign stage_set_o = hold_free[HoldUser] ? read_set : hold_set_q[HoldUser];
-  assign stage_tag_o = hold_free[HoldUser] ? read_line.line[LineIdxWidth-1:LockSetWidth]
-                                           : hold_q[HoldUser].line[LineIdxWidth-1:LockSetWidth];
 
-  assign insert_o = (hold_leave != '0) || park_pop;
-  assign insert_port_o = hold_out_port;
-  assign insert_tag_o = hold_out.line[LineIdxWidth-1:LockSetWidth];
+  assign insert_o = (hold_leave != '0);
+  assign insert_client_o = hold_out.client;
   assign insert_write_o = hold_out.write;
+  assign insert_line_o = hold_out.line;
 
   // line operations
 
@@ -631,9 +500,8 @@ module ang_tracker_intake
           rob: hold_out.rob,
           burst: hold_out.burst,
           epoch: hold_out.epoch,
-          lock_set: hold_out_set,
-          lock_way: hold_out_way,
-          wait_ways: wait_mask_i
+          lock: lock_entry_i,
+          lock_wait: lock_wait_i
       };
 
   // epochs still in the acceptance and holding registers
@@ -650,9 +518,6 @@ module ang_tracker_intake
         epoch_busy_o[hold_q[h].epoch] = 1'b1;
       end
     end
-    for (int unsigned slot = 0; slot < LockParkDepth; slot++) begin
-      if (park_valid_q[slot]) epoch_busy_o[park_q[slot].epoch] = 1'b1;
-    end
   end
 
   `ANG_ASSERT(tracker_intake_one_hot, $onehot0(source_grant))
@@ -668,30 +533,15 @@ module ang_tracker_intake
                 && (hold_q[h].client != ClientSweep)
                 && (hold_q[h].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
                 |-> (hold_q[h].epoch != epoch_i))
-    `ANG_ASSERT(tracker_hold_set_matches,
-                hold_valid_q[h] |-> hold_set_q[h] == lock_set(hold_q[h].line))
   end
-  for (genvar slot = 0; slot < LockParkDepth; slot++) begin : gen_park_checks
-    `ANG_ASSERT(tracker_park_user_only, park_valid_q[slot] |-> park_q[slot].client == ClientUser)
-    `ANG_ASSERT(tracker_park_set_matches,
-                park_valid_q[slot] |-> park_set_q[slot] == lock_set(park_q[slot].line))
-    `ANG_ASSERT(tracker_park_not_under_init,
-                init_hold_valid_i && park_valid_q[slot]
-                && (park_q[slot].line[LineIdxWidth-1:LinesPerPageWidth] == init_hold_page_i)
-                |-> (park_q[slot].epoch != epoch_i))
-    if (slot + 1 < LockParkDepth) begin : gen_next
-      `ANG_ASSERT(tracker_park_packed, park_valid_q[slot+1] |-> park_valid_q[slot])
-    end
-  end
-  // a user operation never passes a parked one of its set, and waits in the
-  // user register only while the park is full or another register takes the
-  // lock table
-  `ANG_ASSERT(tracker_park_keeps_set_order, hold_leave[HoldUser] |-> !park_match)
+  // user operations wait for their entry only while a write is at its cap or
+  // another register enters, because user reads always find a free entry
+  `ANG_ASSERT(tracker_user_read_finds_lock,
+              hold_valid_q[HoldUser] && !hold_q[HoldUser].write |-> lock_room_i[ClientUser])
   `ANG_ASSERT(tracker_user_hold_waits_for_slot,
               hold_valid_q[HoldUser] && !hold_free[HoldUser]
-              |-> park_valid_q[LockParkDepth-1] || hold_can_leave[HoldInt]
-                  || hold_can_leave[HoldSweep] || park_can_leave)
-  `ANG_ASSERT(tracker_park_take_onehot, $onehot0(park_take))
+              |-> (hold_q[HoldUser].write && !lock_write_room_i) || hold_can_leave[HoldInt]
+                  || hold_can_leave[HoldSweep])
   `ANG_ASSERT(tracker_sweep_hold_only, hold_valid_q[HoldSweep]
                                        |-> hold_q[HoldSweep].client == ClientSweep)
   `ANG_ASSERT(tracker_int_hold_no_sweep, hold_valid_q[HoldInt]
