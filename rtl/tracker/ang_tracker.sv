@@ -146,15 +146,11 @@ module ang_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   claim_t claim;
   start_t start;
-  logic [LockLookups-1:0][LockSetWidth-1:0] lookup_set;
-  logic [LockLookups-1:0][1:0] lookup_class;
-  logic [LockLookups-1:0] way_available;
-  logic [LockLookups-1:0][LockWayWidth-1:0] lock_way;
-  logic [LockWays-1:0] wait_mask;
-  logic stage_read, insert_write;
-  logic [$clog2(LockLookups)-1:0] insert_port;
-  logic [LockSetWidth-1:0] stage_set;
-  logic [LockTagWidth-1:0] stage_tag, insert_tag;
+  logic [3:0] lock_room;
+  logic lock_write_room, insert_write, insert_wait;
+  client_e insert_client;
+  logic [LineIdxWidth-1:0] insert_line;
+  logic [LockIdxWidth-1:0] insert_entry;
   logic [1:0] intake_epoch_busy;
   logic ctr_crowded;
 
@@ -193,62 +189,49 @@ module ang_tracker
       .write_line_o(write_line),
       .claim_valid_o(claim_valid),
       .claim_o(claim),
-      .lookup_set_o(lookup_set),
-      .lookup_class_o(lookup_class),
-      .way_available_i(way_available),
-      .lock_way_i(lock_way),
-      .wait_mask_i(wait_mask),
-      .stage_read_o(stage_read),
-      .stage_set_o(stage_set),
-      .stage_tag_o(stage_tag),
+      .lock_room_i(lock_room),
+      .lock_write_room_i(lock_write_room),
       .insert_o(start_valid),
-      .insert_port_o(insert_port),
-      .insert_tag_o(insert_tag),
+      .insert_client_o(insert_client),
       .insert_write_o(insert_write),
+      .insert_line_o(insert_line),
+      .lock_entry_i(insert_entry),
+      .lock_wait_i(insert_wait),
       .start_o(start),
       .epoch_busy_o(intake_epoch_busy)
   );
 
   // line locks
 
-  logic [NumLockRelease-1:0] lock_release_valid;
-  logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set;
-  logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way;
+  logic [NumLockRelease-1:0] lock_release_valid, lock_grant_valid;
+  logic [NumLockRelease-1:0][LockIdxWidth-1:0] lock_release_entry, lock_grant_entry;
   logic [2:0] ops_release_valid;
-  logic [2:0][LockSetWidth-1:0] ops_release_set;
-  logic [2:0][LockWayWidth-1:0] ops_release_way;
-  logic [NumLockRelease-1:0] lock_freed;
+  logic [2:0][LockIdxWidth-1:0] ops_release_entry;
   logic crypto_release_valid;
-  logic [LockSetWidth-1:0] crypto_release_set;
-  logic [LockWayWidth-1:0] crypto_release_way;
+  logic [LockIdxWidth-1:0] crypto_release_entry;
   logic [1:0][LockIdxWidth-1:0] info_entry;
   logic [1:0][LineIdxWidth-1:0] info_line;
 
   assign lock_release_valid = {crypto_release_valid, ops_release_valid};
-  assign lock_release_set   = {crypto_release_set, ops_release_set};
-  assign lock_release_way   = {crypto_release_way, ops_release_way};
+  assign lock_release_entry = {crypto_release_entry, ops_release_entry};
 
   ang_tracker_lock #(
       .NumRelease(NumLockRelease)
   ) u_lock (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .lookup_set_i(lookup_set),
-      .lookup_class_i(lookup_class),
-      .way_available_o(way_available),
-      .way_o(lock_way),
-      .stage_read_i(stage_read),
-      .stage_set_i(stage_set),
-      .stage_tag_i(stage_tag),
+      .room_o(lock_room),
+      .write_room_o(lock_write_room),
       .insert_i(start_valid),
-      .insert_port_i(insert_port),
-      .insert_tag_i(insert_tag),
+      .insert_client_i(insert_client),
       .insert_write_i(insert_write),
-      .wait_mask_o(wait_mask),
+      .insert_line_i(insert_line),
+      .insert_entry_o(insert_entry),
+      .insert_wait_o(insert_wait),
       .release_valid_i(lock_release_valid),
-      .release_set_i(lock_release_set),
-      .release_way_i(lock_release_way),
-      .freed_o(lock_freed),
+      .release_entry_i(lock_release_entry),
+      .grant_valid_o(lock_grant_valid),
+      .grant_entry_o(lock_grant_entry),
       .info_entry_i(info_entry),
       .info_line_o(info_line)
   );
@@ -363,11 +346,9 @@ module ang_tracker
       .commit_spare_i(commit_spare),
       .commit_launch_o(commit_launch),
       .release_valid_o(ops_release_valid),
-      .release_set_o(ops_release_set),
-      .release_way_o(ops_release_way),
-      .lock_release_valid_i(lock_freed),
-      .lock_release_set_i(lock_release_set),
-      .lock_release_way_i(lock_release_way),
+      .release_entry_o(ops_release_entry),
+      .grant_valid_i(lock_grant_valid),
+      .grant_entry_i(lock_grant_entry),
       .free_valid_o(free_valid),
       .free_idx_o(free_idx),
       .slot_o(slot),
@@ -455,8 +436,7 @@ module ang_tracker
       .info_entry_o(info_entry),
       .info_line_i(info_line),
       .release_valid_o(crypto_release_valid),
-      .release_set_o(crypto_release_set),
-      .release_way_o(crypto_release_way),
+      .release_entry_o(crypto_release_entry),
       .burst_done_valid_o(burst_done_valid),
       .burst_done_idx_o(burst_done_idx),
       .burst_done_err_o(burst_done_err),

@@ -81,8 +81,7 @@ module ang_tracker_crypto
 
     // a committed line finished at memory
     output logic                          release_valid_o,
-    output logic      [ LockSetWidth-1:0] release_set_o,
-    output logic      [ LockWayWidth-1:0] release_way_o,
+    output logic      [ LockIdxWidth-1:0] release_entry_o,
     output logic                          burst_done_valid_o,
     output logic      [BurstIdxWidth-1:0] burst_done_idx_o,
     output logic                          burst_done_err_o,
@@ -99,7 +98,6 @@ module ang_tracker_crypto
     output logic [1:0] epoch_busy_o
 );
 
-  localparam int unsigned NumLocks = LockSets * LockWays;
   localparam int unsigned CommitCountWidth = $clog2(CommitFifoDepth + 1);
 
   typedef struct packed {
@@ -593,8 +591,7 @@ module ang_tracker_crypto
   end
 
   assign release_valid_o = release_q;
-  assign release_set_o = release_lock_q[LockIdxWidth-1:LockWayWidth];
-  assign release_way_o = release_lock_q[LockWayWidth-1:0];
+  assign release_entry_o = release_lock_q;
   assign burst_done_valid_o = finish && (client_q[finish_lock] == ClientUser);
   assign burst_done_idx_o = burst_q[finish_lock];
   assign burst_done_err_o = (finish_fault != ErrNone);

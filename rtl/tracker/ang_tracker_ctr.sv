@@ -42,8 +42,7 @@ module ang_tracker_ctr
     output logic [TrackerIdxWidth-1:0] result_idx_o,
     output logic                       result_match_o,
     output logic                       release_valid_o,
-    output logic [   LockSetWidth-1:0] release_set_o,
-    output logic [   LockWayWidth-1:0] release_way_o,
+    output logic [   LockIdxWidth-1:0] release_entry_o,
 
     // completion slot
     input  logic                  slot_free_i,
@@ -319,8 +318,7 @@ module ang_tracker_ctr
   assign result_match_o = mac_rsp_i.match;
 
   assign release_valid_o = pass && (landing.slot.kind inside {EvRead, EvIntRead});
-  assign release_set_o = landing.slot.lock[LockIdxWidth-1:LockWayWidth];
-  assign release_way_o = landing.slot.lock[LockWayWidth-1:0];
+  assign release_entry_o = landing.slot.lock;
 
   // completion, older lines first
 

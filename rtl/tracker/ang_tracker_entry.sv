@@ -73,9 +73,8 @@ module ang_tracker_entry
     input logic     [      StrbWidth-1:0]                   beat_strb_i,
     input logic                                             beat_last_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [ NumLockRelease-1:0]                   lock_release_valid_i,
-    input logic     [ NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
-    input logic     [ NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
+    input logic     [ NumLockRelease-1:0]                   grant_valid_i,
+    input logic     [ NumLockRelease-1:0][LockIdxWidth-1:0] grant_entry_i,
 
     // shared resources free this cycle
     input logic lanes_up_i,
@@ -131,8 +130,7 @@ module ang_tracker_entry
   logic [LineIdxWidth-1:0] line_q;
   logic [RobIdxWidth-1:0] rob_q;
   logic [BurstIdxWidth-1:0] burst_q;
-  logic [LockSetWidth-1:0] lock_set_q;
-  logic [LockWayWidth-1:0] lock_way_q;
+  logic [LockIdxWidth-1:0] lock_q;
   logic [MacWidth-1:0] mac_expected_q;
   logic written_seen_q;
   logic beats_done_q;
@@ -166,9 +164,8 @@ module ang_tracker_entry
           line: line_q,
           rob: rob_q,
           burst: burst_q,
-          lock_set: lock_set_q,
-          lock_way: lock_way_q,
-          wait_ways: flags_q.wait_ways,
+          lock: lock_q,
+          lock_wait: flags_q.lock_wait,
           pol_pend: flags_q.pol_pend,
           pol_out: flags_q.pol_out,
           pol_done: flags_q.pol_done,
@@ -216,9 +213,8 @@ module ang_tracker_entry
           line: line_q,
           rob: rob_q,
           burst: burst_q,
-          lock_set: lock_set_q,
-          lock_way: lock_way_q,
-          wait_ways: flags_held.wait_ways,
+          lock: lock_q,
+          lock_wait: flags_held.lock_wait,
           pol_pend: flags_held.pol_pend,
           pol_out: flags_held.pol_out,
           pol_done: flags_held.pol_done,
@@ -446,14 +442,13 @@ module ang_tracker_entry
       .keystream_idx_i(keystream_idx_i),
       .merge_done_i(merge_done_i),
       .merge_idx_i(merge_idx_i),
-      .lock_release_valid_i(lock_release_valid_i),
-      .lock_release_set_i(lock_release_set_i),
-      .lock_release_way_i(lock_release_way_i),
+      .grant_valid_i(grant_valid_i),
+      .grant_entry_i(grant_entry_i),
       .flags_i(flags_q),
       .written_seen_i(written_seen_q),
       .beats_done_next_i(beats_done_next),
       .none_next_i(none_next),
-      .lock_set_i(lock_set_q),
+      .lock_i(lock_q),
       .counter_only_i(counter_only),
       .sweep_i(sweep),
       .is_write_once_i(is_write_once),
@@ -479,8 +474,7 @@ module ang_tracker_entry
       line_q <= init_i.line;
       rob_q <= init_i.rob;
       burst_q <= init_i.burst;
-      lock_set_q <= init_i.lock_set;
-      lock_way_q <= init_i.lock_way;
+      lock_q <= init_i.lock;
     end
     if (meta_rsp && !flags_q.ml_stale && !meta_err_i) begin
       mac_expected_q <= meta_mac_i;

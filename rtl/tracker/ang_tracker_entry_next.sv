@@ -68,16 +68,15 @@ module ang_tracker_entry_next
     input logic     [TrackerIdxWidth-1:0]                   keystream_idx_i,
     input logic                                             merge_done_i,
     input logic     [TrackerIdxWidth-1:0]                   merge_idx_i,
-    input logic     [ NumLockRelease-1:0]                   lock_release_valid_i,
-    input logic     [ NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
-    input logic     [ NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
+    input logic     [ NumLockRelease-1:0]                   grant_valid_i,
+    input logic     [ NumLockRelease-1:0][LockIdxWidth-1:0] grant_entry_i,
 
     // state, and the conditions the step logic finds in it
     input entry_flags_t                    flags_i,
     input logic                            written_seen_i,
     input logic                            beats_done_next_i,
     input logic                            none_next_i,
-    input logic         [LockSetWidth-1:0] lock_set_i,
+    input logic         [LockIdxWidth-1:0] lock_i,
     input logic                            counter_only_i,
     input logic                            sweep_i,
     input logic                            is_write_once_i,
@@ -103,7 +102,7 @@ module ang_tracker_entry_next
   logic keystream_launch;
   logic ctr_rsp, pad_rsp, keystream_rsp, result;
   logic port_drop, port_err;
-  logic [LockWays-1:0] wait_release;
+  logic granted;
   err_type_e pol_fault;
   logic meta_fresh, written_known;
 
@@ -131,11 +130,9 @@ module ang_tracker_entry_next
   assign meta_fresh = meta_rsp && !flags_i.ml_stale && !meta_err_i;
 
   always_comb begin
-    wait_release = '0;
+    granted = 1'b0;
     for (int unsigned port = 0; port < NumLockRelease; port++) begin
-      if (lock_release_valid_i[port] && lock_release_set_i[port] == lock_set_i) begin
-        wait_release[lock_release_way_i[port]] = 1'b1;
-      end
+      if (grant_valid_i[port] && grant_entry_i[port] == lock_i) granted = 1'b1;
     end
   end
 
@@ -160,7 +157,7 @@ module ang_tracker_entry_next
   always_comb begin
     flags_o = flags_i;
 
-    flags_o.wait_ways = flags_i.wait_ways & ~wait_release;
+    flags_o.lock_wait = flags_i.lock_wait && !granted;
 
     if (claim) begin
       flags_o.valid = 1'b1;
@@ -174,7 +171,7 @@ module ang_tracker_entry_next
       flags_o.epoch = init_i.epoch;
       flags_o.client = init_i.client;
       flags_o.op = init_i.int_op;
-      flags_o.wait_ways = init_i.wait_ways;
+      flags_o.lock_wait = init_i.lock_wait;
       flags_o.pol_done = init_i.table_line || init_sweep;
       flags_o.pol_pend = !init_i.table_line && !init_sweep && !init_pol_sent_i;
       flags_o.pol_out = !init_i.table_line && !init_sweep && init_pol_sent_i;
@@ -187,14 +184,14 @@ module ang_tracker_entry_next
       flags_o.fault = ErrNone;
       flags_o.rd_need = !(EnableTree && init_i.int_op inside {IntInitFirst, IntInitNext});
       flags_o.rd_out = init_rd_sent_i;
-      flags_o.discard = init_rd_sent_i && (init_i.wait_ways != '0);
+      flags_o.discard = init_rd_sent_i && init_i.lock_wait;
       flags_o.here = 1'b0;
       flags_o.tweak_out = 1'b0;
       flags_o.tweak_done = 1'b0;
       flags_o.ml_out = init_ml_sent_i;
       flags_o.ml_done = 1'b0;
       flags_o.ml_retry = 1'b0;
-      flags_o.ml_stale = init_ml_sent_i && (init_i.wait_ways != '0);
+      flags_o.ml_stale = init_ml_sent_i && init_i.lock_wait;
       flags_o.check_busy = 1'b0;
       flags_o.check_done = 1'b0;
       flags_o.check_retry = 1'b0;
@@ -237,7 +234,7 @@ module ang_tracker_entry_next
       // line read
       if (rd_sent_i && rd_idx_i == Self) begin
         flags_o.rd_out  = 1'b1;
-        flags_o.discard = (flags_i.wait_ways != '0);
+        flags_o.discard = flags_i.lock_wait;
       end
       if (port_rsp) begin
         flags_o.rd_out  = 1'b0;

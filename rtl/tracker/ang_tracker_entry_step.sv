@@ -79,7 +79,7 @@ module ang_tracker_entry_step
   // address-bound lines: write-once, and table lines without the tree
   assign is_bound = is_write_once || (!EnableTree && state_i.table_line);
   assign uses_ctr = counter_only || is_cw || (EnableTree && is_write_once);
-  assign wait_clear = (state_i.wait_ways == '0);
+  assign wait_clear = !state_i.lock_wait;
   assign key_known = state_i.pol_done && !state_i.table_line && state_i.key_valid;
 
   // a bypass-mode partial write goes out with its strobes and no read
@@ -145,7 +145,9 @@ module ang_tracker_entry_step
     act_kind_o = ActNone;
     if (state_i.live && !keystream_due_o) begin
       if (state_i.fail) begin
-        if (quiet && (!IsWrite || state_i.beats_done)) act_kind_o = ActFail;
+        // a failed line still leaves only once it holds its lock, because its
+        // release grants the lock to the next holder of the line
+        if (quiet && wait_clear && (!IsWrite || state_i.beats_done)) act_kind_o = ActFail;
       end else if (counter_only || state_i.sweep_skip) begin
         // the answer leaves as a drop without a fault
         if ((state_i.ctr_done || state_i.sweep_skip) && quiet) act_kind_o = ActFail;
@@ -160,7 +162,7 @@ module ang_tracker_entry_step
         end
       end else if (state_i.beats_done && state_i.pol_done) begin
         if (state_i.none && !sweep) begin
-          if (quiet) act_kind_o = ActFail;
+          if (quiet && wait_clear) act_kind_o = ActFail;
         end else if (rmw && !state_i.merged) begin
           if (state_i.here && is_cw && !state_i.check_done) begin
             if (cw_ready && !state_i.check_busy && wait_clear) act_kind_o = ActCtrCheck;
@@ -212,7 +214,7 @@ module ang_tracker_entry_step
     slot_o.kind = EvNone;
     slot_o.source = SrcZero;
     slot_o.tracker = Self;
-    slot_o.lock = {state_i.lock_set, state_i.lock_way};
+    slot_o.lock = state_i.lock;
     slot_o.rob = state_i.rob;
     slot_o.burst = state_i.burst;
     slot_o.client = state_i.client;

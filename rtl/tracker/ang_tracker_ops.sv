@@ -88,11 +88,9 @@ module ang_tracker_ops
     output logic     commit_launch_o,
 
     output logic [               2:0]                   release_valid_o,
-    output logic [               2:0][LockSetWidth-1:0] release_set_o,
-    output logic [               2:0][LockWayWidth-1:0] release_way_o,
-    input  logic [NumLockRelease-1:0]                   lock_release_valid_i,
-    input  logic [NumLockRelease-1:0][LockSetWidth-1:0] lock_release_set_i,
-    input  logic [NumLockRelease-1:0][LockWayWidth-1:0] lock_release_way_i,
+    output logic [               2:0][LockIdxWidth-1:0] release_entry_o,
+    input  logic [NumLockRelease-1:0]                   grant_valid_i,
+    input  logic [NumLockRelease-1:0][LockIdxWidth-1:0] grant_entry_i,
 
     output logic [NumFree-1:0]                      free_valid_o,
     output logic [NumFree-1:0][TrackerIdxWidth-1:0] free_idx_o,
@@ -168,8 +166,7 @@ module ang_tracker_ops
   slot_t ctr_slot;
   logic [DataWidth-1:0] ctr_data, port_data_q, buffer_read_data;
   logic ctr_release_valid;
-  logic [LockSetWidth-1:0] ctr_release_set;
-  logic [LockWayWidth-1:0] ctr_release_way;
+  logic [LockIdxWidth-1:0] ctr_release_entry;
 
   // lanes and stores
   logic [DataWidth-1:0] park_read_data;
@@ -188,21 +185,20 @@ module ang_tracker_ops
 
   // trackers
 
-  // lock releases reach the waiting trackers a cycle late, which keeps the
-  // lock table's reader count off the trackers' wait masks. the lock table
-  // itself frees the way at once, so no new operation waits for it
-  logic [NumLockRelease-1:0] wait_release_valid_q;
-  logic [NumLockRelease-1:0][LockSetWidth-1:0] wait_release_set_q;
-  logic [NumLockRelease-1:0][LockWayWidth-1:0] wait_release_way_q;
+  // lock grants reach the waiting trackers a cycle late, which keeps the
+  // lock table's reader counts off the trackers' wait bits. the lock table
+  // itself clears the entry's wait at once, so an operation that joins it
+  // does not wait
+  logic [NumLockRelease-1:0] grant_valid_q;
+  logic [NumLockRelease-1:0][LockIdxWidth-1:0] grant_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wait_release_valid_q <= '0;
-    else wait_release_valid_q <= lock_release_valid_i;
+    if (!rst_ni) grant_valid_q <= '0;
+    else grant_valid_q <= grant_valid_i;
   end
 
   always_ff @(posedge clk_i) begin
-    wait_release_set_q <= lock_release_set_i;
-    wait_release_way_q <= lock_release_way_i;
+    grant_entry_q <= grant_entry_i;
   end
 
   logic [2:0] meta_k;
@@ -272,9 +268,8 @@ module ang_tracker_ops
         .beat_buffer_i(beat_buffer),
         .beat_strb_i(wr_beat_i.strb),
         .beat_last_i(wr_beat_i.last),
-        .lock_release_valid_i(wait_release_valid_q),
-        .lock_release_set_i(wait_release_set_q),
-        .lock_release_way_i(wait_release_way_q),
+        .grant_valid_i(grant_valid_q),
+        .grant_entry_i(grant_entry_q),
         .lanes_up_i(lanes_up),
         .short_free_i(short_free),
         .long_free_i(long_open),
@@ -727,8 +722,7 @@ module ang_tracker_ops
         .result_idx_o(result_idx),
         .result_match_o(result_match),
         .release_valid_o(ctr_release_valid),
-        .release_set_o(ctr_release_set),
-        .release_way_o(ctr_release_way),
+        .release_entry_o(ctr_release_entry),
         .slot_free_i(ctr_free),
         .slot_want_o(ctr_want),
         .insert_valid_o(ctr_insert),
@@ -749,8 +743,7 @@ module ang_tracker_ops
     assign result_idx = '0;
     assign result_match = 1'b0;
     assign ctr_release_valid = 1'b0;
-    assign ctr_release_set = '0;
-    assign ctr_release_way = '0;
+    assign ctr_release_entry = '0;
     assign ctr_want = 1'b0;
     assign ctr_insert = 1'b0;
     assign ctr_slot = '0;
@@ -776,10 +769,9 @@ module ang_tracker_ops
 
   // the port's and the launch's releases reach the lock table a cycle late,
   // which keeps the response tag decode and the launch's index off the lock
-  // table's reader counts and wait masks. the tracker itself is freed at once
+  // table's reader counts and grants. the tracker itself is freed at once
   logic port_release_q, act_release_q;
-  logic [LockSetWidth-1:0] port_release_set_q, act_release_set_q;
-  logic [LockWayWidth-1:0] port_release_way_q, act_release_way_q;
+  logic [LockIdxWidth-1:0] port_release_entry_q, act_release_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -792,15 +784,12 @@ module ang_tracker_ops
   end
 
   always_ff @(posedge clk_i) begin
-    port_release_set_q <= entry_slot[port_idx].lock[LockIdxWidth-1:LockWayWidth];
-    port_release_way_q <= entry_slot[port_idx].lock[LockWayWidth-1:0];
-    act_release_set_q  <= act_entry.lock[LockIdxWidth-1:LockWayWidth];
-    act_release_way_q  <= act_entry.lock[LockWayWidth-1:0];
+    port_release_entry_q <= entry_slot[port_idx].lock;
+    act_release_entry_q  <= act_entry.lock;
   end
 
   assign release_valid_o = {ctr_release_valid, act_release_q, port_release_q};
-  assign release_set_o = {ctr_release_set, act_release_set_q, port_release_set_q};
-  assign release_way_o = {ctr_release_way, act_release_way_q, port_release_way_q};
+  assign release_entry_o = {ctr_release_entry, act_release_entry_q, port_release_entry_q};
   assign free_valid_o = {ctr_release_valid, act_done, port_done};
   assign free_idx_o = {result_idx, act_idx, port_idx};
 

@@ -3,9 +3,7 @@
 module ang_tracker_sweep_store
   import ang_pkg::*;
   import ang_tracker_pkg::*;
-#(
-    localparam int unsigned NumLocks = LockSets * LockWays
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 

@@ -4,8 +4,7 @@ module ang_tracker_tag
   import ang_pkg::*;
   import ang_tracker_pkg::*;
 #(
-    parameter bit EnableTree = 1'b1,
-    localparam int unsigned NumLocks = LockSets * LockWays
+    parameter bit EnableTree = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
