@@ -1,7 +1,7 @@
-// XTS line streams at random lines and at lines of one line-lock set
+// XTS line streams at random lines and at lines that share one set index
 
 // The random streams use the 32 warm pages of the full-pool test. The
-// one-set tests use 256 further XTS pages under key 1, because the lock rule
+// one-set tests use 256 further XTS pages under key 1, because the set index
 // puts exactly two lines of a page into each set.
 localparam int SpreadLines = 512;
 localparam int SpreadDraws = 4;
@@ -17,10 +17,12 @@ localparam int SetReadStart = 400;
 localparam int SetJudge = 1000;
 localparam longint SpreadWatchdog = 300000;
 
-// Set of a line under the lock rule of the tracker (Unit interfaces,
-// ang_tracker, Line locks). The fold is an exclusive or, so the constant
-// page bits of the range base move every line by the same amount.
-function int line_lock_set(addr_t addr);
+// set index of a line as a lock table of 32 sets would take it: line bits
+// 4:0 with bit 5 and the page number folded onto them. Any addresses must
+// flow, so lines crafted to share one index must too. The fold is an
+// exclusive or, so the constant page bits of the range base move every line
+// by the same amount.
+function int line_set_index(addr_t addr);
   line_idx_t line;
   bit [4:0] set;
   line = line_idx_t'(addr >> 6);
@@ -36,8 +38,8 @@ function int spread_crowding(addr_t lines[$]);
   int most;
   most = 0;
   foreach (lines[n]) begin
-    count[line_lock_set(lines[n])]++;
-    if (n >= SpreadWindow) count[line_lock_set(lines[n - SpreadWindow])]--;
+    count[line_set_index(lines[n])]++;
+    if (n >= SpreadWindow) count[line_set_index(lines[n - SpreadWindow])]--;
     foreach (count[s]) if (count[s] > most) most = count[s];
   end
   return most;
@@ -72,7 +74,7 @@ task spread_stream(addr_t lines[$], bit write, string label);
   beats = write ? port.w_beats : port.r_beats;
   if (write) rate = real'(beats) / real'(port.last_w - port.first_w + 1);
   else rate = real'(beats) / real'(port.last_r - port.first_r + 1);
-  $display("measure: %s, %0.3f %s beats per cycle over %0d beats (target at least %0.2f), up to %0d of any %0d lines in a row in one lock set",
+  $display("measure: %s, %0.3f %s beats per cycle over %0d beats (target at least %0.2f), up to %0d of any %0d lines in a row of one set index",
            label, rate, write ? "W" : "R", beats, SpreadRate, spread_crowding(lines),
            SpreadWindow);
   $display("measure: %s, %s", label, stride_stall_text());
@@ -159,11 +161,11 @@ function void set_lines(int set, ref addr_t lines[$]);
   for (int page = 0; page < SetPages; page++) begin
     for (int k = 0; k < 64; k++) begin
       line = page_addr(SetFirstPage + page) + addr_t'(k) * 64;
-      if (line_lock_set(line) == set) lines.push_back(line);
+      if (line_set_index(line) == set) lines.push_back(line);
     end
   end
   if (lines.size() != 2 * SetPages) begin
-    report.fail($sformatf("one lock set: %0d lines of %0d pages in set %0d, the rule gives two a page",
+    report.fail($sformatf("one set index: %0d lines of %0d pages in set %0d, the index gives two a page",
                           lines.size(), SetPages, set));
   end
   lines.shuffle();
@@ -175,7 +177,7 @@ task set_start(output addr_t lines[$]);
   set_pages_setup();
   set = $urandom_range(31, 0);
   set_lines(set, lines);
-  $display("one lock set: set %0d, %0d lines of pages %0d to %0d", set, lines.size(),
+  $display("one set index: set %0d, %0d lines of pages %0d to %0d", set, lines.size(),
            SetFirstPage, SetFirstPage + SetPages - 1);
 endtask
 
@@ -242,20 +244,20 @@ task test_one_set_in_flight();
   addr_t lines[$];
   set_start(lines);
   set_in_flight(lines[0:SetWrites-1], lines[SetWrites:SetWrites+SetReads-1],
-                "one lock set, pools full");
-  check_log("one lock set, pools full");
-  check_image("one lock set, pools full");
+                "one set index, pools full");
+  check_log("one set index, pools full");
+  check_image("one set index, pools full");
 endtask
 
 task test_one_set_stream();
   addr_t lines[$];
   set_start(lines);
-  spread_stream(lines, 1'b1, $sformatf("one lock set, %0d one-line writes", lines.size()));
+  spread_stream(lines, 1'b1, $sformatf("one set index, %0d one-line writes", lines.size()));
   spread_read_back(lines);
   lines.shuffle();
-  spread_stream(lines, 1'b0, $sformatf("one lock set, %0d one-line reads", lines.size()));
-  check_log("one lock set, streams");
-  check_image("one lock set, streams");
+  spread_stream(lines, 1'b0, $sformatf("one set index, %0d one-line reads", lines.size()));
+  check_log("one set index, streams");
+  check_image("one set index, streams");
 endtask
 
 task run_line_spread_case(string name, output bit found);
