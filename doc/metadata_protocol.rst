@@ -5,16 +5,17 @@ The counter tree, the metadata cache and the tracker's line locks keep data
 fresh only if a small set of ordering rules holds between verify walks,
 write-backs, counter increments and re-encryption sweeps. Those rules were
 checked in two Murphi models before ``ang_tree`` and ``ang_mcache`` were
-written. The protocol model was later extended with the MSHR reservation,
-the admission claim and the retried write-backs of buffered MAC lines, as
-Unit interfaces states them (ang_tree and ang_mcache). The protocol model
-(``model/protocol.m``) exchanges messages between
-the metadata cache and memory, with an attacker on the memory side. The
-pipeline model (``model/pipeline.m``) steps the line-lock table and the
-metadata pipeline cycle by cycle. ``make model`` generates both verifiers with
-rumur, compiles them and runs them on two threads. A run fails if the
-verifier reports an error, misses a cover point or is cut off after 900 s.
-The target is not part of continuous integration.
+written. The protocol model was later extended with the MSHR reservation, the
+admission claim and the retried write-backs of buffered MAC lines, as Unit
+interfaces states them (ang_tree and ang_mcache), and the pipeline model was
+moved to the chained line-lock table of rule 13. The protocol model
+(``model/protocol.m``) exchanges messages between the metadata cache and
+memory, with an attacker on the memory side. The pipeline model
+(``model/pipeline.m``) steps the line-lock table and the metadata pipeline
+cycle by cycle. ``make model`` generates both verifiers with rumur, compiles
+them and runs them on two threads. A run fails if the verifier reports an
+error, misses a cover point or is cut off after 900 s. The target is not part
+of continuous integration.
 
 Rules
 -----
@@ -87,19 +88,31 @@ Write-backs
 Line locks and the metadata pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-13. The lock table keeps one entry per line. Walks, sweeps and commands each
-    own one reserved way per set, and user operations use the other ways. A
-    user operation that finds its ways full stalls before it issues. A second
-    walk, sweep line or command in a set whose reserved way is taken waits
-    like a user operation. The model has one operation of each internal
-    client, so it checks the reserved ways but not that second case.
-14. A read looks up the lock table in the cycle it is accepted and issues in
-    the next. A hit on a write-class holder still issues the read, drops its
-    data, and looks up again after the holder's B. Without a hit the read
-    takes a shared lock and holds it until its check has passed. User reads
-    of one line share one entry and count its readers, and a write of the
-    line closes the entry to later reads, which take a new entry behind the
-    write. The model has one reader, so it does not check the shared entry.
+13. The lock table is fully associative and has 256 entries in pools by
+    index range: 184 for user reads and writes, 8 for walks, 32 for sweep
+    lines and 32 for commands. User writes may hold at most 120 of the user
+    entries. One operation enters a cycle. Its line is compared with every
+    valid entry that is the youngest of its line and is not freed in that
+    cycle. A user read whose match is an open user-read entry joins it, adds
+    one to its readers and waits exactly when that entry waits. Any other
+    operation takes a new entry of its pool, and it stalls before it enters
+    while the pool is full or, for a user write, while user writes hold 120
+    entries. On a match it waits for the matched entry, which stops being
+    the youngest, is closed to readers and records the new entry as its
+    successor. Walks, sweep lines and commands hold their line alone, reads
+    included. An entry is freed when its last reader leaves or its one
+    holder releases it, and its successor is then granted. The grant clears
+    the successor's wait flag at once and reaches the trackers a cycle
+    later, so a read that joins in the cycle of the grant still waits and
+    takes the grant in the next cycle. A holder must be granted before it
+    releases. A failing operation (refused by policy, an empty write or a
+    dropped sweep line) therefore waits for its grant before it frees its
+    entry, because an entry freed while it waits would grant its successor
+    while the older holder still holds the line.
+14. A read is sent in the cycle its operation enters. If the operation
+    waits, the read's data is dropped and the read is sent again once the
+    grant is seen. A granted read holds its entry until its check has
+    passed.
 15. A counter operation enters the metadata pipeline only after its line lock
     is held and its policy is known.
 16. The metadata pipeline takes one operation a cycle. It reads the counter
@@ -246,8 +259,13 @@ Pipeline model
 
 The model steps one clock per transition. Each cycle takes at most one
 outside event (a read answer, a write B, a metadata fill, an eviction of the
-counter block, an arriving write or read, or a table-write command), then the
-second and first metadata stages, then every client in a fixed order.
+counter block, an arriving write or read, or a table-write command). The
+trackers then see the grants of the previous cycle, the second and first
+metadata stages run, and every client advances in a fixed order. Last, one
+waiting operation enters the lock table. Any waiting operation can be the
+one, so every arbitration order is explored. Entries freed in the cycle are
+already free when it enters. An entry keeps a ghost rank, its age among the
+valid entries of its line, for the order check.
 
 .. list-table:: Pipeline model sizes
    :header-rows: 1
@@ -255,25 +273,48 @@ second and first metadata stages, then every client in a fixed order.
    * - Item
      - Size
    * - Lines
-     - 3 data lines of one page and 1 table line, all in one lock set
-   * - Lock ways
-     - 5 (walk, sweep, command, 2 user)
+     - 2 data lines of one page and 1 table line
+   * - Lock entries
+     - 5 (2 user, 1 walk, 1 sweep line, 1 command)
    * - Clients
-     - 2 write trackers, 1 read tracker, the walker, the sweeper, the command
-       engine
+     - the walker, the sweeper and the command engine, with 2 read trackers
+       and 1 write tracker in the lock mode, and 1 read tracker and 2 write
+       trackers in the metadata mode
    * - Counters
      - minors overflow on the second write to a line, one sweep context
    * - Budget
-     - 3 user writes and 1 table write, reads without limit
+     - 2 user writes in the lock mode, 3 user writes and 1 table write in
+       the metadata mode, reads and failing operations without limit
+
+The model has two start states, which are explored in the same run.
+
+.. list-table:: Pipeline model modes
+   :header-rows: 1
+
+   * - Mode
+     - Behaviour
+   * - lock
+     - Two readers share and chain entries with the writer and the sweep.
+       User reads can be refused by policy, and user writes can be refused
+       or empty. There is no table write, so the policy is walked once.
+   * - metadata
+     - Two writers reach the second overflow of the page and the parked
+       write, and a table write drops the policy. No user operation fails.
 
 .. list-table:: Pipeline model checks
    :header-rows: 1
 
    * - Check
      - Meaning
-   * - one writer per line, lock taken twice, counter operation before its hazards cleared
-     - A line has at most one write-class owner, every write in flight holds
-       its line exclusively, and no counter operation runs without the lock.
+   * - two granted holders of a line
+     - Two trackers that hold one line at the same time are readers of one
+       entry.
+   * - holder granted out of entry order, oldest entry of a line waits
+     - An entry is granted when, and only when, it is the oldest valid
+       entry of its line.
+   * - write in flight without its line, counter operation before its hazards cleared
+     - Every write in flight and every counter operation holds its granted
+       line lock.
    * - read returns a value other than the last committed one, integrity error on honest memory
      - A read returns the last committed version under the counter it was
        written with. The same holds for the sweep's reads and the walker's
@@ -284,11 +325,11 @@ second and first metadata stages, then every client in a fixed order.
    * - counter value repeated for a line
      - Every write and sweep write of a line uses a counter above all earlier
        ones.
-   * - user ways, second sweep context
-     - User operations stay within their ways, and no overflow reuses a busy
-       context.
+   * - second sweep context
+     - No overflow reuses a busy context.
    * - quiescent (liveness)
-     - From every reachable state, all clients can become idle.
+     - From every reachable state, all clients can become idle with the lock
+       table empty.
 
 What the models leave out
 -------------------------
@@ -351,10 +392,22 @@ answered together.
 The pipeline model leaves out the following.
 
 * Partial writes and their read-modify-write, errors and the attacker.
-* The second sweep context, more pages and more lock sets. With one
-  context, the context turn of the metadata cache is not modelled.
+* The second sweep context and more pages. With one context, the context
+  turn of the metadata cache is not modelled.
 * The write tracker's release at commit. The model keeps the tracker until
-  the line's B, which only the line lock does in the design.
+  the line's B, which only the line lock does in the design. No more writes
+  are in flight than there are user entries, so the cap on user-write
+  entries is never reached.
+* A second walk, sweep line or command waiting for an entry of its pool.
+  Each internal pool has one entry and each internal client one operation
+  at a time. Entries with more than two readers are not modelled either.
+* Failing user operations in the metadata mode, and table writes and the
+  second overflow in the lock mode. A refusal is chosen when the operation
+  arrives and is acted on once the policy is known. A sweep line is dropped
+  only after its grant, when the first metadata stage finds its line swept.
+* A dropped read still in flight at the grant. The model sends the read
+  again only after the dropped one has returned. The line is held from the
+  grant on, so this changes no value that the read can return.
 * The tree behind the counter block, whose fill comes back after any delay.
 * Two outside events in one cycle, and a write landing in memory before its
   B.
@@ -383,26 +436,35 @@ Results
    * - protocol
      - 4,689,333
      - 18,531,852
-     - 155, 249 and 256 s
+     - 155, 249, 256 and 214 s
      - pass, all 36 cover points hit
-   * - pipeline
+   * - pipeline, with the set-associative lock table
      - 668,382
      - 2,724,164
      - 22 and 25 s
      - pass, all 10 cover points hit
+   * - pipeline
+     - 832,003
+     - 3,645,545
+     - 175 s
+     - pass, all 17 cover points hit
 
 The runs were made with ``make model`` (and ``make model-protocol`` for the
 155 s run) on a machine shared with other jobs, with load averages of 10 to
 38 on its 8 cores, so the times of one state space vary by more than half
 between runs. Generating and compiling the two verifiers adds about a minute.
 The whole target took 2 min 54 s before the extension, and after it 5 min 20 s
-with the verifiers generated and 4 min 33 s with them already built. The
-time limit is 900 s a model, so that a run on a loaded machine is not cut
-off.
+with the verifiers generated and 4 min 33 s with them already built. With the
+chained lock table it took 7 min 19 s with the verifiers generated, at load
+averages of 10 to 12, for the 214 s protocol run and the 175 s pipeline run.
+The pipeline run spends 66 s exploring and the rest in the verifier's final
+liveness pass, which runs on one thread. The time limit is 900 s a model, so
+that a run on a loaded machine is not cut off.
 At these sizes the protocol model covers the design review's rows 1, 2, 8,
 16 and 17, row 44 for the MSHR kept for the reservation owner and row 46 for
 buffered MAC lines that leave at a retried write, and the pipeline model its
-rows 4 and 14.
+rows 4 and 14, the latter with the pools of rule 13 in place of reserved
+ways.
 
 Four counterexamples were found, each against a rule in its first form. The
 rules above are the fixed ones.
@@ -461,15 +523,18 @@ from a copy of its model, and the copy was run. The copies are not kept.
    * - parent counter bound into the MAC check
      - protocol
      - stale line accepted
-   * - reserved ways (rule 13), with all clients sharing two ways instead
+   * - own pools for walks, sweep lines and commands (rule 13), with every
+       client taking user entries instead
      - pipeline
      - quiescent (liveness)
-   * - dropping the data of a read that hit (rule 14)
+   * - dropping the data of a user read sent while its operation waits
+       (rule 14)
      - pipeline
-     - integrity error on honest memory
-   * - sweep holds the line lock (rule 19)
+     - read returns a value other than the last committed one
+   * - sweep line holds the line lock (rule 19), with its entry left out of
+       the compare
      - pipeline
-     - counter operation before its hazards cleared
+     - two granted holders of a line
    * - user write marks an unswept line swept (rule 19)
      - pipeline
      - sweep read fails its check
@@ -494,3 +559,16 @@ from a copy of its model, and the copy was run. The copies are not kept.
    * - a dirty MAC line waits for a retried write of it
      - protocol
      - second write to a mac line in flight
+
+The pipeline model has one such rule behind a constant. With
+``EarlyFailRelease`` set, a failing operation frees its entry while it still
+waits (rule 13). The run then fails "two granted holders of a line" within
+about 10,000 states. A read holds a line, a failing write of the line waits
+behind it and frees its entry, and a second read of the line finds no
+youngest entry and is granted beside the first. With the ownership and
+order checks also removed, the run fails "read returns a value other than
+the last committed one" within about 40,000 states. There a write holds the
+line, a refused read behind it frees its entry, and a second read is
+granted and reads the line before the write lands. The constant is clear in the model that
+``make model`` runs and passes, and the runs with it set were made on
+copies.

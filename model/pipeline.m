@@ -1,39 +1,72 @@
--- three data lines of one page share a counter block, and a table line sits
--- in the same lock set
+-- two data lines of one page share a counter block, a table line holds the
+-- policy, and every line is locked through one chained line-lock table
 
 const
-  UserWays: 2;
+  Readers: 2;
+  Writers: 2;
+  UserEntries: 2;
+  WalkEntry: 2;
+  SweepEntry: 3;
+  CommandEntry: 4;
+  Entries: 5;
+
   MinorMax: 1;
   MajorMax: 4;
-  WriteBudget: 3;
+  LockWriteBudget: 2;
+  MetaWriteBudget: 3;
   CommandBudget: 1;
   VersionMax: 3;
 
-  TableLine: 3;
+  TableLine: 2;
+
+  -- when set, a failing operation frees its entry while it still waits,
+  -- which is the fault that the wait for the grant prevents
+  EarlyFailRelease: false;
 
 type
-  line_t: 0..3;
-  data_line_t: 0..2;
-  writer_t: 0..1;
+  line_t: 0..2;
+  data_line_t: 0..1;
+  writer_t: 0..Writers - 1;
+  reader_t: 0..Readers - 1;
+  entry_t: 0..Entries - 1;
+  readers_t: 0..Readers;
+  rank_t: 0..Entries - 1;
   major_t: 0..MajorMax;
   source_t: 1..MajorMax + 1;
   minor_t: 0..MinorMax;
   version_t: 0..VersionMax;
-  budget_t: 0..WriteBudget;
+  budget_t: 0..MetaWriteBudget;
   command_budget_t: 0..CommandBudget;
-  count_t: 0..3;
+  count_t: 0..Entries;
 
-  client_t: enum { Walker, Sweeper, Commander, WriterZero, WriterOne, Reader };
+  mode_t: enum { ModeLock, ModeMeta };
+
+  client_t: enum { Walker, Sweeper, Commander, WriterZero, WriterOne, ReaderZero, ReaderOne };
 
   counter_t: record
     major: major_t;
     minor: minor_t;
   end;
 
-  lock_t: record
-    held: boolean;
-    holder: client_t;
-    exclusive: boolean;
+  -- rank is the entry's age among the valid entries of its line, kept only
+  -- for the order check
+  entry_state_t: record
+    valid: boolean;
+    line: line_t;
+    shared: boolean;
+    youngest: boolean;
+    readers: readers_t;
+    waiting: boolean;
+    has_successor: boolean;
+    successor: entry_t;
+    grant: boolean;
+    rank: rank_t;
+  end;
+
+  hold_t: record
+    entered: boolean;
+    entry: entry_t;
+    waiting: boolean;
   end;
 
   block_t: record
@@ -62,16 +95,17 @@ type
     waiting: array [client_t] of boolean;
   end;
 
-  writer_stage_t: enum { WIdle, WLock, WPolicy, WMeta, WPark, WMiss, WCounter, WCommit, WWrite };
+  writer_stage_t: enum { WIdle, WEnter, WPolicy, WFail, WMeta, WPark, WMiss, WCounter, WCommit, WWrite };
 
   writer_state_t: record
     stage: writer_stage_t;
     line: data_line_t;
+    fail: boolean;
     counter: counter_t;
     version: version_t;
   end;
 
-  reader_stage_t: enum { RIdle, RLookup, RIssue, RDrop, RAfter, RPolicy, RMeta, RMiss, RCounter, RData };
+  reader_stage_t: enum { RIdle, REnter, RPolicy, RFail, RDrain, RMeta, RMiss, RCounter, RData };
 
   data_t: record
     version: version_t;
@@ -81,15 +115,13 @@ type
   reader_state_t: record
     stage: reader_stage_t;
     line: data_line_t;
-    hit: boolean;
-    expected: version_t;
-    have_counter: boolean;
+    fail: boolean;
     counter: counter_t;
     have_data: boolean;
-    data: data_t;
+    data_counter: counter_t;
   end;
 
-  sweeper_stage_t: enum { SIdle, SNext, SLock, SRead, SReadWait, SMeta, SMiss, SCounter, SCommit, SWrite };
+  sweeper_stage_t: enum { SIdle, SNext, SEnter, SReadWait, SMeta, SMiss, SCounter, SCommit, SWrite };
 
   sweeper_state_t: record
     stage: sweeper_stage_t;
@@ -98,19 +130,18 @@ type
     counter: counter_t;
   end;
 
-  walker_stage_t: enum { KIdle, KLock, KReadWait };
-  commander_stage_t: enum { CIdle, CLock, CCommit, CWrite };
+  walker_stage_t: enum { KIdle, KEnter, KReadWait };
+  commander_stage_t: enum { CIdle, CEnter, CCommit, CWrite };
 
-  event_t: enum {
-    ENone,
-    EReadReader, EReadSweeper, EReadWalker,
-    EWriteDoneZero, EWriteDoneOne, EWriteDoneSweeper, EWriteDoneCommander,
-    EFill, EEvict, ECommand
-  };
+  event_t: enum { ENone, ERead, EWriteDone, EFill, EEvict, ECommand };
 
 var
-  -- line-lock set, one entry per line, ways counted by client class
-  lock: array [line_t] of lock_t;
+  mode: mode_t;
+
+  -- line-lock table, entries 0 and 1 for user operations and one entry each
+  -- for walks, sweep lines and commands
+  entry: array [entry_t] of entry_state_t;
+  hold: array [client_t] of hold_t;
 
   -- metadata pipeline
   block_present: boolean;
@@ -124,18 +155,20 @@ var
 
   -- clients
   writer: array [writer_t] of writer_state_t;
-  reader: reader_state_t;
+  reader: array [reader_t] of reader_state_t;
   sweeper: sweeper_state_t;
   walker: walker_stage_t;
   commander: commander_stage_t;
   write_budget: budget_t;
   command_budget: command_budget_t;
 
-  -- memory with one read slot and one write slot per client
+  -- memory, with one read slot and one write slot per client
   memory: array [data_line_t] of data_t;
   table_version: version_t;
   block_memory: block_t;
   read_pending: array [client_t] of boolean;
+  read_early: array [client_t] of boolean;
+  read_owed: array [client_t] of boolean;
   write_pending: array [client_t] of boolean;
   write_data: array [client_t] of data_t;
 
@@ -143,7 +176,17 @@ var
   committed: array [line_t] of version_t;
   last_counter: array [data_line_t] of counter_t;
 
--- helpers
+-- client helpers
+
+function IsWriter(client: client_t): boolean;
+begin
+  return client = WriterZero | client = WriterOne;
+end;
+
+function IsReader(client: client_t): boolean;
+begin
+  return client = ReaderZero | client = ReaderOne;
+end;
 
 function WriterClient(index: writer_t): client_t;
 begin
@@ -153,44 +196,286 @@ begin
   return WriterOne;
 end;
 
-function IsUser(client: client_t): boolean;
+function ReaderClient(index: reader_t): client_t;
 begin
-  return client = WriterZero | client = WriterOne | client = Reader;
+  if index = 0 then
+    return ReaderZero;
+  endif;
+  return ReaderOne;
 end;
 
-function UserWaysUsed(): count_t;
+function WriterIndex(client: client_t): writer_t;
+begin
+  if client = WriterZero then
+    return 0;
+  endif;
+  return 1;
+end;
+
+function ReaderIndex(client: client_t): reader_t;
+begin
+  if client = ReaderZero then
+    return 0;
+  endif;
+  return 1;
+end;
+
+function ClientLine(client: client_t): line_t;
+begin
+  if IsWriter(client) then
+    return writer[WriterIndex(client)].line;
+  elsif IsReader(client) then
+    return reader[ReaderIndex(client)].line;
+  elsif client = Sweeper then
+    return sweeper.line;
+  endif;
+  return TableLine;
+end;
+
+function Holds(client: client_t): boolean;
+begin
+  return hold[client].entered & !hold[client].waiting;
+end;
+
+function EntryStage(client: client_t): boolean;
+begin
+  switch client
+    case Walker:
+      return walker = KEnter;
+    case Sweeper:
+      return sweeper.stage = SEnter;
+    case Commander:
+      return commander = CEnter;
+    case WriterZero:
+      return writer[0].stage = WEnter;
+    case WriterOne:
+      return writer[1].stage = WEnter;
+    case ReaderZero:
+      return reader[0].stage = REnter;
+    case ReaderOne:
+      return reader[1].stage = REnter;
+  endswitch;
+  return false;
+end;
+
+-- line-lock table
+
+function PoolFirst(client: client_t): entry_t;
+begin
+  switch client
+    case Walker:
+      return WalkEntry;
+    case Sweeper:
+      return SweepEntry;
+    case Commander:
+      return CommandEntry;
+  endswitch;
+  return 0;
+end;
+
+function PoolLast(client: client_t): entry_t;
+begin
+  switch client
+    case Walker:
+      return WalkEntry;
+    case Sweeper:
+      return SweepEntry;
+    case Commander:
+      return CommandEntry;
+  endswitch;
+  return UserEntries - 1;
+end;
+
+function UserEntriesUsed(): count_t;
 var used: count_t;
 begin
   used := 0;
-  for line: line_t do
-    if lock[line].held & IsUser(lock[line].holder) then
+  for index: entry_t do
+    if index < UserEntries & entry[index].valid then
       used := used + 1;
     endif;
   endfor;
   return used;
 end;
 
--- the walk, sweep and command ways are reserved, so only user clients can
--- find the set full
-function CanAllocate(client: client_t): boolean;
+procedure Free(index: entry_t);
+var
+  line: line_t;
+  rank: rank_t;
+  next: entry_t;
 begin
-  return !IsUser(client) | UserWaysUsed() < UserWays;
+  line := entry[index].line;
+  rank := entry[index].rank;
+
+  -- the grant clears the successor's wait now and reaches its trackers a
+  -- cycle later, and the successor can be gone only under the fault switch
+  if entry[index].has_successor then
+    next := entry[index].successor;
+    if entry[next].valid then
+      entry[next].waiting := false;
+      entry[next].grant := true;
+    endif;
+  endif;
+
+  undefine entry[index];
+  entry[index].valid := false;
+  for other: entry_t do
+    if entry[other].valid & entry[other].line = line & entry[other].rank > rank then
+      entry[other].rank := entry[other].rank - 1;
+    endif;
+  endfor;
 end;
 
-procedure Acquire(line: line_t; client: client_t; exclusive: boolean);
+procedure Release(client: client_t);
+var index: entry_t;
 begin
-  assert !lock[line].held "lock taken twice";
-  lock[line].held := true;
-  lock[line].holder := client;
-  lock[line].exclusive := exclusive;
+  assert hold[client].entered "release without an entry";
+  index := hold[client].entry;
+  if entry[index].shared & entry[index].readers > 1 then
+    entry[index].readers := entry[index].readers - 1;
+  else
+    Free(index);
+  endif;
+  undefine hold[client];
+  hold[client].entered := false;
+  read_owed[client] := false;
 end;
 
-procedure Release(line: line_t; client: client_t);
+-- a read leaves in the cycle its operation enters, and one sent while the
+-- operation waits is dropped and sent again once the grant is seen
+procedure SendRead(client: client_t);
 begin
-  assert lock[line].held & lock[line].holder = client "lock released by a client that does not hold it";
-  undefine lock[line];
-  lock[line].held := false;
+  assert !read_pending[client] "second read in flight from one client";
+  read_pending[client] := true;
+  read_early[client] := hold[client].waiting;
+  read_owed[client] := hold[client].waiting;
 end;
+
+procedure Resend(client: client_t);
+begin
+  if read_owed[client] & Holds(client) & !read_pending[client] then
+    read_owed[client] := false;
+    read_pending[client] := true;
+    read_early[client] := false;
+  endif;
+end;
+
+procedure Entered(client: client_t);
+begin
+  switch client
+    case Walker:
+      SendRead(client);
+      walker := KReadWait;
+    case Sweeper:
+      SendRead(client);
+      sweeper.stage := SReadWait;
+    case Commander:
+      commander := CCommit;
+    case WriterZero, WriterOne:
+      writer[WriterIndex(client)].stage := WPolicy;
+    case ReaderZero, ReaderOne:
+      SendRead(client);
+      reader[ReaderIndex(client)].stage := RPolicy;
+  endswitch;
+end;
+
+-- entries freed in this cycle are already invalid here, and an entry
+-- granted in this cycle still shows as waiting to a joining read
+procedure Enter(client: client_t);
+var
+  line: line_t;
+  found: boolean;
+  match: entry_t;
+  free_found: boolean;
+  fresh: entry_t;
+  rank: rank_t;
+begin
+  line := ClientLine(client);
+  found := false;
+  for index: entry_t do
+    if entry[index].valid & entry[index].youngest & entry[index].line = line then
+      assert !found "two youngest entries of a line";
+      found := true;
+      match := index;
+    endif;
+  endfor;
+
+  -- join an open user-read entry
+  if IsReader(client) & found then
+    if entry[match].shared then
+      cover entry[match].waiting "read joins an entry that waits";
+      entry[match].readers := entry[match].readers + 1;
+      hold[client].entered := true;
+      hold[client].entry := match;
+      hold[client].waiting := entry[match].waiting | entry[match].grant;
+      Entered(client);
+      return;
+    endif;
+  endif;
+
+  free_found := false;
+  for index: entry_t do
+    if !free_found & index >= PoolFirst(client) & index <= PoolLast(client) & !entry[index].valid then
+      free_found := true;
+      fresh := index;
+    endif;
+  endfor;
+  if !free_found then
+    cover IsWriter(client) | IsReader(client) "user operation stalled on a full pool";
+    return;
+  endif;
+
+  rank := 0;
+  for index: entry_t do
+    if entry[index].valid & entry[index].line = line then
+      rank := rank + 1;
+    endif;
+  endfor;
+
+  entry[fresh].valid := true;
+  entry[fresh].line := line;
+  entry[fresh].shared := IsReader(client);
+  if IsReader(client) then
+    entry[fresh].readers := 1;
+  endif;
+  entry[fresh].youngest := true;
+  entry[fresh].waiting := found;
+  entry[fresh].has_successor := false;
+  entry[fresh].grant := false;
+  entry[fresh].rank := rank;
+
+  if found then
+    cover entry[match].has_successor = false & rank = 2 "three entries chained on one line";
+    entry[match].youngest := false;
+    entry[match].has_successor := true;
+    entry[match].successor := fresh;
+  endif;
+
+  hold[client].entered := true;
+  hold[client].entry := fresh;
+  hold[client].waiting := found;
+  Entered(client);
+end;
+
+-- trackers see the grants of the previous cycle and send their owed reads
+procedure SeeGrants();
+begin
+  for client: client_t do
+    if hold[client].entered then
+      if hold[client].waiting & entry[hold[client].entry].grant then
+        hold[client].waiting := false;
+        Resend(client);
+      endif;
+    endif;
+  endfor;
+  for index: entry_t do
+    if entry[index].valid then
+      entry[index].grant := false;
+    endif;
+  endfor;
+end;
+
+-- memory and counters
 
 function Later(newer: counter_t; older: counter_t): boolean;
 begin
@@ -254,53 +539,45 @@ begin
       return writer[0].stage = WMeta;
     case WriterOne:
       return writer[1].stage = WMeta;
-    case Reader:
-      return reader.stage = RMeta;
-  else
-    return false;
+    case ReaderZero:
+      return reader[0].stage = RMeta;
+    case ReaderOne:
+      return reader[1].stage = RMeta;
   endswitch;
+  return false;
 end;
 
 procedure SetMiss(client: client_t);
 begin
-  switch client
-    case Sweeper:
-      sweeper.stage := SMiss;
-    case WriterZero:
-      writer[0].stage := WMiss;
-    case WriterOne:
-      writer[1].stage := WMiss;
-    case Reader:
-      reader.stage := RMiss;
-  endswitch;
+  if IsWriter(client) then
+    writer[WriterIndex(client)].stage := WMiss;
+  elsif IsReader(client) then
+    reader[ReaderIndex(client)].stage := RMiss;
+  else
+    sweeper.stage := SMiss;
+  endif;
 end;
 
 procedure SetWaitingResult(client: client_t);
 begin
-  switch client
-    case Sweeper:
-      sweeper.stage := SCounter;
-    case WriterZero:
-      writer[0].stage := WCounter;
-    case WriterOne:
-      writer[1].stage := WCounter;
-    case Reader:
-      reader.stage := RCounter;
-  endswitch;
+  if IsWriter(client) then
+    writer[WriterIndex(client)].stage := WCounter;
+  elsif IsReader(client) then
+    reader[ReaderIndex(client)].stage := RCounter;
+  else
+    sweeper.stage := SCounter;
+  endif;
 end;
 
-procedure Replay(client: client_t);
+procedure SetMeta(client: client_t);
 begin
-  switch client
-    case Sweeper:
-      sweeper.stage := SMeta;
-    case WriterZero:
-      writer[0].stage := WMeta;
-    case WriterOne:
-      writer[1].stage := WMeta;
-    case Reader:
-      reader.stage := RMeta;
-  endswitch;
+  if IsWriter(client) then
+    writer[WriterIndex(client)].stage := WMeta;
+  elsif IsReader(client) then
+    reader[ReaderIndex(client)].stage := RMeta;
+  else
+    sweeper.stage := SMeta;
+  endif;
 end;
 
 -- first stage, reading the block and the sweep context
@@ -309,24 +586,25 @@ procedure StageOne(client: client_t);
 var
   next: stage_two_t;
   line: data_line_t;
+  index: writer_t;
 begin
-  switch client
-    case Reader:
-      line := reader.line;
-    case Sweeper:
-      line := sweeper.line;
-    case WriterZero:
-      line := writer[0].line;
-    case WriterOne:
-      line := writer[1].line;
-  endswitch;
-  assert lock[line].held & lock[line].holder = client "counter operation before its hazards cleared";
+  line := ClientLine(client);
+  assert Holds(client) "counter operation before its hazards cleared";
 
   -- misses to the block merge in its one mshr
   if !block_present then
+    cover mshr.busy "two operations wait on one block miss";
     mshr.busy := true;
     mshr.waiting[client] := true;
     SetMiss(client);
+    return;
+  endif;
+
+  -- a sweep line whose line a user write swept while it waited is dropped
+  if client = Sweeper & !(context.active & !context.swept[line]) then
+    cover true "sweep line dropped";
+    Release(Sweeper);
+    sweeper.stage := SNext;
     return;
   endif;
 
@@ -336,52 +614,47 @@ begin
   next.context := context;
   next.overflow := false;
 
-  switch client
-    case Reader:
-      next.result := DataCounter(line);
+  if IsReader(client) then
+    next.result := DataCounter(line);
 
-    -- the sweep rewrites a line under the new major and its cleared minor
-    case Sweeper:
-      assert context.active & !context.swept[line] "sweep of a line that is already swept";
-      assert block.minor[line] = 0 "unswept line with a minor under the new major";
+  -- the sweep rewrites a line under the new major and its cleared minor
+  elsif client = Sweeper then
+    assert block.minor[line] = 0 "unswept line with a minor under the new major";
+    next.context.swept[line] := true;
+    next.result.major := block.major;
+    next.result.minor := 0;
+
+  else
+    index := WriterIndex(client);
+    if context.active & !context.swept[line] then
+      cover true "user write sweeps a line";
+      next.block.minor[line] := block.minor[line] + 1;
       next.context.swept[line] := true;
-      next.result.major := block.major;
-      next.result.minor := 0;
-
-    case WriterZero, WriterOne:
-      if context.active & !context.swept[line] then
-        cover true "user write sweeps a line";
-        next.block.minor[line] := block.minor[line] + 1;
-        next.context.swept[line] := true;
-      elsif block.minor[line] = MinorMax then
-        -- an overflow waits while the context is in use, which lasts until
-        -- the response to the sweep's last write, and it waits off the
-        -- pipeline so that it cannot starve the reads the sweep waits for
-        if context.active | sweeper.stage != SIdle then
-          if client = WriterZero then
-            writer[0].stage := WPark;
-          else
-            writer[1].stage := WPark;
-          endif;
-          return;
-        endif;
-        next.overflow := true;
-        next.context.active := true;
-        next.context.old_major := block.major;
-        next.context.old_minor := block.minor;
-        for other: data_line_t do
-          next.context.swept[other] := other = line;
-          next.block.minor[other] := 0;
-        endfor;
-        next.block.major := source;
-        source := source + 1;
-        next.block.minor[line] := 1;
-      else
-        next.block.minor[line] := block.minor[line] + 1;
+    elsif block.minor[line] = MinorMax then
+      -- an overflow waits while the context is in use, which lasts until
+      -- the response to the sweep's last write, and it waits off the
+      -- pipeline so that it cannot starve the reads the sweep waits for
+      if context.active | sweeper.stage != SIdle then
+        writer[index].stage := WPark;
+        return;
       endif;
-      next.result.major := next.block.major;
-      next.result.minor := next.block.minor[line];
-  endswitch;
+      next.overflow := true;
+      next.context.active := true;
+      next.context.old_major := block.major;
+      next.context.old_minor := block.minor;
+      for other: data_line_t do
+        next.context.swept[other] := other = line;
+        next.block.minor[other] := 0;
+      endfor;
+      next.block.major := source;
+      source := source + 1;
+      next.block.minor[line] := 1;
+    else
+      next.block.minor[line] := block.minor[line] + 1;
+    endif;
+    next.result.major := next.block.major;
+    next.result.minor := next.block.minor[line];
+  endif;
 
   if next.context.active & AllSwept(next.context.swept) then
     undefine next.context;
@@ -403,21 +676,16 @@ begin
   block := stage_two.block;
   context := stage_two.context;
   client := stage_two.client;
-  switch client
-    case Sweeper:
-      sweeper.counter := stage_two.result;
-      sweeper.stage := SCommit;
-    case WriterZero:
-      writer[0].counter := stage_two.result;
-      writer[0].stage := WCommit;
-    case WriterOne:
-      writer[1].counter := stage_two.result;
-      writer[1].stage := WCommit;
-    case Reader:
-      reader.counter := stage_two.result;
-      reader.have_counter := true;
-      reader.stage := RData;
-  endswitch;
+  if IsWriter(client) then
+    writer[WriterIndex(client)].counter := stage_two.result;
+    writer[WriterIndex(client)].stage := WCommit;
+  elsif IsReader(client) then
+    reader[ReaderIndex(client)].counter := stage_two.result;
+    reader[ReaderIndex(client)].stage := RData;
+  else
+    sweeper.counter := stage_two.result;
+    sweeper.stage := SCommit;
+  endif;
   if stage_two.overflow then
     assert sweeper.stage = SIdle "second sweep context";
     sweeper.stage := SNext;
@@ -428,124 +696,125 @@ end;
 
 -- external events, at most one a cycle
 
-function EventEnabled(event: event_t): boolean;
+function EventEnabled(event: event_t; client: client_t): boolean;
 begin
+  switch event
+    case ERead:
+      return read_pending[client];
+    case EWriteDone:
+      return write_pending[client];
+  endswitch;
+  if client != Walker then
+    return false;
+  endif;
   switch event
     case ENone:
       return true;
-    case EReadReader:
-      return read_pending[Reader];
-    case EReadSweeper:
-      return read_pending[Sweeper];
-    case EReadWalker:
-      return read_pending[Walker];
-    case EWriteDoneZero:
-      return write_pending[WriterZero];
-    case EWriteDoneOne:
-      return write_pending[WriterOne];
-    case EWriteDoneSweeper:
-      return write_pending[Sweeper];
-    case EWriteDoneCommander:
-      return write_pending[Commander];
     case EFill:
       return mshr.busy;
     case EEvict:
       return block_present & !stage_two.valid & !mshr.busy;
     case ECommand:
-      return commander = CIdle & command_budget > 0;
+      return mode = ModeMeta & commander = CIdle & command_budget > 0;
   endswitch;
   return false;
 end;
 
-procedure StartWrite(index: writer_t; line: data_line_t);
+procedure ReadAnswer(client: client_t);
+var
+  index: reader_t;
+  early: boolean;
 begin
-  write_budget := write_budget - 1;
-  writer[index].stage := WLock;
-  writer[index].line := line;
+  read_pending[client] := false;
+  early := read_early[client];
+  read_early[client] := false;
+  if IsReader(client) then
+    index := ReaderIndex(client);
+    if reader[index].stage = RDrain then
+      undefine reader[index];
+      reader[index].stage := RIdle;
+      return;
+    endif;
+  endif;
+
+  -- data of a read sent while waiting is dropped
+  if early then
+    Resend(client);
+    return;
+  endif;
+
+  if IsReader(client) then
+    if reader[index].stage != RFail then
+      assert Holds(client) & reader[index].stage != RIdle & reader[index].stage != REnter "unexpected read data";
+      assert memory[reader[index].line].version = committed[reader[index].line] "read returns a value other than the last committed one";
+      reader[index].have_data := true;
+      reader[index].data_counter := memory[reader[index].line].counter;
+    endif;
+
+  elsif client = Sweeper then
+    assert sweeper.stage = SReadWait & Holds(Sweeper) "unexpected sweep read data";
+    if context.active & !context.swept[sweeper.line] then
+      assert memory[sweeper.line].counter = DataCounter(sweeper.line) "sweep read fails its check";
+    endif;
+    assert memory[sweeper.line].version = committed[sweeper.line] "sweep read returns stale data";
+    sweeper.version := memory[sweeper.line].version;
+    sweeper.stage := SMeta;
+
+  else
+    assert walker = KReadWait & Holds(Walker) "unexpected table read data";
+    assert table_version = committed[TableLine] "table read returns stale data";
+    policy_valid := true;
+    walk_wanted := false;
+    Release(Walker);
+    walker := KIdle;
+  endif;
 end;
 
-procedure StartRead(line: data_line_t);
+procedure WriteAnswer(client: client_t);
 begin
-  reader.stage := RLookup;
-  reader.line := line;
-  reader.have_counter := false;
-  reader.have_data := false;
+  if IsWriter(client) then
+    assert writer[WriterIndex(client)].stage = WWrite "unexpected write response";
+    ApplyWrite(client, writer[WriterIndex(client)].line);
+    Release(client);
+    undefine writer[WriterIndex(client)];
+    writer[WriterIndex(client)].stage := WIdle;
+  elsif client = Sweeper then
+    assert sweeper.stage = SWrite "unexpected sweep write response";
+    ApplyWrite(Sweeper, sweeper.line);
+    Release(Sweeper);
+    sweeper.stage := SNext;
+  else
+    assert commander = CWrite "unexpected table write response";
+    ApplyWrite(Commander, TableLine);
+    Release(Commander);
+    commander := CIdle;
+  endif;
 end;
 
-procedure WriteDone(index: writer_t);
-begin
-  ApplyWrite(WriterClient(index), writer[index].line);
-  Release(writer[index].line, WriterClient(index));
-  undefine writer[index];
-  writer[index].stage := WIdle;
-end;
-
-procedure External(event: event_t);
+procedure External(event: event_t; client: client_t);
 begin
   switch event
     case ENone:
 
-    case EReadReader:
-      read_pending[Reader] := false;
-      if reader.stage = RDrop then
-        reader.stage := RAfter;
-      else
-        assert reader.stage = RPolicy | reader.stage = RMeta | reader.stage = RMiss |
-               reader.stage = RCounter | reader.stage = RData "unexpected read data";
-        reader.have_data := true;
-        reader.data := memory[reader.line];
-      endif;
+    case ERead:
+      ReadAnswer(client);
 
-    case EReadSweeper:
-      read_pending[Sweeper] := false;
-      assert sweeper.stage = SReadWait "unexpected sweep read data";
-      assert memory[sweeper.line].counter = DataCounter(sweeper.line) "sweep read fails its check";
-      assert memory[sweeper.line].version = committed[sweeper.line] "sweep read returns stale data";
-      sweeper.version := memory[sweeper.line].version;
-      sweeper.stage := SMeta;
-
-    case EReadWalker:
-      read_pending[Walker] := false;
-      assert walker = KReadWait "unexpected table read data";
-      assert table_version = committed[TableLine] "table read returns stale data";
-      policy_valid := true;
-      walk_wanted := false;
-      Release(TableLine, Walker);
-      walker := KIdle;
-
-    case EWriteDoneZero:
-      assert writer[0].stage = WWrite "unexpected write response";
-      WriteDone(0);
-
-    case EWriteDoneOne:
-      assert writer[1].stage = WWrite "unexpected write response";
-      WriteDone(1);
-
-    case EWriteDoneSweeper:
-      assert sweeper.stage = SWrite "unexpected sweep write response";
-      ApplyWrite(Sweeper, sweeper.line);
-      Release(sweeper.line, Sweeper);
-      sweeper.stage := SNext;
-
-    case EWriteDoneCommander:
-      assert commander = CWrite "unexpected table write response";
-      ApplyWrite(Commander, TableLine);
-      Release(TableLine, Commander);
-      commander := CIdle;
+    case EWriteDone:
+      WriteAnswer(client);
 
     case EFill:
       assert !block_present "fill of a cached block";
       block := block_memory;
       block_present := true;
-      for client: client_t do
-        if mshr.waiting[client] then
-          Replay(client);
+      for waiting: client_t do
+        if mshr.waiting[waiting] then
+          SetMeta(waiting);
         endif;
       endfor;
       undefine mshr;
       mshr.busy := false;
-      for client: client_t do
-        mshr.waiting[client] := false;
+      for waiting: client_t do
+        mshr.waiting[waiting] := false;
       endfor;
 
     case EEvict:
@@ -555,34 +824,67 @@ begin
 
     case ECommand:
       command_budget := command_budget - 1;
-      commander := CLock;
+      commander := CEnter;
   endswitch;
+end;
+
+procedure StartWrite(index: writer_t; line: data_line_t; fail: boolean);
+begin
+  if !fail then
+    write_budget := write_budget - 1;
+  endif;
+  writer[index].stage := WEnter;
+  writer[index].line := line;
+  writer[index].fail := fail;
+end;
+
+procedure StartRead(index: reader_t; line: data_line_t; fail: boolean);
+begin
+  reader[index].stage := REnter;
+  reader[index].line := line;
+  reader[index].fail := fail;
+  reader[index].have_data := false;
+end;
+
+-- a failing operation still waits for its grant before it frees its entry
+function MayFail(client: client_t): boolean;
+begin
+  return Holds(client) | EarlyFailRelease;
 end;
 
 -- tracker and client stages, each advancing at most once a cycle
 
-procedure WriterStep(index: writer_t);
-var
-  client: client_t;
-  line: data_line_t;
+-- a user operation fails once its policy is known, or goes on to the
+-- metadata pipeline once its policy is known and its lock granted
+procedure PolicyStep(client: client_t; fail: boolean);
 begin
-  if writer[index].stage = WIdle then
-    return;
+  if !policy_valid then
+    walk_wanted := true;
+  elsif fail then
+    if IsWriter(client) then
+      writer[WriterIndex(client)].stage := WFail;
+    else
+      reader[ReaderIndex(client)].stage := RFail;
+    endif;
+  elsif Holds(client) then
+    SetMeta(client);
   endif;
-  client := WriterClient(index);
-  line := writer[index].line;
-  switch writer[index].stage
-    case WLock:
-      if !lock[line].held & CanAllocate(client) then
-        Acquire(line, client, true);
-        writer[index].stage := WPolicy;
-      endif;
+end;
 
+procedure WriterStep(index: writer_t);
+var client: client_t;
+begin
+  client := WriterClient(index);
+  switch writer[index].stage
     case WPolicy:
-      if policy_valid then
-        writer[index].stage := WMeta;
-      else
-        walk_wanted := true;
+      PolicyStep(client, writer[index].fail);
+
+    case WFail:
+      cover hold[client].waiting "failing operation waits for its grant";
+      if MayFail(client) then
+        Release(client);
+        undefine writer[index];
+        writer[index].stage := WIdle;
       endif;
 
     case WPark:
@@ -591,68 +893,45 @@ begin
       endif;
 
     case WCommit:
-      UseCounter(line, writer[index].counter);
-      writer[index].version := committed[line] + 1;
-      committed[line] := writer[index].version;
+      UseCounter(writer[index].line, writer[index].counter);
+      writer[index].version := committed[writer[index].line] + 1;
+      committed[writer[index].line] := writer[index].version;
       IssueWrite(client, writer[index].version, writer[index].counter);
       writer[index].stage := WWrite;
   endswitch;
 end;
 
-procedure ReaderStep();
-var line: data_line_t;
+procedure ReaderStep(index: reader_t);
+var client: client_t;
 begin
-  if reader.stage = RIdle then
-    return;
-  endif;
-  line := reader.line;
-  switch reader.stage
-    -- the hazard result is known only after the read has gone out, so a hit
-    -- still issues the read and drops its data
-    case RLookup:
-      if lock[line].held & lock[line].exclusive then
-        reader.hit := true;
-        reader.stage := RIssue;
-      elsif !lock[line].held & CanAllocate(Reader) then
-        Acquire(line, Reader, false);
-        reader.hit := false;
-        reader.expected := committed[line];
-        reader.stage := RIssue;
-      endif;
-
-    case RIssue:
-      read_pending[Reader] := true;
-      if reader.hit then
-        reader.stage := RDrop;
-      else
-        reader.stage := RPolicy;
-      endif;
-
+  client := ReaderClient(index);
+  switch reader[index].stage
     case RPolicy:
-      if policy_valid then
-        reader.stage := RMeta;
-      else
-        walk_wanted := true;
-      endif;
+      PolicyStep(client, reader[index].fail);
 
-    case RAfter:
-      if !(lock[line].held & lock[line].exclusive) then
-        reader.stage := RLookup;
+    case RFail:
+      cover hold[client].waiting "failing read waits for its grant";
+      if MayFail(client) then
+        Release(client);
+        if read_pending[client] then
+          reader[index].stage := RDrain;
+        else
+          undefine reader[index];
+          reader[index].stage := RIdle;
+        endif;
       endif;
 
     case RData:
-      if reader.have_data then
-        assert reader.data.counter = reader.counter "integrity error on honest memory";
-        assert reader.data.version = reader.expected "read returns a value other than the last committed one";
-        Release(line, Reader);
-        undefine reader;
-        reader.stage := RIdle;
+      if reader[index].have_data then
+        assert reader[index].data_counter = reader[index].counter "integrity error on honest memory";
+        Release(client);
+        undefine reader[index];
+        reader[index].stage := RIdle;
       endif;
   endswitch;
 end;
 
 procedure SweeperStep();
-var line: data_line_t;
 begin
   switch sweeper.stage
     case SNext:
@@ -663,23 +942,17 @@ begin
         for candidate: data_line_t do
           if sweeper.stage = SNext & !context.swept[candidate] then
             sweeper.line := candidate;
-            sweeper.stage := SLock;
+            sweeper.stage := SEnter;
           endif;
         endfor;
       endif;
 
-    case SLock:
-      line := sweeper.line;
-      if !context.active | context.swept[line] then
+    case SEnter:
+      if !context.active then
         sweeper.stage := SNext;
-      elsif !lock[line].held & CanAllocate(Sweeper) then
-        Acquire(line, Sweeper, true);
-        sweeper.stage := SRead;
+      elsif context.swept[sweeper.line] then
+        sweeper.stage := SNext;
       endif;
-
-    case SRead:
-      read_pending[Sweeper] := true;
-      sweeper.stage := SReadWait;
 
     case SCommit:
       UseCounter(sweeper.line, sweeper.counter);
@@ -690,48 +963,34 @@ end;
 
 procedure WalkerStep();
 begin
-  switch walker
-    case KIdle:
-      if walk_wanted & !policy_valid then
-        walker := KLock;
-      endif;
-
-    case KLock:
-      if !lock[TableLine].held & CanAllocate(Walker) then
-        Acquire(TableLine, Walker, false);
-        read_pending[Walker] := true;
-        walker := KReadWait;
-      endif;
-  endswitch;
+  if walker = KIdle & walk_wanted & !policy_valid then
+    walker := KEnter;
+  endif;
 end;
 
+-- the cached policy is dropped at commit, and the walker cannot refetch the
+-- table line until this write's response frees the command's entry
 procedure CommanderStep();
 var counter: counter_t;
 begin
-  switch commander
-    case CLock:
-      if !lock[TableLine].held & CanAllocate(Commander) then
-        Acquire(TableLine, Commander, true);
-        commander := CCommit;
-      endif;
-
-    -- the cached policy is dropped at commit, and the walker cannot refetch
-    -- the table line until this write's response releases it
-    case CCommit:
-      committed[TableLine] := committed[TableLine] + 1;
-      counter.major := 0;
-      counter.minor := 0;
-      IssueWrite(Commander, committed[TableLine], counter);
-      policy_valid := false;
-      commander := CWrite;
-  endswitch;
+  if commander = CCommit & Holds(Commander) then
+    committed[TableLine] := committed[TableLine] + 1;
+    counter.major := 0;
+    counter.minor := 0;
+    IssueWrite(Commander, committed[TableLine], counter);
+    policy_valid := false;
+    commander := CWrite;
+  endif;
 end;
 
--- one clock cycle, with at most one external event or arrival
+-- one clock cycle, with at most one outside event or arrival, and one
+-- operation entering the lock table
 
-procedure Cycle();
+procedure Cycle(pick: client_t);
 var granted: boolean;
 begin
+  SeeGrants();
+
   -- the second stage writes before the first stage reads, which is the
   -- bypass that keeps back-to-back increments of one block atomic
   StageTwo();
@@ -750,44 +1009,65 @@ begin
   for index: writer_t do
     WriterStep(index);
   endfor;
-  ReaderStep();
+  for index: reader_t do
+    ReaderStep(index);
+  endfor;
+
+  if EntryStage(pick) then
+    Enter(pick);
+  endif;
 end;
 
-ruleset event: event_t do
+-- any waiting operation can win the intake, and Walker stands for no pick
+function PickEnabled(pick: client_t): boolean;
+begin
+  return EntryStage(pick) | (pick = Walker & !exists client: client_t do EntryStage(client) endexists);
+end;
+
+ruleset event: event_t; client: client_t; pick: client_t do
   rule "cycle"
-    EventEnabled(event)
+    EventEnabled(event, client) & PickEnabled(pick)
   ==>
   begin
-    External(event);
-    Cycle();
+    External(event, client);
+    Cycle(pick);
   end;
 end;
 
-ruleset index: writer_t; line: data_line_t do
+ruleset index: writer_t; line: data_line_t; fail: boolean; pick: client_t do
   rule "cycle with a write arriving"
-    writer[index].stage = WIdle & write_budget > 0
+    (index = 0 | mode = ModeMeta) & (!fail | mode = ModeLock) &
+    writer[index].stage = WIdle & (fail | write_budget > 0) & PickEnabled(pick)
   ==>
   begin
-    StartWrite(index, line);
-    Cycle();
+    StartWrite(index, line, fail);
+    Cycle(pick);
   end;
 end;
 
-ruleset line: data_line_t do
+ruleset index: reader_t; line: data_line_t; fail: boolean; pick: client_t do
   rule "cycle with a read arriving"
-    reader.stage = RIdle
+    (index = 0 | mode = ModeLock) & (!fail | mode = ModeLock) &
+    reader[index].stage = RIdle & PickEnabled(pick)
   ==>
   begin
-    StartRead(line);
-    Cycle();
+    StartRead(index, line, fail);
+    Cycle(pick);
   end;
 end;
 
+-- the lock mode has two readers, one writer and failing user operations,
+-- and the metadata mode two writers, one reader, the table write and the
+-- second overflow
+ruleset start_mode: mode_t do
 startstate
 begin
+  mode := start_mode;
+  for index: entry_t do
+    undefine entry[index];
+    entry[index].valid := false;
+  endfor;
   for line: line_t do
-    undefine lock[line];
-    lock[line].held := false;
     committed[line] := 0;
   endfor;
 
@@ -809,8 +1089,12 @@ begin
   undefine mshr;
   mshr.busy := false;
   for client: client_t do
+    undefine hold[client];
+    hold[client].entered := false;
     mshr.waiting[client] := false;
     read_pending[client] := false;
+    read_early[client] := false;
+    read_owed[client] := false;
     write_pending[client] := false;
     undefine write_data[client];
   endfor;
@@ -822,66 +1106,90 @@ begin
     undefine writer[index];
     writer[index].stage := WIdle;
   endfor;
-  undefine reader;
-  reader.stage := RIdle;
+  for index: reader_t do
+    undefine reader[index];
+    reader[index].stage := RIdle;
+  endfor;
   undefine sweeper;
   sweeper.stage := SIdle;
   walker := KIdle;
   commander := CIdle;
-  write_budget := WriteBudget;
+  if start_mode = ModeLock then
+    write_budget := LockWriteBudget;
+  else
+    write_budget := MetaWriteBudget;
+  endif;
   command_budget := CommandBudget;
+end;
 end;
 
 -- properties
 
-invariant "one writer per line"
-  forall line: data_line_t do
-    (write_pending[WriterZero] & writer[0].line = line ->
-       lock[line].held & lock[line].holder = WriterZero & lock[line].exclusive) &
-    (write_pending[WriterOne] & writer[1].line = line ->
-       lock[line].held & lock[line].holder = WriterOne & lock[line].exclusive) &
-    (write_pending[Sweeper] & sweeper.line = line ->
-       lock[line].held & lock[line].holder = Sweeper & lock[line].exclusive)
-  endforall &
-  (write_pending[Commander] ->
-     lock[TableLine].held & lock[TableLine].holder = Commander & lock[TableLine].exclusive);
+invariant "two granted holders of a line"
+  forall first: client_t do
+    forall second: client_t do
+      (first != second & Holds(first) & Holds(second)) ->
+        (ClientLine(first) != ClientLine(second) |
+         (IsReader(first) & IsReader(second) & hold[first].entry = hold[second].entry))
+    endforall
+  endforall;
 
-invariant "user ways"
-  UserWaysUsed() <= UserWays;
+invariant "holder granted out of entry order"
+  forall index: entry_t do
+    (entry[index].valid & !entry[index].waiting) -> entry[index].rank = 0
+  endforall;
+
+invariant "oldest entry of a line waits"
+  forall index: entry_t do
+    (entry[index].valid & entry[index].waiting) -> entry[index].rank != 0
+  endforall;
+
+invariant "write in flight without its line"
+  forall client: client_t do
+    write_pending[client] -> Holds(client)
+  endforall;
 
 invariant "second stage only on a cached block"
   block_present | !stage_two.valid;
 
 liveness "quiescent"
-  writer[0].stage = WIdle & writer[1].stage = WIdle & reader.stage = RIdle &
+  (forall index: writer_t do writer[index].stage = WIdle endforall) &
+  (forall index: reader_t do reader[index].stage = RIdle endforall) &
   sweeper.stage = SIdle & walker = KIdle & commander = CIdle &
+  (forall client: client_t do !read_pending[client] endforall) &
+  (forall index: entry_t do !entry[index].valid endforall) &
   !mshr.busy & !stage_two.valid & !context.active & !walk_wanted;
 
-cover "two writes wait on one block miss"
-  mshr.waiting[WriterZero] & mshr.waiting[WriterOne];
-
-cover "read issued on a hazard hit and dropped"
-  reader.stage = RDrop;
-
-cover "read stalled by a full set"
-  reader.stage = RLookup & !lock[reader.line].held & UserWaysUsed() = UserWays;
-
-cover "walk in its reserved way while the user ways are full"
-  walker = KReadWait & UserWaysUsed() = UserWays;
-
-cover "increment behind another in the second stage"
-  stage_two.valid & (writer[0].stage = WMeta | writer[1].stage = WMeta);
-
-cover "user write waits behind the sweep lock"
-  exists index: writer_t do
-    writer[index].stage = WLock & lock[writer[index].line].held & lock[writer[index].line].holder = Sweeper
+cover "read dropped while its operation waits"
+  exists index: reader_t do hold[ReaderClient(index)].entered & hold[ReaderClient(index)].waiting &
+    read_pending[ReaderClient(index)] & read_early[ReaderClient(index)]
   endexists;
 
-cover "sweep waits behind a user lock"
-  sweeper.stage = SLock & lock[sweeper.line].held & lock[sweeper.line].holder != Sweeper;
+cover "walk holds the table line while the user entries are full"
+  walker = KReadWait & Holds(Walker) & UserEntriesUsed() = UserEntries;
+
+cover "walk waits behind a table write"
+  walker = KReadWait & hold[Walker].waiting;
+
+cover "user write waits behind a sweep line"
+  entry[SweepEntry].valid & entry[SweepEntry].has_successor &
+  exists index: writer_t do
+    hold[WriterClient(index)].entered & hold[WriterClient(index)].entry = entry[SweepEntry].successor
+  endexists;
+
+cover "sweep line waits behind a user operation"
+  sweeper.stage = SReadWait & hold[Sweeper].waiting;
 
 cover "write parked behind a sweep"
-  writer[0].stage = WPark | writer[1].stage = WPark;
+  exists index: writer_t do writer[index].stage = WPark endexists;
 
 cover "second overflow of the page"
   source = 4;
+
+cover "increment behind another in the second stage"
+  stage_two.valid & IsWriter(stage_two.client) &
+  exists index: writer_t do writer[index].stage = WMeta & Holds(WriterClient(index)) endexists;
+
+cover "read behind an increment in the second stage"
+  stage_two.valid & IsWriter(stage_two.client) &
+  exists index: reader_t do reader[index].stage = RMeta endexists;
