@@ -436,7 +436,7 @@ Results
    * - protocol
      - 4,689,333
      - 18,531,852
-     - 155, 249, 256 and 214 s
+     - 155, 249, 256 and 221 s
      - pass, all 36 cover points hit
    * - pipeline, with the set-associative lock table
      - 668,382
@@ -446,7 +446,7 @@ Results
    * - pipeline
      - 832,003
      - 3,645,545
-     - 175 s
+     - 195 s
      - pass, all 17 cover points hit
 
 The runs were made with ``make model`` (and ``make model-protocol`` for the
@@ -455,9 +455,9 @@ The runs were made with ``make model`` (and ``make model-protocol`` for the
 between runs. Generating and compiling the two verifiers adds about a minute.
 The whole target took 2 min 54 s before the extension, and after it 5 min 20 s
 with the verifiers generated and 4 min 33 s with them already built. With the
-chained lock table it took 7 min 19 s with the verifiers generated, at load
-averages of 10 to 12, for the 214 s protocol run and the 175 s pipeline run.
-The pipeline run spends 66 s exploring and the rest in the verifier's final
+chained lock table it took 7 min 35 s with the verifiers generated, at load
+averages of 9 to 12, for the 221 s protocol run and the 195 s pipeline run.
+The pipeline run spends 73 s exploring and the rest in the verifier's final
 liveness pass, which runs on one thread. The time limit is 900 s a model, so
 that a run on a loaded machine is not cut off.
 At these sizes the protocol model covers the design review's rows 1, 2, 8,
