@@ -96,12 +96,11 @@ Open items
   through ``REGRESS_ONLY``), and all 30 random runs passed. Seeds 2 and 3 of
   the page initialization and key retirement tests (24 targets) passed on
   the same RTL. The default counts of 20 and 100 seeds were not run on it.
-- ``make model`` passed on the same revision, with every cover point hit and
-  the state counts of Metadata protocol, Results. The protocol model took
-  508 s and the pipeline model 51 s, on a machine with a load average of
-  about 25 on its 8 cores. Neither model changed with the lock-set rework
-  of the tracker, and neither holds the intake hold (``ctr_crowded``) or
-  the fold of the page number into the lock set.
+- ``make model`` passed with the chained line-lock table in the pipeline
+  model, with every cover point hit: the protocol model took 221 s and the
+  pipeline model 195 s on a machine with a load average of 9 to 12. Neither
+  model holds the intake hold (``ctr_crowded``) or the cap on user-write
+  lock entries (``doc/metadata_protocol.rst``).
 - ``make coverage`` on the RTL of revision ``d2556bc`` has figures for the
   two shipped builds only: 96.9 % of lines and 93.5 % of branches in the
   default build without the small-cache runs, and 99.8 % and 98.3 % in the
@@ -243,18 +242,13 @@ Open items
   (review row 73), a bound in picks because each pick waits for the
   initiator to take its B. The per-ID order of the B list has no formal
   proof, only the simulation assertion ``border_id_order``.
-- The line-lock table holds the 96 user operations only while no set gets
-  more than five of them. With 64 reads and 32 writes of random lines of 32
-  warm XTS pages held by memory, 55 to 63 reads and 31 to 32 writes reach
-  ``m_axi`` against 64 and 32 (``test-top-full-in-flight``, 58 to 62 and 31
-  to 32 in ``-minimal``, both listed), because most draws of 96 random lines
-  put six or more into one of the 32 sets. A deeper park would not help,
-  because a parked operation still waits for a way of its own set, and those
-  stay taken while memory holds the responses. More user ways or sets need
-  more lock entries than the 256 that the 8-bit memory write tag names,
-  because committed writes carry their lock entry as that tag. Page-strided
-  traffic spreads over the sets (review row 74, ``test-top-lock-stride`` and
-  ``-minimal``).
+- A user write that finds 120 user-write entries taken waits in the user
+  holding register, and the user reads behind it wait with it, although
+  their own entries are free. With the 60-cycle memory model a write stream
+  holds about 90 entries, so no target is affected, but with a memory
+  latency past about 130 cycles a full-rate write stream reaches the cap and
+  the reads of other initiators then wait about one B latency at a time. A
+  separate holding register for reads would let them pass.
 - Under MAC-line write-back pressure with 300-cycle memory, the slowest
   request takes 14,479 cycles in ``test-top-mac-wb-pressure`` and 19,177 in
   ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
