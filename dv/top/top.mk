@@ -138,6 +138,12 @@ TOP_TREE += lock-order-counter:lock_order_counter:1
 TOP_BASE += random-line-writes:random_line_writes:1 random-line-reads:random_line_reads:1 \
   one-set-in-flight:one_set_in_flight:1 one-set-stream:one_set_stream:1
 
+# failing line operations that wait behind a held write of their line, alone
+# and with their trackers taken over by another line
+TOP_BASE += failed-write-in-order:failed_write_in_order:1 \
+  refused-read-in-order:refused_read_in_order:1 failed-write-reuse:failed_write_reuse:1 \
+  refused-read-reuse:refused_read_reuse:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
