@@ -186,7 +186,7 @@ module ang_tracker_lock
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pick_valid_q[pool] <= 1'b1;
+        pick_valid_q[pool] <= (pool_size(pool) != 0);
         pick_q[pool] <= EntryWidth'(pool_first(pool));
       end else if (consumed[pool] || !head_valid[pool]) begin
         {pick_valid_q[pool], pick_q[pool]} <= search;
