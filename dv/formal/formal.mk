@@ -51,10 +51,11 @@ FORMAL_RUNS := \
 FORMAL_SIZES := \
   front_order:rtl/front/ang_front_pkg.sv:OrderEntries:8 \
   front_order:rtl/front/ang_front_pkg.sv:OrderCountWidth:3 \
-  tracker_lock:rtl/pkg/ang_pkg.sv:LockSets:2 \
-  tracker_lock:rtl/pkg/ang_pkg.sv:LockWays:6 \
-  tracker_lock:rtl/pkg/ang_pkg.sv:LockUserWays:3 \
-  tracker_lock:rtl/pkg/ang_pkg.sv:NumUserReads:4 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockUserEntries:4 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockWalkEntries:0 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockSweepEntries:0 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:LockCmdEntries:1 \
+  tracker_lock:rtl/pkg/ang_pkg.sv:NumUserReads:2 \
   tracker_rob:rtl/pkg/ang_pkg.sv:RobDepth:2 \
   tracker_rob:rtl/pkg/ang_pkg.sv:DataWidth:8 \
   mcache_mshr:rtl/tree/ang_tree_pkg.sv:RangeLog2Max:15 \

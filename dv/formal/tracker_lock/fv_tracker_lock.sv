@@ -2,62 +2,52 @@ module fv_tracker_lock
   import ang_pkg::*;
   import ang_tracker_pkg::*;
 #(
-    localparam int unsigned NumRelease = NumLockRelease,
-    localparam int unsigned SetWidth = LockSetWidth,
-    localparam int unsigned WayWidth = LockWayWidth,
-    localparam int unsigned TagWidth = LockTagWidth,
-    localparam int unsigned EntryWidth = LockIdxWidth,
-    localparam int unsigned PortWidth = $clog2(LockLookups),
-    localparam int unsigned ReaderWidth = $clog2(NumUserReads + 1)
+    localparam int unsigned NumRelease  = NumLockRelease,
+    // lines are only compared, so two of them show every case
+    localparam int unsigned LineWidth   = 1,
+    localparam int unsigned NumLines    = 2 ** LineWidth,
+    localparam int unsigned EntryWidth  = LockIdxWidth,
+    localparam int unsigned HolderWidth = $clog2(NumUserReads + 1)
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic [ LockLookups-1:0][  SetWidth-1:0] lookup_set_i,
-    input logic [ LockLookups-1:0][           1:0] lookup_class_i,
-    input logic                                    stage_read_i,
-    input logic [    SetWidth-1:0]                 stage_set_i,
-    input logic [    TagWidth-1:0]                 stage_tag_i,
-    input logic                                    insert_i,
-    input logic [   PortWidth-1:0]                 insert_port_i,
-    input logic [    TagWidth-1:0]                 insert_tag_i,
-    input logic                                    insert_write_i,
-    input logic [  NumRelease-1:0]                 release_valid_i,
-    input logic [  NumRelease-1:0][  SetWidth-1:0] release_set_i,
-    input logic [  NumRelease-1:0][  WayWidth-1:0] release_way_i,
-    input logic [             1:0][EntryWidth-1:0] info_entry_i,
-    input logic [LineIdxWidth-1:0]                 line_a_i,
-    input logic [LineIdxWidth-1:0]                 line_b_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  insert_i,
+    input logic [           1:0]                 insert_client_i,
+    input logic                                  insert_write_i,
+    input logic [ LineWidth-1:0]                 insert_line_i,
+    input logic [NumRelease-1:0]                 release_valid_i,
+    input logic [NumRelease-1:0][EntryWidth-1:0] release_entry_i,
+    input logic [           1:0][EntryWidth-1:0] info_entry_i
 );
 
-  localparam int unsigned TagLimit = 4;
+  logic [3:0] room;
+  logic write_room, insert_wait;
+  logic [EntryWidth-1:0] insert_entry;
+  logic [NumRelease-1:0] grant_valid;
+  logic [NumRelease-1:0][EntryWidth-1:0] grant_entry;
+  logic [1:0][LineWidth-1:0] info_line;
+  client_e client;
 
-  logic [LockLookups-1:0] way_available;
-  logic [LockLookups-1:0][WayWidth-1:0] way;
-  logic [LockWays-1:0] wait_mask;
-  logic [NumRelease-1:0] freed;
-  logic [1:0][LineIdxWidth-1:0] info_line;
+  assign client = client_e'(insert_client_i);
 
   ang_tracker_lock #(
-      .NumRelease(NumRelease)
+      .NumRelease(NumRelease),
+      .LineWidth (LineWidth)
   ) u_lock (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .lookup_set_i   (lookup_set_i),
-      .lookup_class_i (lookup_class_i),
-      .way_available_o(way_available),
-      .way_o          (way),
-      .stage_read_i   (stage_read_i),
-      .stage_set_i    (stage_set_i),
-      .stage_tag_i    (stage_tag_i),
+      .room_o         (room),
+      .write_room_o   (write_room),
       .insert_i       (insert_i),
-      .insert_port_i  (insert_port_i),
-      .insert_tag_i   (insert_tag_i),
+      .insert_client_i(client),
       .insert_write_i (insert_write_i),
-      .wait_mask_o    (wait_mask),
+      .insert_line_i  (insert_line_i),
+      .insert_entry_o (insert_entry),
+      .insert_wait_o  (insert_wait),
       .release_valid_i(release_valid_i),
-      .release_set_i  (release_set_i),
-      .release_way_i  (release_way_i),
-      .freed_o        (freed),
+      .release_entry_i(release_entry_i),
+      .grant_valid_o  (grant_valid),
+      .grant_entry_o  (grant_entry),
       .info_entry_i   (info_entry_i),
       .info_line_o    (info_line)
   );
@@ -67,206 +57,316 @@ module fv_tracker_lock
   always_ff @(posedge clk_i) initial_q <= 1'b0;
   always_comb if (initial_q) assume (!rst_ni);
 
-  logic [SetWidth-1:0] insert_set;
-  logic [WayWidth-1:0] insert_way;
-  logic [1:0] insert_class;
-  logic [LockWays-1:0] insert_class_ways;
-  logic joining;
-
-  assign insert_set = lookup_set_i[insert_port_i];
-  assign insert_way = way[insert_port_i];
-  assign insert_class = lookup_class_i[insert_port_i];
-  assign joining = u_lock.joins[insert_port_i];
-
-  // ways of each class
-  function automatic logic [LockWays-1:0] class_ways(input logic [1:0] client);
-    logic [LockWays-1:0] ways;
-    ways = '0;
-    unique case (client)
-      2'd0: ways = LockWays'((1 << LockUserWays) - 1);
-      2'd1: ways[LockUserWays] = 1'b1;
-      2'd2: ways[LockUserWays+1] = 1'b1;
-      default: ways[LockUserWays+2] = 1'b1;
-    endcase
-    return ways;
+  function automatic int unsigned pool_of(input int unsigned entry);
+    if (entry >= FirstCmdLock) return int'(ClientCmd);
+    if (entry >= FirstSweepLock) return int'(ClientSweep);
+    if (entry >= FirstWalkLock) return int'(ClientWalk);
+    return int'(ClientUser);
   endfunction
 
-  assign insert_class_ways = class_ways(insert_class);
+  // holders of each entry as the trackers see them, apart from the table.
+  // seen is set once a holder of the entry has been told it holds the line,
+  // from the table's answer or from a grant a cycle after the table sent it
+  logic [NumLocks-1:0][HolderWidth-1:0] holders_d, holders_q;
+  logic [NumLocks-1:0] seen_d, seen_q, shared_d, shared_q, write_d, write_q;
+  logic [NumLocks-1:0][LineWidth-1:0] line_d, line_q;
+  // the youngest entry of each line, and the entry each entry waits for,
+  // which was the youngest of its line when it was taken
+  logic [NumLines-1:0] last_valid_d, last_valid_q;
+  logic [NumLines-1:0][EntryWidth-1:0] last_d, last_q;
+  logic [NumLocks-1:0] before_d, before_q;
+  logic [NumLocks-1:0][EntryWidth-1:0] ahead_d, ahead_q;
+  // place of each entry in its line's chain, the holder at 0. it shows that
+  // the chain has no loop
+  logic [NumLocks-1:0][EntryWidth-1:0] rank_d, rank_q;
+  logic [NumLines-1:0] head_leaves;
+  logic [NumRelease-1:0] grant_valid_q;
+  logic [NumRelease-1:0][EntryWidth-1:0] grant_entry_q;
 
-  // read staged a cycle ahead
-  logic staged_q;
-  logic [SetWidth-1:0] staged_set_q;
-  logic [TagWidth-1:0] staged_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staged_q <= 1'b0;
-      staged_set_q <= '0;
-      staged_tag_q <= '0;
-    end else begin
-      staged_q <= stage_read_i;
-      staged_set_q <= stage_set_i;
-      staged_tag_q <= stage_tag_i;
-    end
-  end
-
-  // releases per way, and user holders
-  logic [LockSets-1:0][LockWays-1:0][2:0] leaving;
-  logic [7:0] readers_total;
+  // leaving holders and freed entries
+  logic [NumLocks-1:0][2:0] leaving;
+  logic [NumLocks-1:0] freed, held, granted_seen, granted_now;
+  int unsigned read_holders, write_entries;
 
   always_comb begin
     leaving = '0;
     for (int port = 0; port < NumRelease; port++) begin
-      if (release_valid_i[port]) leaving[release_set_i[port]][release_way_i[port]] += 3'd1;
+      if (release_valid_i[port]) leaving[release_entry_i[port]] += 3'd1;
     end
-    readers_total = '0;
-    for (int s = 0; s < LockSets; s++) begin
-      for (int w = 0; w < LockUserWays; w++) readers_total += 8'(u_lock.readers_q[s][w]);
+    read_holders  = 0;
+    write_entries = 0;
+    granted_seen  = '0;
+    for (int port = 0; port < NumRelease; port++) begin
+      if (grant_valid_q[port]) granted_seen[grant_entry_q[port]] = 1'b1;
+    end
+    for (int e = 0; e < NumLocks; e++) begin
+      held[e]  = (holders_q[e] != '0);
+      freed[e] = held[e] && (32'(leaving[e]) == 32'(holders_q[e]));
+      if (held[e] && shared_q[e]) read_holders += 32'(holders_q[e]);
+      if (held[e] && write_q[e] && pool_of(e) == int'(ClientUser)) write_entries++;
+    end
+    head_leaves = '0;
+    for (int e = 0; e < NumLocks; e++) begin
+      granted_now[e] = before_q[e] && freed[ahead_q[e]];
+      if (freed[e]) head_leaves[line_q[e]] = 1'b1;
     end
   end
 
-  // the user holding register holds the staged read in the next cycle, an
-  // insertion has a way, and only holders leave, each once. Line tags are
-  // only compared, so four of them show every case
+  // the operation's reference answer: the youngest holder of its line, if
+  // it stays, and whether a user read joins it. the youngest is freed only
+  // once every older holder has gone
+  logic found, joins, wait_expected;
+  logic [EntryWidth-1:0] last;
+
+  always_comb begin
+    last = last_q[insert_line_i];
+    found = last_valid_q[insert_line_i] && !freed[last];
+    joins = found && shared_q[last] && client == ClientUser && !insert_write_i;
+    wait_expected = joins ? (before_q[last] && !granted_now[last]) : found;
+  end
+
+  // trackers release only what they hold and were told they hold. every
+  // operation finds room as the intake requires it, and user reads are no
+  // more than the read trackers
   always_comb begin
     if (rst_ni) begin
-      assume (stage_tag_i < TagLimit && insert_tag_i < TagLimit);
-      if (insert_i) assume (32'(insert_port_i) < LockLookups);
-      for (int port = 0; port < 2; port++) begin
-        assume (32'(info_entry_i[port][WayWidth-1:0]) < LockWays);
-      end
-      if (staged_q) begin
-        assume (lookup_set_i[0] == staged_set_q && lookup_class_i[0] == 2'd0);
-        if (insert_i && insert_port_i == 1'b0)
-          assume (insert_tag_i == staged_tag_q && !insert_write_i);
-      end
-      if (insert_i) assume (way_available[insert_port_i]);
-      if (insert_i && joining) assume (readers_total < NumUserReads);
-      if (insert_i && !joining) assume (readers_total < NumUserReads || insert_class != 2'd0);
       for (int port = 0; port < NumRelease; port++) begin
         if (release_valid_i[port]) begin
-          assume (32'(release_way_i[port]) < LockWays);
-          assume (u_lock.valid_q[release_set_i[port]][release_way_i[port]]);
+          assume (32'(release_entry_i[port]) < NumLocks && seen_q[release_entry_i[port]]);
         end
       end
-      for (int s = 0; s < LockSets; s++) begin
-        for (int w = 0; w < LockWays; w++) begin
-          if (w < LockUserWays) begin
-            assume (32'(leaving[s][w]) <= 32'(u_lock.readers_q[s][w]));
-          end else begin
-            assume (leaving[s][w] <= 3'd1);
-          end
-        end
+      for (int port = 0; port < 2; port++) assume (32'(info_entry_i[port]) < NumLocks);
+      for (int e = 0; e < NumLocks; e++) assume (32'(leaving[e]) <= 32'(holders_q[e]));
+      if (insert_i) begin
+        assume (room[client]);
+        if (client == ClientUser && insert_write_i) assume (write_room);
+        if (client == ClientUser && !insert_write_i) assume (read_holders < NumUserReads);
       end
     end
   end
 
-  // ways each holder still waits for, cleared as those ways are freed, as
-  // the tracker clears them
-  logic [LockSets-1:0][LockWays-1:0][LockWays-1:0] pending_d, pending_q;
-  logic [LockSets-1:0][LockWays-1:0] freed_ways;
-
   always_comb begin
-    freed_ways = '0;
-    for (int port = 0; port < NumRelease; port++) begin
-      if (freed[port]) freed_ways[release_set_i[port]][release_way_i[port]] = 1'b1;
-    end
-    for (int s = 0; s < LockSets; s++) begin
-      for (int w = 0; w < LockWays; w++) begin
-        pending_d[s][w] = freed_ways[s][w] ? '0 : pending_q[s][w] & ~freed_ways[s];
+    holders_d = holders_q;
+    seen_d = seen_q | granted_seen;
+    shared_d = shared_q;
+    write_d = write_q;
+    line_d = line_q;
+    last_valid_d = last_valid_q;
+    last_d = last_q;
+    before_d = before_q & ~granted_now;
+    ahead_d = ahead_q;
+    for (int e = 0; e < NumLocks; e++) begin
+      holders_d[e] = holders_q[e] - HolderWidth'(leaving[e]);
+      rank_d[e] = rank_q[e] - EntryWidth'(held[e] && !freed[e] && head_leaves[line_q[e]]);
+      if (freed[e]) begin
+        seen_d[e] = 1'b0;
+        rank_d[e] = '0;
       end
     end
-    if (insert_i && joining) begin
-      pending_d[insert_set][insert_way] = pending_d[insert_set][insert_way] | wait_mask;
+    for (int line = 0; line < NumLines; line++) begin
+      if (freed[last_q[line]]) last_valid_d[line] = 1'b0;
+    end
+    if (insert_i && joins) begin
+      holders_d[last] = holders_d[last] + HolderWidth'(1);
+      seen_d[last] = seen_d[last] || !insert_wait;
     end else if (insert_i) begin
-      pending_d[insert_set][insert_way] = wait_mask;
+      holders_d[insert_entry] = HolderWidth'(1);
+      seen_d[insert_entry] = !insert_wait;
+      shared_d[insert_entry] = client == ClientUser && !insert_write_i;
+      write_d[insert_entry] = insert_write_i;
+      line_d[insert_entry] = insert_line_i;
+      before_d[insert_entry] = found;
+      ahead_d[insert_entry] = last;
+      rank_d[insert_entry] = found ? rank_d[last] + EntryWidth'(1) : '0;
+      last_valid_d[insert_line_i] = 1'b1;
+      last_d[insert_line_i] = insert_entry;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pending_q <= '0;
-    else pending_q <= pending_d;
+    if (!rst_ni) begin
+      holders_q <= '0;
+      seen_q <= '0;
+      shared_q <= '0;
+      write_q <= '0;
+      line_q <= '0;
+      last_valid_q <= '0;
+      last_q <= '0;
+      before_q <= '0;
+      ahead_q <= '0;
+      rank_q <= '0;
+      grant_valid_q <= '0;
+      grant_entry_q <= '0;
+    end else begin
+      holders_q <= holders_d;
+      seen_q <= seen_d;
+      shared_q <= shared_d;
+      write_q <= write_d;
+      line_q <= line_d;
+      last_valid_q <= last_valid_d;
+      last_q <= last_d;
+      before_q <= before_d;
+      ahead_q <= ahead_d;
+      rank_q <= rank_d;
+      grant_valid_q <= grant_valid;
+      grant_entry_q <= grant_entry;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni && !initial_q) begin
-      // every class keeps to its own ways, and finds one whenever one is free
-      if (insert_i) assert (insert_class_ways[insert_way]);
-      for (int port = 0; port < LockLookups; port++) begin
-        if (lookup_class_i[port] != 2'd0) begin
-          assert (way_available[port] ==
-                  ((class_ways(lookup_class_i[port]) & ~u_lock.valid_q[lookup_set_i[port]]) != '0));
-        end else if ((class_ways(2'd0) & ~u_lock.valid_q[lookup_set_i[port]]) != '0) begin
-          assert (way_available[port]);
+      for (int e = 0; e < NumLocks; e++) begin
+        // exclusive ownership: of two holders of one line that were told they
+        // hold it, both are readers of one shared entry
+        for (int f = 0; f < NumLocks; f++) begin
+          if (e != f && seen_q[e] && seen_q[f]) assert (line_q[e] != line_q[f]);
+        end
+        if (holders_q[e] > 1) assert (shared_q[e]);
+
+        // per-line order: an entry holds its line only once the entry taken
+        // before it on the line is gone, and one entry of a line holds it
+        for (int f = 0; f < NumLocks; f++) begin
+          if (e != f && held[e] && held[f] && line_q[e] == line_q[f]) begin
+            assert (before_q[e] || before_q[f]);
+          end
+        end
+        if (seen_q[e]) assert (!u_lock.waiting_q[e] && !before_q[e]);
+
+        // nothing lost: a waiting entry is granted as the entry ahead of it
+        // frees, and no longer waits in the next cycle
+        if (granted_now[e]) assert (u_lock.waiting_q[e]);
+        assert (u_lock.waiting_q[e] == before_q[e]);
+
+        // no entry leaks, and a holder's entry keeps its line
+        assert (u_lock.valid_q[e] == held[e]);
+        if (held[e]) assert (u_lock.line_q[e] == line_q[e]);
+      end
+      for (int port = 0; port < NumRelease; port++) begin
+        if (grant_valid[port]) begin
+          assert (granted_now[grant_entry[port]]);
+          assert (ahead_q[grant_entry[port]] == release_entry_i[port]);
+        end
+      end
+      for (int e = 0; e < NumLocks; e++) begin
+        if (granted_now[e]) begin
+          automatic logic sent = 1'b0;
+          for (int port = 0; port < NumRelease; port++) begin
+            if (grant_valid[port] && grant_entry[port] == EntryWidth'(e)) sent = 1'b1;
+          end
+          assert (sent);
         end
       end
 
-      // a read joins only an open entry of its own line
-      if (u_lock.candidate_valid_q) begin
-        assert (staged_q && 32'(u_lock.candidate_way_q) < LockUserWays);
-        if (u_lock.open_q[staged_set_q][u_lock.candidate_way_q]) begin
-          assert (u_lock.tag_q[staged_set_q][u_lock.candidate_way_q] == staged_tag_q);
+      // each pool shows room exactly while it has a free entry, and user
+      // writes leave one for every user read
+      for (int pool = 0; pool < 4; pool++) begin
+        automatic logic any_free = 1'b0;
+        for (int e = 0; e < NumLocks; e++) begin
+          if (pool_of(e) == pool && !held[e]) any_free = 1'b1;
         end
+        assert (room[pool] == any_free);
       end
-      if (insert_i && joining) begin
-        assert (!insert_write_i && u_lock.open_q[insert_set][insert_way]);
-        assert (u_lock.tag_q[insert_set][insert_way] == insert_tag_i);
-      end
-
-      assert (readers_total <= NumUserReads);
-
-      for (int s = 0; s < LockSets; s++) begin
-        for (int w = 0; w < LockWays; w++) begin
-          // a write holds its entry alone
-          if (w < LockUserWays) begin
-            assert (u_lock.valid_q[s][w] == (u_lock.readers_q[s][w] != '0));
-            if (u_lock.valid_q[s][w] && u_lock.write_q[s][w]) assert (u_lock.readers_q[s][w] == 1);
-            if (u_lock.open_q[s][w]) assert (u_lock.valid_q[s][w] && !u_lock.write_q[s][w]);
-          end
-
-          // waits are for older holders of the same line
-          for (int x = 0; x < LockWays; x++) begin
-            if (pending_q[s][w][x]) begin
-              assert (x != w && u_lock.valid_q[s][w] && u_lock.valid_q[s][x]);
-              assert (u_lock.tag_q[s][w] == u_lock.tag_q[s][x]);
-              assert (!pending_q[s][x][w]);
-            end
-          end
-
-          // of two holders of one line where either writes, one waits for
-          // the other
-          for (int x = 0; x < LockWays; x++) begin
-            if (x != w && u_lock.valid_q[s][w] && u_lock.valid_q[s][x]
-                && u_lock.tag_q[s][w] == u_lock.tag_q[s][x]
-                && (u_lock.write_q[s][w] || u_lock.write_q[s][x])) begin
-              assert (pending_q[s][w][x] || pending_q[s][x][w]);
-            end
-
-            // a write closes the open entries of its line, so an open entry
-            // waits for every write of its line
-            if (w < LockUserWays && x != w && u_lock.open_q[s][w] && u_lock.valid_q[s][x]
-                && u_lock.tag_q[s][w] == u_lock.tag_q[s][x] && u_lock.write_q[s][x]) begin
-              assert (pending_q[s][w][x]);
-            end
-          end
-        end
-      end
-
-      // a set and a tag name exactly one line, and an entry gives its line back
-      if (lock_set(line_a_i) == lock_set(line_b_i)
-          && line_a_i[LineIdxWidth-1:SetWidth] == line_b_i[LineIdxWidth-1:SetWidth]) begin
-        assert (line_a_i == line_b_i);
-      end
+      assert (write_room == (write_entries < LockWriteCap));
+      if (write_room) assert (room[ClientUser]);
       for (int port = 0; port < 2; port++) begin
-        assert (lock_set(info_line[port]) == info_entry_i[port][EntryWidth-1:WayWidth]);
-        assert (info_line[port][LineIdxWidth-1:SetWidth]
-                == u_lock.tag_q[info_entry_i[port][EntryWidth-1:WayWidth]]
-                               [info_entry_i[port][WayWidth-1:0]]);
+        if (held[info_entry_i[port]]) assert (info_line[port] == line_q[info_entry_i[port]]);
       end
 
-      cover (insert_i && joining && wait_mask != '0);
-      cover (insert_i && 32'(insert_port_i) >= 3 && wait_mask != '0);
-      cover (insert_i && insert_write_i && $countones(wait_mask) == 2);
+      // the table's answer
+      if (insert_i) begin
+        assert (insert_wait == wait_expected);
+        if (joins) begin
+          assert (insert_entry == last);
+        end else begin
+          assert (!held[insert_entry] && pool_of(insert_entry) == int'(client));
+        end
+      end
+
+      cover (insert_i && joins && insert_wait);
+      cover (insert_i && !joins && found && before_q[last]);
+      cover (insert_i && client == ClientUser && insert_write_i && write_entries + 1 == LockWriteCap);
+      cover (!room[ClientUser] && !room[ClientCmd]);
+    end
+  end
+
+  // the table's own state, kept in step with the holders, so that the proof
+  // by induction starts only from states the holders can reach
+  always_comb begin
+    if (rst_ni && !initial_q) begin
+      for (int line = 0; line < NumLines; line++) begin
+        if (last_valid_q[line]) begin
+          assert (32'(last_q[line]) < NumLocks);
+          assert (held[last_q[line]] && line_q[last_q[line]] == LineWidth'(line));
+        end
+      end
+      for (int e = 0; e < NumLocks; e++) begin
+        automatic logic has_next = 1'b0;
+        automatic logic [EntryWidth-1:0] next = '0;
+        for (int f = 0; f < NumLocks; f++) begin
+          if (held[f] && before_q[f] && ahead_q[f] == EntryWidth'(e)) begin
+            has_next = 1'b1;
+            next = EntryWidth'(f);
+          end
+          // each entry has at most one successor
+          if (e != f && before_q[e] && before_q[f]) assert (ahead_q[e] != ahead_q[f]);
+        end
+        if (held[e]) begin
+          assert (last_valid_q[line_q[e]]);
+          assert (u_lock.youngest_q[e] == (last_q[line_q[e]] == EntryWidth'(e)));
+          assert (u_lock.successor_valid_q[e] == has_next);
+          assert (has_next != (last_q[line_q[e]] == EntryWidth'(e)));
+          if (has_next) assert (u_lock.successor_q[e] == next);
+        end else begin
+          assert (!u_lock.successor_valid_q[e] && !before_q[e] && !seen_q[e]);
+          assert (holders_q[e] == '0 && leaving[e] == '0);
+        end
+        if (before_q[e]) begin
+          assert (32'(ahead_q[e]) < NumLocks);
+          assert (held[ahead_q[e]] && line_q[ahead_q[e]] == line_q[e]);
+          assert (rank_q[e] == rank_q[ahead_q[e]] + EntryWidth'(1) && rank_q[e] != '0);
+        end else begin
+          assert (rank_q[e] == '0);
+        end
+        if (pool_of(e) == int'(ClientUser)) begin
+          assert (32'(u_lock.readers_q[e]) == 32'(holders_q[e]));
+          if (held[e]) begin
+            assert (u_lock.shared_q[e] == shared_q[e] && u_lock.write_q[e] == write_q[e]);
+            assert (shared_q[e] != write_q[e]);
+          end
+        end else begin
+          assert (holders_q[e] <= 1 && !shared_q[e]);
+        end
+        if (shared_q[e]) assert (!write_q[e]);
+      end
+      assert (32'(u_lock.writes_q) == write_entries);
+      assert (u_lock.write_room_q == (write_entries < LockWriteCap));
+      assert (read_holders <= NumUserReads);
+      for (int port = 0; port < NumRelease; port++) begin
+        if (grant_valid_q[port]) begin
+          assert (held[grant_entry_q[port]] && !u_lock.waiting_q[grant_entry_q[port]]);
+        end
+        if (u_lock.freed_q[port]) begin
+          assert (32'(u_lock.freed_entry_q[port]) < NumLocks && !held[u_lock.freed_entry_q[port]]);
+        end
+      end
+      for (int pool = 0; pool < 4; pool++) begin
+        if (u_lock.pick_valid_q[pool]) begin
+          assert (32'(u_lock.pick_q[pool]) < NumLocks && !held[u_lock.pick_q[pool]]);
+          assert (pool_of(u_lock.pick_q[pool]) == pool);
+        end else begin
+          for (int e = 0; e < NumLocks; e++) begin
+            if (pool_of(e) == pool && !held[e]) begin
+              automatic logic listed = 1'b0;
+              for (int port = 0; port < NumRelease; port++) begin
+                if (u_lock.freed_q[port] && u_lock.freed_entry_q[port] == EntryWidth'(e)) begin
+                  listed = 1'b1;
+                end
+              end
+              assert (listed);
+            end
+          end
+        end
+      end
     end
   end
 

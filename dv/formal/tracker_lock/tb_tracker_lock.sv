@@ -4,12 +4,9 @@ module tb_tracker_lock;
   import ang_tracker_pkg::*;
 
   localparam int unsigned NumRelease = NumLockRelease;
-  localparam int unsigned SetWidth = LockSetWidth;
-  localparam int unsigned WayWidth = LockWayWidth;
-  localparam int unsigned TagWidth = LockTagWidth;
   localparam int unsigned EntryWidth = LockIdxWidth;
-  localparam int unsigned PortWidth = $clog2(LockLookups);
-  localparam int unsigned MaxOps = NumUserReads + 8;
+  localparam int unsigned NumLines = 8;
+  localparam int unsigned LineIdWidth = $clog2(NumLines);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -17,29 +14,19 @@ module tb_tracker_lock;
 
   always #5 clk = ~clk;
 
-  typedef struct packed {
-    logic valid;
-    logic write;
-    logic [1:0] client;
-    logic [SetWidth-1:0] set;
-    logic [TagWidth-1:0] tag;
-  } op_t;
+  // a few lines far apart, so that every operation meets others of its line
+  function automatic logic [LineIdxWidth-1:0] line_of(input int unsigned id);
+    return LineIdxWidth'(id) * LineIdxWidth'(42'h0_0400_0001);
+  endfunction
 
-  logic [LockLookups-1:0][SetWidth-1:0] lookup_set;
-  logic [LockLookups-1:0][1:0] lookup_class;
-  logic [LockLookups-1:0] way_available;
-  logic [LockLookups-1:0][WayWidth-1:0] way;
-  logic stage_read;
-  logic [SetWidth-1:0] stage_set;
-  logic [TagWidth-1:0] stage_tag;
-  logic insert, insert_write;
-  logic [PortWidth-1:0] insert_port;
-  logic [TagWidth-1:0] insert_tag;
-  logic [LockWays-1:0] wait_mask;
-  logic [NumRelease-1:0] release_valid, freed;
-  logic [NumRelease-1:0][SetWidth-1:0] release_set;
-  logic [NumRelease-1:0][WayWidth-1:0] release_way;
-  logic [1:0][EntryWidth-1:0] info_entry;
+  logic [3:0] room;
+  logic write_room, insert, insert_write, insert_wait;
+  client_e insert_client;
+  logic [LineIdWidth-1:0] insert_id;
+  logic [EntryWidth-1:0] insert_entry;
+  logic [NumRelease-1:0] release_valid, grant_valid;
+  logic [NumRelease-1:0][EntryWidth-1:0] release_entry, grant_entry;
+  logic [1:0][  EntryWidth-1:0] info_entry;
   logic [1:0][LineIdxWidth-1:0] info_line;
 
   ang_tracker_lock #(
@@ -47,294 +34,273 @@ module tb_tracker_lock;
   ) u_lock (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .lookup_set_i   (lookup_set),
-      .lookup_class_i (lookup_class),
-      .way_available_o(way_available),
-      .way_o          (way),
-      .stage_read_i   (stage_read),
-      .stage_set_i    (stage_set),
-      .stage_tag_i    (stage_tag),
+      .room_o         (room),
+      .write_room_o   (write_room),
       .insert_i       (insert),
-      .insert_port_i  (insert_port),
-      .insert_tag_i   (insert_tag),
+      .insert_client_i(insert_client),
       .insert_write_i (insert_write),
-      .wait_mask_o    (wait_mask),
+      .insert_line_i  (line_of(insert_id)),
+      .insert_entry_o (insert_entry),
+      .insert_wait_o  (insert_wait),
       .release_valid_i(release_valid),
-      .release_set_i  (release_set),
-      .release_way_i  (release_way),
-      .freed_o        (freed),
+      .release_entry_i(release_entry),
+      .grant_valid_o  (grant_valid),
+      .grant_entry_o  (grant_entry),
       .info_entry_i   (info_entry),
       .info_line_o    (info_line)
   );
 
-  function automatic logic [LockWays-1:0] class_ways(input logic [1:0] client);
-    logic [LockWays-1:0] ways;
-    ways = '0;
-    case (client)
-      2'd0: ways = LockWays'((1 << LockUserWays) - 1);
-      2'd1: ways[LockUserWays] = 1'b1;
-      2'd2: ways[LockUserWays+1] = 1'b1;
-      default: ways[LockUserWays+2] = 1'b1;
-    endcase
-    return ways;
+  function automatic int unsigned pool_of(input int unsigned entry);
+    if (entry >= FirstCmdLock) return int'(ClientCmd);
+    if (entry >= FirstSweepLock) return int'(ClientSweep);
+    if (entry >= FirstWalkLock) return int'(ClientWalk);
+    return int'(ClientUser);
   endfunction
 
-  // operations in the lock, each with the ways it still waits for
-  typedef struct packed {
-    logic valid;
-    logic write;
-    logic [SetWidth-1:0] set;
-    logic [WayWidth-1:0] way;
-    logic [TagWidth-1:0] tag;
-    logic [LockWays-1:0] waits;
-  } holder_t;
+  // holders of each entry as the trackers see them, the entry each waits
+  // for, and the youngest entry of each line
+  int unsigned holders_q[NumLocks];
+  logic [NumLocks-1:0] seen_q, shared_q, write_q, before_q;
+  logic [LineIdWidth-1:0] line_q[NumLocks];
+  logic [EntryWidth-1:0] ahead_q[NumLocks];
+  logic [NumLines-1:0] last_valid_q;
+  logic [EntryWidth-1:0] last_q[NumLines];
+  logic [NumRelease-1:0] grant_valid_q;
+  logic [NumRelease-1:0][EntryWidth-1:0] grant_entry_q;
 
-  holder_t holders_q[MaxOps];
-  int unsigned user_ops;
-
-  // two sets and four lines carry most of the traffic, so lines collide
-  function automatic op_t random_op(input logic [1:0] client, input logic any_class);
-    op_t op;
-    op.valid = ($urandom_range(3, 0) != 0);
-    op.write = ($urandom_range(2, 0) == 0);
-    op.client = any_class ? client : 2'd0;
-    op.set = ($urandom_range(7, 0) == 0) ? SetWidth'($urandom) : SetWidth'($urandom_range(1, 0));
-    op.tag = TagWidth'($urandom_range(3, 0));
-    return op;
-  endfunction
-
-  // the user holding register and the operation offered after it, then the
-  // other lookups: an internal register of any class, the sweep register and
-  // the parked user operations
-  op_t user_q, user_next_q;
-  op_t other_q[LockLookups];
-  logic user_take, user_first_q;
-  logic [LockLookups-1:0] other_ready, other_take;
-  int unsigned insert_roll_q, other_first_q;
-
-  always_comb begin
-    for (int port = 0; port < LockLookups; port++) begin
-      lookup_set[port] = (port == 0) ? user_q.set : other_q[port].set;
-      lookup_class[port] = (port == 0) ? 2'd0 : other_q[port].client;
-    end
-  end
-
-  always_comb begin
-    user_take = user_q.valid && way_available[0] && (insert_roll_q % 4 != 0)
-                && (user_ops < NumUserReads);
-    other_ready = '0;
-    other_take = '0;
-    for (int port = 1; port < LockLookups; port++) begin
-      other_ready[port] = other_q[port].valid && way_available[port]
-                          && ((insert_roll_q >> port) % 3 != 0)
-                          && (other_q[port].client != 2'd0 || user_ops < NumUserReads);
-    end
-    for (int n = 0; n < LockLookups; n++) begin
-      int port;
-      port = 1 + (other_first_q + n) % (LockLookups - 1);
-      if (other_take == '0 && other_ready[port]) other_take[port] = 1'b1;
-    end
-    if (other_take != '0 && user_take) begin
-      if (user_first_q) other_take = '0;
-      else user_take = 1'b0;
-    end
-    insert = user_take || other_take != '0;
-    insert_port = '0;
-    insert_tag = user_q.tag;
-    insert_write = user_q.write;
-    for (int port = 1; port < LockLookups; port++) begin
-      if (other_take[port]) begin
-        insert_port = PortWidth'(port);
-        insert_tag = other_q[port].tag;
-        insert_write = other_q[port].write;
-      end
-    end
-  end
-
-  op_t staged;
-  always_comb begin
-    staged = (user_take || !user_q.valid) ? user_next_q : user_q;
-    stage_read = staged.valid && !staged.write;
-    stage_set = staged.set;
-    stage_tag = staged.tag;
-  end
+  // random choices, drawn a cycle ahead. holders leave at a rate that
+  // changes every 2000 cycles, so the pools run both nearly empty and full
+  int unsigned cycles_q, rate_q, start_q, roll_q;
+  logic [NumLocks-1:0][1:0] leave_roll_q;
+  logic offer_q, write_roll_q;
+  logic [LineIdWidth-1:0] id_q;
+  logic [ EntryWidth-1:0] info_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      user_q <= '0;
-      user_next_q <= '0;
-      for (int port = 0; port < LockLookups; port++) other_q[port] <= '0;
-      user_first_q <= 1'b0;
-      insert_roll_q <= 0;
-      other_first_q <= 0;
+      cycles_q <= 0;
+      rate_q <= 2;
+      start_q <= 0;
+      roll_q <= 0;
+      leave_roll_q <= '0;
+      offer_q <= 1'b0;
+      write_roll_q <= 1'b0;
+      id_q <= '0;
+      info_pick <= '0;
     end else begin
-      if (user_take || !user_q.valid) begin
-        user_q <= user_next_q;
-        user_next_q <= random_op(2'd0, 1'b1);
+      cycles_q <= cycles_q + 1;
+      if (cycles_q % 2000 == 1999) rate_q <= (rate_q == 2) ? 64 : (rate_q == 64) ? 8 : 2;
+      start_q <= $urandom_range(NumLocks - 1, 0);
+      roll_q  <= $urandom_range(99, 0);
+      for (int e = 0; e < NumLocks; e++) begin
+        for (int h = 0; h < 2; h++) leave_roll_q[e][h] <= ($urandom_range(rate_q - 1, 0) == 0);
       end
-      for (int port = 1; port < LockLookups; port++) begin
-        if (other_take[port] || !other_q[port].valid) begin
-          other_q[port] <= random_op((port == 2) ? 2'd3 : 2'($urandom_range(3, 0)), port < 3);
-        end
-      end
-      user_first_q  <= $urandom_range(1, 0);
-      insert_roll_q <= $urandom;
-      other_first_q <= $urandom;
+      offer_q <= ($urandom_range(3, 0) != 0);
+      write_roll_q <= ($urandom_range(2, 0) == 0);
+      id_q <= LineIdWidth'($urandom_range(NumLines - 1, 0));
+      info_pick <= EntryWidth'($urandom_range(NumLocks - 1, 0));
     end
   end
 
-  // holders that no longer wait leave at random, one write or several reads
-  // of an entry at a time
+  int unsigned leaving[NumLocks], read_holders, write_entries;
+  logic [NumLocks-1:0] held, freed, granted_now, granted_seen;
+
   always_comb begin
-    logic [LockSets-1:0][LockWays-1:0] taken_write;
-    int unsigned port;
+    automatic int unsigned port = 0;
     release_valid = '0;
-    release_set = '0;
-    release_way = '0;
-    taken_write = '0;
-    port = 0;
-    for (int i = 0; i < MaxOps; i++) begin
-      if (port < NumRelease && holders_q[i].valid && holders_q[i].waits == '0
-          && ((insert_roll_q >> (i % 24)) & 32'd7) == 0
-          && !taken_write[holders_q[i].set][holders_q[i].way]) begin
-        release_valid[port] = 1'b1;
-        release_set[port]   = holders_q[i].set;
-        release_way[port]   = holders_q[i].way;
-        if (holders_q[i].write) taken_write[holders_q[i].set][holders_q[i].way] = 1'b1;
-        port++;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < MaxOps; i++) holders_q[i] <= '0;
-    end else begin
-      automatic holder_t next[MaxOps] = holders_q;
-      automatic int unsigned port = 0;
-      for (int i = 0; i < MaxOps; i++) begin
-        if (port < NumRelease && release_valid[port] && next[i].valid && next[i].waits == '0
-            && next[i].set == release_set[port] && next[i].way == release_way[port]) begin
-          next[i].valid = 1'b0;
+    release_entry = '0;
+    for (int e = 0; e < NumLocks; e++) leaving[e] = 0;
+    for (int n = 0; n < NumLocks; n++) begin
+      automatic int unsigned e = (start_q + n) % NumLocks;
+      for (int h = 0; h < 2; h++) begin
+        if (port < NumRelease && seen_q[e] && leaving[e] < holders_q[e] && leave_roll_q[e][h]) begin
+          release_valid[port] = 1'b1;
+          release_entry[port] = EntryWidth'(e);
+          leaving[e]++;
           port++;
         end
       end
-      for (int p = 0; p < NumRelease; p++) begin
-        if (freed[p]) begin
-          for (int i = 0; i < MaxOps; i++) begin
-            if (next[i].valid && next[i].set == release_set[p])
-              next[i].waits[release_way[p]] = 1'b0;
-          end
-        end
-      end
-      if (insert) begin
-        for (int i = 0; i < MaxOps; i++) begin
-          if (!next[i].valid) begin
-            next[i] = '{
-                valid: 1'b1,
-                write: insert_write,
-                set: lookup_set[insert_port],
-                way: way[insert_port],
-                tag: insert_tag,
-                waits: wait_mask
-            };
-            break;
-          end
-        end
-      end
-      holders_q <= next;
     end
   end
 
-  // two owners of one line, where either writes
-  logic conflict;
-  int unsigned joins, write_waits, busy_cycles;
+  always_comb begin
+    read_holders  = 0;
+    write_entries = 0;
+    granted_seen  = '0;
+    for (int port = 0; port < NumRelease; port++) begin
+      if (grant_valid_q[port]) granted_seen[grant_entry_q[port]] = 1'b1;
+    end
+    for (int e = 0; e < NumLocks; e++) begin
+      held[e]  = (holders_q[e] != 0);
+      freed[e] = held[e] && (leaving[e] == holders_q[e]);
+      if (held[e] && shared_q[e]) read_holders += holders_q[e];
+      if (held[e] && write_q[e] && pool_of(e) == int'(ClientUser)) write_entries++;
+    end
+    for (int e = 0; e < NumLocks; e++) granted_now[e] = before_q[e] && freed[ahead_q[e]];
+  end
+
+  // operations offered at random, taken as the intake would take them
+  logic found, joins, wait_expected;
+  logic [EntryWidth-1:0] last;
 
   always_comb begin
-    conflict = 1'b0;
-    user_ops = 0;
-    for (int i = 0; i < MaxOps; i++) begin
-      if (holders_q[i].valid && holders_q[i].way < LockUserWays) user_ops++;
-      for (int j = 0; j < MaxOps; j++) begin
-        if (i != j && holders_q[i].valid && holders_q[j].valid
-            && holders_q[i].waits == '0 && holders_q[j].waits == '0
-            && holders_q[i].set == holders_q[j].set && holders_q[i].tag == holders_q[j].tag
-            && (holders_q[i].write || holders_q[j].write)) begin
-          conflict = 1'b1;
-        end
-      end
-    end
+    insert_client = (roll_q < 70) ? ClientUser : (roll_q < 80) ? ClientWalk
+                  : (roll_q < 90) ? ClientCmd : ClientSweep;
+    insert_write = (insert_client == ClientWalk) ? 1'b0
+                 : (insert_client == ClientSweep) ? 1'b1 : write_roll_q;
+    insert_id = id_q;
+    insert = offer_q && room[insert_client]
+             && !(insert_client == ClientUser && insert_write && !write_room)
+             && !(insert_client == ClientUser && !insert_write && read_holders >= NumUserReads);
+    last = last_q[insert_id];
+    found = last_valid_q[insert_id] && !freed[last];
+    joins = found && shared_q[last] && insert_client == ClientUser && !insert_write;
+    wait_expected = joins ? (before_q[last] && !granted_now[last]) : found;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      joins <= 0;
-      write_waits <= 0;
-      busy_cycles <= 0;
+      for (int e = 0; e < NumLocks; e++) begin
+        holders_q[e] <= 0;
+        line_q[e] <= '0;
+        ahead_q[e] <= '0;
+      end
+      for (int line = 0; line < NumLines; line++) last_q[line] <= '0;
+      seen_q <= '0;
+      shared_q <= '0;
+      write_q <= '0;
+      before_q <= '0;
+      last_valid_q <= '0;
+      grant_valid_q <= '0;
+      grant_entry_q <= '0;
     end else begin
-      joins <= joins + (insert && u_lock.joins[insert_port]);
-      write_waits <= write_waits + (insert && insert_write && wait_mask != '0);
-      busy_cycles <= busy_cycles + (user_q.valid && !way_available[0]);
+      for (int e = 0; e < NumLocks; e++) begin
+        holders_q[e] <= holders_q[e] - leaving[e];
+        if (freed[e]) seen_q[e] <= 1'b0;
+        else if (granted_seen[e]) seen_q[e] <= 1'b1;
+        if (granted_now[e]) before_q[e] <= 1'b0;
+      end
+      for (int line = 0; line < NumLines; line++) begin
+        if (freed[last_q[line]]) last_valid_q[line] <= 1'b0;
+      end
+      if (insert && joins) begin
+        holders_q[last] <= holders_q[last] - leaving[last] + 1;
+        if (!insert_wait || granted_seen[last]) seen_q[last] <= 1'b1;
+      end else if (insert) begin
+        holders_q[insert_entry] <= 1;
+        seen_q[insert_entry] <= !insert_wait;
+        shared_q[insert_entry] <= insert_client == ClientUser && !insert_write;
+        write_q[insert_entry] <= insert_write;
+        line_q[insert_entry] <= insert_id;
+        before_q[insert_entry] <= found;
+        ahead_q[insert_entry] <= last;
+        last_valid_q[insert_id] <= 1'b1;
+        last_q[insert_id] <= insert_entry;
+      end
+      grant_valid_q <= grant_valid;
+      grant_entry_q <= grant_entry;
     end
   end
 
-  lock_exclusive_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !conflict);
-
-  // a held entry gives its line back from its set and tag
-  holder_t info_holder;
+  // the properties of the proof, on the full table
+  logic exclusive_ok, order_ok, lost_ok, leak_ok, room_ok, answer_ok;
 
   always_comb begin
-    info_holder = holders_q[insert_roll_q % MaxOps];
-    info_entry[0] = {info_holder.set, info_holder.way};
-    info_entry[1] = EntryWidth'(insert_roll_q >> 8);
+    automatic int unsigned seen_of [NumLines] = '{default: 0};
+    automatic int unsigned heads_of[NumLines] = '{default: 0};
+    exclusive_ok = 1'b1;
+    order_ok = 1'b1;
+    lost_ok = 1'b1;
+    leak_ok = 1'b1;
+    for (int e = 0; e < NumLocks; e++) begin
+      if (seen_q[e]) seen_of[line_q[e]]++;
+      if (held[e] && !before_q[e]) heads_of[line_q[e]]++;
+      if (holders_q[e] > 1 && !shared_q[e]) exclusive_ok = 1'b0;
+      if (seen_q[e] && (before_q[e] || u_lock.waiting_q[e])) order_ok = 1'b0;
+      if (before_q[e] && line_q[ahead_q[e]] != line_q[e]) order_ok = 1'b0;
+      if (u_lock.waiting_q[e] != before_q[e]) lost_ok = 1'b0;
+      if (granted_now[e]) begin
+        automatic logic sent = 1'b0;
+        for (int port = 0; port < NumRelease; port++) begin
+          if (grant_valid[port] && grant_entry[port] == EntryWidth'(e)) sent = 1'b1;
+        end
+        if (!sent) lost_ok = 1'b0;
+      end
+      if (u_lock.valid_q[e] != held[e]) leak_ok = 1'b0;
+      if (held[e] && u_lock.line_q[e] != line_of(line_q[e])) leak_ok = 1'b0;
+    end
+    for (int port = 0; port < NumRelease; port++) begin
+      if (grant_valid[port] && !(granted_now[grant_entry[port]]
+                                 && ahead_q[grant_entry[port]] == release_entry[port])) begin
+        lost_ok = 1'b0;
+      end
+    end
+    for (int line = 0; line < NumLines; line++) begin
+      if (seen_of[line] > 1 || heads_of[line] > 1) exclusive_ok = 1'b0;
+    end
   end
 
+  always_comb begin
+    room_ok = (write_room == (write_entries < LockWriteCap)) && (!write_room || room[ClientUser]);
+    for (int pool = 0; pool < 4; pool++) begin
+      automatic logic any_free = 1'b0;
+      for (int e = 0; e < NumLocks; e++) begin
+        if (pool_of(e) == pool && !held[e]) any_free = 1'b1;
+      end
+      if (room[pool] != any_free) room_ok = 1'b0;
+    end
+    answer_ok = (insert_wait == wait_expected)
+              && (joins ? (insert_entry == last)
+                        : (!held[insert_entry] && pool_of(insert_entry) == int'(insert_client)));
+  end
+
+  lock_exclusive_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) exclusive_ok);
+
+  lock_grant_in_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+  lock_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_ok);
+
+  lock_no_entry_leaks :
+  assert property (@(posedge clk) disable iff (!rst_n) leak_ok);
+
+  lock_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) room_ok);
+
+  lock_insert_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) insert |-> answer_ok);
+
+  // a held entry gives its line back
+  assign info_entry[0] = info_pick;
+  assign info_entry[1] = insert_entry;
+
+  logic info_ok;
+
+  assign info_ok = !held[info_pick] || (info_line[0] == line_of(line_q[info_pick]));
+
   lock_info_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    info_holder.valid |-> lock_set(info_line[0]) == info_holder.set
-      && info_line[0][LineIdxWidth-1:SetWidth] == info_holder.tag);
+  assert property (@(posedge clk) disable iff (!rst_n) info_ok);
 
-  // ways free for each lookup, and the ways of the inserting class
-  logic [LockWays-1:0] user_free, internal_free, insert_ways;
-  logic [SetWidth-1:0] insert_set;
-  logic [WayWidth-1:0] insert_way;
+  // stimulus strength
+  int unsigned join_count, chain_count, cap_cycles;
+  int unsigned full_cycles[4];
 
-  assign user_free = class_ways(2'd0) & ~u_lock.valid_q[lookup_set[0]];
-  assign internal_free = class_ways(lookup_class[1]) & ~u_lock.valid_q[lookup_set[1]];
-  assign insert_ways = class_ways(lookup_class[insert_port]);
-  assign insert_set = lookup_set[insert_port];
-  assign insert_way = way[insert_port];
-
-  lock_class_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) insert |-> insert_ways[insert_way]);
-
-  lock_join_open_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    insert && u_lock.joins[insert_port] |-> !insert_write && u_lock.open_q[insert_set][insert_way]
-      && u_lock.tag_q[insert_set][insert_way] == insert_tag);
-
-  lock_reserved_way_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_class[1] != 2'd0 |-> way_available[1] == (internal_free != '0));
-
-  lock_user_way_found :
-  assert property (@(posedge clk) disable iff (!rst_n) user_free != '0 |-> way_available[0]);
-
-  // a release of the last holder frees its way, unless the way is taken
-  // again in the same cycle
-  for (genvar p = 0; p < NumRelease; p++) begin : gen_release
-    property way_freed;
-      logic [SetWidth-1:0] freed_set;
-      logic [WayWidth-1:0] freed_way;
-      logic reused;
-      (freed[p], freed_set = release_set[p], freed_way = release_way[p],
-       reused = insert && insert_set == release_set[p] && insert_way == release_way[p])
-      |=> !u_lock.valid_q[freed_set][freed_way] || reused;
-    endproperty
-
-    lock_release_frees :
-    assert property (@(posedge clk) disable iff (!rst_n) way_freed);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_count  <= 0;
+      chain_count <= 0;
+      cap_cycles  <= 0;
+      for (int pool = 0; pool < 4; pool++) full_cycles[pool] <= 0;
+    end else begin
+      join_count  <= join_count + 32'(insert && joins);
+      chain_count <= chain_count + 32'(insert && !joins && found && before_q[last]);
+      cap_cycles  <= cap_cycles + 32'(!write_room);
+      for (int pool = 0; pool < 4; pool++) begin
+        full_cycles[pool] <= full_cycles[pool] + 32'(!room[pool]);
+      end
+    end
   end
 
   initial begin
@@ -342,10 +308,16 @@ module tb_tracker_lock;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
-    if (joins < 200 || write_waits < 200 || busy_cycles < 50) begin
-      $error("stimulus too weak: %0d joins, %0d writes that waited, %0d cycles without a user way",
-             joins, write_waits, busy_cycles);
+    if (join_count < 200 || chain_count < 200 || cap_cycles < 50 || full_cycles[1] < 50 || full_cycles[2] < 50 || full_cycles[3] < 50) begin
+      $error(
+          "stimulus too weak: %0d joins, %0d entries behind a waiting one, %0d cycles at the write cap, pools full %0d %0d %0d %0d cycles",
+          join_count, chain_count, cap_cycles, full_cycles[0], full_cycles[1], full_cycles[2],
+          full_cycles[3]);
     end else begin
+      $display(
+          "stimulus: %0d joins, %0d entries behind a waiting one, %0d cycles at the write cap, pools full %0d %0d %0d %0d cycles",
+          join_count, chain_count, cap_cycles, full_cycles[0], full_cycles[1], full_cycles[2],
+          full_cycles[3]);
       $display("TEST PASSED tracker_lock");
     end
     $finish;

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 1
 cover: mode cover
 cover: depth 10
 
