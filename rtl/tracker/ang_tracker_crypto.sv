@@ -577,7 +577,7 @@ module ang_tracker_crypto
   assign info_entry_o[1] = finish_lock;
 
   // the lock is released a cycle after the line finishes, which keeps the
-  // response select off the lock table's reader counts and wait masks
+  // response select off the lock table's reader counts and grants
   logic release_q;
   logic [LockIdxWidth-1:0] release_lock_q;
 

@@ -394,7 +394,7 @@ module ang_tracker_requests
   // costs one read that the tracker waits for and ignores. the staged read goes
   // ahead of the arbiter, or writes that lose to it would keep the arbiter busy
   // in turn. a staged read whose write does not take its lock in the next cycle
-  // is dropped, because reads that hold the lock set may be waiting for the
+  // is dropped, because reads that hold the user lock entries may wait for the
   // mac-line channel
   assign pol_rsp_idx = TrackerIdxWidth'(pol_rsp_i.tag);
   assign claim_page = claim_i.line[LineIdxWidth-1:LinesPerPageWidth];
