@@ -116,8 +116,8 @@ The counter pick takes the oldest requesting tracker in the order in which
 trackers were claimed at the intake. An age matrix (``ang_tracker_age``)
 keeps one bit for each pair of trackers and is updated by every claim, and
 the oldest requester is found from registered state in the cycle before the
-register loads it. Parked user operations have no lock yet and make no
-counter request. Two limits keep the tree's counter port from filling with
+register loads it. Operations in the holding registers have no lock yet and
+make no counter request. Two limits keep the tree's counter port from filling with
 user operations:
 
 .. list-table::
@@ -174,12 +174,11 @@ taken only when a tracker of its kind is free and its holding register is
 free or leaving. Internal operations have one tracker reserved for each
 client and share the rest. A walk is always taken as a table line read, and
 the operation, data and strobes of ``walk_req`` are ignored (assertion
-``intake_walk_reads_only``). A taken operation waits in its holding register,
-or in the park described under Line locks, until its line lock is granted.
-User operations, walks and commands, and sweep lines have a holding register
-each, so a user operation stalled on a full lock set never holds back a walk
-or a command, and a sweep line waiting for its set's sweep way holds back
-only the sweep lines behind it. While ``ctr_crowded`` is asserted and no
+``intake_walk_reads_only``). A taken operation waits in its holding register
+until it enters the lock table (Line locks). User operations, walks and
+commands, and sweep lines have a holding register each, so a user write at
+its cap never holds back a walk or a command, and a sweep line waiting for a
+sweep entry holds back only the sweep lines behind it. While ``ctr_crowded`` is asserted and no
 sweep line is offered, no user read is taken, and no user write while a
 user read waits.
 
@@ -210,42 +209,70 @@ intake in the next cycle, ahead of the pool's registered free list (assertion
 Line locks
 ~~~~~~~~~~
 
-The lock table has 32 sets of 8 ways. Bits 4:0 of a line's index give its
-set, with the higher bits folded onto them: index bit 5 onto set bit 0, and
-bit i of the page number onto set bit 4 - (i mod 5). Neighbouring pages
-therefore differ in the high set bits and the lines of one page in the low
-ones. For example, line k of 32 aligned neighbouring pages, lines 0 to 7 of
-four such pages, and 32 lines at a stride of 2 KiB, 4 KiB or any larger power
-of two from an aligned start each fall in 32 different sets. A way holds the
-rest of the line index as its tag. The fold is linear in the tag, so a set
-and a tag name exactly one line, which makes the same-line checks exact, and
-an entry gives its line back.
+The lock table (``ang_tracker_lock``) has 256 entries, and each holds the
+full index of one line in flops. A committed write carries its entry as its
+memory write tag and keeps it until its last ``m_axi`` B, so the entry index
+is 8 bits wide, and the records of committed lines in ``ang_tracker_crypto``,
+``ang_tracker_tag`` and ``ang_tracker_sweep_store`` are kept by entry. A read
+keeps its entry while memory holds its line. The entries form four pools by
+index.
 
-In every set five ways take user operations, and one each is reserved for
-walks, sweeps and commands. User reads of one line share one entry until a
-write of the line arrives, and a write waits for every older holder of its
-line, and a read for every older write of its line.
+==========  =======  ==========  ====================  =====================
+pool        entries  index       taken by              parameter
+==========  =======  ==========  ====================  =====================
+user        184      0 to 183    user reads and writes ``LockUserEntries``
+walk        8        184 to 191  walks                 ``LockWalkEntries``
+sweep       32       192 to 223  sweep lines           ``LockSweepEntries``
+command     32       224 to 255  commands              ``LockCmdEntries``
+==========  =======  ==========  ====================  =====================
 
-The three holding registers and each of the four park entries look up their
-own set, and one operation enters the table per cycle, in this order: the
-internal holding register, the sweep holding register, the oldest parked
-user operation that has a way, and the user holding register. A user
-operation that finds no way in its set moves from the user holding register
-to the park, and so does one whose set already has an operation parked. Later
-user operations of other sets therefore pass a full set. Of the parked
-operations of one set only the oldest may enter, so the user operations of a
-line keep their order, and a parked operation takes a free way without
-joining a shared read entry. The user holding register waits only while the
-park is full or another register enters the table in the same cycle
-(assertion ``tracker_user_hold_waits_for_slot``), and a user operation never
-enters while one of its set is parked (assertion
-``tracker_park_keeps_set_order``). Parked operations count in
-``epoch_busy_o``.
+User writes may hold at most 120 user entries (``LockWriteCap``, the user
+entries less ``NumUserReads``), counted by the table, so every one of the 64
+user reads finds an entry whatever the addresses of the lines in flight
+(assertions ``lock_write_cap_leaves_room`` and
+``tracker_user_read_finds_lock``). A user write at the cap waits in the user
+holding register, and so does every user operation behind it. Each pool keeps
+its next free entry in a register, found from the table's next state, so
+operations can enter in consecutive cycles. An entry freed in the last cycle
+is taken directly while its pool has no other free entry. A holding register
+whose pool has no free entry waits.
 
-Five user ways per set hold 96 user operations only while no set gets more
-than five of them. Page-strided traffic spreads over the sets, but 96 random
-lines put six or more into one of the 32 sets in most draws, and the
-operations beyond five wait for a way (known issues).
+One operation enters the table a cycle, from the internal, the sweep and the
+user holding register in that order. Its line is compared with every entry
+that is the youngest holder of its line and is not freed in that cycle, and
+at most one matches (``lock_one_match``, ``lock_one_youngest``). A user read
+whose match is an open user-read entry joins it. The entry's reader count
+goes up, and the read waits exactly while that entry waits. Every other
+operation takes a new entry of its pool. If it matched an entry, it waits
+for it, and the matched entry stops being the youngest holder, is closed to
+further readers and records the new entry as its successor. The holders of a
+line so form a chain in the order in which they entered, and each waits only
+for the one before it.
+
+An entry is freed when its last reader leaves or its one holder releases it.
+Its successor, if it has one, is then granted. The table clears the
+successor's wait at once, so a read that joins it in the same cycle does not
+wait, and broadcasts the successor's index to the trackers, which compare it
+with their own entry one cycle later and clear their wait bit. A tracker
+releases its entry only after it was granted (``lock_release_granted``), and
+a failed line also leaves only once it holds its lock, because its release
+grants the line to the next holder.
+
+The order rules that follow are these:
+
+- A write waits for every older holder of its line.
+- A user read waits for every older write of its line, and for every older
+  walk, sweep or command operation of its line.
+- User reads of one line share one entry, and so run together, until
+  another operation of the line enters behind them. A user read that arrives
+  after that waits behind that operation.
+- Walk, sweep and command operations hold their line alone, internal reads
+  included. A walk or TABLE_READ line read therefore waits behind every older
+  holder of its line, user reads too.
+
+A line read or MAC-line read that leaves from the holding register while
+its operation still waits is dropped when it returns (``discard`` and
+``ml_stale`` of the tracker) and sent again once the lock is granted.
 
 Launches
 ~~~~~~~~

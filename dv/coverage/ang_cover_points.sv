@@ -85,12 +85,36 @@ module ang_cover_points #(
   metadata_share_capped: cover property (@(posedge clk) disable iff (!rst_n)
     tb_top.dut.u_mem.u_ar_arb.meta_capped && tb_top.dut.u_mem.u_ar_arb.others_waiting);
 
+  // line locks: a read joins a shared entry, an operation waits behind a
+  // holder or behind one that waits itself, user writes reach their cap, and
+  // each pool gives out an entry
+  logic lock_insert, lock_new;
+  assign lock_insert = tb_top.dut.u_tracker.u_lock.insert_i;
+  assign lock_new = tb_top.dut.u_tracker.u_lock.new_entry;
+
+  lock_read_joins: cover property (@(posedge clk) disable iff (!rst_n)
+    lock_insert && tb_top.dut.u_tracker.u_lock.joins);
+  lock_chain_two: cover property (@(posedge clk) disable iff (!rst_n)
+    lock_new && tb_top.dut.u_tracker.u_lock.match_any);
+  lock_chain_three: cover property (@(posedge clk) disable iff (!rst_n)
+    lock_new && (tb_top.dut.u_tracker.u_lock.match & tb_top.dut.u_tracker.u_lock.waiting_q) != '0);
+  lock_write_cap: cover property (@(posedge clk) disable iff (!rst_n)
+    !tb_top.dut.u_tracker.u_lock.write_room_o);
+  lock_pick_user: cover property (@(posedge clk) disable iff (!rst_n)
+    tb_top.dut.u_tracker.u_lock.consumed[0]);
+  lock_pick_walk: cover property (@(posedge clk) disable iff (!rst_n)
+    tb_top.dut.u_tracker.u_lock.consumed[1]);
+  lock_pick_command: cover property (@(posedge clk) disable iff (!rst_n)
+    tb_top.dut.u_tracker.u_lock.consumed[2]);
+
   // counter tree, metadata cache and sweeps
   if (EnableTree) begin : gen_tree
     minor_overflow: cover property (@(posedge clk) disable iff (!rst_n)
       tb_top.dut.gen_tree.sweep_start_valid && tb_top.dut.gen_tree.sweep_start_ready);
     sweep_contexts_busy: cover property (@(posedge clk) disable iff (!rst_n)
       &tb_top.dut.gen_tree.u_reenc.busy_q);
+    lock_pick_sweep: cover property (@(posedge clk) disable iff (!rst_n)
+      tb_top.dut.u_tracker.u_lock.consumed[3]);
     // a walk whose check failed starts again with a fresh fetch of its path
     logic [ang_tree_pkg::NumWalkSlots-1:0] walk_refetch;
     for (genvar w = 0; w < ang_tree_pkg::NumWalkSlots; w++) begin : gen_walk
