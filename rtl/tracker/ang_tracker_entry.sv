@@ -514,9 +514,12 @@ module ang_tracker_entry
     // the manager port's read address, starts from them
     assign full = full_q;
     assign none = none_q;
-    assign full_next = (claim_here || beat_here) ? (strb_d == '1) : full_q;
-    assign none_next = (claim_here || beat_here) ? (strb_d == '0) : none_q;
-    assign beats_done_next = claim_here ? claim_i.int_write : (beats_done_q || (beat_here && beat_last_i));
+    // the next state leaves out the claim, because a tracker claimed in this
+    // cycle is not live and raises nothing. this keeps the intake's grant off
+    // the registered requests
+    assign full_next = beat_here ? ((strb_q | beat_strb_i) == '1) : full_q;
+    assign none_next = beat_here ? ((strb_q | beat_strb_i) == '0) : none_q;
+    assign beats_done_next = beats_done_q || (beat_here && beat_last_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

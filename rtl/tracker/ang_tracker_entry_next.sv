@@ -159,10 +159,8 @@ module ang_tracker_entry_next
 
     flags_o.lock_wait = flags_i.lock_wait && !granted;
 
-    if (claim) begin
-      flags_o.valid = 1'b1;
-      flags_o.live  = 1'b0;
-    end
+    // a free tracker is never live, so the claim sets only the valid flag
+    if (claim) flags_o.valid = 1'b1;
 
     if (init) begin
       flags_o.live = 1'b1;
@@ -411,6 +409,7 @@ module ang_tracker_entry_next
   assign ctr_rsp_o = ctr_rsp;
 
   `ANG_ASSERT(entry_claim_free, claim |-> !flags_i.valid)
+  `ANG_ASSERT(entry_live_valid, flags_i.live |-> flags_i.valid)
   `ANG_ASSERT(entry_init_claimed, init |-> flags_i.valid && !flags_i.live)
   `ANG_ASSERT(entry_rsp_expected, port_rsp |-> flags_i.live && flags_i.rd_out)
   // a freed tracker's read would come back under the tag of its next use

@@ -767,29 +767,33 @@ module ang_tracker_ops
   assign act_release = act inside {ActDeliverLane, ActDeliverPlain, ActFail};
   assign act_done = act_release || (act inside {ActCommitLane, ActCommitPlain, ActCommitCtr});
 
-  // the port's and the launch's releases reach the lock table a cycle late,
-  // which keeps the response tag decode and the launch's index off the lock
-  // table's reader counts and grants. the tracker itself is freed at once
-  logic port_release_q, act_release_q;
-  logic [LockIdxWidth-1:0] port_release_entry_q, act_release_entry_q;
+  // the port's, the launch's and the counter-mode check's releases reach the
+  // lock table a cycle late, which keeps the response tag decode, the
+  // launch's index and the mac match off the lock table's reader counts, its
+  // line compare and the grants. the tracker itself is freed at once
+  logic port_release_q, act_release_q, ctr_release_q;
+  logic [LockIdxWidth-1:0] port_release_entry_q, act_release_entry_q, ctr_release_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_release_q <= 1'b0;
       act_release_q  <= 1'b0;
+      ctr_release_q  <= 1'b0;
     end else begin
       port_release_q <= port_done;
       act_release_q  <= act_release;
+      ctr_release_q  <= ctr_release_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     port_release_entry_q <= entry_slot[port_idx].lock;
     act_release_entry_q  <= act_entry.lock;
+    ctr_release_entry_q  <= ctr_release_entry;
   end
 
-  assign release_valid_o = {ctr_release_valid, act_release_q, port_release_q};
-  assign release_entry_o = {ctr_release_entry, act_release_entry_q, port_release_entry_q};
+  assign release_valid_o = {ctr_release_q, act_release_q, port_release_q};
+  assign release_entry_o = {ctr_release_entry_q, act_release_entry_q, port_release_entry_q};
   assign free_valid_o = {ctr_release_valid, act_done, port_done};
   assign free_idx_o = {result_idx, act_idx, port_idx};
 
