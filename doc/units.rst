@@ -232,8 +232,9 @@ user reads finds an entry whatever the addresses of the lines in flight
 (assertions ``lock_write_cap_leaves_room`` and
 ``tracker_user_read_finds_lock``). A user write at the cap waits in the user
 holding register, and so does every user operation behind it. Each pool keeps
-its next free entry in a register, found from the table's next state, so
-operations can enter in consecutive cycles. An entry freed in the last cycle
+its next free entry in a register, searched in every cycle over its free
+entries other than the one taken, so operations can enter in consecutive
+cycles. An entry freed in the last cycle
 is taken directly while its pool has no other free entry. A holding register
 whose pool has no free entry waits.
 
