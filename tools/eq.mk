@@ -4,6 +4,9 @@
 
 EQ_THREADS ?= 4
 EQ_BUDGET_S ?= 3600
+# the routed tracker had no answer within the hour
+eq_budget_ang_tracker := 14400
+eq_budget = $(or $(eq_budget_$(1)),$(EQ_BUDGET_S))
 EQ_EXE ?= $(shell command -v $(EQ_BIN))
 
 comma := ,
@@ -25,7 +28,7 @@ eq_job = \
   "clock: ['clk_i']" \
   "hints: ['in/stages']" \
   "threads: $(EQ_THREADS)" \
-  "budget_wall_s: $(EQ_BUDGET_S)" \
+  "budget_wall_s: $(call eq_budget,$(1))" \
   "report_json: report.json" \
   "log_file: eq.log"
 

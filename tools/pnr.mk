@@ -25,7 +25,8 @@ pnr_params_ang_tree := -GMcacheKiB=8
 # a second argument names another work folder than that of the layout
 pnr_work = $(or $(2),$(PNR_DIR)/$(1))
 pnr_results = $(call pnr_work,$(1),$(2))/results/asap7/$(1)/base
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow = PNR_ROUTE_HOOK=$(abspath tools/pnr_route_hold.tcl) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/$(1)/config.mk) \
   WORK_HOME=$(call pnr_work,$(1),$(2)) \
@@ -49,8 +50,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "no layout config for $*"; exit 1; }
 	@test -n "$(pnr_files_$*)" || { echo "no file list for $*"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "$(PNR_BIN) not found"; exit 1; }
-	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results stages eq slack.txt summary.txt)
+	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results stages eq slack.txt summary.txt started)
 	@mkdir -p $(call pnr_work,$*)
+	@date +%s > $(call pnr_work,$*)/started
 	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*) --stages $(call pnr_work,$*)/stages,$(call pnr_work,$*)/$*_synth.v) \
 	  > $(call pnr_work,$*)/synth.log 2>&1
 	$(call pnr_flow,$*) synth > $(call pnr_work,$*)/flow.log 2>&1 \
