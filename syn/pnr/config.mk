@@ -29,3 +29,8 @@ export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL = $(PNR_SOURCE_DIR)cts_hold.tcl
+
+# hold again on the extracted wires of the detailed route, then the faulty
+# nets of the route are routed again (route.tcl)
+export ROUTE_HOLD_MARGIN ?= 5
+export POST_DETAIL_ROUTE_TCL = $(PNR_SOURCE_DIR)route.tcl

@@ -1,8 +1,17 @@
-# The detailed route left a few dozen violations between wires at the pin
-# edges of the register files and their power bars, and stopped because the
-# count no longer fell. Routing the faulty nets again from scratch, with
-# another seed, clears them, so their wires are removed and the router is
-# called again. It keeps every other wire as it is.
+# Hold is repaired once more on the extracted wires of the detailed route, at
+# both corners, because the repairs before it work on estimated wires, and
+# the tracker missed hold at BC by 8.4 ps after routing with them alone. The
+# router's own part of this step is in the hook that the make target names.
+if {![info exists ::env(PNR_ROUTE_HOOK)] || ![file exists $::env(PNR_ROUTE_HOOK)]} {
+  error "no hold repair hook for the routed design (PNR_ROUTE_HOOK)"
+}
+source $::env(PNR_ROUTE_HOOK)
+
+# The detailed route of the tracker once left a few dozen violations at the
+# pin edges of the register files and stopped because the count no longer
+# fell. Routing the faulty nets again from scratch, with another seed, cleared
+# them, so the wires of every net in the violation report are removed and the
+# router is called again, for up to three rounds. It keeps every other wire.
 proc faulty_nets {report} {
   if {![file exists $report]} {
     error "no violation report $report"

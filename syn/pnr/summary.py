@@ -3,22 +3,36 @@
 
 Usage: summary.py UNIT WORK_DIR LOG_DIR RESULTS_DIR
 
-WORK_DIR holds the synthesis statistics and the slack file written by
-report.tcl, LOG_DIR the flow's metrics and RESULTS_DIR its layouts. Any
-missing figure fails the unit, as do a router DRC or antenna violation, an
-unrouted net, negative slack of any check (recovery and removal included),
-a reset pin left untimed and a missing GDS.
+WORK_DIR holds the synthesis statistics, the start time of the run and the
+slack file written by report.tcl, LOG_DIR the flow's logs and metrics and
+RESULTS_DIR its layouts. Any missing figure fails the unit, as do a router
+DRC or antenna violation, an unrouted net, negative slack of any check
+(recovery and removal included), a reset pin left untimed and a missing GDS.
 """
 
 import json
 import pathlib
 import re
 import sys
+import time
 
 
 # checks of the slack file; the release checks time the rising edge of rst_ni,
 # as recovery and removal at reset pins and as setup and hold where it is logic
 CHECKS = ("setup", "hold", "recovery", "removal", "release_setup", "release_hold")
+
+
+def step_seconds(log):
+    """Wall time of one flow step, as its log gives it at the end."""
+    if not log.is_file():
+        return None
+    times = re.findall(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec", log.read_text(errors="replace"), re.M)
+    if not times:
+        return None
+    seconds = 0.0
+    for part in times[-1].split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds
 
 
 def read_metrics(path):
@@ -65,6 +79,18 @@ def main():
             failures.append(f"{row['antenna']} nets with antenna violations")
     if not (results / "6_final.gds").is_file():
         failures.append("no merged GDS")
+
+    # wall time of the whole run and of the detailed route with its repairs
+    started = work / "started"
+    if started.is_file() and started.read_text().strip().isdigit():
+        row["wall_s"] = int(time.time()) - int(started.read_text())
+    else:
+        failures.append("no start time of the run")
+    route_seconds = step_seconds(logs / "5_2_route.log")
+    if route_seconds is None:
+        failures.append("no wall time in the detailed route's log")
+    else:
+        row["route_s"] = round(route_seconds)
 
     # slack per corner and unrouted nets
     slack_file = work / "slack.txt"
@@ -130,6 +156,8 @@ def main():
         f"drc={shown('drc')}",
         f"antenna={shown('antenna')}",
         f"unrouted={shown('unrouted')}",
+        f"wall_s={shown('wall_s')}",
+        f"route_s={shown('route_s')}",
         "result=" + ("pass" if not failures else "FAIL"),
     ])
     (work / "summary.txt").write_text(line + "\n" + "".join(f"  {text}\n" for text in failures))

@@ -12,9 +12,6 @@ export CORE_MARGIN = 15
 # facing wide channels and their pins off the M5 tracks.
 export MACRO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)ang_tracker/macros.tcl
 
-# faulty nets of the detailed route are routed again
-export POST_DETAIL_ROUTE_TCL = $(PNR_SOURCE_DIR)ang_tracker/route_again.tcl
-
 # The ports of the read data and the last round sit on the top edge above
 # the macro row that feeds them, each bit above its own tile pair.
 export PRE_IO_PLACEMENT_TCL = $(PNR_SOURCE_DIR)ang_tracker/pins.tcl
