@@ -25,8 +25,7 @@ pnr_params_ang_tree := -GMcacheKiB=8
 # a second argument names another work folder than that of the layout
 pnr_work = $(or $(2),$(PNR_DIR)/$(1))
 pnr_results = $(call pnr_work,$(1),$(2))/results/asap7/$(1)/base
-pnr_flow = PNR_ROUTE_HOOK=$(abspath tools/pnr_route_hold.tcl) \
-  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/$(1)/config.mk) \
   WORK_HOME=$(call pnr_work,$(1),$(2)) \
