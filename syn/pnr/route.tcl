@@ -1,11 +1,16 @@
 # Hold is repaired once more on the extracted wires of the detailed route, at
-# both corners, because the repairs before it work on estimated wires, and
-# the tracker missed hold at BC by 8.4 ps after routing with them alone. The
-# router's own part of this step is in the hook that the make target names.
-if {![info exists ::env(PNR_ROUTE_HOOK)] || ![file exists $::env(PNR_ROUTE_HOOK)]} {
-  error "no hold repair hook for the routed design (PNR_ROUTE_HOOK)"
-}
-source $::env(PNR_ROUTE_HOOK)
+# both corners, because the repairs before it see estimated wires, and the
+# tracker once routed with 19 ends into the tag queue's tiles below zero at
+# BC (-4.6 ps). An end that misses hold may give up setup slack, because a
+# hold miss fails at any clock. The nets that the repair changes lose their
+# wires and are routed again.
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+global_route -start_incremental
+repair_timing -hold -hold_margin $::env(ROUTE_HOLD_MARGIN) -allow_setup_violations -verbose
+detailed_placement
+global_route -end_incremental
+detailed_route {*}$::all_args
 
 # The detailed route of the tracker once left a few dozen violations at the
 # pin edges of the register files and stopped because the count no longer
