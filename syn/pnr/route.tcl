@@ -6,6 +6,13 @@
 # wires and are routed again.
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
+
+# the timer sees the extracted wires only once they pass through a file
+set routed_spef $::env(RESULTS_DIR)/5_2_route_extracted.spef
+write_spef $routed_spef
+read_spef $routed_spef
+file delete $routed_spef
+
 global_route -start_incremental
 repair_timing -hold -hold_margin $::env(ROUTE_HOLD_MARGIN) -allow_setup_violations -verbose
 detailed_placement
