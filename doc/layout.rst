@@ -33,8 +33,8 @@ from its logic shows its wires already.
 ``make pnr-<unit>`` in the same build folder, including the stages that
 synthesis writes beside the netlist to guide the proof, and fails without
 them. The job runs in ``$(BUILD_DIR)/pnr/<unit>/eq`` on four threads (or
-``EQ_THREADS``) with a budget of one hour, and writes its status and run
-time to ``result.txt`` there.
+``EQ_THREADS``) with a budget of one hour, four hours for ``ang_tracker``,
+and writes its status and run time to ``result.txt`` there.
 
 Synthesis reads the unit's file list with ``ANG_SYNTHESIS`` and
 ``ANG_ASAP7_MACROS`` defined and the default parameters of the unit, so the
@@ -52,8 +52,8 @@ constraints are those of synthesis, ``syn/ang.sdc``.
 setting                     value
 ==========================  ==================================================
 platform                    ``asap7``, RVT cells
-corners                     ``WC`` (SS, 0.63 V, 100 C) drives the repairs,
-                            ``BC`` (FF, 0.77 V, 25 C) is also timed
+corners                     ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF,
+                            0.77 V, 25 C), both timed by every repair
 macros                      ``fakeregfile_64x64``, ``fakeregfile_128x64``,
                             ``fakeram7_64x256``, ``fakeram7_256x256``
                             (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``, added to
@@ -66,22 +66,38 @@ pin placement               every track of M4 and M5, and for
                             ``ang_tracker`` the ports of two listed paths on
                             the top edge and those of the line intake on the
                             left edge (``syn/pnr/ang_tracker/pins.tcl``)
-hold margin                 10 ps
+hold margin                 10 ps on estimated wires, 5 ps on routed ones
 hold repair after the tree  up to 80 % more buffers (``syn/pnr/cts_hold.tcl``)
+hold repair after routing   on the extracted wires of the detailed route
+                            (``syn/pnr/route.tcl``)
 macro placement             automatic, but ``ang_policy`` is placed by
                             ``syn/pnr/ang_policy/macros.tcl``,
                             ``ang_mcache`` and ``ang_tree`` by
                             ``syn/pnr/ang_mcache/macros.tcl``, and
                             ``ang_tracker`` by
                             ``syn/pnr/ang_tracker/macros.tcl``
-second detailed route       ``ang_tracker`` only, for the nets left with
-                            violations (``syn/pnr/ang_tracker/route_again.tcl``)
+second detailed route       for the nets left with violations, up to three
+                            rounds (``syn/pnr/route.tcl``)
 ==========================  ==================================================
 
 The flow's own hold repair after the clock tree stops once it has added a
 fifth more buffers. Units with a register behind most port bits need more
 than that at the fast corner, because the 50 ps uncertainty also applies to
 hold, so the configuration runs the repair again with a larger budget.
+
+Every hold repair times both corners, and hold is tightest at ``BC``. The
+repairs after the tree and after global routing see wires estimated from the
+placement or the global routes, and the detailed route can take more than
+their margin back. After the detailed route the wires are therefore
+extracted as for the sign-off report, hold is repaired again at both corners
+to a margin of 5 ps, and the nets that the repair changed are routed again.
+This repair may give up setup slack at an end that misses hold, because a
+hold miss fails at any clock, and it does not repair setup. Where hold is met
+by 5 ps at both corners it changes nothing. The violations of the wires as
+they then stand are counted, and the nets that they name lose their wires and
+are routed again with another seed, for up to three rounds. The router keeps
+every other wire. Nets routed in these rounds are not timed again before the
+sign-off report.
 
 The macro libraries are single-corner models, so a macro has the same timing
 at both corners. The macros have no GDS, and the merge accepts them empty.
@@ -658,6 +674,8 @@ port clock latency        each corner's earliest and latest arrival of
 
 ``syn/pnr/summary.py`` checks these and writes the summary. Setup and hold
 there leave out recovery and removal, which have columns of their own. The
+summary also gives the wall time of the whole target (``wall_s``) and of the
+routing step with its hold repair and second route (``route_s``). The
 report step also writes the three worst paths of each kind at each corner,
 and those from the rising edge of ``rst_ni``, to ``timing.log`` in the unit's
 folder.
@@ -1467,54 +1485,57 @@ within its share.
 Layout of ang_tracker
 ---------------------
 
-``make pnr-ang_tracker PNR_THREADS=4`` was run on revision ``b56d822``, with
-the intake ports on the left edge and the strap windows of the tiles but
-without the V4 strip (Macro placement of ang_tracker). Synthesis gave
-469,713 cells. Its detailed route left 107 violations, 80 of them on M4
-from 48 to 100 nm behind the pin edges of ``fakeregfile_128x64`` tiles, in
-every strap window, and the rounds of routing the faulty nets again brought
-them to 16. The run was stopped after 59 minutes in the third round. The
-V4 strip of revision ``051fbaa`` was then added to the globally routed design
-of that run (``5_1_grt.odb``), the flow was resumed from the detailed route,
-and the report and summary steps of ``make pnr-ang_tracker`` were run after
-it. The detailed route then ended with no violation after 8.7 minutes, and
-the faulty nets did not need to be routed again. The resumed steps took
-about 18 minutes. The tracker RTL of both revisions is that of ``7d96ef9``,
-before the lock-set change, which has not been laid out.
+``make pnr-ang_tracker PNR_THREADS=4`` was run on the RTL of revision
+``0105e1d``, with the lock-set change, and the layout scripts described
+above, in one call from synthesis to the summary. Synthesis gave 495,624
+cells. The detailed route ended with no violation, the hold repair on the
+routed wires found 19 ends below zero at ``BC``, the worst -4.6 ps into
+column 9 of the tag queue's tiles, and added 1,372 hold buffers. The nets
+it changed were routed again with no violation left, so no faulty net had
+to be routed again. The run took 2,709 s of wall time on a machine shared
+with other jobs, 573 s of it in the routing step, of which 147 s went to the
+extraction, the hold repair and the second route.
 
 =============================  ===========  ===========
 check                          ``WC``       ``BC``
 =============================  ===========  ===========
-setup (ps)                     -224.7       +127.2
-hold (ps)                      +64.4        -8.4
-recovery (ps)                  +77.3        +753.5
-removal (ps)                   +430.4       +267.4
-latency of ``clk`` (ps)        424.6/492.9  260.1/305.1
+setup (ps)                     -272.6       +50.9
+hold (ps)                      +71.2        +5.7
+recovery (ps)                  +249.7       +925.6
+removal (ps)                   +346.4       +191.5
+latency of ``clk`` (ps)        453.6/525.0  286.4/332.1
 =============================  ===========  ===========
 
 Every net is routed, with no router DRC and no antenna violation, and the
-GDS is written. The layout has 712,884 standard cells after layout and 63
-macros on 105,043 um² of cells and macros. All 25,750 reset pins that
+GDS is written. The layout has 773,526 standard cells after layout and 63
+macros on 112,210 um² of cells and macros. All 32,244 reset pins that
 ``rst_ni`` reaches are timed, and the tracker has no release path through
-logic. The tracker fails setup at ``WC`` and hold at ``BC``. The report
-gives the three worst setup paths at ``WC`` of the paths into registers and
-of those to output ports:
+logic. Hold is met at both corners, and the tracker fails only setup at
+``WC``. The report gives the three worst setup paths at ``WC`` of the paths
+into registers and of those to output ports:
 
 ================================================================  ==========
 path                                                              slack (ps)
 ================================================================  ==========
-``rd_line_i`` to an entry's ``ctr_request_q``                     -224.7
-``mac_rsp_i`` to an entry's ``rd_request_q``                      -203.8
-``mac_rsp_i`` to an entry's ``ctr_request_q``                     -203.6
-an entry's ``pol_request_q`` to ``pol_req_o``                     -93.2
-``lane_result_i`` to ``prot_r_o``                                 -88.4
-an entry's ``pol_request_q`` to ``pol_req_o``                     -83.4
+``rd_line_i`` to an entry's ``ctr_request_q``                     -272.6
+``rd_line_i`` to an entry's ``pol_request_q``                     -269.1
+``rd_line_i`` to an entry's ``ctr_request_q``                     -262.7
+``lane_result_i`` to ``prot_r_o``                                 -214.8
+``u_ops.u_lanes.payload_park_q`` to ``lane_payload_o``            -211.8
+``u_ops.u_lanes.payload_park_q`` to ``lane_payload_o``            -210.7
 ================================================================  ==========
 
-The hold miss at ``BC`` runs from the lane slot data
-(``u_ops.u_lanes.slot_q``) into column 9 of the tag queue's tiles. The repairs
-of the layout work at ``WC`` alone, and the macro models have one timing for
-both corners.
+Two earlier calls on the same RTL ended with hold at ``BC`` of -4.6 and
+-4.7 ps on the same ends and with the same setup figures. In the first the
+repair on the routed wires kept none of its changes, and the second timed
+that repair on estimated wires. They took 1,285 s and 1,377 s on a quieter
+machine. The earlier
+layout of the tracker, on the RTL of ``7d96ef9`` and revision ``051fbaa``,
+came from a flow resumed by hand at the detailed route, after the V4 strip
+behind the tiles' pin edges had been added to a globally routed design. It
+missed hold at ``BC`` by -8.4 ps into the same tiles, from the lane slot
+data. The V4 strip is now part of the macro placement, and the detailed
+route of this call ended without the rounds of routing faulty nets again.
 
 Equivalence
 -----------
@@ -1544,10 +1565,14 @@ tracker's layout is not proved equal to its RTL.
 Not run
 -------
 
-The layout of ``ang_tracker`` in Layout of ang_tracker comes from a
-resumed flow, not from one call of ``make pnr-ang_tracker``, and no single
-call has routed the tracker of revision ``051fbaa`` from synthesis to the
-end. The default top is timed with the reset as an ideal net only
+The units in Layouts of every unit but the tracker were laid out before
+the hold repair on the routed wires and were not laid out again. With its
+margin of 5 ps it adds nothing where hold is met by 5 ps or more on the
+routed wires, which the sign-off report found for every one of them
+(``ang_tree`` has the least, +5.5 ps at ``BC``), but only ``ang_reenc`` was
+laid out again to check it. ``make pnr-ang_reenc PNR_THREADS=2`` found no
+end to repair and passed with 2,669 cells as before, and hold of +76.8 ps
+at ``WC`` and +10.5 ps at ``BC``. The default top is timed with the reset as an ideal net only
 (Reset release), and no layout times the wiring of ``rst_ni`` from the pin
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.
