@@ -49,8 +49,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "no layout config for $*"; exit 1; }
 	@test -n "$(pnr_files_$*)" || { echo "no file list for $*"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "$(PNR_BIN) not found"; exit 1; }
-	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results stages eq slack.txt summary.txt)
+	@rm -rf $(addprefix $(call pnr_work,$*)/,logs objects reports results stages eq slack.txt summary.txt started)
 	@mkdir -p $(call pnr_work,$*)
+	@date +%s > $(call pnr_work,$*)/started
 	$(call syn_run,$*,$(pnr_files_$*),$(pnr_params_$*) --stages $(call pnr_work,$*)/stages,$(call pnr_work,$*)/$*_synth.v) \
 	  > $(call pnr_work,$*)/synth.log 2>&1
 	$(call pnr_flow,$*) synth > $(call pnr_work,$*)/flow.log 2>&1 \
