@@ -33,11 +33,14 @@ block's pins and by reading the remaining waits of the metadata cache. Rows
 row 70 records paths found by the unit boundary check of ``ang_tree``. Row
 71 is a fault found by a longer run of an existing test. Rows 72 to 79
 record faults found later by top-level cases worked at the ports, and row 80
-one found by reading the constraints. Their fixes were checked by the tests
+one found by reading the constraints. Row 81 is a fault found by top-level
+cases at random and crafted lines. Its fix, the fully associative lock
+table, was reviewed before its RTL in the same way from the plan alone,
+which gave rows 82 to 85. The fixes of rows 72 to 85 were checked by the tests
 named in the last column and by the unit contracts' assertions, and were not
 given the reviewers' reading from the contracts alone.
-Every fix below has been adopted in the design, except for rows 69 and 74,
-which stay open, and the rules that can be
+Every fix below has been adopted in the design, except for row 69, which
+stays open, and row 84, which has none, and the rules that can be
 seen at the ports are stated in the interface specification. The last column names the test or run that covers each row,
 or says that none does yet.
 
@@ -168,8 +171,9 @@ or says that none does yet.
        their policy, and the fifth walk finds the set full. Sweeps can be
        blocked the same way.
      - high, deadlock
-     - In each lock set one way is reserved for table walks, one for sweeps
-       and one for commands. User operations take only the other five ways.
+     - Walks, sweep lines and commands take lock entries from pools of their
+       own (8, 32 and 32 of the 256 entries), and user operations take only
+       the 184 entries of the user pool.
      - pipeline model (``make model``) and ``test-top-walk-lock-sets``
    * - 15
      - A memory write on an XTS page fails after the burst's B was sent as
@@ -1046,27 +1050,22 @@ or says that none does yet.
        finds its set full waits in the user holding register in front of all
        later user operations.
      - high, throughput and in-flight targets missed
-     - Closed. The set index folds the page number, bit-reversed, onto
-       line-address bits 4:0, so line k of 32 neighbouring pages and lines
-       at a power-of-two stride of 2 KiB or more fall in different sets. A
-       user operation whose set has no user way moves to a park of four
-       entries, each looking up its own set, and the oldest of a set enters
-       first. Sweep lines wait in a holding register of their own. The
-       counter port takes the oldest request in claim order, at most 24 user
-       operations are in the tree, and while more than 8 wait for their
-       counter and no sweep line is offered the intake holds new user reads,
-       and new user writes while a read waits. This bounds the waits behind
-       the tree that the spread lets in. Writes are not held while no read
-       waits, because a held write keeps its W beats, and the bypass AWs
-       queued behind them in the front, from moving. Strided reads and
-       writes run at 0.998 to 1.000 beats per cycle, and 64 reads of line 0
-       of 64 pages reach 64 in flight. Random lines can still put more than
-       five user operations in one set (known issues).
+     - Closed by the fully associative lock table of row 81, in which the
+       address of a line does not choose its entry. Sweep lines wait in a
+       holding register of their own. The counter port takes the oldest
+       request in claim order, at most 24 user operations are in the tree,
+       and while more than 8 wait for their counter and no sweep line is
+       offered the intake holds new user reads, and new user writes while a
+       read waits. This bounds the waits behind the tree that the spread
+       lets in. Writes are not held while no read waits, because a held
+       write keeps its W beats, and the bypass AWs queued behind them in the
+       front, from moving. Strided reads and writes run at 0.998 to 1.000
+       beats per cycle, and 64 reads of line 0 of 64 pages reach 64 in
+       flight.
      - ``test-top-lock-stride`` (also ``-minimal``), ``test-top-mac-wb-pressure``,
        ``test-top-mac-wb-fail-pressure``, ``test-top-stride-pressure`` (also
        ``-minimal``), ``test-top-stride-fail-pressure``,
-       ``test-top-stride-sweeps``; ``formal-tracker-lock``; assertions
-       ``tracker_park_keeps_set_order``, ``tracker_user_hold_waits_for_slot``,
+       ``test-top-stride-sweeps``; assertions
        ``ops_ctr_pick_in_claim_order``, ``ops_ctr_pass_max``,
        ``ops_ctr_ops_max``, ``tracker_crowded_holds_reads`` and
        ``tracker_crowded_holds_writes_behind_reads``;
@@ -1145,3 +1144,77 @@ or says that none does yet.
        ``ang_tracker`` (``doc/layout.rst``, Reset release and Layouts of
        every unit but the tracker); the tracker is not yet laid out with it
        (known issues)
+   * - 81
+     - Lines drawn at random put more than five user operations into one of
+       the 32 lock sets. 512 one-line XTS writes to random lines of 32 warm
+       pages run at 0.81 to 0.91 beats per cycle and reads at 0.92 to 0.96,
+       64 reads and 32 writes of random lines held by memory reach only 55
+       to 63 reads at ``m_axi``, and 96 lines crafted to share one set reach
+       5 writes and no read, streams of such lines 0.054 and 0.080 beats per
+       cycle. A read keeps its way while memory holds its line and a
+       committed write until its B, so a stream of one line a cycle holds
+       about 70 to 90 entries, and an operation whose set is full waits for
+       a memory round trip in front of later ones.
+     - high, throughput and in-flight targets missed
+     - The lock table is fully associative: 256 entries that each hold a
+       full line index, in pools by index (184 user, 8 walk, 32 sweep, 32
+       command), so the 8-bit entry stays the committed write's memory write
+       tag. An entering operation is compared with the youngest holder of
+       every line. A user read joins an open read entry of its line, and
+       every other operation takes a free entry of its pool and becomes the
+       successor of the youngest holder, which grants it when it is freed.
+       User writes hold at most 120 entries, so every user read finds one.
+     - ``test-top-random-line-writes``, ``test-top-random-line-reads``,
+       ``test-top-one-set-in-flight``, ``test-top-one-set-stream``,
+       ``test-top-full-in-flight`` (each also ``-minimal``);
+       ``formal-tracker-lock``; pipeline model (``make model``); assertions
+       ``lock_one_match``, ``lock_one_youngest``,
+       ``lock_write_cap_leaves_room`` and ``tracker_user_read_finds_lock``
+   * - 82
+     - A read of line L that its policy refuses enters the table behind a
+       write W1 of L that memory still holds. The refusal finishes the read
+       at once and frees its entry, which grants its successor, a write W2
+       of L, while W1 still holds the line. W2 merges into the line before
+       W1's data is in memory, and W1's bytes are lost. If the freed entry
+       is taken again for another line, the successor pointer that W1 still
+       keeps grants an operation of that line out of turn.
+     - high, data corruption
+     - A tracker releases its entry only after it was granted. A failed or
+       refused line, and a write with no strobes, leave only once they hold
+       their lock.
+     - ``test-top-failed-write-in-order``, ``test-top-refused-read-in-order``,
+       ``test-top-failed-write-reuse``, ``test-top-refused-read-reuse``
+       (each also ``-minimal``), which fail on a copy with the wait taken
+       out of the failure steps; assertion ``lock_release_granted``;
+       pipeline model, which finds the case with early release allowed
+   * - 83
+     - A line read sent before its operation enters the table is never
+       marked as sent while waiting, so a write W2 of a line, held on a full
+       pool while the older write W1 of the line finishes, merges into the
+       old data that its early read returned.
+     - high, data corruption
+     - Did not hold against the design: an operation's first line read
+       leaves in the cycle it enters the table, with the table's answer, and
+       a read sent while the operation waits is dropped and sent again after
+       the grant (``discard``, ``ml_stale``).
+     - pipeline model (a read sent while waiting is dropped);
+       ``test-top-read-after-write`` and ``test-top-lock-order`` (also
+       ``-minimal``)
+   * - 84
+     - With a memory latency past about 130 cycles, a full-rate XTS write
+       stream holds all 120 user-write entries. The next write waits in the
+       one user holding register, and reads of other initiators behind it
+       wait a B latency although their entries are free.
+     - medium, throughput under long memory latency
+     - None. No target is set at that latency, and with the 60-cycle memory
+       model a write stream holds about 90 entries. A holding register for
+       reads of its own would let them pass (known issues).
+     - none
+   * - 85
+     - The metadata protocol rules and the pipeline model described lock
+       sets and reserved ways, so the chained table was not model-checked.
+     - medium, a check missing
+     - The pipeline model holds the chained table (youngest holder,
+       successor, shared read entries, grants seen a cycle late, pools per
+       client) and rules 13 and 14 of the metadata protocol describe it.
+     - pipeline model (``make model``)

@@ -119,10 +119,11 @@ Built and exercised by the top-level tests:
   memory error;
 - default-build write-once lines whose written state is their minor, and
   table lines under a counter-mode tag;
-- read-modify-write of partial and narrow writes, the line-lock table with
-  reserved ways for walks, sweeps and commands and one shared entry for the
-  reads of a line, a 96-line reorder buffer and B only after every line's
-  memory B;
+- read-modify-write of partial and narrow writes, a fully associative
+  line-lock table of 256 entries in pools for user operations, walks, sweeps
+  and commands, with one shared entry for the reads of a line and the
+  holders of a line granted in turn, a 96-line reorder buffer and B only
+  after every line's memory B;
 - two launch paths in the tracker (one step a cycle, and counter-mode
   keystreams beside it), each with a bounded wait for the data lanes, and
   AES-128 lane steps that take turns against AES-256 lane traffic, with a
@@ -153,7 +154,10 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, XTS AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | same |
 | first read beat over memory latency, isolated XTS reads between bursts of mixed modes, reordered and gapped R beats and `s_axi` R backpressure, AES-128 / AES-256 | at most 14 / 18 cycles | 14 / 18 | `make test-top-read-burst-mix` (14 in `-minimal`) |
 | XTS lines at a 4 KiB stride over 64 pages, one-line reads / one-line writes / four-line reads / 16-line writes, beats per cycle | at least 0.95 | 1.000 / 0.998 / 1.000 / 1.000 | `make test-top-lock-stride` (also `-minimal`) |
-| XTS line operations in flight at random lines of 32 warm pages, memory holding every response, reads / writes | 64 / 32 (sizes driven to full, stated by the specification) | 55 to 63 / 31 to 32 over four rounds (fails, see Known issues) | `make test-top-full-in-flight` (58 to 62 / 31 to 32 in `-minimal`) |
+| XTS line operations in flight at random lines of 32 warm pages, memory holding every response, reads / writes | 64 / 32 (sizes driven to full, stated by the specification) | 64 / 32 in each of four rounds | `make test-top-full-in-flight` (also `-minimal`) |
+| the same for 96 lines that share one set index of 32 (crafted), reads / writes | 64 / 32 | 64 / 32 | `make test-top-one-set-in-flight` (also `-minimal`) |
+| XTS one-line writes / reads of 512 different random lines of 32 warm pages, beats per cycle, four draws | at least 0.95 | 0.998 / 1.000 in every draw | `make test-top-random-line-writes`, `make test-top-random-line-reads` (also `-minimal`) |
+| the same for 512 lines that share one set index of 32 (crafted), writes / reads | at least 0.95 | 0.998 / 1.000 | `make test-top-one-set-stream` (also `-minimal`) |
 | XTS reads of one line from four initiators, AES-128 / AES-256 | at least 0.95 | 1.000 / 1.000 | `make test-top-hot-read` |
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.710 | `make test-top-counter-perf` |
