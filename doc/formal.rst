@@ -135,17 +135,18 @@ a cover task, which passed, that reaches the case the property is about.
      - unbounded, k-induction, k = 2
      - pass
      - ``formal-front-order``
-   * - Of two holders of one line where either writes, one always waits for
-       the other, so a write never owns a line together with another holder.
-       Every class takes only its reserved ways and finds one whenever one is
-       free. A read joins only an open entry of its own line, a write holds
-       its entry alone, and reader counts match the entries. A set and a tag
-       name exactly one line, and every entry gives back the line it holds
+   * - Of two holders of one line that were told they hold it, both are
+       readers of one shared entry. An entry holds its line only once the
+       entry taken before it on the line is gone, and a waiting entry is
+       granted as that entry frees. No entry leaks, each keeps its line,
+       each pool shows room exactly while it has a free entry, user writes
+       leave an entry for every user read, and every answer of the table
+       (entry, join and wait) is the reference answer
      - ``ang_tracker_lock``
-     - 2 sets, 6 ways of which 3 user ways, 7 lookups, 4 user reads, 4 line
-       tags
+     - 5 entries (4 user and 1 command, no walk or sweep entries), 2 user
+       reads, 4 release ports, 2 lines
      - smtbmc yices
-     - unbounded, k-induction, k = 2
+     - unbounded, k-induction, k = 1
      - pass
      - ``formal-tracker-lock``
    * - Read lines of one AXI ID leave in allocation order, each once and only
@@ -175,9 +176,9 @@ formal-sim`` 34 seconds for its 20 runs, every one of which passed. The MSHR
 proof was the longest, at 76 seconds, then the lock proof at 23 seconds, the
 walk admission cover task at 22 seconds and the park and reorder-buffer
 proofs at 19 and 18 seconds. The held-line proof of the last stage took
-4 seconds. With seven lookups, one for each holding register and park entry,
-the lock proof takes 174 seconds and its cover task 10 seconds
-(``make formal-tracker-lock formal-tracker-lock-cover``, run alone).
+4 seconds. The lock proof of the fully associative table takes about
+60 seconds and its cover task 3 seconds (``make formal-tracker-lock
+formal-tracker-lock-cover``, run alone on a loaded machine).
 
 Assumptions
 -----------
@@ -195,35 +196,34 @@ unit                   assumed
                        only of an ID that is out, as the memory returns B IDs
 ``ang_front_order``    a commit only when the check passed, and a release only
                        for an ID with responses not yet released
-``ang_tracker_lock``   the user holding register holds the staged read in the
-                       next cycle, an insertion only when a way is available,
-                       a release only by a holder and once per holder, and no
-                       more user holders than user read trackers
+``ang_tracker_lock``   a release only of an entry that a holder was told it
+                       holds, and by no more holders than the entry has, an
+                       insertion only with room in its pool (and under the
+                       write cap for a user write), and no more user read
+                       holders than user read trackers
 ``ang_tracker_rob``    an allocation only at a free head, a completion either
                        a cycle after its notice or without one, one completion
                        per allocated line, and zero data with a zero completion
 =====================  =========================================================
 
-The lock harness also keeps, for every way, the ways that its holder still
-waits for, and clears them as those ways are freed. This is how the tracker
-clears its wait bits, and ownership is stated against it.
+The lock harness also keeps the holders of every entry as the trackers see
+them, the youngest entry of each line and the entry that each entry waits
+for, and computes its own answer for every operation. Ownership and order
+are stated against that reference.
 
 Not proved
 ----------
 
 * The proofs of ``ang_front_order`` and ``ang_tracker_lock`` run at the sizes
-  above, not at the shipped 32 entries or 32 sets of 8 ways. The logic is the
-  same for every entry and set, but larger sizes were not proved. At the
-  shipped size the order proof did not finish in 200 seconds.
+  above, not at the shipped 32 and 256 entries. The logic is the same for
+  every entry, but larger sizes were not proved. At the shipped size the
+  order proof did not finish in 200 seconds, and the lock proof at 6 or 8
+  entries ran past 10 minutes.
 * The reorder buffer is proved with two entries, which holds a chain of two
   lines of one ID. With three entries abc pdr did not finish in 400 seconds,
   also with 2-bit IDs. The testbench runs it at the shipped 96 entries.
-* At 2 sets the set of a line is the parity of its index. The fold onto
-  32 sets is checked at every holding register and park entry by assertion
-  (``tracker_hold_set_matches``, ``tracker_park_set_matches``) and against
-  the entries in the testbench of ``make formal-sim`` (``lock_info_line``).
 * IDs in the order proof are limited to 16 values, IDs in the reorder buffer
-  proof to 4 and line tags in the lock proof to 4. The units only compare
+  proof to 4 and lines in the lock proof to 2. The units only compare
   them for equality. With full-width IDs and four entries, a bounded search
   of 12 cycles of the order proof did not finish in 200 seconds.
 * The arbiter bound counts accepted grants, not cycles. A request waits for

@@ -256,12 +256,6 @@ Open items
   queued behind the tree's counter port, which ``CtrWaitLimit`` bounds at the
   intake, and a lower limit shortens it at the cost of counter-mode
   throughput (Unit interfaces, ang_tracker).
-- ``test-top-capped-turns`` fails (listed). The capped classes take turns at
-  the memory port (review row 75, assertion and proof), but the test sees 19
-  metadata reads in a row while, judged from the ports, a sweep read
-  could wait. Traced runs found the sweep's next line held in the tracker for
-  its line lock, so no re-encryption request was at the port. The
-  specification gives no bound on a sweep line's wait for its lock.
 - One row of ``dv/coverage/exclusions_minimal.txt`` quotes a line whose
   text appears twice in ``ang_tracker_launch``, so the report cannot place
   it by its text and fails on it as ambiguous once its line moves. It must
