@@ -1140,10 +1140,9 @@ or says that none does yet.
        port delays of a block pin, recovery and removal are timed at both
        corners, and synthesis, the boundary check and the layout report fail
        on a miss or on an untimed reset pin.
-     - ``make synth``, ``make boundary`` and ``make pnr`` of every unit but
-       ``ang_tracker`` (``doc/layout.rst``, Reset release and Layouts of
-       every unit but the tracker); the tracker is not yet laid out with it
-       (known issues)
+     - ``make synth``, ``make boundary`` and ``make pnr`` of every unit
+       (``doc/layout.rst``, Reset release, Layouts of every unit but the
+       tracker and Layout of ang_tracker)
    * - 81
      - Lines drawn at random put more than five user operations into one of
        the 32 lock sets. 512 one-line XTS writes to random lines of 32 warm

@@ -11,39 +11,30 @@ Open items
 ----------
 
 - ``make ci`` is not shown to run within 30 minutes on 8 cores or within
-  90 minutes on 2. Its last run took 3,280 s on 8 cores that other work
-  shared and 14,437 s of processor time, about 120 minutes on two cores
-  (Run times of CI). Every default-build test spends about 25,000 cycles
+  90 minutes on 2. Its last run took 3,411 s with four jobs on a machine
+  that other work shared, and the run before it 3,280 s on 8 shared cores
+  and 14,437 s of processor time, about 120 minutes on two cores (Run times
+  of CI). This revision adds eight tests of random and crafted lines and
+  eight of failed operations in one line's order. Every default-build test spends about 25,000 cycles
   bringing up its keys, tables and pages through the engine's own commands,
   and the longest tests drive the traffic that their checks need.
-- ``ang_tracker`` does not pass layout. Its latest layout, on the tracker RTL of
-  ``7d96ef9`` and the layout scripts of this revision (``doc/layout.rst``,
-  Layout of ang_tracker), routes every net
-  with no router DRC or antenna violation and meets every reset check
-  (25,750 reset pins, recovery +77.3 ps and removal +430.4 ps at ``WC``),
-  but misses setup at ``WC`` by -224.7 ps and hold at ``BC`` by -8.4 ps,
-  with 469,713 cells after synthesis, 712,884 after layout and 63 macros.
-  It comes from a flow resumed at the detailed route, after the V4 strip
-  behind the tiles' pin edges was added to the globally routed design of a
-  ``make pnr-ang_tracker`` run that the strip had not yet been part of, so
-  no single call of the target has given these figures. The worst setup
-  paths run from ``rd_line_i`` (-224.7 ps) and ``mac_rsp_i`` (-203.8 ps)
-  into the entries' request registers, from an entry's ``pol_request_q`` to
-  ``pol_req_o`` (-93.2 ps), and from ``lane_result_i`` to ``prot_r_o``
-  (-88.4 ps). The hold miss runs from the lane slot data into a tile of the
-  tag queue at ``BC``, which the layout's repairs at ``WC`` do not see. At
-  global placement the intake arbiter's grant lies about 100 um inside the
-  die among the claim select and the allocation that it drives, with its
-  ports on the left edge, and ``lane_result_i`` still passes a gate near the
-  middle of the die on its way to ``prot_r_o``, so these paths need changes
-  to the RTL, not to the pins.
-  ``make eq-ang_tracker`` on the routed netlist ended without an answer
-  (exit status 2 after 3,602 s), so the layout is not proved equal to its RTL.
-  The tracker of this revision, with the lock-set change, was not laid
-  out. Synthesized alone at the slow corner (``make synth-unit
-  UNIT=ang_tracker``) it meets setup by only +1.8 ps with 495,624 cells,
-  and its worst path runs from the lock set of the user holding register
-  to ``data_rd_req_o``.
+- ``ang_tracker`` does not pass layout, because it misses setup at ``WC``.
+  ``make pnr-ang_tracker`` on the RTL of ``13a8fcf`` (the fully associative
+  lock table) ran in one call, routed every net with no router DRC or
+  antenna violation, met hold at both corners (+69.2 ps at ``WC``, +7.3 ps
+  at ``BC``) and every reset check at all 34,422 reset pins, and met setup
+  at ``BC`` (+77.1 ps), but missed setup at ``WC`` by -237.9 ps, with 529,141
+  cells after synthesis, 837,986 after layout and 63 macros. The worst setup
+  paths run from ``pad_rsp_i`` into the retry registers of the check stage
+  (``u_ops.retry_pending_q``, -237.9 ps) and from ``lane_result_i`` to
+  ``prot_r_o`` (-157.7 ps), port paths whose shares leave too little for
+  the wires across the die, so they need RTL changes (a register behind
+  ``pad_rsp_i`` before the retry decision, and the reorder buffer's select
+  of the lane result placed at the top edge). Synthesized alone at the slow
+  corner (``make synth-unit UNIT=ang_tracker``) the tracker meets setup by
+  +134.8 ps with 529,141 cells. The routed netlist is not yet proved equal
+  to its RTL, because ``make eq-ang_tracker`` on it had not ended at this
+  revision.
 - ``make boundary`` was last run over all units on the RTL of ``965b135``,
   where one listed split missed (``reenc_wr_req_ready_i`` of
   ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
@@ -435,6 +426,17 @@ minutes, so the two-core limit is not met. No full ``make test`` and no CI
 run were made on these revisions. The longest test,
 ``top-sweep-init-first``, spends most of its time in 3,048 counter-mode
 writes that bring 24 lines to minor 127 before the races begin.
+
+The run of ``12f6293`` passed 250 tests with the two listed tests failing
+(``tree-mac-fill-hold`` and ``top-block-mac-fill``), elab, 29 killed
+mutants with one waived, all 36 proofs and all 24 simulator runs of the
+formal properties. It ran with four jobs (``CI_JOBS=4``) beside the
+tracker's layout and equivalence check, a load average of 10 to 13, and its
+steps took 127 s (lint), 3,043 s (tests), 8 s (elab), 142 s (mutants) and
+91 s (proofs), 3,411 s in all, so it does not show the time of a run on
+eight free cores. No two-core run was made on this revision. Later commits
+change documents and take ``top-capped-turns``, which passed in that run,
+off the known failures.
 
 The run of ``a9a5273`` passed 231 tests with the five listed tests
 failing (``tree-mac-fill-hold``, ``top-block-mac-fill``,

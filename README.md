@@ -193,18 +193,15 @@ was proved equal to its RTL with `make eq-<unit>`.
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
 an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
-Its latest layout, on the tracker RTL of `7d96ef9` (before the lock-set
-change of this revision) with the line intake ports on the left edge and a
-V4 strip behind the pin edge of each register file tile, routes every net
-with no router DRC or antenna violation and meets every reset check, but
-misses setup by -224.7 ps at the slow corner (from the line intake into the
-entries' request registers) and hold by -8.4 ps at the fast one. It comes
-from a flow resumed at the detailed route, so no single `make
-pnr-ang_tracker` call gave these figures, and `make eq-ang_tracker` ended
-without an answer after 3,602 s. The tracker of this revision was not laid
-out. Synthesized alone at the slow corner (`make synth-unit
-UNIT=ang_tracker`), it meets setup by +1.8 ps with 495,624 cells
-(`doc/layout.rst`, Layout of ang_tracker; `doc/known_issues.rst`).
+`make pnr-ang_tracker` on the RTL of `13a8fcf` (the fully associative lock
+table), in one call, routes every net with no router DRC or antenna
+violation, meets hold at both corners (+69.2 ps at WC, +7.3 ps at BC), every
+reset check and setup at BC (+77.1 ps), but misses setup at WC by -237.9 ps
+(from `pad_rsp_i` into the check stage's retry registers), with 837,986
+cells after layout. Its routed netlist is not yet proved equal to its RTL.
+Synthesized alone at the slow corner (`make synth-unit UNIT=ang_tracker`),
+the tracker meets setup by +134.8 ps with 529,141 cells (`doc/layout.rst`,
+Layout of ang_tracker; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
 on the RTL of `965b135`, before this revision's tracker, memory port and
