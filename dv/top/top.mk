@@ -128,13 +128,13 @@ TOP_TREE_SMALL += stride-pressure:stride_pressure:1 stride-fail-pressure:stride_
 TOP_MINIMAL_ONLY += stride-pressure:stride_pressure:1
 TOP_BASE += full-in-flight:full_in_flight:1
 
-# requests that meet on one line, and on one ID, while the line-lock sets
-# are full, on XTS pages and on counter pages with a sweep running
+# requests that meet on one line, and on one ID, while many line locks are
+# held, on XTS pages and on counter pages with a sweep running
 TOP_BASE += lock-order:lock_order:1
 TOP_TREE += lock-order-counter:lock_order_counter:1
 
-# XTS streams at random lines and at lines of one line-lock set, and full
-# pools on lines of one set
+# XTS streams at random lines and at lines that share one set index, and
+# full pools on lines of one set index
 TOP_BASE += random-line-writes:random_line_writes:1 random-line-reads:random_line_reads:1 \
   one-set-in-flight:one_set_in_flight:1 one-set-stream:one_set_stream:1
 

@@ -1,9 +1,9 @@
-// order of requests that meet on one line while the line-lock sets are full
+// order of requests that meet on one line while many line locks are held
 
-// Traffic goes to a few line offsets of many pages, so that it lands in
-// two lock sets. It comes in clusters of two to six requests to one line,
-// from one ID or from several, and in runs that step over the pages at a
-// 2 KiB or 4 KiB stride. A few hot lines take a large share of the clusters.
+// Traffic goes to a few line offsets of many pages, which a lock table
+// indexed by line bits would put into two sets. It comes in clusters of two
+// to six requests to one line, from one ID or from several, and in runs that
+// step over the pages at a 2 KiB or 4 KiB stride. A few hot lines take a large share of the clusters.
 localparam int OrderIds = 16;
 localparam int OrderGenerators = 4;
 localparam int OrderRequests = 300;

@@ -629,10 +629,10 @@ task lock_stream(string label, bit write, int lines, int rounds, bit strided);
   wait_idle();
   if (write) rate = real'(port.w_beats) / real'(port.last_w - port.first_w + 1);
   else rate = real'(port.r_beats) / real'(port.last_r - port.first_r + 1);
-  $display("measure: lock sets, %s %0.3f beats per cycle over %0d beats (target at least %0.2f)",
+  $display("measure: lock stride, %s %0.3f beats per cycle over %0d beats (target at least %0.2f)",
            label, rate, write ? port.w_beats : port.r_beats, LockRate);
   if (rate < LockRate) begin
-    report.fail($sformatf("lock sets, %s: %0.3f beats per cycle, target %0.2f", label, rate,
+    report.fail($sformatf("lock stride, %s: %0.3f beats per cycle, target %0.2f", label, rate,
                           LockRate));
   end
 endtask
@@ -642,7 +642,7 @@ task lock_reads_in_flight();
   ang_axi_txn txn;
   longint start;
   string what;
-  what = "lock sets, 64 reads of line 0 held by memory";
+  what = "lock stride, 64 reads of line 0 held by memory";
   lock_watched.delete();
   lock_ar_seen = 0;
   for (int page = 0; page < LockPages; page++) begin
@@ -677,7 +677,7 @@ task lock_writes_held();
   longint start;
   int open;
   string what;
-  what = "lock sets, reads beside 32 writes held by memory";
+  what = "lock stride, reads beside 32 writes held by memory";
   lock_watched.delete();
   lock_aw_seen = 0;
   for (int page = 0; page < 4; page++) begin
@@ -757,8 +757,8 @@ task test_lock_stride();
   lock_stream("one-line writes in address order", 1'b1, 1, 8, 1'b0);
   lock_reads_in_flight();
   lock_writes_held();
-  check_log("lock sets");
-  check_image("lock sets");
+  check_log("lock stride");
+  check_image("lock stride");
 endtask
 
 task run_progress3_case(string name, output bit found);
