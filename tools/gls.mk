@@ -2,7 +2,7 @@
 
 SYNTH_DIR = $(BUILD_DIR)/synth
 synth_netlist = $(SYNTH_DIR)/ang_top_$(1).v
-SYNTH_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/ang.sdc
+SYNTH_SOURCES := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) syn/ang.sdc tools/synth_top.sdc
 
 .PHONY: synth $(addprefix synth-,$(BUILDS))
 
@@ -16,7 +16,7 @@ $(SYNTH_DIR)/ang_top_%.v: $(SYNTH_SOURCES)
 	@echo "synthesis: ang_top $*"
 	@rm -f $@
 	@start=$$(date +%s); \
-	  $(call syn_run,ang_top,$(TOP_FILES),$(params_$*),$@.tmp) > $(SYNTH_DIR)/ang_top_$*.log 2>&1 \
+	  $(call syn_run,ang_top,$(TOP_FILES),$(params_$*),$@.tmp,tools/synth_top.sdc) > $(SYNTH_DIR)/ang_top_$*.log 2>&1 \
 	    || { tail -n 20 $(SYNTH_DIR)/ang_top_$*.log; exit 1; }; \
 	  echo "synthesis_s $$(( $$(date +%s) - start ))" > $(SYNTH_DIR)/ang_top_$*.time
 	@mv $@.tmp.stat $@.stat

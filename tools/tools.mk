@@ -46,10 +46,10 @@ MACRO_LIBS := $(foreach macro,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYN_THREADS ?= 4
 SYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
 
-# $(call syn_run,TOP,FILELIST,PARAMETERS,NETLIST)
+# $(call syn_run,TOP,FILELIST,PARAMETERS,NETLIST[,SDC])
 # the run record makes an sdc command that fails end the run with an error
 # arrays over 4096 bits map to the register-file and SRAM macros, listed last
-syn_run = $(SYN_BIN) --run-record $(4).run.json --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(SYN_DONT_USE) --sdc syn/ang.sdc --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(3) -f $(2) -o $(4) --stat $(4).stat
+syn_run = $(SYN_BIN) --run-record $(4).run.json --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(SYN_DONT_USE) --sdc $(or $(5),syn/ang.sdc) --sdc-dir syn --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(3) -f $(2) -o $(4) --stat $(4).stat
 
 # $(call sta_run,NETLIST,TOP,REPORT,LIBS[,SCRIPT])
 STA_BIN ?= sta
