@@ -18,18 +18,24 @@ build. Synthesis reads ``rtl/ang_top.f`` with ``ANG_SYNTHESIS`` and
 arrays over 4,096 bits on the platform's register-file and SRAM macros, and
 takes its constraints from ``syn/ang.sdc`` (2,353 ps, 425 MHz). Static
 timing of the netlist at the same corner then gives the worst setup and hold
-slack.
+slack, the recovery and removal slack at every reset pin, and the setup and
+hold slack of the paths on which the release of ``rst_ni`` passes through
+logic. It also counts the reset pins that ``rst_ni`` reaches and those that
+have a recovery check.
 
 Outputs go to ``$(BUILD_DIR)/synth``: the netlist ``ang_top_<build>.v`` with
 its cell statistics, the synthesis and timing logs, the timing report
 ``ang_top_<build>.timing`` and a short summary ``ang_top_<build>.summary``.
-Each step reruns only when its inputs change, and the target fails when
-either step fails.
+Each step reruns only when its inputs change. The target fails when either
+step fails, and the timing step fails when a recovery, removal or release
+check misses or a reset pin is left untimed. The builds run one after the
+other, so a failed default build leaves the minimal build unsynthesized
+(``make synth-minimal`` runs it alone).
 
-Timing before layout has no wires and an ideal clock, so both slacks are
-estimates. Hold is repaired after the clock tree in layout. The summary
-rounds slack to whole picoseconds, and the timing report gives it to
-hundredths.
+Timing before layout has no wires and an ideal clock, so every slack is an
+estimate. Hold is repaired after the clock tree in layout, and the reset net
+is buffered there. The summary gives slack to tenths of a picosecond, and the
+timing report gives it to hundredths.
 
 Netlist simulation
 ------------------
@@ -100,53 +106,86 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured by ``make synth`` and ``make gls`` on
-revision ``6738abe``, whose RTL is that of ``377e1a6``, with the unit port
-readies from registers, the tree's request holding registers and the
-walk-slot token turn. The machine ran layouts beside them for part of the
-time.
+The figures below were measured on revision ``3db98c8``, with the fully
+associative line-lock table of the tracker, by ``make synth SYN_THREADS=2``,
+``make synth-minimal SYN_THREADS=2`` and ``make gls JOBS=2``. The machine ran
+equivalence checks and other synthesis runs beside them. Slack is in ps.
 
-======================  ================  ================
-``make synth``          default           minimal
-======================  ================  ================
-cells                   1,169,131         732,883
-registers               162,222           94,428
-area (um2)              199,044.1         113,043.9
-setup worst slack       +252 ps           +172 ps
-hold worst slack        -0 ps (rounded)   +5 ps
-synthesis run time      442 s             109 s
-======================  ================  ================
+``make synth`` failed on the default build, in the timing step. Synthesis
+placed one ``BUFx8`` between ``rst_ni`` and all 56,928 reset pins of the
+default top. In the minimal top and in every unit netlist of
+``make boundary`` on the same revision the reset pins are wired straight to
+the port and the net is left to layout, and the default top of ``965b135``
+gave the recovery slack of such a net (+1,609.6 ps). Static timing sees the
+full load on that one buffer (34,889 ps) and misses recovery and the release
+paths by about 45 and 43 ns, so the target stops before the minimal build.
+These misses come from the buffer, not from a logic path. The second column
+gives the default netlist timed again by ``syn/sta.tcl`` with the same
+libraries, after the buffer was taken out and its loads put on ``rst_ni``.
+That timing was run by hand and is no ``make`` target. The minimal build was
+then synthesized by ``make synth-minimal``, which passed.
 
-The worst setup path of the default build runs inside ``ang_tree``, from a
-parked operation's wait register into the MSHR line register, and that of
-the minimal build inside ``ang_tracker``, from the launch choice into the
-commit queue's flight count, which the minimal build's commit of a tag and
-its data write in one cycle lengthened. No path from an ``m_axi`` pin leaves
-``ang_mem``. The only hold violation of the default build, -0.23 ps, runs
-from the pipeline register of the MAC-bank tag row of the 32 KiB metadata
-cache straight into the write-data pin of its macro, and is left to the
-hold repair of layout. The minimal build's worst hold path runs from the pad
-lane's output register into the tracker's tweak macro. Synthesis also
-estimates the slack with wires, the clock tree and port buffers. By that
-estimate the default build meets the clock with 69 ps to spare, on a path
-from the tracker's counter-mode launch into the GHASH product register of
-``ang_mac``, and the minimal build with 87 ps, on a path from the intake's
-holding register into the line-lock candidate. 1,488 register bits of the
-default build and 2,142 of the minimal build became constants.
+=================================  ============  ============  ===========
+``make synth``                     default       default,      minimal
+                                                 buffer out
+=================================  ============  ============  ===========
+cells                              1,265,158     1,265,157     792,769
+registers                          176,083       176,083       102,061
+area (um2)                         211,921.9     211,921.7     120,818.2
+setup worst slack                  -42,556.6     +221.6        +335.9
+hold worst slack                   -0.2          -0.2          +6.1
+recovery worst slack               -45,618.4     +1,609.6      +1,609.6
+removal worst slack                +23,321.3     +24.8         +24.8
+release through logic, setup       -42,556.6     +718.1        +553.6
+release through logic, hold        +116.6        +116.6        +144.6
+reset pins timed                   56,928 of     56,928 of     30,070 of
+                                   56,928        56,928        30,070
+synthesis run time                 383 s         none          100 s
+timing run time                    175 s         153 s         95 s
+=================================  ============  ============  ===========
 
-Every test of ``make gls`` passed. Run times are wall-clock times of one
-test, with up to three tests running side by side.
+Every setup miss of the default netlist starts at ``rst_ni`` and passes the
+buffer. Of the other paths, the latest in the default build runs inside
+``ang_aes``, from the key read index of the long keys into a lane's key
+register (``u_aes.u_lanes.key_q``), and in the minimal build from the
+tracker's lane payload buffer into the lane state of ``ang_aes``. The only
+hold violation of the default build, -0.23 ps, runs from the pipeline
+register of the MAC-bank tag row of the 32 KiB metadata cache straight into
+the write-data pin of its macro, and is left to the hold repair of layout.
+The minimal build's worst hold path runs from the first data key register
+into the data key RAM of ``ang_aes``. Synthesis also estimates the slack
+with wires, the clock tree and port buffers. By that estimate the default
+build meets the clock with 58 ps to spare, on a path from the start
+register of the tracker's counter stage into the GHASH product register of
+``ang_mac``, and the minimal build with 96 ps, from the tracker's MAC queue
+into the same register. 1,436 register bits of the default build and 1,908 of the minimal
+build became constants.
+
+Every test of ``make gls`` passed, on the default netlist above (buffer in)
+and the minimal netlist. Run times are wall-clock times of one test, with
+two tests running side by side, and the whole target took 260 s.
 
 ==============================  ============  ===========
 ``make gls``                    default       minimal
 ==============================  ============  ===========
-``gls-reset-<build>``           pass, 9 s     pass, 6 s
-``gls-bypass-smoke-<build>``    pass, 10 s    pass, 8 s
-``gls-xts-random-<build>``      pass, 188 s   pass, 65 s
+``gls-reset-<build>``           pass, 27 s    pass, 19 s
+``gls-bypass-smoke-<build>``    pass, 35 s    pass, 22 s
+``gls-xts-random-<build>``      pass, 170 s   pass, 43 s
 ==============================  ============  ===========
 
-Each netlist completed the 480 bursts of ``xts_random`` with the same counts
-of ``m_axi`` reads and writes by class as the RTL of its build at the same
-seed. No other top-level case, seed or build (such as the 8 KiB metadata
-cache) has been run on a netlist, and no netlist has been simulated with
-cell or wire delays.
+``make gls`` does not compare request counts itself, so the RTL of each
+build ran the same case and seed (``make test-top-xts-random
+test-top-xts-random-minimal``). Each netlist completed the 480 bursts of
+``xts_random`` with the same counts of ``m_axi`` reads and writes by class
+as the RTL of its build.
+
+======================  =====================  =====================
+``xts_random``, seed 1  AR by class            AW by class
+======================  =====================  =====================
+default, RTL and gates  81, 925, 160, 0        84, 1,871, 0, 0
+minimal, RTL and gates  87, 1,007, 209, 0      72, 892, 333, 0
+======================  =====================  =====================
+
+No other top-level case, seed or build (such as the 8 KiB metadata cache)
+has been run on a netlist, and no netlist has been simulated with cell or
+wire delays.
