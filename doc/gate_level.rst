@@ -106,71 +106,55 @@ does not cover them. The synthesis log counts them.
 Results
 -------
 
-The figures below were measured on revision ``3db98c8``, with the fully
-associative line-lock table of the tracker, by ``make synth SYN_THREADS=2``,
-``make synth-minimal SYN_THREADS=2`` and ``make gls JOBS=2``. The machine ran
-equivalence checks and other synthesis runs beside them. Slack is in ps.
+The figures below were measured on the RTL of revision ``3db98c8``, with
+the fully associative line-lock table of the tracker, by ``make
+synth-default SYN_THREADS=3``, ``make synth-minimal SYN_THREADS=3`` and
+``make gls JOBS=3``, with the synthesis script that keeps ``rst_ni`` free
+of buffers (``tools/README.rst``). The machine ran an equivalence check
+beside them. Slack is in ps.
 
-``make synth`` failed on the default build, in the timing step. Synthesis
-placed one ``BUFx8`` between ``rst_ni`` and all 56,928 reset pins of the
-default top. In the minimal top and in every unit netlist of
-``make boundary`` on the same revision the reset pins are wired straight to
-the port and the net is left to layout, and the default top of ``965b135``
-gave the recovery slack of such a net (+1,609.6 ps). Static timing sees the
-full load on that one buffer (34,889 ps) and misses recovery and the release
-paths by about 45 and 43 ns, so the target stops before the minimal build.
-These misses come from the buffer, not from a logic path. The second column
-gives the default netlist timed again by ``syn/sta.tcl`` with the same
-libraries, after the buffer was taken out and its loads put on ``rst_ni``.
-That timing was run by hand and is no ``make`` target. The minimal build was
-then synthesized by ``make synth-minimal``, which passed.
+=================================  ============  ===========
+``make synth``                     default       minimal
+=================================  ============  ===========
+cells                              1,264,138     792,769
+registers                          176,083       102,061
+area (um2)                         211,828.1     120,818.2
+setup worst slack                  +287.8        +335.9
+hold worst slack                   -0.2          +6.1
+recovery worst slack               +1,609.6      +1,609.6
+removal worst slack                +24.8         +24.8
+release through logic, setup       +699.9        +553.6
+release through logic, hold        +101.3        +144.6
+reset pins timed                   56,928 of     30,070 of
+                                   56,928        30,070
+synthesis run time                 331 s         80 s
+=================================  ============  ===========
 
-=================================  ============  ============  ===========
-``make synth``                     default       default,      minimal
-                                                 buffer out
-=================================  ============  ============  ===========
-cells                              1,265,158     1,265,157     792,769
-registers                          176,083       176,083       102,061
-area (um2)                         211,921.9     211,921.7     120,818.2
-setup worst slack                  -42,556.6     +221.6        +335.9
-hold worst slack                   -0.2          -0.2          +6.1
-recovery worst slack               -45,618.4     +1,609.6      +1,609.6
-removal worst slack                +23,321.3     +24.8         +24.8
-release through logic, setup       -42,556.6     +718.1        +553.6
-release through logic, hold        +116.6        +116.6        +144.6
-reset pins timed                   56,928 of     56,928 of     30,070 of
-                                   56,928        56,928        30,070
-synthesis run time                 383 s         none          100 s
-timing run time                    175 s         153 s         95 s
-=================================  ============  ============  ===========
-
-Every setup miss of the default netlist starts at ``rst_ni`` and passes the
-buffer. Of the other paths, the latest in the default build runs inside
-``ang_aes``, from the key read index of the long keys into a lane's key
-register (``u_aes.u_lanes.key_q``), and in the minimal build from the
-tracker's lane payload buffer into the lane state of ``ang_aes``. The only
+Without that setting synthesis put one ``BUFx8`` between ``rst_ni`` and all
+56,928 reset pins of the default top, and the timing step then missed
+recovery and the release paths by about 45 ns on that buffer's load, while
+the minimal top and every unit netlist kept the net unbuffered. The only
 hold violation of the default build, -0.23 ps, runs from the pipeline
 register of the MAC-bank tag row of the 32 KiB metadata cache straight into
 the write-data pin of its macro, and is left to the hold repair of layout.
 The minimal build's worst hold path runs from the first data key register
 into the data key RAM of ``ang_aes``. Synthesis also estimates the slack
 with wires, the clock tree and port buffers. By that estimate the default
-build meets the clock with 58 ps to spare, on a path from the start
+build meets the clock with 80 ps to spare, on a path from the start
 register of the tracker's counter stage into the GHASH product register of
 ``ang_mac``, and the minimal build with 96 ps, from the tracker's MAC queue
-into the same register. 1,436 register bits of the default build and 1,908 of the minimal
-build became constants.
+into the same register. 1,433 register bits of the default build and 1,908
+of the minimal build became constants.
 
-Every test of ``make gls`` passed, on the default netlist above (buffer in)
-and the minimal netlist. Run times are wall-clock times of one test, with
-two tests running side by side, and the whole target took 260 s.
+Every test of ``make gls`` passed on these netlists. Run times are
+wall-clock times of one test, with up to three tests running side by side.
 
 ==============================  ============  ===========
 ``make gls``                    default       minimal
 ==============================  ============  ===========
-``gls-reset-<build>``           pass, 27 s    pass, 19 s
-``gls-bypass-smoke-<build>``    pass, 35 s    pass, 22 s
-``gls-xts-random-<build>``      pass, 170 s   pass, 43 s
+``gls-reset-<build>``           pass, 37 s    pass, 16 s
+``gls-bypass-smoke-<build>``    pass, 45 s    pass, 20 s
+``gls-xts-random-<build>``      pass, 200 s   pass, 39 s
 ==============================  ============  ===========
 
 ``make gls`` does not compare request counts itself, so the RTL of each
