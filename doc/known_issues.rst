@@ -35,16 +35,8 @@ Open items
   +134.8 ps with 529,141 cells. The routed netlist is not yet proved equal
   to its RTL, because ``make eq-ang_tracker`` on it had not ended at this
   revision.
-- ``make boundary`` was last run over all units on the RTL of ``965b135``,
-  where one listed split missed (``reenc_wr_req_ready_i`` of
-  ``ang_tracker`` into the sweep store's pick mask, -74 ps). It was run again
-  for ``ang_front``, ``ang_aes`` and ``ang_regs`` (revision ``ac628d9``),
-  which met every split. ``make boundary-ang_tracker`` met every split on
-  the tracker of ``74bd4e3`` under the present shares (least +83 ps, line
-  intake) and on the tracker of ``be6dcf8`` under the shares before the
-  read data split moved to 70 % for ``ang_aes`` (least +153 ps, +162 ps at
-  ``reenc_wr_req_ready_i``). The tracker of this revision was not run by
-  ``make boundary-ang_tracker``, and the other units were not run again. Hold across a
+- ``make boundary`` over the ten units on the RTL of ``3db98c8`` met every
+  split and every reset check (least +64 ps in ``ang_mem``). Hold across a
   unit boundary has no budget, and the check times without wires.
   ``pad_req_ready_o`` of ``ang_aes`` stays combinational through the pad
   lane's crypto share in the top, because the requesters count on the fixed

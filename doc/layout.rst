@@ -691,41 +691,36 @@ Reset release
 -------------
 
 Every figure of this section was measured on the RTL of revision
-``965b135`` with the constraints and scripts of revision ``40982e9``, which
-time the release of ``rst_ni``. Slack is in ps.
+``3db98c8``, with the fully associative line-lock table of the tracker.
+Slack is in ps.
 
 Synthesized and timed at the slow corner (``make synth-default``,
-``SYN_THREADS=2``), the default top has 1,171,110 cells and 45,864 reset
+``SYN_THREADS=3``), the default top has 1,264,138 cells and 56,928 reset
 pins, every one of them timed. The reset net is ideal there, so the recovery
 slack is the time left for the buffers that layout adds to it.
 
 ==============================  =======
 check                           slack
 ==============================  =======
-setup                           +238.4
+setup                           +287.8
 hold                            -0.2
 recovery                        +1609.6
 removal                         +24.8
-release through logic, setup    +666.5
-release through logic, hold     +114.4
+release through logic, setup    +699.9
+release through logic, hold     +101.3
 ==============================  =======
 
-``make synth-minimal`` gives the minimal build 732,612 cells and 24,676
-reset pins, all timed, with +263.4 ps setup, +8.5 ps hold, +1,609.6 ps
-recovery, +24.8 ps removal and +657.6 ps and +151.4 ps on the release paths.
+``make synth-minimal`` gives the minimal build 792,769 cells and 30,070
+reset pins, all timed, with +335.9 ps setup, +6.1 ps hold, +1,609.6 ps
+recovery, +24.8 ps removal and +553.6 ps and +144.6 ps on the release paths.
 
-The latest release path runs from ``rst_ni`` through the write ready of
-``ang_front`` into its write credit counter (``u_front.w_credit_q``). The
-hold path runs from a tag row register of the MAC bank of the 32 KiB
+The hold path runs from a tag row register of the MAC bank of the 32 KiB
 metadata cache into its macro (``u_mac_bank.tag_row4_q``) and does not
-involve the reset. ``make boundary-<unit>`` for the units below but
-``ang_mcache`` found no port path over budget and no missed reset check.
-
+involve the reset. ``make boundary`` on the same RTL found no port path over
+budget and no missed reset check in any of the ten units.
 ``ang_tracker`` meets every reset check of ``make boundary-ang_tracker``
-with the reset net ideal (23,351 reset pins, recovery +1,609.6 ps, removal
-+24.8 ps, no release path through logic). The same run misses its listed
-split of the memory request at ``reenc_wr_req_ready_i`` by 74 ps, as given
-in Unit boundaries.
+with the reset net ideal (34,422 reset pins, recovery +1,609.6 ps, removal
++24.8 ps, no release path through logic).
 
 Layouts of every unit but the tracker
 -------------------------------------

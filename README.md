@@ -204,28 +204,24 @@ the tracker meets setup by +134.8 ps with 529,141 cells (`doc/layout.rst`,
 Layout of ang_tracker; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
-on the RTL of `965b135`, before this revision's tracker, memory port and
-register changes, with the reset release timed, the default build has
-1,171,110 cells with +238.4 ps setup slack, a hold slack of -0.2 ps,
-recovery +1,609.6 ps and removal +24.8 ps, and the minimal build 732,612
-cells with +263.4 ps setup and +8.5 ps hold slack. `make synth` was not run
-on this revision's RTL. The
-hold path runs from the MAC-bank tag row register of the 32 KiB cache into
-its macro's write-data pin and is left to the hold repair of layout, where
-the 8 KiB build of the same unit met hold. Both netlists pass `make gls`
-(reset from unknown state, `bypass_smoke` and `xts_random`, whose counts of
-`m_axi` requests by class equal those of the RTL at the same seed),
-`doc/gate_level.rst`. `make gls` was last run on an earlier revision.
+on the RTL of `3db98c8` (this revision's RTL), with the reset release timed,
+the default build has 1,264,138 cells with +287.8 ps setup slack, a hold
+slack of -0.2 ps, recovery +1,609.6 ps and removal +24.8 ps, and the minimal
+build 792,769 cells with +335.9 ps setup and +6.1 ps hold slack. The hold
+path runs from the MAC-bank tag row register of the 32 KiB cache into its
+macro's write-data pin and is left to the hold repair of layout, where the
+8 KiB build of the same unit met hold. Both netlists pass `make gls` (reset
+from unknown state, `bypass_smoke` and `xts_random`, whose counts of `m_axi`
+requests by class equal those of the RTL at the same seed),
+`doc/gate_level.rst`.
 
-`make boundary-pins` passed on the synthesized default top of an earlier
-revision: no input pin of the block reaches a unit other than the one that
-owns its port (1,340 input bits; only APB select, enable and write reach
-`apb_pready_o` and `apb_pslverr_o`, pin to pin inside `ang_regs`). The unit
-readies that missed their boundary budgets now come from registers, or
-their paths have listed splits. `make boundary` over the units, on the RTL
-of `965b135` with the reset release timed, found no unlisted path and no
-missed reset check, but failed on one listed split: a memory request ready
-of `ang_tracker` missed its share by 74 ps (`doc/known_issues.rst`).
+`make boundary-pins` passed on the synthesized default top of `3db98c8`: no
+input pin of the block reaches a unit other than the one that owns its port
+(1,340 input bits; only APB select, enable and write reach `apb_pready_o`
+and `apb_pslverr_o`, pin to pin inside `ang_regs`). `make boundary` over the
+ten units on the same RTL found no path over its budget, listed or not, and
+no missed reset check. The least margin is +64 ps (`ang_mem`, write
+response), and +135 ps in `ang_tracker` (line intake).
 
 Line and branch coverage was measured in full with `make coverage` on the
 RTL of revision `7df6522`, in three Verilator builds and 122 runs. Every run
