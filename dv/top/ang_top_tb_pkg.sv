@@ -1710,6 +1710,7 @@ package ang_top_tb_pkg;
           if (!found) run_lock_order_case(name, found);
           if (!found) run_line_spread_case(name, found);
           if (!found) run_lock_chain_case(name, found);
+          if (!found) run_write_cap_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -4035,6 +4036,7 @@ package ang_top_tb_pkg;
     `include "tests/ang_top_lock_order_tests.svh"
     `include "tests/ang_top_line_spread_tests.svh"
     `include "tests/ang_top_lock_chain_tests.svh"
+    `include "tests/ang_top_write_cap_tests.svh"
   endclass
 
 endpackage

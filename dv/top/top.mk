@@ -144,6 +144,9 @@ TOP_BASE += failed-write-in-order:failed_write_in_order:1 \
   refused-read-in-order:refused_read_in_order:1 failed-write-reuse:failed_write_reuse:1 \
   refused-read-reuse:refused_read_reuse:1
 
+# more one-line writes held in memory than the line locks let user writes hold
+TOP_BASE += write-cap:write_cap:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
