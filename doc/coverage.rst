@@ -148,7 +148,7 @@ The points in the table below are reached by cases of ``TOP_TREE_SMALL``,
 which run in the small-cache build only, so the two shipped builds need not
 hit them.
 The table holds the points that the two shipped builds of revision
-``d2556bc`` did not hit (see Results). The report judges a listed point over
+``06fb348`` did not hit (see Results). The report judges a listed point over
 all three builds, so it prints each of these points as listed but hit
 whenever the small-cache build reaches it, as it did on revision
 ``7df6522``. A row is removed once a case of a shipped build reaches its
@@ -435,20 +435,15 @@ pinned.
 Results
 -------
 
-``nice -n 19 make BUILD_DIR=build coverage COV_JOBS=3`` was started on the
-RTL of revision ``d2556bc``. Its builds took 1,128 s (``default``, 147 s of
-it in Verilator's own passes) and 789 s (``minimal``, 121 s) of wall time
-on the shared machine, at a load of about 20. The target was then stopped
-before the small-cache build, and the 90 runs of the two shipped builds
-were made first over three jobs with ``COV_NO_BUILD=1``. They all passed in
-2,962 s. ``make coverage`` was then started again for the small-cache build
-and its 36 runs, and ``make coverage-report`` was called by hand on the
-runs of the two shipped builds. The figures below come from that report, so
-the default build is judged here without the small-cache runs, which count
-towards it in a full pass. The small-cache runs had not finished when these
-figures were written. Four runs are left out as known failures
-(``top-full-in-flight-minimal``, ``top-block-mac-fill``,
-``top-capped-turns`` and, in no build's list, ``top-full-in-flight``).
+``nice -n 15 make coverage COV_BUILDS="default minimal" COV_JOBS=2
+COV_RUN_JOBS=3 COV_PARALLEL_BUILDS=2`` was run on the RTL of revision
+``06fb348``, with the fully associative line-lock table, on a machine that
+ran two equivalence checks beside it. Its builds took 596 s (``default``)
+and 444 s (``minimal``), and its 99 runs all passed. The run of
+``test-top-write-cap-minimal`` was added from a coverage build of the same
+RTL, and ``make coverage-report`` then read all 100 runs. The small-cache
+build was not built or run, so the default build is judged here without
+its runs. No run is left out as a known failure.
 
 .. list-table:: Lines and branches hit in each shipped build, after exclusions
    :header-rows: 1
@@ -458,22 +453,21 @@ figures were written. Four runs are left out as known failures
      - Lines
      - Branches
    * - ``default``, without the small-cache runs
-     - 96.9 % (3087/3185)
-     - 93.5 % (2603/2783)
+     - 96.7 % (3066/3169)
+     - 93.2 % (2576/2764)
    * - ``minimal``, with its own exclusions
-     - 99.8 % (1684/1688)
-     - 98.3 % (1602/1630)
+     - 99.5 % (1667/1676)
+     - 97.8 % (1577/1612)
    * - ``minimal``, ``exclusions.txt`` only
-     - 97.5 % (1684/1728)
-     - 92.3 % (1602/1735)
+     - 97.4 % (1667/1712)
+     - 91.9 % (1577/1716)
 
 Both shipped builds meet the target, and no row of
 ``exclusions_minimal.txt`` takes in a point that the minimal build hit.
-Of the 40 cover points, 32 were hit by the two shipped builds. The other
-eight are those of the table under Cover points, which the small-cache
-cases reach. ``command_queue_full`` and ``logged_meta_read`` were hit by
-the minimal build only, and ``logged_uninitialized`` by the default build
-only.
+Of the 48 cover points, 40 were hit by the two shipped builds, among them
+the eight of the line-lock table (``lock_write_cap`` only by
+``test-top-write-cap-minimal``). The other eight are those of the table
+under Cover points, which the small-cache cases reach.
 
 .. list-table:: Lines and branches hit in the two shipped builds together, after exclusions
    :header-rows: 1
@@ -516,16 +510,17 @@ only.
      - 100.0 % (8/8)
      - 100.0 % (24/24)
    * - ``rtl/tracker``
-     - 100.0 % (921/921)
-     - 98.5 % (874/887)
+     - 99.4 % (900/905)
+     - 97.8 % (849/868)
    * - ``rtl/tree``
      - 94.6 % (1202/1270)
-     - 89.0 % (739/830)
+     - 88.9 % (738/830)
    * - total
-     - 97.7 % (3112/3185)
-     - 95.4 % (2655/2783)
+     - 97.5 % (3091/3169)
+     - 95.1 % (2629/2764)
 
-The default build misses 98 lines and 180 branches. By unit, ``rtl/tree``
+The default build misses 103 lines and 188 branches. The sorting below was
+made on revision ``d2556bc``, where it missed 98 and 180. By unit, then, ``rtl/tree``
 holds 68 of the lines and 91 of the branches, ``rtl/regs`` 15 and 24,
 ``rtl/tracker`` 13 and 45, ``rtl/mcache`` 2 and 12, ``rtl/policy`` none and
 6, and ``rtl/common`` and ``rtl/mem`` one branch each. The list was read

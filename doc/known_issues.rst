@@ -84,12 +84,12 @@ Open items
   pipeline model 195 s on a machine with a load average of 9 to 12. Neither
   model holds the intake hold (``ctr_crowded``) or the cap on user-write
   lock entries (``doc/metadata_protocol.rst``).
-- ``make coverage`` on the RTL of revision ``d2556bc`` has figures for the
-  two shipped builds only: 96.9 % of lines and 93.5 % of branches in the
-  default build without the small-cache runs, and 99.8 % and 98.3 % in the
-  minimal build with its own exclusions. Its small-cache runs had not
-  finished when the figures were written, so the eight cover points that
-  only those cases reach were not measured on this revision.
+- ``make coverage`` on the RTL of revision ``06fb348`` has figures for the
+  two shipped builds only: 96.7 % of lines and 93.2 % of branches in the
+  default build without the small-cache runs, and 99.5 % and 97.8 % in the
+  minimal build with its own exclusions. The small-cache build was not run,
+  so the eight cover points that only its cases reach were not measured on
+  this revision.
 - The default build misses lines and branches on paths that a test could
   reach and no case drives, among them the commit-queue claim of the
   AES-128 turn in ``ang_tracker_launch``, the tree tops of the larger

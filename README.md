@@ -237,10 +237,12 @@ passed, and three known failures were left out.
 All 40 cover points were hit, 8 of them only by cases of the 8 KiB cache
 build (Coverage, Results).
 
-On the RTL of this revision (`d2556bc`) the two shipped builds measured
-96.9 % of lines and 93.5 % of branches in the default build, without the
-runs of the 8 KiB cache build, which had not finished, and 99.8 % and
-98.3 % in the minimal build with its own exclusions.
+On the RTL of this revision (`06fb348`) the two shipped builds measured
+96.7 % of lines and 93.2 % of branches in the default build, without the
+runs of the 8 KiB cache build, which were not made, and 99.5 % and 97.8 %
+in the minimal build with its own exclusions. 40 of the 48 cover points
+were hit, the other 8 being those that only the 8 KiB cache cases reach
+(`make coverage`, Coverage, Results).
 
 ## Known issues
 
