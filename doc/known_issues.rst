@@ -230,8 +230,13 @@ Open items
   their own entries are free. With the 60-cycle memory model a write stream
   holds about 90 entries, so no target is affected, but with a memory
   latency past about 130 cycles a full-rate write stream reaches the cap and
-  the reads of other initiators then wait about one B latency at a time. A
-  separate holding register for reads would let them pass.
+  the reads of other initiators then wait about one B latency at a time.
+  With every B held, ``test-top-write-cap`` (also ``-minimal``) has 125
+  writes taken on ``s_axi``, 96 of them at ``m_axi``, and of 64 reads sent
+  behind them 4 taken and none at ``m_axi`` until the Bs return. The
+  specification allows this, because it promises reads beside 32 writes
+  in flight, not beside more. A separate holding register for reads would
+  let them pass.
 - Under MAC-line write-back pressure with 300-cycle memory, the slowest
   request takes 14,479 cycles in ``test-top-mac-wb-pressure`` and 19,177 in
   ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
