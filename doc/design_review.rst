@@ -1208,7 +1208,8 @@ or says that none does yet.
      - None. No target is set at that latency, and with the 60-cycle memory
        model a write stream holds about 90 entries. A holding register for
        reads of its own would let them pass (known issues).
-     - none
+     - ``test-top-write-cap`` (also ``-minimal``) reaches the cap and
+       measures the reads held behind it
    * - 85
      - The metadata protocol rules and the pipeline model described lock
        sets and reserved ways, so the chained table was not model-checked.
