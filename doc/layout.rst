@@ -1481,29 +1481,27 @@ Layout of ang_tracker
 ---------------------
 
 ``make pnr-ang_tracker PNR_THREADS=4`` was run on the RTL of revision
-``0105e1d``, with the lock-set change, and the layout scripts described
-above, in one call from synthesis to the summary. Synthesis gave 495,624
-cells. The detailed route ended with no violation, the hold repair on the
-routed wires found 19 ends below zero at ``BC``, the worst -4.6 ps into
-column 9 of the tag queue's tiles, and added 1,372 hold buffers. The nets
-it changed were routed again with no violation left, so no faulty net had
-to be routed again. The run took 2,709 s of wall time on a machine shared
-with other jobs, 573 s of it in the routing step, of which 147 s went to the
-extraction, the hold repair and the second route.
+``13a8fcf``, with the fully associative line-lock table, and the layout
+scripts described above, in one call from synthesis to the summary.
+Synthesis gave 529,141 cells. The detailed route ended with no violation,
+the hold repair on the routed wires found 16 ends below zero and added
+1,619 hold buffers, and the nets it changed were routed again with no
+violation left. The run took 3,715 s of wall time on a machine shared with
+a CI run and an equivalence check, 581 s of it in the routing step.
 
 =============================  ===========  ===========
 check                          ``WC``       ``BC``
 =============================  ===========  ===========
-setup (ps)                     -272.6       +50.9
-hold (ps)                      +71.2        +5.7
-recovery (ps)                  +249.7       +925.6
-removal (ps)                   +346.4       +191.5
-latency of ``clk`` (ps)        453.6/525.0  286.4/332.1
+setup (ps)                     -237.9       +77.1
+hold (ps)                      +69.2        +7.3
+recovery (ps)                  +56.9        +747.6
+removal (ps)                   +356.4       +212.0
+latency of ``clk`` (ps)        504.5/596.7  305.3/370.6
 =============================  ===========  ===========
 
 Every net is routed, with no router DRC and no antenna violation, and the
-GDS is written. The layout has 773,526 standard cells after layout and 63
-macros on 112,210 um² of cells and macros. All 32,244 reset pins that
+GDS is written. The layout has 837,986 standard cells after layout and 63
+macros on 118,903 um² of cells and macros. All 34,422 reset pins that
 ``rst_ni`` reaches are timed, and the tracker has no release path through
 logic. Hold is met at both corners, and the tracker fails only setup at
 ``WC``. The report gives the three worst setup paths at ``WC`` of the paths
@@ -1512,15 +1510,25 @@ into registers and of those to output ports:
 ================================================================  ==========
 path                                                              slack (ps)
 ================================================================  ==========
-``rd_line_i`` to an entry's ``ctr_request_q``                     -272.6
-``rd_line_i`` to an entry's ``pol_request_q``                     -269.1
-``rd_line_i`` to an entry's ``ctr_request_q``                     -262.7
-``lane_result_i`` to ``prot_r_o``                                 -214.8
-``u_ops.u_lanes.payload_park_q`` to ``lane_payload_o``            -211.8
-``u_ops.u_lanes.payload_park_q`` to ``lane_payload_o``            -210.7
+``pad_rsp_i`` to ``u_ops.retry_pending_q``                        -237.9
+``pad_rsp_i`` to ``u_ops.retry_pending_q``                        -237.9
+``pad_rsp_i`` to ``u_ops.retry_pass_o``                           -237.3
+``lane_result_i`` to ``prot_r_o``                                 -157.7
+``lane_result_i`` to ``prot_r_o``                                 -144.0
+``lane_result_i`` to ``prot_r_o``                                 -138.6
 ================================================================  ==========
 
-Two earlier calls on the same RTL ended with hold at ``BC`` of -4.6 and
+Both are port paths whose shares leave too little for the wires across the
+die, so closing them needs changes to the RTL: a register behind
+``pad_rsp_i`` before the retry decision of the check stage, and the select
+of the lane result for ``prot_r_o`` placed beside the top edge.
+
+The same call on the tracker RTL of ``0105e1d``, before the lock table
+change, gave setup -272.6 ps at ``WC`` and +50.9 ps at ``BC``, hold +71.2
+and +5.7 ps, 773,526 cells after layout and 32,244 reset pins, in 2,709 s.
+Its worst paths ran from ``rd_line_i`` into the entries' request registers,
+which the registered requests of the lock table change shortened.
+Two earlier calls on the RTL of ``0105e1d`` ended with hold at ``BC`` of -4.6 and
 -4.7 ps on the same ends and with the same setup figures. In the first the
 repair on the routed wires kept none of its changes, and the second timed
 that repair on estimated wires. They took 1,285 s and 1,377 s on a quieter
@@ -1572,9 +1580,7 @@ at ``WC`` and +10.5 ps at ``BC``. The default top is timed with the reset as an 
 of the block to the units, or the tree of the block, which the port budgets
 of Constraints take to deliver the clock within each unit's own spread.
 
-On this revision ``make boundary`` was run for ``ang_front``, ``ang_aes``,
-``ang_regs`` and ``ang_tracker`` only, the units whose RTL or shares
-changed, and not over all units. ``ang_tree`` and ``ang_mcache`` have been
+``ang_tree`` and ``ang_mcache`` have been
 laid out at a cache size of 8 KiB only, not at the default of 32 KiB, where
 the tag rows map to macros as well.
 
