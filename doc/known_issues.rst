@@ -11,8 +11,8 @@ Open items
 ----------
 
 - ``make ci`` is not shown to run within 30 minutes on 8 cores or within
-  90 minutes on 2. Its last run took 3,411 s with four jobs on a machine
-  that other work shared, and the run before it 3,280 s on 8 shared cores
+  90 minutes on 2. Its last run took 3,028 s with four jobs on a machine
+  that other work shared, and an earlier one 3,280 s on 8 shared cores
   and 14,437 s of processor time, about 120 minutes on two cores (Run times
   of CI). This revision adds eight tests of random and crafted lines and
   eight of failed operations in one line's order. Every default-build test spends about 25,000 cycles
@@ -423,6 +423,14 @@ minutes, so the two-core limit is not met. No full ``make test`` and no CI
 run were made on these revisions. The longest test,
 ``top-sweep-init-first``, spends most of its time in 3,048 counter-mode
 writes that bring 24 lines to minor 127 before the races begin.
+
+The run of ``5a9dfae`` passed 252 tests with the two listed tests failing
+(``tree-mac-fill-hold`` and ``top-block-mac-fill``), elab, 29 killed
+mutants with one waived, all 36 proofs and all 24 simulator runs of the
+formal properties, with four jobs (``CI_JOBS=4``) beside the tracker's
+equivalence check. Its steps took 108 s (lint), 2,660 s (tests), 7 s
+(elab), 148 s (mutants) and 105 s (proofs), 3,028 s in all. No two-core run
+was made on this revision. Later commits change documents only.
 
 The run of ``12f6293`` passed 250 tests with the two listed tests failing
 (``tree-mac-fill-hold`` and ``top-block-mac-fill``), elab, 29 killed
