@@ -7,6 +7,12 @@ EQ_BUDGET_S ?= 3600
 # the routed tracker had no answer within the hour
 eq_budget_ang_tracker := 14400
 eq_budget = $(or $(eq_budget_$(1)),$(EQ_BUDGET_S))
+# the tracker holds about 23,000 register bits that no reset sets (line
+# indices, payloads). without the reset named, eqcheck found no relation
+# between its registers and gave no answer, so its job names rst_ni and
+# compares from the end of reset on
+eq_reset_ang_tracker := rst_ni
+eq_reset = $(if $(eq_reset_$(1)),"reset: {$(eq_reset_$(1)): 0}" "reset_cycles: 2")
 EQ_EXE ?= $(shell command -v $(EQ_BIN))
 
 comma := ,
@@ -30,7 +36,8 @@ eq_job = \
   "threads: $(EQ_THREADS)" \
   "budget_wall_s: $(call eq_budget,$(1))" \
   "report_json: report.json" \
-  "log_file: eq.log"
+  "log_file: eq.log" \
+  $(call eq_reset,$(1))
 
 .PHONY: eq $(addprefix eq-,$(PNR_UNITS))
 
