@@ -32,9 +32,10 @@ Open items
   ``pad_rsp_i`` before the retry decision, and the reorder buffer's select
   of the lane result placed at the top edge). Synthesized alone at the slow
   corner (``make synth-unit UNIT=ang_tracker``) the tracker meets setup by
-  +134.8 ps with 529,141 cells. The routed netlist is not yet proved equal
-  to its RTL, because ``make eq-ang_tracker`` on it had not ended at this
-  revision.
+  +134.8 ps with 529,141 cells. The routed netlist is not proved equal to
+  its RTL: ``make eq-ang_tracker``, with ``rst_ni`` named, had no answer
+  after 12,006 s, when it was stopped (exit status 2), and earlier runs on
+  older layouts had none either (``doc/layout.rst``, Equivalence).
 - ``make boundary`` over the ten units on the RTL of ``3db98c8`` met every
   split and every reset check (least +64 ps in ``ang_mem``). Hold across a
   unit boundary has no budget, and the check times without wires.

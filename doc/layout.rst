@@ -1560,10 +1560,19 @@ Layouts of every unit but the tracker. The proof of ``ang_tree`` passed in
 1,218 s on four threads, within its budget of 3,600 s. An earlier run, on
 revision ``edadf5e``, had no answer after 1,620 s, when it was stopped.
 
-``make eq-ang_tracker EQ_THREADS=4`` was run on the routed netlist of Layout
-of ang_tracker (revision ``051fbaa``). It ended without an answer (exit
-status 2) after 3,602 s of wall time, against a budget of 3,600 s, so the
-tracker's layout is not proved equal to its RTL.
+The tracker's routed netlist is not proved equal to its RTL. Its job names
+``rst_ni``, held for two cycles, so that the proof starts where the block
+leaves reset, because from any power-up state the checker found no relation
+between the registers of the two netlists (the tracker holds about 23,000
+register bits that no reset sets) and named the reset as the missing link.
+``make eq-ang_tracker`` on the layout of Layout of ang_tracker (RTL of
+``13a8fcf``), with a budget of 14,400 s, had no answer after 12,006 s of
+wall time, when it was stopped at the end of the working time (exit status
+2). On the layout of the RTL of ``0105e1d`` the same check had no answer
+after 6,152 s from any power-up state, and with the reset named it was
+stopped after 7,029 s when the machine ran out of memory beside the other
+proof. An earlier run on the layout of revision ``051fbaa`` had no answer
+within a budget of 3,600 s.
 
 Not run
 -------

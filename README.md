@@ -198,7 +198,8 @@ table), in one call, routes every net with no router DRC or antenna
 violation, meets hold at both corners (+69.2 ps at WC, +7.3 ps at BC), every
 reset check and setup at BC (+77.1 ps), but misses setup at WC by -237.9 ps
 (from `pad_rsp_i` into the check stage's retry registers), with 837,986
-cells after layout. Its routed netlist is not yet proved equal to its RTL.
+cells after layout. Its routed netlist is not proved equal to its RTL:
+`make eq-ang_tracker` had no answer after 12,006 s, when it was stopped.
 Synthesized alone at the slow corner (`make synth-unit UNIT=ang_tracker`),
 the tracker meets setup by +134.8 ps with 529,141 cells (`doc/layout.rst`,
 Layout of ang_tracker; `doc/known_issues.rst`).
