@@ -47,9 +47,10 @@ SYN_THREADS ?= 4
 SYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
 
 # $(call syn_run,TOP,FILELIST,PARAMETERS,NETLIST[,SDC])
+# an sdc of its own may source syn/ang.sdc, so syn is readable to it
 # the run record makes an sdc command that fails end the run with an error
 # arrays over 4096 bits map to the register-file and SRAM macros, listed last
-syn_run = $(SYN_BIN) --run-record $(4).run.json --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(SYN_DONT_USE) --sdc $(or $(5),syn/ang.sdc) --sdc-dir syn --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(3) -f $(2) -o $(4) --stat $(4).stat
+syn_run = $(SYN_BIN) --run-record $(4).run.json --top $(1) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) $(SYN_DONT_USE) --sdc $(or $(5),syn/ang.sdc) $(if $(5),--sdc-dir syn) --same-polarity --threads $(SYN_THREADS) -D ANG_SYNTHESIS -D ANG_ASAP7_MACROS $(3) -f $(2) -o $(4) --stat $(4).stat
 
 # $(call sta_run,NETLIST,TOP,REPORT,LIBS[,SCRIPT])
 STA_BIN ?= sta
