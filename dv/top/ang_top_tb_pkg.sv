@@ -1711,6 +1711,7 @@ package ang_top_tb_pkg;
           if (!found) run_line_spread_case(name, found);
           if (!found) run_lock_chain_case(name, found);
           if (!found) run_write_cap_case(name, found);
+          if (!found) run_reg_reset_case(name, found);
           if (!found) report.fail($sformatf("unknown test '%s'", name));
         end
       endcase
@@ -4037,6 +4038,7 @@ package ang_top_tb_pkg;
     `include "tests/ang_top_line_spread_tests.svh"
     `include "tests/ang_top_lock_chain_tests.svh"
     `include "tests/ang_top_write_cap_tests.svh"
+    `include "tests/ang_top_reg_reset_tests.svh"
   endclass
 
 endpackage

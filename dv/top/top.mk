@@ -147,6 +147,9 @@ TOP_BASE += failed-write-in-order:failed_write_in_order:1 \
 # more one-line writes held in memory than the line locks let user writes hold
 TOP_BASE += write-cap:write_cap:1
 
+# every register back at its reset value after a warm reset of an idle block
+TOP_BASE += reg-warm-reset:reg_warm_reset:1
+
 # random tests of the seeded regression, outside the per-landing run, as
 # name, case, build and seed list; the build is part of each target's name
 REGRESS_SEEDS ?= $(shell seq 1 20)
