@@ -14,6 +14,12 @@ localparam int WarmLogEvents = 18;
 localparam int WarmResetCycles = 4;
 localparam int WarmSweepCycles = 64;
 
+// Ki is loaded after the last reset from staging words 0 and 1 alone, so its
+// words 2 and 3 must be the zeros of the reset.
+localparam int WarmIkeyWords = 2;
+localparam int WarmIkeyKey = 3;
+localparam int WarmIkeyFirstPage = 64;
+
 // APB read that keeps X and Z, so that an unknown bit fails its compare
 task warm_read(bit [11:0] offset, output logic [31:0] value, output logic slverr);
   int waited;
@@ -142,8 +148,10 @@ task warm_expect_changed(string names[$], string what);
            moved, specs.size());
 endtask
 
-// a reset alone, with the block idle
-task warm_reset(string what, output longint released);
+// A reset alone, with the block idle. With lock_write set, the setup phase
+// of a CTRL write of LOCK alone is driven in the last reset cycle, so that
+// its access phase is the first cycle after the release.
+task warm_reset(string what, output longint released, input bit lock_write = 1'b0);
   wait_idle();
   $display("%s: reset asserted at cycle %0d", what, ctl.cycle);
   ctl.rst_n <= 1'b0;
@@ -156,8 +164,29 @@ task warm_reset(string what, output longint released);
   end
   model.reset();
   bypass_writes.delete();
+  if (lock_write) begin
+    apb_vif.psel <= 1'b1;
+    apb_vif.penable <= 1'b0;
+    apb_vif.pwrite <= 1'b1;
+    apb_vif.paddr <= RegCtrl;
+    apb_vif.pwdata <= 32'h2;
+    apb_vif.pstrb <= 4'hF;
+    apb_vif.pprot <= 3'b000;
+    @(posedge ctl.clk);
+    check_quiet_in_reset();
+  end
   ctl.rst_n <= 1'b1;
   released = ctl.cycle;
+  if (!lock_write) return;
+
+  apb_vif.penable <= 1'b1;
+  @(posedge ctl.clk);
+  if (apb_vif.pready !== 1'b1 || apb_vif.pslverr !== 1'b0) begin
+    report.fail($sformatf("%s: CTRL write in the first cycle after the reset gave pready %b pslverr %b",
+                          what, apb_vif.pready, apb_vif.pslverr));
+  end
+  apb_vif.psel <= 1'b0;
+  apb_vif.penable <= 1'b0;
 endtask
 
 // STATUS comes first in the map, because KEY_SWEEP reads 1 only in the
@@ -351,6 +380,92 @@ task warm_running(int round);
   warm_expect_reset(released, what);
 endtask
 
+// Ki from its first staging words, then write-once pages. The default build
+// keeps MAC lines in its metadata cache, so it gets enough pages that their
+// MAC lines overflow the cache and are written back to memory.
+task warm_ikey_pages(string what);
+  bit [BlockWidth-1:0] ki;
+  bit [63:0] data;
+  int pages;
+  int found;
+  pages = tree_build ? 2 * mcache_kib + 16 : 8;
+  found = model.write_once_macs_checked;
+  configure_range(1'b1);
+
+  ki = random_block();
+  ki[BlockWidth-1:32*WarmIkeyWords] = '0;
+  ikey_refused = 1'b0;
+  apb.expect_read(RegKeyStatus, 32'h0, 32'h700, {what, ": KEY_STATUS before the Ki load"});
+  for (int w = 0; w < WarmIkeyWords; w++) apb.write(RegIkey + 12'(4 * w), ki[32*w+:32]);
+  apb.write(RegIkeyCtrl, 32'h8000_0000);
+  poll(RegKeyStatus, 32'h100, 32'h100, 200, {what, ": KEY_STATUS.IKEY_VALID"});
+  apb.expect_read(RegKeyStatus, 32'h100, 32'h700, {what, ": KEY_STATUS after the Ki load"});
+  model.load_integrity_key(ki);
+  load_key(WarmIkeyKey, 1'b0);
+
+  // table pages, policy and entries
+  for (int page = 0; page <= (1 << (prot_log2 - 24)); page++) begin
+    page_init(table_base + addr_t'(page) * 4096, page == 0);
+  end
+  set_policy(WarmIkeyKey, 1'b1, 1'b0, 1'b0, 4'b1000);
+  for (int page = WarmIkeyFirstPage; page < WarmIkeyFirstPage + pages; page++) begin
+    data[8*(page%8)+:8] = {2'd3, 6'(WarmIkeyKey)};
+    if (page % 8 == 7) table_write(table_base + addr_t'(page & ~7), data, 8'hff);
+  end
+
+  for (int page = WarmIkeyFirstPage; page < WarmIkeyFirstPage + pages; page++) begin
+    page_init(page_addr(page), page % 8 == 0);
+  end
+  apb.write(RegCtrl, 32'h3);
+  apb.expect_read(RegCtrl, 32'h3, 32'h3, {what, ": CTRL after enable"});
+  model.enable = 1'b1;
+  for (int k = 0; k < 4; k++) access_line(1'b1, page_addr(WarmIkeyFirstPage) + addr_t'(k) * 64);
+  for (int k = 0; k < 4; k++) access_line(1'b0, page_addr(WarmIkeyFirstPage) + addr_t'(k) * 64);
+  wait_idle();
+  check_log(what);
+  check_image(what);
+  if (!tree_build) return;
+  if (model.write_once_macs_checked == found) begin
+    report.fail($sformatf("%s: no write-once MAC of %0d pages reached memory, so Ki was not seen",
+                          what, pages));
+  end
+  $display("%s: %0d write-once pages initialized, %0d of their MACs found in memory", what, pages,
+           model.write_once_macs_checked - found);
+endtask
+
+// Reset of a block with a consistent, locked configuration and staged key
+// words. The lock written in the first cycle after it must be refused,
+// because the range and bases read zero again.
+task warm_consistent();
+  bit [31:0] patterns[$];
+  string what;
+  longint released;
+  logic [31:0] value;
+  logic slverr;
+  what = "warm reset, consistent configuration";
+  warm_patterns(WarmRounds - 1, patterns);
+  apb.expect_read(RegCtrl, 32'h3, 32'h3, {what, ": CTRL before the reset"});
+  apb.expect_read(RegStatus, 32'h0, 32'h2, {what, ": STATUS.CFG_ERROR before the reset"});
+  warm_stage_words(patterns[$]);
+
+  warm_reset(what, released, 1'b1);
+  warm_read(RegCtrl, value, slverr);
+  if (slverr !== 1'b0 || value !== 32'h0) begin
+    report.fail($sformatf("%s: CTRL reads %08h with PSLVERR %b after a lock in the first cycle after the reset, expected 00000000",
+                          what, value, slverr));
+  end
+  warm_read(RegStatus, value, slverr);
+  if (slverr !== 1'b0 || value !== 32'h7) begin
+    report.fail($sformatf("%s: STATUS reads %08h with PSLVERR %b after the refused lock, expected 00000007",
+                          what, value, slverr));
+  end
+
+  // a write that is not refused clears CFG_ERROR before the map is read
+  apb.write(RegCtrl, 32'h0);
+  warm_expect_reset(released, what);
+  warm_ikey_pages(what);
+endtask
+
 task test_reg_warm_reset();
   addr_t pages[$];
   watchdog_cycles = LongWatchdog;
@@ -370,6 +485,7 @@ task test_reg_warm_reset();
   run_traffic(2, 40, pages, 50, 0);
   check_log("after the warm resets");
   check_image("after the warm resets");
+  warm_consistent();
 endtask
 
 task run_reg_reset_case(string name, output bit found);
