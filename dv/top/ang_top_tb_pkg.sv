@@ -776,6 +776,14 @@ package ang_top_tb_pkg;
         report.fail($sformatf("apb: access to %03h took %0d cycles in its access phase", addr,
                               waited));
       end
+
+      // the outputs are bits, so an X or Z must be caught here before it reads as zero
+      if ($isunknown(vif.pready) || $isunknown(vif.pslverr) ||
+          (!write && $isunknown(vif.prdata))) begin
+        report.fail($sformatf("apb: %s of %03h completed with unknown value (pready %b pslverr %b prdata %08h)",
+                              write ? "write" : "read", addr, vif.pready, vif.pslverr,
+                              vif.prdata));
+      end
       rdata = vif.prdata;
       slverr = vif.pslverr;
       vif.psel <= 1'b0;
