@@ -10,14 +10,14 @@ pass count of ``make test``.
 Open items
 ----------
 
-- ``make ci`` is not shown to run within 30 minutes on 8 cores or within
-  90 minutes on 2. Its last run took 3,028 s with four jobs on a machine
-  that other work shared, and an earlier one 3,280 s on 8 shared cores
-  and 14,437 s of processor time, about 120 minutes on two cores (Run times
-  of CI). This revision adds eight tests of random and crafted lines and
-  eight of failed operations in one line's order. Every default-build test spends about 25,000 cycles
-  bringing up its keys, tables and pages through the engine's own commands,
-  and the longest tests drive the traffic that their checks need.
+- ``make ci`` is not shown to run within 90 minutes on 2 cores. On 8
+  cores with no other run beside it, ``.ci/run`` of ``5c7211a`` took
+  1,564 s, within the 30 minutes, and used 10,705 s of processor time,
+  which two cores would need about 89 minutes for if both were kept busy.
+  No two-core run was made on this revision (Run times of CI). Every
+  default-build test spends about 25,000 cycles bringing up its keys,
+  tables and pages through the engine's own commands, and the longest
+  tests drive the traffic that their checks need.
 - ``ang_tracker`` does not pass layout, because it misses setup at ``WC``.
   ``make pnr-ang_tracker`` on the RTL of ``13a8fcf`` (the fully associative
   lock table) ran in one call, routed every net with no router DRC or
@@ -336,6 +336,16 @@ The requirement is 30 minutes on 8 cores and 90 minutes on 2.
      - ``edadf5e``
      - 2 (``taskset -c 0,1``), other jobs kept on the other six cores
      - 3,952 s (66 minutes)
+   * - ``.ci/run`` on a fresh clone, empty ``HOME``
+     - ``5c7211a``
+     - 8, beside no other run
+     - 1,564 s (26 minutes)
+
+The run of ``5c7211a`` passed 254 tests with the two listed tests failing
+(``top-block-mac-fill`` and ``tree-mac-fill-hold``), elab, 30 killed
+mutants with one waived, all 36 proofs and all 24 simulator runs of the
+formal properties. Its steps took 97 s (lint), 1,238 s (tests), 9 s (elab),
+91 s (mutants) and 129 s (proofs).
 
 The run of ``5d41312`` passed every test but the seven listed
 (``tree-mac-fill-hold``, ``top-block-mac-fill``, ``top-capped-turns``,
