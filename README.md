@@ -60,9 +60,10 @@ It runs `make lint` (Verilator -Wall and slang on both shipped builds),
 `make test` (unit and top-level tests in the simulator, the longest
 top-level tests first, then the rest of the default build, the minimal
 build and the unit tests), `make elab` (no latch, combinational loop,
-undriven or multiply driven net), `make mutants` (31 one-line faults, 30 drawn by
-`dv/mutants/draw.py` and one reported against the suite, each against the
-test named in `dv/mutants/mutants.tsv` and ended at its first error), `make formal` (SymbiYosys proofs) and `make formal-sim` (the same
+undriven or multiply driven net), `make mutants` (31 one-line faults, 30
+drawn by `dv/mutants/draw.py` and one reported against the suite, each
+against the test named in `dv/mutants/mutants.tsv` and ended at its first
+error), `make formal` (SymbiYosys proofs) and `make formal-sim` (the same
 properties as concurrent assertions in the simulator). Every step runs, and
 the failed ones are named at the end with each step's time. `CI_JOBS` sets
 the jobs, and each simulation is held to one processor of its own
