@@ -238,13 +238,21 @@ Open items
   specification allows this, because it promises reads beside 32 writes
   in flight, not beside more. A separate holding register for reads would
   let them pass.
-- Under MAC-line write-back pressure with 300-cycle memory, the slowest
-  request takes 14,479 cycles in ``test-top-mac-wb-pressure`` and 19,177 in
-  ``test-top-mac-wb-fail-pressure``, against the testbench's 20,000. The
-  specification gives no bound. The wait comes from the user operations
-  queued behind the tree's counter port, which ``CtrWaitLimit`` bounds at the
-  intake, and a lower limit shortens it at the cost of counter-mode
-  throughput (Unit interfaces, ang_tracker).
+- Under MAC-line write-back pressure with 300-cycle memory (the
+  long-latency phase of ``test-top-mac-wb-pressure`` and
+  ``test-top-mac-wb-fail-pressure``), the slowest request can wait longer
+  than the testbench's limit of 20,000 cycles. Over seeds 1 to 4
+  (``TOP_SEED``) it takes 13,271 to 16,193 cycles in
+  ``test-top-mac-wb-pressure`` and 17,654 to 21,277 in
+  ``test-top-mac-wb-fail-pressure``. The latter fails at seed 4 (``make
+  TOP_SEED=4 test-top-mac-wb-fail-pressure``) with a write and a read of one
+  initiator still open after 20,000 cycles. CI runs seed 1, at which the
+  two tests pass with 13,271 and 19,484 cycles. The specification gives no
+  bound, so the failure at seed 4 is against the testbench's own limit.
+  The wait comes from the user operations queued behind the tree's counter
+  port, which ``CtrWaitLimit`` bounds at the intake, and a lower limit
+  shortens it at the cost of counter-mode throughput (Unit interfaces,
+  ang_tracker).
 - One row of ``dv/coverage/exclusions_minimal.txt`` quotes a line whose
   text appears twice in ``ang_tracker_launch``, so the report cannot place
   it by its text and fails on it as ambiguous once its line moves. It must

@@ -1325,12 +1325,12 @@ only on the output side of the read beat (-18 ps).
 No latency or throughput figure with a target changed (``make
 test-top-perf``, ``make test-top-perf-minimal``, ``make
 test-top-counter-perf``, ``make test-top-write-once-perf`` and ``-minimal``,
-``make test-top-plain-stream-walk-minimal``). A whole-page sweep takes 982
-cycles on an idle page and 1,082 under traffic (``make
-test-top-sweep-time``), against 971 and 1,073 on the RTL of ``7df6522``.
-Each of its lines waits for counter operations, which now leave a cycle
-later. The counter
-pick's register also moved the worst alignment of the AES-128 turn against
+``make test-top-plain-stream-walk-minimal``). On the RTL of ``18fea41``,
+which holds the three changes, a whole-page sweep took 982 cycles on an
+idle page and 1,082 under traffic (``make test-top-sweep-time``), against
+971 and 1,073 on the RTL of ``7df6522``. Each of its lines waits for
+counter operations, which now leave a cycle later. The counter pick's
+register also moved the worst alignment of the AES-128 turn against
 the counter-mode bursts of ``test-top-lane-turn`` between the write delays
 that the test tried, so that its worst first beat fell from 25 to 24 cycles
 over memory latency. The test now starts its writes every 5 cycles (196

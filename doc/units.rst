@@ -147,15 +147,12 @@ only once its line has a tracker. Held writes stop the front's W routing,
 and with it every bypass AW queued behind them, so bypass writes would wait
 for the counter port of protected writes.
 
-The values come from the tests. Under MAC-line write-back pressure with
-300-cycle memory, the slowest request of ``test-top-mac-wb-fail-pressure``
-takes 19,177 cycles against the testbench's 20,000, and that of
-``test-top-mac-wb-pressure`` 14,479. The wait limit sets how many user
+The values come from the tests. The wait limit sets how many user
 operations queue behind the counter port, and so the slowest request's
-wait. The flight limit must leave the tree enough user operations to keep
-its 16 MSHRs busy (``test-top-mshr-starve-default``), and a higher one
-lengthens the wait of the failing write-backs. With 24 and 8 the
-streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
+wait under MAC-line write-back pressure (Known issues). The flight limit
+must leave the tree enough user operations to keep its 16 MSHRs busy
+(``test-top-mshr-starve-default``), and a higher one lengthens the wait of
+the failing write-backs. With 24 and 8 the streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
 assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
 apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
 picked is passed over at most 333 times, three requests of each of the 111

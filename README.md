@@ -166,7 +166,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.508 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
 | first beat of an AES-128 XTS read beside an AES-256 read stream while the commit queue is full | at most 26 cycles (unit contract) | 23 | `make test-top-commit-turn-full` |
-| whole-page sweep, idle page / under traffic on the page | none stated | 982 / 1,082 cycles | `make test-top-sweep-time` |
+| whole-page sweep, idle page / under traffic on the page | none stated | 982 / 1,045 cycles | `make test-top-sweep-time` |
 | data lanes, issue to result, AES-128 / AES-256 | 10 / 14 cycles (unit contract) | 10 / 14 | `make test-aes-seed1` |
 | pad lane, AES-128 / AES-256 | 11 / 15 cycles | 11 / 15 | `make test-aes-seed1` |
 | GHASH and tag | 2 cycles, one line per cycle | 2, one per cycle | `make test-mac-seed1` |
