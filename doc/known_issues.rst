@@ -261,16 +261,17 @@ Open items
   can see was tried one line at a time on copies of the RTL, against
   ``test-top-reg-warm-reset`` and six older top-level tests (register-map,
   reset, reset-mid-traffic, error-log, command-refusals, errors). Eight of
-  these faults pass every test run: ``cfg_q.meta_cap`` and ``cmd_cfg_q`` (``ang_regs``),
-  ``cmd_q`` (``ang_regs_cmd``), ``key_size_q`` (``ang_regs_keys``),
-  ``int_rsp_valid_q`` and ``int_rsp_client_q`` (``ang_tracker_resp``),
-  ``report_lock_q`` (``ang_tree_wb``) and ``swept_q`` (``ang_tree_ctx``).
-  Each is reloaded in the first cycle after reset or read only together with
-  a bit that is reset, so no port is expected to show it, but this was argued
-  from the RTL and not proved. In the runs of ``test-top-reg-warm-reset``,
-  46 of the caught faults failed on an unknown value that the four-state
-  simulator keeps from the start, not on a value kept through a reset, so a
-  two-state run (the coverage build) may not see them.
+  these faults pass every test run: ``cfg_q.meta_cap`` and ``cmd_cfg_q``
+  (``ang_regs``), ``cmd_q`` (``ang_regs_cmd``), ``key_size_q``
+  (``ang_regs_keys``), ``int_rsp_valid_q`` and ``int_rsp_client_q``
+  (``ang_tracker_resp``), ``report_lock_q`` (``ang_tree_wb``) and
+  ``swept_q`` (``ang_tree_ctx``). Each is reloaded in the first cycle after
+  reset or read only together with a bit that is reset, so no port is
+  expected to show it, but this was argued from the RTL and not proved. In
+  the runs of ``test-top-reg-warm-reset``, 46 of the caught faults failed on
+  an unknown value that the four-state simulator keeps from the start, not
+  on a value kept through a reset, so a two-state run (the coverage build)
+  may not see them.
 - ``ang_tracker``, ``ang_front``, ``ang_mem``, ``ang_policy`` and ``ang_regs``
   have no unit testbench of their own. They are tested at the top level and,
   in parts, by the formal proofs.

@@ -152,9 +152,10 @@ operations queue behind the counter port, and so the slowest request's
 wait under MAC-line write-back pressure (Known issues). The flight limit
 must leave the tree enough user operations to keep its 16 MSHRs busy
 (``test-top-mshr-starve-default``), and a higher one lengthens the wait of
-the failing write-backs. With 24 and 8 the streams of ``test-top-counter-perf`` deliver 0.710 beats per cycle. The
-assertions ``ops_ctr_pick_in_claim_order`` (checked against claim times kept
-apart from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
+the failing write-backs. With 24 and 8 the streams of
+``test-top-counter-perf`` deliver 0.710 beats per cycle. The assertions
+``ops_ctr_pick_in_claim_order`` (checked against claim times kept apart
+from the matrix), ``ops_ctr_pass_max`` (a waiting request that may be
 picked is passed over at most 333 times, three requests of each of the 111
 other trackers), ``ops_ctr_ops_max`` (at most 24 user operations in the
 tree), ``tracker_crowded_holds_reads`` and

@@ -184,11 +184,7 @@ task warm_expect_reset(longint released, string what);
   end
   if (apb_vif.irq !== 1'b0) report.fail($sformatf("%s: irq_o is %b after the reset", what, apb_vif.irq));
   poll(RegStatus, 32'h1, 32'h0, 100, {what, ": STATUS.KEY_SWEEP"});
-  apb.access(1'b0, RegStatus, 32'h0, 4'h0, value, slverr);
-  if (value !== 32'h4) begin
-    report.fail($sformatf("%s: STATUS reads %08h once the key sweep has ended, expected 00000004",
-                          what, value));
-  end
+  apb.expect_read(RegStatus, 32'h4, 32'hFFFF_FFFF, {what, ": STATUS once the key sweep has ended"});
   $display("%s: %0d registers read after the reset, %0d differ from their reset values", what,
            specs.size(), differ);
 endtask
@@ -357,7 +353,6 @@ endtask
 // MAC lines overflow the cache and are written back to memory.
 task warm_ikey_pages(string what);
   bit [BlockWidth-1:0] ki;
-  bit [63:0] data;
   int pages;
   int found;
   pages = tree_build ? 2 * mcache_kib + 16 : 8;
@@ -381,8 +376,7 @@ task warm_ikey_pages(string what);
   end
   set_policy(WarmIkeyKey, 1'b1, 1'b0, 1'b0, 4'b1000);
   for (int page = WarmIkeyFirstPage; page < WarmIkeyFirstPage + pages; page++) begin
-    data[8*(page%8)+:8] = {2'd3, 6'(WarmIkeyKey)};
-    if (page % 8 == 7) table_write(table_base + addr_t'(page & ~7), data, 8'hff);
+    set_page_entry(page, 3, WarmIkeyKey);
   end
 
   for (int page = WarmIkeyFirstPage; page < WarmIkeyFirstPage + pages; page++) begin
@@ -412,8 +406,6 @@ task warm_consistent();
   bit [31:0] patterns[$];
   string what;
   longint released;
-  bit [31:0] value;
-  bit slverr;
   what = "warm reset, consistent configuration";
   warm_patterns(WarmRounds - 1, patterns);
   apb.expect_read(RegCtrl, 32'h3, 32'h3, {what, ": CTRL before the reset"});
@@ -421,16 +413,9 @@ task warm_consistent();
   warm_stage_words(patterns[$]);
 
   warm_reset(what, released, 1'b1);
-  apb.access(1'b0, RegCtrl, 32'h0, 4'h0, value, slverr);
-  if (slverr !== 1'b0 || value !== 32'h0) begin
-    report.fail($sformatf("%s: CTRL reads %08h with PSLVERR %b after a lock in the first cycle after the reset, expected 00000000",
-                          what, value, slverr));
-  end
-  apb.access(1'b0, RegStatus, 32'h0, 4'h0, value, slverr);
-  if (slverr !== 1'b0 || value !== 32'h7) begin
-    report.fail($sformatf("%s: STATUS reads %08h with PSLVERR %b after the refused lock, expected 00000007",
-                          what, value, slverr));
-  end
+  apb.expect_read(RegCtrl, 32'h0, 32'hFFFF_FFFF,
+                  {what, ": CTRL after a lock in the first cycle after the reset"});
+  apb.expect_read(RegStatus, 32'h7, 32'hFFFF_FFFF, {what, ": STATUS after the refused lock"});
 
   // a write that is not refused clears CFG_ERROR before the map is read
   apb.write(RegCtrl, 32'h0);
