@@ -108,6 +108,7 @@ module ang_tracker_lanes
   logic [DataWidth-1:0] payload_data_q;
   logic [LaneTagWidth-1:0] payload_tag_q;
   logic [TrackerIdxWidth-1:0] lane_idx;
+  logic slot_lane_q;
 
   // keystream results take a lane result cycle but no completion
   logic [SlotDepth-1:0] keystream_valid_q, keystream_valid_d;
@@ -290,8 +291,15 @@ module ang_tracker_lanes
     endcase
   end
 
-  assign slot_lane_o = (slot_q[0].source == SrcLane);
-  assign slot_data_o = slot_lane_o ? lane_result_i.data : slot_held_data_o;
+  assign slot_data_o = (slot_q[0].source == SrcLane) ? lane_result_i.data : slot_held_data_o;
+
+  // the reorder buffer's select of the lane result, in a register of its own
+  // so that it shares no gate with the slot data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_lane_q <= 1'b0;
+    else slot_lane_q <= (slot_d[0].source == SrcLane);
+  end
+  assign slot_lane_o = slot_lane_q;
 
   assign slot_internal_o = (slot_q[0].kind == EvIntRead)
                            || (slot_q[0].kind == EvDrop && slot_q[0].client != ClientUser);
@@ -375,6 +383,7 @@ module ang_tracker_lanes
   `ANG_ASSERT(lanes_result_expected,
               lane_result_valid_i == (slot_lane_result || keystream_valid_q[0]))
   `ANG_ASSERT(lanes_one_result, !(keystream_valid_q[0] && slot_lane_result))
+  `ANG_ASSERT(lanes_slot_lane_copy, slot_lane_o == (slot_q[0].source == SrcLane))
   `ANG_ASSERT(
       lanes_tag_expected,
       lane_result_valid_i && !keystream_valid_q[0] |-> lane_result_i.tag == ((slot_q[0].kind == EvCommit) ? {1'b1, slot_q[0].lock} : LaneTagWidth'(slot_q[0].tracker)))

@@ -58,12 +58,13 @@ module ang_tracker_rob
   logic link_found, link_pred_leaving;
   logic [RobIdxWidth-1:0] link_pred;
 
-  logic out_valid_q, out_held_q;
+  logic out_valid_q, out_held_q, out_direct_q;
   out_src_e out_src_q;
   logic [RobIdxWidth-1:0] out_idx_q;
   axi_resp_e out_resp_q;
   logic out_poison_q;
-  logic [DataWidth-1:0] hold_data_q;
+  logic [DataWidth-1:0] hold_data_q, out_rest_data;
+  logic out_lane;
   logic send, out_free;
   logic unblock_valid;
   logic [RobIdxWidth-1:0] unblock_idx;
@@ -194,14 +195,16 @@ module ang_tracker_rob
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_held_q <= 1'b0;
+      out_direct_q <= 1'b0;
       out_src_q <= SrcZero;
       out_idx_q <= '0;
       out_resp_q <= RespOkay;
       out_poison_q <= 1'b0;
     end else begin
       if (out_free) begin
-        out_held_q  <= 1'b0;
-        out_valid_q <= direct_take || pick_take;
+        out_held_q   <= 1'b0;
+        out_valid_q  <= direct_take || pick_take;
+        out_direct_q <= direct_take || (!pick_take && out_src_q == SrcDirect);
         if (direct_take) begin
           out_src_q <= SrcDirect;
           out_idx_q <= next_idx_i;
@@ -213,6 +216,7 @@ module ang_tracker_rob
         end
       end else if (!out_held_q) begin
         out_held_q   <= 1'b1;
+        out_direct_q <= 1'b0;
         out_resp_q   <= prot_r_o.resp;
         out_poison_q <= prot_r_o.poison;
       end
@@ -223,26 +227,32 @@ module ang_tracker_rob
     if (out_valid_q && !prot_r_ready_i && !out_held_q) hold_data_q <= prot_r_o.data;
   end
 
+  // every source but the lane result
+  always_comb begin
+    if (out_held_q) begin
+      out_rest_data = hold_data_q;
+    end else begin
+      unique case (out_src_q)
+        SrcDirect: out_rest_data = complete_held_data_i;
+        SrcRam:    out_rest_data = ram_read_data;
+        default:   out_rest_data = '0;
+      endcase
+    end
+  end
+
+  // The lane result passes a select of its own, last, on registers alone.
+  // complete_lane_i comes from a register apart from the slot data's source,
+  // because on a shared select synthesis merges this choice with the slot
+  // data's, which sits among the stores it feeds, far from the pins.
+  assign out_lane = out_direct_q && complete_lane_i;
+
   always_comb begin
     prot_r_o.id = id_q[out_idx_q];
     prot_r_o.beats = beats_q[out_idx_q];
     prot_r_o.last = last_q[out_idx_q];
-    prot_r_o.resp = out_resp_q;
-    prot_r_o.poison = out_poison_q;
-    prot_r_o.data = '0;
-    if (out_held_q) begin
-      prot_r_o.data = hold_data_q;
-    end else begin
-      unique case (out_src_q)
-        SrcDirect: begin
-          prot_r_o.data   = complete_lane_i ? complete_lane_data_i : complete_held_data_i;
-          prot_r_o.resp   = complete_resp_i;
-          prot_r_o.poison = complete_poison_i;
-        end
-        SrcRam:  prot_r_o.data = ram_read_data;
-        default: prot_r_o.data = '0;
-      endcase
-    end
+    prot_r_o.resp = out_direct_q ? complete_resp_i : out_resp_q;
+    prot_r_o.poison = out_direct_q ? complete_poison_i : out_poison_q;
+    prot_r_o.data = out_lane ? complete_lane_data_i : out_rest_data;
   end
   assign prot_r_valid_o = out_valid_q;
 
@@ -332,6 +342,7 @@ module ang_tracker_rob
       complete_valid_i |-> complete_data_i == (complete_lane_i ? complete_lane_data_i : complete_held_data_i))
   `ANG_ASSERT(rob_direct_completes, direct_take |=> complete_valid_i && complete_idx_i == $past
                                     (next_idx_i))
+  `ANG_ASSERT(rob_direct_out, out_direct_q == (out_src_q == SrcDirect && !out_held_q))
   `ANG_ASSERT_ONEHOT0(rob_one_tail_per_id, tail_match)
   `ANG_ASSERT(
       rob_pick_ready,
