@@ -3,7 +3,9 @@
 # write buffer, line park and tweak store. Bit b of a line goes above the
 # channel of column b / 64 of the buffer and the park, and a tweak bit above
 # the tweak tiles, so that each bit's select lies between its tiles and its
-# pins.
+# pins. Within that span bit b of the last round sits next to bit b of the
+# read data, because the last select of the read data takes the lane result
+# alone and can then lie between its two pins.
 #
 # The line intake crosses the unit on 659 ps, from any of its four sources
 # through the intake arbiter to the readies of the others. Its ports sit on
@@ -25,6 +27,7 @@ set line_ports {
   prot_r_o 537 13
 }
 set tweak_ports {lane_payload_o 9 128}
+set pair_ports {lane_result_i prot_r_o}
 set edge_ports {
   data_rd_rsp_valid_i reenc_rd_rsp_valid_i lane_issue_valid_o lane_issue_o lane_result_valid_i
   prot_r_valid_o
@@ -96,6 +99,18 @@ for {set column 0} {$column < $line_width / $tile_width} {incr column} {
     }
   }
   set_io_pin_constraint -pin_names $names -region [region $spans $units $column]
+}
+
+# pairs of the last round and the read data, each inside its column
+set offsets [dict create]
+foreach {name width offset} $line_ports {
+  dict set offsets $name $offset
+}
+lassign $pair_ports first second
+for {set bit 0} {$bit < $line_width} {incr bit} {
+  set names [list "$first\[[expr {[dict get $offsets $first] + $bit}]\]" \
+               "$second\[[expr {[dict get $offsets $second] + $bit}]\]"]
+  set_io_pin_constraint -group -order -pin_names $names
 }
 
 lassign $tweak_ports tweak_port tweak_offset tweak_width
