@@ -40,6 +40,7 @@ module ang_tracker_entry
     input logic     [TrackerIdxWidth-1:0]                   tweak_idx_i,
     input logic                                             pad_tweak_rsp_i,
     input logic                                             pad_check_rsp_i,
+    input logic     [TrackerIdxWidth-1:0]                   pad_check_idx_i,
     input logic     [TrackerIdxWidth-1:0]                   pad_idx_i,
     input logic     [       MacWidth-1:0]                   pad_mac_i,
     input logic                                             pad_ctr_rsp_i,
@@ -369,7 +370,7 @@ module ang_tracker_entry
   // a check pad is compared where its expected mac is kept
   logic pad_match;
   assign pad_match = (pad_mac_i == mac_expected_q);
-  assign check_pass_o = pad_check_rsp_i && pad_idx_i == TrackerIdxWidth'(Idx) && pad_match
+  assign check_pass_o = pad_check_rsp_i && pad_check_idx_i == TrackerIdxWidth'(Idx) && pad_match
                         && flags_q.check_retry;
 
   assign ml_retry_o = flags_q.ml_retry;
@@ -416,6 +417,7 @@ module ang_tracker_entry
       .tweak_idx_i(tweak_idx_i),
       .pad_tweak_rsp_i(pad_tweak_rsp_i),
       .pad_check_rsp_i(pad_check_rsp_i),
+      .pad_check_idx_i(pad_check_idx_i),
       .pad_idx_i(pad_idx_i),
       .pad_check_match_i(pad_match),
       .pad_ctr_rsp_i(pad_ctr_rsp_i),

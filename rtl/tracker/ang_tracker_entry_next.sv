@@ -40,6 +40,7 @@ module ang_tracker_entry_next
     input logic     [TrackerIdxWidth-1:0]                   tweak_idx_i,
     input logic                                             pad_tweak_rsp_i,
     input logic                                             pad_check_rsp_i,
+    input logic     [TrackerIdxWidth-1:0]                   pad_check_idx_i,
     input logic     [TrackerIdxWidth-1:0]                   pad_idx_i,
     input logic                                             pad_check_match_i,
     input logic                                             pad_ctr_rsp_i,
@@ -116,7 +117,7 @@ module ang_tracker_entry_next
   assign port_rsp = port_valid_i && port_idx_i == Self;
   assign meta_rsp = meta_valid_i && meta_idx_i == Self;
   assign tweak_rsp = pad_tweak_rsp_i && pad_idx_i == Self;
-  assign check_rsp = pad_check_rsp_i && pad_idx_i == Self;
+  assign check_rsp = pad_check_rsp_i && pad_check_idx_i == Self;
   assign pad_rsp = pad_ctr_rsp_i && pad_idx_i == Self;
   assign ctr_rsp = ctr_rsp_valid_i && ctr_rsp_i.tag == TrackerTagWidth'(Idx);
   assign keystream_rsp = keystream_write_i && keystream_write_idx_i == Self;

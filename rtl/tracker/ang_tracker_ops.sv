@@ -183,6 +183,11 @@ module ang_tracker_ops
   logic [TrackerIdxWidth-1:0] pad_idx, meta_idx;
   logic pad_tweak_rsp, pad_check_rsp;
 
+  // check pad, registered
+  logic check_pad_valid_q;
+  logic [TrackerIdxWidth-1:0] check_pad_idx_q;
+  logic [MacWidth-1:0] check_pad_mac_q;
+
   // trackers
 
   // lock grants reach the waiting trackers a cycle late, which keeps the
@@ -236,9 +241,10 @@ module ang_tracker_ops
         .tweak_sent_i(tweak_valid_o && tweak_ready_i),
         .tweak_idx_i(tweak_idx),
         .pad_tweak_rsp_i(pad_tweak_rsp),
-        .pad_check_rsp_i(pad_check_rsp),
+        .pad_check_rsp_i(check_pad_valid_q),
+        .pad_check_idx_i(check_pad_idx_q),
+        .pad_mac_i(check_pad_mac_q),
         .pad_idx_i(pad_idx),
-        .pad_mac_i(trunc56(pad_rsp_i.block)),
         .pad_ctr_rsp_i(pad_ctr_rsp),
         .ctr_sent_i(ctr_fire),
         .ctr_idx_i(ctr_idx),
@@ -411,6 +417,19 @@ module ang_tracker_ops
   assign pad_tweak_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindTweak);
   assign pad_check_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCheck);
   assign pad_ctr_rsp = pad_rsp_valid_i && (pad_rsp_i.tag[PadTagWidth-1-:2] == PadKindCounter);
+
+  // a check pad reaches the entries a cycle late. the response arrives at
+  // mid-cycle, which leaves too little for its spread to every entry, the
+  // mac compares, the state update and the retry count behind them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_pad_valid_q <= 1'b0;
+    else check_pad_valid_q <= pad_check_rsp;
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_pad_idx_q <= pad_idx;
+    check_pad_mac_q <= trunc56(pad_rsp_i.block);
+  end
 
   // one step launch per cycle into the lanes, the timeline or the mac
 
@@ -856,6 +875,8 @@ module ang_tracker_ops
   `ANG_ASSERT(ops_meta_to_tracker, meta_rd_rsp_valid_i |-> valid[meta_idx])
   `ANG_ASSERT(ops_ctr_rsp_to_tracker, ctr_rsp_valid_i |-> valid[TrackerIdxWidth'(ctr_rsp_i.tag)])
   `ANG_ASSERT(ops_ctr_start_one, !(port_ctr && act_ctr_start))
+  `ANG_ASSERT(ops_check_pad_to_tracker, check_pad_valid_q |-> valid[check_pad_idx_q])
+  `ANG_ASSERT(ops_check_pass_one, $onehot0(check_pass))
   `ANG_ASSERT(ops_retry_count_range, retry_pending_q < RetryCountWidth'(12))
   `ANG_ASSERT(ops_tree_idle_minimal, EnableTree || (!ctr_req_valid_o && !ctr_start))
   `ANG_ASSERT_KNOWN(ops_rsp_valid_known, {data_rd_rsp_valid_i, pol_rsp_valid_i,
