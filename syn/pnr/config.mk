@@ -11,11 +11,19 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# slow corner drives the repairs, both corners are reported
+# The steps before the clock tree read the slow corner alone, because with an
+# ideal clock they repair only setup, slew and load, which it binds. From the
+# tree on, corner_modes.tcl adds the fast corner and times each corner in a
+# mode of its own. CORNERS stays unset, because the flow would put its
+# corners into one mode.
 export CORNER = WC
-export CORNERS = WC BC
+export MODE_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export PRE_CTS_TCL = $(PNR_SOURCE_DIR)corner_modes.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_SOURCE_DIR)corner_modes.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PNR_SOURCE_DIR)corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(PNR_SOURCE_DIR)corner_modes.tcl
 
 # floorplan
 export CORE_UTILIZATION ?= 45
