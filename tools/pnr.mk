@@ -39,11 +39,20 @@ pnr_keep_netlist = -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_re
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@cat $(PNR_DIR)/*/summary.txt
-
-# units run one after another because each flow run takes PNR_THREADS cores
-.NOTPARALLEL: pnr
+# every unit is laid out and its routed netlist proved equal to its rtl, one
+# unit after another because each run takes PNR_THREADS cores. a failed unit
+# does not stop the others, and the target fails at the end if any failed.
+pnr:
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit && $(MAKE) --no-print-directory eq-$$unit \
+	    || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || echo "$$unit no layout summary"; \
+	  cat $(PNR_DIR)/$$unit/eq/result.txt 2>/dev/null || echo "$$unit no equivalence result"; \
+	done; \
+	[ -z "$$failed" ] || { echo "pnr failed:$$failed"; exit 1; }
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -f syn/pnr/$*/config.mk || { echo "no layout config for $*"; exit 1; }
