@@ -33,8 +33,9 @@ from its logic shows its wires already.
 ``make pnr-<unit>`` in the same build folder, including the stages that
 synthesis writes beside the netlist to guide the proof, and fails without
 them. The job runs in ``$(BUILD_DIR)/pnr/<unit>/eq`` on four threads (or
-``EQ_THREADS``) with a budget of one hour, four hours for ``ang_tracker``,
-and writes its status and run time to ``result.txt`` there.
+``EQ_THREADS``) with a budget of one hour, and writes its status, run time
+and peak memory to ``result.txt`` there. ``ang_tracker`` is proved in two
+steps, each in a folder of its own below that one (Equivalence).
 
 Synthesis reads the unit's file list with ``ANG_SYNTHESIS`` and
 ``ANG_ASAP7_MACROS`` defined and the default parameters of the unit, so the
@@ -1560,19 +1561,109 @@ Layouts of every unit but the tracker. The proof of ``ang_tree`` passed in
 1,218 s on four threads, within its budget of 3,600 s. An earlier run, on
 revision ``edadf5e``, had no answer after 1,620 s, when it was stopped.
 
-The tracker's routed netlist is not proved equal to its RTL. Its job names
-``rst_ni``, held for two cycles, so that the proof starts where the block
-leaves reset, because from any power-up state the checker found no relation
-between the registers of the two netlists (the tracker holds about 23,000
-register bits that no reset sets) and named the reset as the missing link.
+The tracker is proved in two steps. ``make eq-synth-ang_tracker`` proves
+the synthesized netlist of the layout run against the RTL, with the stages
+of synthesis as hints and with ``rst_ni`` held low for two cycles, so that
+the proof starts where the block leaves reset. ``make eq-layout-ang_tracker``
+proves the routed netlist against that synthesized netlist register by
+register, from any state. Layout keeps every flip-flop and macro of the
+synthesized netlist under its own name and only adds buffers and resizes
+cells, so each flip-flop of one netlist pairs with one of the other, and
+this step shows that both compute the same outputs, macro pins and next
+state from every state. The two steps together prove the routed netlist
+against the RTL from the end of reset. ``make eq-ang_tracker`` runs both and
+passes only when each exits with status 0. Each step keeps its exit status,
+wall time and peak memory in its own ``result.txt``, and the same targets
+work for every unit. The first step has a memory budget of 8 GB and a time
+budget of 7,200 s, and its hints keep ten of the 27 stages that synthesis
+writes.
+
+The runs below are on revision ``c46a681``, on four threads, with the
+synthesized netlist of 529,141 cells and 100,659 flip-flops and the routed
+netlist of the baseline layout (837,986 cells after layout, 63 macros).
+Memory is the peak that the checker reported.
+
+==============================  ======  =========  ======  ===============
+target                          exit    wall time  memory  result
+                                status  (s)        (MB)
+==============================  ======  =========  ======  ===============
+``eq-synth-ang_tracker``        2       917        7,631   no answer
+``eq-layout-ang_tracker``       0       36         3,123   pass
+``eq-ang_tracker``, step 1      2       1,045      7,649   no answer
+``eq-ang_tracker``, step 2      0       37         3,148   pass
+``eq-ang_tracker``              1                              fail
+==============================  ======  =========  ======  ===============
+
+The layout step pairs all 100,659 flip-flops and compares 5,949 output bits
+and 9,128 pins of the 63 macros. The jobs of the other units are unchanged.
+On revision ``c46a681``, ``make pnr-ang_reenc PNR_THREADS=2`` (2,669 cells)
+and ``make pnr-ang_err PNR_THREADS=2`` (6,146 cells) passed, and
+``make eq-ang_reenc`` and ``make eq-ang_err`` then passed in 1 s and 2 s.
+``make eq-synth-<unit>`` and ``make eq-layout-<unit>`` passed on both units
+as well, and the layout step of ``ang_reenc`` found a gate of the routed
+netlist that had been changed on purpose (exit status 1).
+
+The routed netlist of the tracker is therefore not proved equal to its RTL,
+because the first step has no pass. It ended when the memory budget ran
+out. Earlier runs of that step with other hints and options, listed below,
+were stopped or ended without an answer as well. A run that was stopped has
+no exit status. Its memory is the largest sample of the checker's processes
+taken together, or for the first two runs the peak of the largest process.
+
+================================  =========  ======  =======================
+hints and options                 wall time  memory  end
+                                  (s)        (MB)
+================================  =========  ======  =======================
+all 27 stages, time budget of     970        6,527   stopped, hints dropped
+2,400 s                                              at about 690 s
+all 27 stages                     1,076      6,539   stopped, hints dropped
+                                                     at about 630 s
+all 27 stages, memory budget      343        7,589   stopped, hints dropped
+of 12 GB                                             at about 120 s
+ten stages and the stage before   753        7,341   stopped, hints dropped
+the first kept one                                   at about 630 s
+nine stages, without the stage    455        6,236   stopped, hints held at
+as read                                              the retry count
+the same, an unknown value of     330        6,465   stopped, as above
+the RTL may take any value
+the same, both netlists from the  151        5,507   stopped, as above
+end of reset, registers without
+reset paired at power-up
+ten stages, as the target         194        6,765   stopped, first link
+                                                     refuted
+the same, an unknown value of     767        6,508   stopped, hints dropped
+the RTL may take any value                           at about 510 s
+ten stages and three more as      967        7,633   exit 2, memory budget
+guides                                               spent
+================================  =========  ======  =======================
+
+Where all stages are given, the hints pass their share of the memory budget
+before they are used, and the search goes on without them, as it did in the
+earlier runs on the routed netlist below. With the ten stages of the target
+they are read in 77 s, and the checker then fails to link the RTL to the
+stage as read at ``prot_r_o``, whose ``last`` and ``beats`` fields the
+reorder buffer reads from 96-entry arrays at ``out_idx_q``, a 7-bit index.
+Synthesis warns of 43 reads in the tracker that can pass the end of an
+array, and the proof requires the netlist to match every value that such a
+read can give. The netlist matches them only if the index stays in range in
+every state that the block can reach, an invariant that the checker would
+have to find by itself. The same holds for ``check_retry[result_idx]``
+(112 entries) in the retry count of ``ang_tracker_ops``, where the hints
+stayed when the stage as read was left out. RTL in which no read passes the
+end (arrays of 2^n entries, or an index that cannot leave the range) would
+remove this obstacle. The runs that let an unknown value take any value
+that serves had no answer either, so these reads are not the only cause,
+and that rule was not kept, because it proves less.
+
+Earlier runs checked the routed netlist against the RTL in one step.
 ``make eq-ang_tracker`` on the layout of Layout of ang_tracker (RTL of
-``13a8fcf``), with a budget of 14,400 s, had no answer after 12,006 s of
-wall time, when it was stopped at the end of the working time (exit status
-2). On the layout of the RTL of ``0105e1d`` the same check had no answer
-after 6,152 s from any power-up state, and with the reset named it was
-stopped after 7,029 s when the machine ran out of memory beside the other
-proof. An earlier run on the layout of revision ``051fbaa`` had no answer
-within a budget of 3,600 s.
+``13a8fcf``), with a budget of 14,400 s and the reset named, had no answer
+after 12,006 s of wall time, when it was stopped at the end of the working
+time (exit status 2). On the layout of the RTL of ``0105e1d`` the same check
+had no answer after 6,152 s from any power-up state, and with the reset
+named it was stopped after 7,029 s when the machine ran out of memory beside
+the other proof. An earlier run on the layout of revision ``051fbaa`` had
+no answer within a budget of 3,600 s.
 
 Not run
 -------
