@@ -54,19 +54,17 @@ Open items
   +330.1 ps in ``ang_tree`` at ``WC``, whose reset net is a chain of 18
   buffers of about 1,260 ps. No layout times the wiring of ``rst_ni`` from
   the pin of the block to the units.
-- The layout report times each corner against the insertion delay of the
-  unit's own tree at that corner. This rests on the tree of the block
+- The layout and its report time each corner against the insertion delay
+  of the unit's own tree at that corner. This rests on the tree of the block
   delivering the clock to every unit within the spread of the unit's own
   tree, which no layout checks, because the block is laid out one unit at a
-  time. ``ang_mem`` (+3.3 ps, read beat) and ``ang_aes`` (+5.7 ps, read
-  beat, and +7.0 ps on the integrity key) meet setup at ``WC`` by a few
-  picoseconds. The repairs of the layout still time both corners with one
-  latency of the port clock, so they pad paths from inputs with hold
-  buffers at ``WC`` that the sign-off does not need (22,717 hold buffers in
-  ``ang_aes``, with 140 to 150 ps of hold slack left at ``BC`` on registers
-  fed from ports), which costs setup where such a register also ends a long
-  path. A flow whose repairs time each corner as a mode of its own has not
-  been tried.
+  time. In the layouts that Layout lists for every unit but the tracker,
+  made while the repairs timed both corners in one mode, ``ang_mem``
+  (+3.3 ps, read beat) and ``ang_aes`` (+5.7 ps, read beat, and +7.0 ps on
+  the integrity key) meet setup at ``WC`` by a few picoseconds. With a mode
+  per corner in the repairs, ``ang_mem`` meets it by +7.4 ps and ``ang_aes``
+  by +66.1 ps (Layout, Constraints). These newer layouts were not proved
+  equal to their RTL and do not replace those of that table.
 - A counter-mode read with counter and MAC hits returns its first beat
   exactly at the limit of 8 cycles over memory latency
   (``make test-top-counter-perf``), because the memory port's register

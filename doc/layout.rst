@@ -54,7 +54,10 @@ setting                     value
 ==========================  ==================================================
 platform                    ``asap7``, RVT cells
 corners                     ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF,
-                            0.77 V, 25 C), both timed by every repair
+                            0.77 V, 25 C), each timed in a mode of its own
+                            from the clock tree on
+                            (``syn/pnr/corner_modes.tcl``), ``WC`` alone
+                            before it
 macros                      ``fakeregfile_64x64``, ``fakeregfile_128x64``,
                             ``fakeram7_64x256``, ``fakeram7_256x256``
                             (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``, added to
@@ -327,39 +330,81 @@ ideal edge, every registered input would fail hold by the insertion delay of
 the tree, and every output would lose it from its setup budget. The command
 that sets this up belongs to the router and is kept with the tool settings.
 
-During layout the router keeps one latency for both corners, so a path to an
-output at ``WC`` is captured as early as the tree delivers the clock at
-``BC``. That is pessimistic, and it only makes the repairs work harder. The
-sign-off report (``syn/pnr/report.tcl``) does not use it. A chip runs at one
-corner at a time, and the units on both sides of a port are clocked by trees
-of the same chip at that corner, so the far side sees the insertion delay of
-that corner, not that of the other one. The report therefore times each
-corner as a mode of its own. In each mode ``clk_ports`` gets, as early and
-late source latency, the earliest and latest rising arrival of ``clk`` at the
-unit's registers at that corner. A path into the unit is launched
-at the latest arrival and a path out of it is captured at the earliest, so
-the spread of the unit's own tree counts against the port budget on both
-sides, and hold is checked the other way round. The report stops with an
-error when a path to an output is not captured at the latency that it set.
-The latencies of each corner are written to the slack file and the summary.
+A chip runs at one corner at a time, and the units on both sides of a port
+are clocked by trees of the same chip at that corner, so the far side sees
+the insertion delay of that corner, not that of the other one. The layout and
+its sign-off report therefore time each corner as a mode of its own. In each
+mode ``clk_ports`` gets, as early and late source latency, the earliest and
+latest rising arrival of ``clk`` at the unit's registers at that corner. A
+path into the unit is launched at the latest arrival and a path out of it is
+captured at the earliest, so the spread of the unit's own tree counts against
+the port budget on both sides, and hold is checked the other way round.
+
+The flow reads its constraints into one mode. From the clock tree on, the
+steps that repair timing (the tree with its hold repair, global routing, the
+detailed route with its hold repair on extracted wires) and the final report
+first copy the constraints into one mode per corner
+(``syn/pnr/corner_modes.tcl``), and the router then aligns ``clk_ports`` in
+each mode to the tree of its corner. Before the tree the clock is ideal, the
+latency is zero at both corners, and the steps read ``WC`` alone. The
+sign-off report (``syn/pnr/report.tcl``) sets the latencies itself from the
+routed tree, and it stops with an error when a path to an output is not
+captured at the latency that it set. The latencies of each corner are written
+to the slack file and the summary.
 
 This rests on the tree of the block bringing the clock to the registers of
 every unit within the spread of each unit's own tree at the same corner. No
 layout of the block checks that, because the block is laid out one unit at a
 time.
 
-The repairs of the layout still see the single latency. At ``WC`` a path
-from an input is then launched as early as the tree delivers the clock at
-``BC``, so the hold repair pads such paths at ``WC`` by about the difference
-of the two insertion delays, and at ``BC`` it pads the paths to outputs
-against the latest arrival at ``WC``. In ``ang_aes`` the repair after the
-tree added 22,717 hold buffers, and registers fed from ports kept 140 to
-150 ps of hold slack at ``BC`` after routing. Where such a register also
-ends a long path, the buffers cost setup on it, so the RTL of ``ang_aes``
-keeps long paths off registers that a port feeds. Giving each corner a mode
-of its own in the repairs as well would remove the cause. That has not been
-tried, because the stock flow reads the constraints into one mode at every
-step.
+Before the repairs had a mode per corner, both corners shared one latency of
+``clk_ports``: the earliest arrival at ``BC`` and, as late value, the latest
+of the earliest arrivals at ``WC``. After the tree of ``ang_mem`` that was
+103.1 ps and 191.8 ps, where the tree delivered the clock at 188.4 to
+203.7 ps at ``WC`` and at 103.1 to 115.4 ps at ``BC``. At ``WC`` a path from
+an input was launched 85 ps earlier than the sign-off launches it for hold
+and 12 ps earlier for setup, and a path to an output was captured 85 ps
+earlier for setup. The hold repair therefore padded paths from inputs at
+``WC`` that the sign-off does not need, and the setup repair worked on
+output paths that the sign-off passes, while it saw input paths a little
+short of their sign-off length. The two flows gave these layouts.
+
+Both flows ran on the RTL of ``c46a681`` with
+``make pnr-<unit> PNR_THREADS=2``, the one-mode flow as ``c46a681`` has it
+and the other with the hooks that followed it. The run of ``ang_aes`` with a
+mode per corner was killed by the machine's memory limit in its clock tree
+step and was taken on from that step by the same flow call. Hold buffers are
+those that the repairs inserted after the tree (with
+``syn/pnr/cts_hold.tcl``), after global routing and on the routed wires.
+Slack is in ps.
+
+=========  ========  =======  ===========================  =====  ====  =====  ====
+unit       repairs   cells    hold buffers                 setup  hold  setup  hold
+                     after    (tree, global                WC     WC    BC     BC
+                     layout   route, routed
+                              wires)
+=========  ========  =======  ===========================  =====  ====  =====  ====
+ang_mem    one mode  47,087   9,858 (9,495, 319, 44)       3.3    78.1  158.9  10.2
+ang_mem    per mode  46,331   8,962 (8,924, 18, 20)        7.4    52.4  163.3  10.1
+ang_front  one mode  40,623   8,884 (8,464, 371, 49)       53.8   74.2  208.0  9.2
+ang_front  per mode  39,700   8,073 (7,909, 75, 89)        48.0   71.2  205.8  9.9
+ang_aes    one mode  384,105  27,308 (21,632, 5,550, 126)  5.7    72.8  251.3  10.0
+ang_aes    per mode  369,245  14,953 (13,662, 1,092, 199)  66.1   15.0  285.3  10.0
+=========  ========  =======  ===========================  =====  ====  =====  ====
+
+Every run passed the sign-off checks. In the one-mode layout of ``ang_aes``,
+timed as the sign-off times it, 7,942 hold buffers lay on a worst hold
+path at ``WC`` that starts at an input, each with at least 150 ps of hold
+slack at ``WC``, and 11,504 hold buffers in all had at least
+75 ps on their worst hold path at both corners. In the layout with a mode
+per corner these counts are 1,258 (78 of them with 150 ps or more) and 139.
+The worst setup path at ``WC`` of ``ang_aes`` moved from the lane issue into
+``lane_ecb_q`` (+5.7 ps) to the read data into the round state
+(``u_lanes.state_q``, +66.1 ps). In ``ang_mem`` most hold buffers serve
+paths between registers at ``BC``, and 856 lay on paths from inputs before
+the change, against 8 after it. ``ang_front`` lost 5.8 ps of setup slack at
+``WC`` on its worst path, from ``prot_r_valid_i`` into the R merge, which
+was not looked into further.
 
 Unit boundaries
 ---------------
