@@ -18,24 +18,30 @@ Open items
   default-build test spends about 25,000 cycles bringing up its keys,
   tables and pages through the engine's own commands, and the longest
   tests drive the traffic that their checks need.
-- ``ang_tracker`` does not pass layout, because it misses setup at ``WC``.
-  ``make pnr-ang_tracker`` on the RTL of ``13a8fcf`` (the fully associative
-  lock table) ran in one call, routed every net with no router DRC or
-  antenna violation, met hold at both corners (+69.2 ps at ``WC``, +7.3 ps
-  at ``BC``) and every reset check at all 34,422 reset pins, and met setup
-  at ``BC`` (+77.1 ps), but missed setup at ``WC`` by -237.9 ps, with 529,141
-  cells after synthesis, 837,986 after layout and 63 macros. The worst setup
-  paths run from ``pad_rsp_i`` into the retry registers of the check stage
-  (``u_ops.retry_pending_q``, -237.9 ps) and from ``lane_result_i`` to
-  ``prot_r_o`` (-157.7 ps), port paths whose shares leave too little for
-  the wires across the die, so they need RTL changes (a register behind
-  ``pad_rsp_i`` before the retry decision, and the reorder buffer's select
-  of the lane result placed at the top edge). Synthesized alone at the slow
-  corner (``make synth-unit UNIT=ang_tracker``) the tracker meets setup by
-  +134.8 ps with 529,141 cells. The routed netlist is not proved equal to
-  its RTL: ``make eq-ang_tracker``, with ``rst_ni`` named, had no answer
-  after 12,006 s, when it was stopped (exit status 2), and earlier runs on
-  older layouts had none either (``doc/layout.rst``, Equivalence).
+- ``ang_tracker`` does not pass layout, because it misses setup at ``WC``,
+  so ``make pnr`` fails. ``make pnr-ang_tracker`` on revision ``a89882e``
+  (the check pad registered before the entries, the reorder buffer's own
+  last select of the lane result, and the repairs timing each corner in a
+  mode of its own) routed every net with no router DRC or antenna
+  violation, met hold at both corners (+48.9 ps at ``WC``, +8.2 ps at
+  ``BC``), every reset check at all 34,168 reset pins and setup at ``BC``
+  (+171.2 ps), but missed setup at ``WC`` by -151.7 ps, with 530,382 cells
+  after synthesis, 723,126 after layout and 63 macros. 170 ends miss at
+  ``WC``, against 4,076 in the layout of ``c46a681`` run the same day
+  (-237.9 ps). The worst paths run from the policy pick's round-robin state
+  to ``pol_req_o`` (-151.7 ps, through the 112-way select of a tracker's
+  page), from the lock table's freed entry to ``data_rd_req_o`` (-127.6 ps),
+  from ``rd_line_i`` through the intake's choice to ``wr_beat_ready_o``
+  (-118.6 ps) and the other readies of the line intake (-73.6 to -81.3 ps)
+  and into the entries (-88.8 ps), from ``meta_rd_rsp_i`` into the retry
+  count (-44.2 ps) and the entries (-33.0 ps), and to ``ctr_req_o``
+  (-51.7 ps) and ``mac_req_o`` (-24.7 ps). Closing them needs further RTL
+  changes on these paths. The routed netlist is not proved equal to its
+  RTL. ``make eq-ang_tracker`` proves it in two steps: the routed netlist
+  against the synthesized one passed in 37 s on the layout of ``c46a681``,
+  but the RTL against the synthesized netlist had no answer within its
+  memory budget of 8 GB (exit status 2 after 1,045 s). Neither step was run
+  on the layout of ``a89882e`` (``doc/layout.rst``, Equivalence).
 - ``make boundary`` over the ten units on the RTL of ``3db98c8`` met every
   split and every reset check (least +64 ps in ``ang_mem``). Hold across a
   unit boundary has no budget, and the check times without wires.

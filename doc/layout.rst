@@ -11,8 +11,10 @@ route and finish it. The tools that run each step are listed in
 Running the flow
 ----------------
 
-``make pnr-<unit>`` runs one unit and ``make pnr`` runs every unit that has a
-configuration, one after another. Each run takes four threads unless
+``make pnr-<unit>`` runs one unit. ``make pnr`` runs every unit that has a
+configuration, one after another, each followed by ``make eq-<unit>``. It
+goes on past a unit that fails, prints every summary and proof result, and
+fails at the end if any unit failed. Each run takes four threads unless
 ``PNR_THREADS`` says otherwise. Outputs go to ``$(BUILD_DIR)/pnr/<unit>``,
 which holds the synthesized netlist and its statistics, the flow's ``logs``,
 ``reports`` and ``results`` folders, the slack file and a one-line summary.
@@ -252,7 +254,9 @@ script gives all of its ports the upper half of the left edge. The fields that
 the arbiter reads and the readies share a band of 40 um at the bottom of that
 half, so that the arbiter lies beside every end of the path, and the data and
 strobes of the internal requests, which only pass the claim select, take the
-rest.
+rest. Within its span, bit b of the lane result and bit b of ``prot_r_o``
+form an ordered pair of neighbouring pins, so that the last select of that
+bit can sit between them.
 
 ===============================  ===============================================
 ports                            place
@@ -1526,9 +1530,56 @@ within its share.
 Layout of ang_tracker
 ---------------------
 
-``make pnr-ang_tracker PNR_THREADS=4`` was run on the RTL of revision
-``13a8fcf``, with the fully associative line-lock table, and the layout
-scripts described above, in one call from synthesis to the summary.
+The present layout is that of revision ``a89882e``, made with
+``make pnr-ang_tracker PNR_THREADS=4`` after a first call had been stopped
+by the machine running out of memory and the flow was resumed at the clock
+tree. Its RTL registers the check pad before the entries compare it and
+gives the lane result a last select of its own in front of ``prot_r_o``,
+and its repairs time each corner in a mode of its own (Constraints). The
+repair after the clock tree added 3,267 hold buffers, against 164,996 in the
+layout of ``c46a681`` below, which was made again the same day on the
+earlier flow and gave the same figures as that of ``13a8fcf``.
+
+=============================  ===========  ===========  ===========
+check                          ``WC``       ``BC``       ``WC``,
+                                                         ``c46a681``
+=============================  ===========  ===========  ===========
+setup (ps)                     -151.7       +171.2       -237.9
+hold (ps)                      +48.9        +8.2         +69.2
+recovery (ps)                  +298.9       +899.4       +56.9
+removal (ps)                   +311.5       +179.9       +356.4
+latency of ``clk`` (ps)        497.9/580.7  303.4/369.0  504.5/596.7
+ends missing setup             170          0            4,076
+=============================  ===========  ===========  ===========
+
+Every net is routed with no router DRC or antenna violation, and all 34,168
+reset pins are timed. The layout has 530,382 cells after synthesis and
+723,126 after layout, with 63 macros on 109,012 um². The ends that miss
+setup at ``WC`` fall into these groups (worst slack in ps):
+
+========================================================  ==========  ====
+path                                                      slack (ps)  ends
+========================================================  ==========  ====
+policy pick's round-robin state to ``pol_req_o``          -151.7      26
+a tracker's page to ``pol_req_o``                         -147.2      10
+lock table's freed entry to ``data_rd_req_o``             -127.6      12
+``rd_line_i`` to ``wr_beat_ready_o``                      -118.6      1
+``rd_line_i`` to the entries                              -88.8       67
+``rd_line_i`` to the other intake readies                 -81.3       3
+``u_ops.u_requests.ctr_out_onehot_q`` to ``ctr_req_o``    -51.7       3
+``meta_rd_rsp_i`` to the retry count                      -44.2       5
+``meta_rd_rsp_i`` to the entries                          -33.0       34
+the counter unit's queue to ``mac_req_o``                 -24.7       5
+========================================================  ==========  ====
+
+The list was taken from the routed layout with a query by hand that times it
+as ``syn/pnr/report.tcl`` does, not by a make target. The paths from
+``pad_rsp_i`` and from ``lane_result_i`` to ``prot_r_o``, the worst of the
+earlier layout, no longer miss.
+
+The earlier layout was made by ``make pnr-ang_tracker PNR_THREADS=4`` on the
+RTL of revision ``13a8fcf``, with the fully associative line-lock table, in
+one call from synthesis to the summary.
 Synthesis gave 529,141 cells. The detailed route ended with no violation,
 the hold repair on the routed wires found 16 ends below zero and added
 1,619 hold buffers, and the nets it changed were routed again with no
