@@ -193,21 +193,28 @@ was proved equal to its RTL with `make eq-<unit>`.
 | ang_tree | `1218e0d` | 268,155 | 46.3 / 296.6 | 67.0 / 5.5 | 330.1 / 199.1 |
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
-an 8 KiB metadata cache (`McacheKiB` 8). `ang_tracker` does not pass layout.
-`make pnr-ang_tracker` on the RTL of `13a8fcf` (the fully associative lock
-table), in one call, routes every net with no router DRC or antenna
-violation, meets hold at both corners (+69.2 ps at WC, +7.3 ps at BC), every
-reset check and setup at BC (+77.1 ps), but misses setup at WC by -237.9 ps
-(from `pad_rsp_i` into the check stage's retry registers), with 837,986
-cells after layout. Its routed netlist is not proved equal to its RTL:
-`make eq-ang_tracker` had no answer after 12,006 s, when it was stopped.
-Synthesized alone at the slow corner (`make synth-unit UNIT=ang_tracker`),
-the tracker meets setup by +134.8 ps with 529,141 cells (`doc/layout.rst`,
-Layout of ang_tracker; `doc/known_issues.rst`).
+an 8 KiB metadata cache (`McacheKiB` 8). `make pnr` lays out every unit and
+proves each routed netlist, going on past a failed unit and failing at the
+end. The layouts in the table were made before the layout's repairs timed
+each corner in a mode of its own, and were not made again with the present
+flow, except `ang_mem`, `ang_front` and `ang_aes`, which passed with it on
+the RTL of `c46a681` but were not proved. `make pnr-ang_tree` on `c46a681`,
+with the earlier flow, passed again (+46.3 ps setup at WC).
+
+`ang_tracker` does not pass layout, so `make pnr` fails.
+`make pnr-ang_tracker` on revision `a89882e` routes every net with no router
+DRC or antenna violation and meets hold (+48.9 ps at WC, +8.2 ps at BC),
+every reset check and setup at BC (+171.2 ps), but misses setup at WC by
+-151.7 ps on 170 ends (from the policy pick to `pol_req_o`, and on other
+port paths of the lock table, the line intake and the metadata response),
+with 723,126 cells after layout. The same target on `c46a681` missed by
+-237.9 ps on 4,076 ends. The routed netlist is not proved equal to its RTL:
+of the two steps of `make eq-ang_tracker`, the RTL against the synthesized
+netlist had no answer within its memory budget (`doc/layout.rst`, Layout of
+ang_tracker and Equivalence; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
-on the RTL of `3db98c8` (this revision's RTL), with the reset release timed,
-the default build has 1,264,138 cells with +287.8 ps setup slack, a hold
+on the RTL of `3db98c8`, with the reset release timed, the default build has 1,264,138 cells with +287.8 ps setup slack, a hold
 slack of -0.2 ps, recovery +1,609.6 ps and removal +24.8 ps, and the minimal
 build 792,769 cells with +335.9 ps setup and +6.1 ps hold slack. The hold
 path runs from the MAC-bank tag row register of the 32 KiB cache into its
@@ -239,7 +246,7 @@ passed, and three known failures were left out.
 All 40 cover points were hit, 8 of them only by cases of the 8 KiB cache
 build (Coverage, Results).
 
-On the RTL of this revision (`06fb348`) the two shipped builds measured
+On the RTL of `06fb348` the two shipped builds measured
 96.7 % of lines and 93.2 % of branches in the default build, without the
 runs of the 8 KiB cache build, which were not made, and 99.5 % and 97.8 %
 in the minimal build with its own exclusions. 40 of the 48 cover points
