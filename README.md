@@ -214,15 +214,17 @@ netlist had no answer within its memory budget (`doc/layout.rst`, Layout of
 ang_tracker and Equivalence; `doc/known_issues.rst`).
 
 Synthesized against the slow corner and timed before layout (`make synth`)
-on the RTL of `3db98c8`, with the reset release timed, the default build has 1,264,138 cells with +287.8 ps setup slack, a hold
-slack of -0.2 ps, recovery +1,609.6 ps and removal +24.8 ps, and the minimal
-build 792,769 cells with +335.9 ps setup and +6.1 ps hold slack. The hold
-path runs from the MAC-bank tag row register of the 32 KiB cache into its
-macro's write-data pin and is left to the hold repair of layout, where the
-8 KiB build of the same unit met hold. Both netlists pass `make gls` (reset
-from unknown state, `bypass_smoke` and `xts_random`, whose counts of `m_axi`
-requests by class equal those of the RTL at the same seed),
-`doc/gate_level.rst`.
+on the RTL of `a89882e`, with the reset release timed, the default build has
+1,263,930 cells with +249.8 ps setup slack, a hold slack of -0.2 ps,
+recovery +1,609.6 ps and removal +24.8 ps, and the minimal build 799,233
+cells with +297.5 ps setup and +3.2 ps hold slack. On the RTL of `3db98c8`
+the default build's hold path of -0.2 ps ran from the MAC-bank tag row
+register of the 32 KiB cache into its macro's write-data pin, which is left
+to the hold repair of layout, where the 8 KiB build of the same unit met
+hold. The path was not traced again on `a89882e`. The netlists of `3db98c8`
+pass `make gls` (reset from unknown state, `bypass_smoke` and `xts_random`,
+whose counts of `m_axi` requests by class equal those of the RTL at the
+same seed), `doc/gate_level.rst`. `make gls` was not run on `a89882e`.
 
 `make boundary-pins` passed on the synthesized default top of `3db98c8`: no
 input pin of the block reaches a unit other than the one that owns its port
