@@ -12,13 +12,14 @@ Running the flow
 ----------------
 
 ``make pnr-<unit>`` runs one unit. ``make pnr`` runs every unit that has a
-configuration, one after another, each followed by ``make eq-<unit>``. It
-goes on past a unit that fails, prints every summary and proof result, and
-fails at the end if any unit failed. Each run takes four threads unless
-``PNR_THREADS`` says otherwise. Outputs go to ``$(BUILD_DIR)/pnr/<unit>``,
-which holds the synthesized netlist and its statistics, the flow's ``logs``,
-``reports`` and ``results`` folders, the slack file and a one-line summary.
-The target fails when any check below fails or any figure is missing.
+configuration, one after another, and proves with ``make eq-<unit>`` the
+routed netlist of each unit whose layout passes. It goes on past a unit that
+fails, prints every summary and proof result, and fails at the end if any
+unit failed. Each run takes four threads unless ``PNR_THREADS`` says
+otherwise. Outputs go to ``$(BUILD_DIR)/pnr/<unit>``, which holds the
+synthesized netlist and its statistics, the flow's ``logs``, ``reports`` and
+``results`` folders, the slack file and a one-line summary. The target fails
+when any check below fails or any figure is missing.
 
 ``make place-<unit>`` synthesizes a unit the same way and runs the flow only
 up to global placement, in ``$(BUILD_DIR)/place/<unit>``. It then times the

@@ -163,7 +163,7 @@ the minimal build and `-notree` the build with AES-256 and no tree.
 | first read beat over memory latency, counter mode with hits | at most 8 cycles | 8 | `make test-top-counter-perf` |
 | counter-mode page streams, two reads per write, user beats per cycle | at least 0.60 | 0.710 | `make test-top-counter-perf` |
 | write-once lines, lines per cycle, write / read, minimal build | half a line per cycle (stated by the specification) | 0.506 / 0.502 (about 0.49 written over a long stream, `doc/known_issues.rst`) | `make test-top-write-once-perf-minimal` |
-| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.508 | `make test-top-write-once-perf` |
+| write-once lines, lines per cycle, write / read, default build | half a line per cycle | 0.528 / 0.509 | `make test-top-write-once-perf` |
 | first beat of an AES-128 XTS read beside AES-256 writes and counter-mode bursts, over memory latency from its AR | at most 26 cycles (14 plus the lane turn's 12, unit contract) | 25 | `make test-top-lane-turn` |
 | first beat of an AES-128 XTS read beside an AES-256 read stream while the commit queue is full | at most 26 cycles (unit contract) | 23 | `make test-top-commit-turn-full` |
 | whole-page sweep, idle page / under traffic on the page | none stated | 982 / 1,045 cycles | `make test-top-sweep-time` |
@@ -194,12 +194,13 @@ was proved equal to its RTL with `make eq-<unit>`.
 
 `ang_tree` (which contains `ang_mcache`) and `ang_mcache` are laid out with
 an 8 KiB metadata cache (`McacheKiB` 8). `make pnr` lays out every unit and
-proves each routed netlist, going on past a failed unit and failing at the
-end. The layouts in the table were made before the layout's repairs timed
-each corner in a mode of its own, and were not made again with the present
-flow, except `ang_mem`, `ang_front` and `ang_aes`, which passed with it on
-the RTL of `c46a681` but were not proved. `make pnr-ang_tree` on `c46a681`,
-with the earlier flow, passed again (+46.3 ps setup at WC).
+proves the routed netlist of each unit whose layout passes, going on past a
+failed unit and failing at the end. The layouts in the table were made
+before the layout's repairs timed each corner in a mode of its own, and were
+not made again with the present flow, except `ang_mem`, `ang_front` and
+`ang_aes`, which passed with it on the RTL of `c46a681` but were not proved.
+`make pnr-ang_tree` on `c46a681`, with the earlier flow, passed again
+(+46.3 ps setup at WC).
 
 `ang_tracker` does not pass layout, so `make pnr` fails.
 `make pnr-ang_tracker` on revision `a89882e` routes every net with no router
