@@ -39,9 +39,10 @@ pnr_keep_netlist = -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_re
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
-# every unit is laid out and its routed netlist proved equal to its rtl, one
-# unit after another because each run takes PNR_THREADS cores. a failed unit
-# does not stop the others, and the target fails at the end if any failed.
+# every unit is laid out, and the routed netlist of each unit whose layout
+# passes is proved equal to its rtl, one unit after another because each run
+# takes PNR_THREADS cores. a failed unit does not stop the others, and the
+# target fails at the end if any failed.
 pnr:
 	@failed=; \
 	for unit in $(PNR_UNITS); do \
